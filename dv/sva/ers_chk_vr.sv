@@ -1,0 +1,33 @@
+// ers_chk_vr: protocol checker of one valid/ready interface, bound into the design.
+// Checks, outside reset: valid and ready are never X; the payload is never X while valid; once
+// valid is high it stays high, with the payload unchanged, until ready is seen.
+module ers_chk_vr #(
+    parameter int W = 1,
+    parameter string NAME = "vr"
+) (
+    input logic         clk,
+    input logic         rst,
+    input logic         valid,
+    input logic         ready,
+    input logic [W-1:0] payload
+);
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(valid))
+  else $error("%s: valid is X", NAME);
+
+  a_ready_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(ready))
+  else $error("%s: ready is X", NAME);
+
+  a_payload_known :
+  assert property (@(posedge clk) disable iff (rst) valid |-> !$isunknown(payload))
+  else $error("%s: payload is X while valid", NAME);
+
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> valid)
+  else $error("%s: valid dropped before ready", NAME);
+
+  a_payload_held :
+  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> $stable(payload))
+  else $error("%s: payload changed while stalled", NAME);
+endmodule

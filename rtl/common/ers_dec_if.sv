@@ -1,0 +1,47 @@
+// ers_dec_if: decision of one codeword, Chien search / evaluator to codeword buffer.
+// ok: correctable (no erasure overflow, no degree failure, roots in the valid positions equal to
+// lam_deg); when ok is 0 the buffer releases the codeword unmodified. n_err: roots found that
+// were not erasures; n_era: erasures used. reason: why ok is 0 (UNC_NONE when ok).
+// Handshake: valid/ready, one transfer per codeword, after the codeword's last errata row.
+interface ers_dec_if (
+    input logic clk,
+    input logic rst
+);
+  import ers_pkg::*;
+
+  logic valid;
+  logic ready;
+  logic ok;
+  unc_reason_e reason;
+  logic [CNT_W-1:0] n_err;
+  logic [CNT_W-1:0] n_era;
+  cw_ctx_t ctx;
+
+  modport src(
+      output valid,
+      output ok,
+      output reason,
+      output n_err,
+      output n_era,
+      output ctx,
+      input ready
+  );
+  modport dst(
+      input valid,
+      input ok,
+      input reason,
+      input n_err,
+      input n_era,
+      input ctx,
+      output ready
+  );
+  modport mon(
+      input valid,
+      input ok,
+      input reason,
+      input n_err,
+      input n_era,
+      input ctx,
+      input ready
+  );
+endinterface

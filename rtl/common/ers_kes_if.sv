@@ -1,0 +1,49 @@
+// ers_kes_if: solver input of one codeword, erasure unit to key-equation solver bank.
+// tsyn = S(x)*Gamma(x) mod x^(n-k) (the modified syndromes; equal to S when e = 0), gamma = the
+// erasure locator prod(1 - X_j x) over the e erasure positions X_j = alpha^i (gamma[0] = 1),
+// n_era = e. overflow: e > n-k; the solver passes the codeword through as uncorrectable.
+// Handshake: valid/ready, one transfer per codeword, payload stable while valid and not ready.
+interface ers_kes_if #(
+    parameter int T_MAX = 16
+) (
+    input logic clk,
+    input logic rst
+);
+  import ers_pkg::*;
+
+  logic valid;
+  logic ready;
+  logic [2*T_MAX-1:0][SYM_W-1:0] tsyn;  // modified syndromes T_0..T_(n-k-1), zero above
+  logic [2*T_MAX:0][SYM_W-1:0] gamma;  // erasure locator coefficients, degree n_era
+  logic [CNT_W-1:0] n_era;  // erasures (valid when overflow = 0)
+  logic overflow;  // more than n-k erasures
+  cw_ctx_t ctx;
+
+  modport src(
+      output valid,
+      output tsyn,
+      output gamma,
+      output n_era,
+      output overflow,
+      output ctx,
+      input ready
+  );
+  modport dst(
+      input valid,
+      input tsyn,
+      input gamma,
+      input n_era,
+      input overflow,
+      input ctx,
+      output ready
+  );
+  modport mon(
+      input valid,
+      input tsyn,
+      input gamma,
+      input n_era,
+      input overflow,
+      input ctx,
+      input ready
+  );
+endinterface

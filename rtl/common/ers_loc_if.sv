@@ -1,0 +1,59 @@
+// ers_loc_if: key-equation result of one codeword, solver bank to Chien search / evaluator.
+// lambda is the errata locator (errors and erasures), omega the errata evaluator, both scaled by
+// one common nonzero constant: omega = lambda * S mod x^(n-k), S(x) = sum synd[j] x^j (the plain
+// syndromes). Error value at position i (X = alpha^i): X^(1-fcr) * omega(X^-1) / lambda'(X^-1).
+// lam_deg is the degree of lambda; fail is the solver's degree failure (lambda degree differs
+// from its BM length L, or 2L-e > n-k); overflow is passed on from the erasure unit.
+// Handshake: valid/ready, one transfer per codeword, payload stable while valid and not ready.
+interface ers_loc_if #(
+    parameter int T_MAX = 16
+) (
+    input logic clk,
+    input logic rst
+);
+  import ers_pkg::*;
+
+  logic valid;
+  logic ready;
+  logic [2*T_MAX:0][SYM_W-1:0] lambda;  // lambda[0..n-k]
+  logic [2*T_MAX-1:0][SYM_W-1:0] omega;  // omega[0..n-k-1]
+  logic [CNT_W-1:0] lam_deg;
+  logic [CNT_W-1:0] n_era;
+  logic fail;
+  logic overflow;
+  cw_ctx_t ctx;
+
+  modport src(
+      output valid,
+      output lambda,
+      output omega,
+      output lam_deg,
+      output n_era,
+      output fail,
+      output overflow,
+      output ctx,
+      input ready
+  );
+  modport dst(
+      input valid,
+      input lambda,
+      input omega,
+      input lam_deg,
+      input n_era,
+      input fail,
+      input overflow,
+      input ctx,
+      output ready
+  );
+  modport mon(
+      input valid,
+      input lambda,
+      input omega,
+      input lam_deg,
+      input n_era,
+      input fail,
+      input overflow,
+      input ctx,
+      input ready
+  );
+endinterface
