@@ -1,0 +1,171 @@
+"""Build and run every cocotb testbench of the project with Verilator; print one line per test
+case and end with "N passed, N failed".
+
+A testbench is a folder with a bench.py that defines BENCHES, a list of dicts:
+  name        unique name, also the build folder
+  toplevel    HDL top module
+  sources     list of source files or .f lists (paths relative to the repository)
+  parameters  dict of top-level parameters (optional)
+  module      Python test module in the bench folder
+  seed        fixed seed (optional, default 1)
+  timeout_s   wall-clock limit of the run (optional, default 600); exceeding it fails the bench
+Tests named in dv/known_failures.txt are reported as known failures (listed in the known-issues
+list of the documentation); they count as failed in the summary but do not fail the run.
+"""
+
+import argparse
+import concurrent.futures
+import importlib.util
+import os
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+SIM_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-O2",
+]
+
+
+def load_benches():
+    benches = []
+    for path in sorted(ROOT.glob("dv/**/bench.py")):
+        spec = importlib.util.spec_from_file_location(f"bench_{len(benches)}", path)
+        mod = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(mod)
+        for bench in mod.BENCHES:
+            benches.append(dict(bench, dir=path.parent))
+    return benches
+
+
+def source_args(sources):
+    args, files = [], []
+    for src in sources:
+        path = ROOT / src
+        if path.suffix == ".f":
+            args += ["-F", str(path)]
+        else:
+            files.append(path)
+    return args, files
+
+
+def build_and_test(bench, build_root):
+    """Build and run one bench in this process (the child of run_bench)."""
+    name = bench["name"]
+    build_dir = build_root / "sim" / name
+    log = build_dir / "run.log"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    args, files = source_args(bench["sources"])
+    runner = get_runner("verilator")
+    runner.build(
+        sources=files,
+        hdl_toplevel=bench["toplevel"],
+        build_args=SIM_ARGS + args,
+        parameters=bench.get("parameters", {}),
+        build_dir=build_dir,
+        log_file=build_dir / "build.log",
+    )
+    runner.test(
+        hdl_toplevel=bench["toplevel"],
+        hdl_toplevel_lang="verilog",
+        test_module=bench["module"],
+        test_dir=bench["dir"],
+        build_dir=build_dir,
+        seed=bench.get("seed", 1),
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.get('seed', 1)}"],
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(bench["dir"])])},
+        results_xml=str(build_dir / "results.xml"),
+        log_file=log,
+    )
+
+
+def run_bench(bench, build_root):
+    """Build and run one bench in a child process under its wall-clock limit; return a list of
+    (test name, passed, message). A build error, crash or time-out fails the bench."""
+    name = bench["name"]
+    build_dir = build_root / "sim" / name
+    xml = build_dir / "results.xml"
+    if xml.exists():
+        xml.unlink()
+    cmd = [sys.executable, __file__, "--build", str(build_root), "--child", name]
+    try:
+        proc = subprocess.run(cmd, capture_output=True, text=True,
+                              timeout=bench.get("timeout_s", 600))
+    except subprocess.TimeoutExpired:
+        return [(name, False, "wall-clock time-out")]
+    if proc.returncode != 0 and not xml.exists():
+        tail = (proc.stdout + proc.stderr).strip().splitlines()[-3:]
+        return [(name, False, "bench did not run: " + " | ".join(tail))]
+    return parse_results(name, xml)
+
+
+def parse_results(name, xml):
+    if not xml.exists():
+        return [(name, False, "no results file")]
+    results = []
+    for case in ET.parse(xml).getroot().iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        skipped = case.find("skipped") is not None
+        msg = "skipped" if skipped else ("" if not failed else "failed")
+        results.append((f"{name}.{case.get('name')}", not failed and not skipped, msg))
+    if not results:
+        results.append((name, False, "no test cases ran"))
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--only", action="append", help="run benches whose name contains this")
+    parser.add_argument("-j", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--child", help=argparse.SUPPRESS)
+    opts = parser.parse_args()
+    build_root = Path(opts.build).resolve()
+    if opts.child:
+        bench = next(b for b in load_benches() if b["name"] == opts.child)
+        build_and_test(bench, build_root)
+        return 0
+    known_file = ROOT / "dv" / "known_failures.txt"
+    known = set()
+    if known_file.exists():
+        for line in known_file.read_text().splitlines():
+            line = line.split("#")[0].strip()
+            if line:
+                known.add(line)
+    benches = load_benches()
+    if opts.only:
+        benches = [b for b in benches if any(o in b["name"] for o in opts.only)]
+    if not benches:
+        print("no testbench selected")
+        print("0 passed, 1 failed")
+        return 1
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.j) as pool:
+        futures = {pool.submit(run_bench, b, build_root): b for b in benches}
+        for fut in concurrent.futures.as_completed(futures):
+            for name, ok, msg in fut.result():
+                results.append((name, ok, msg))
+                state = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")
+                print(f"{state:13} {name} {msg}".rstrip(), flush=True)
+    passed = sum(1 for _, ok, _ in results if ok)
+    failed = [n for n, ok, _ in results if not ok]
+    unexpected = [n for n in failed if n not in known]
+    if failed:
+        print(f"known failures: {len(failed) - len(unexpected)}, new failures: {len(unexpected)}")
+    print(f"{passed} passed, {len(failed)} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
