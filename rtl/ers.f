@@ -16,6 +16,7 @@ common/ers_rddone_if.sv
 common/ers_wrcmd_if.sv
 common/ers_wrdata_if.sv
 common/ers_wrdone_if.sv
+common/ers_evt_if.sv
 common/ers_regbus_if.sv
 common/ers_prof_if.sv
 common/ers_fifo.sv
