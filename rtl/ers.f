@@ -29,3 +29,8 @@ common/ers_cdc_handshake.sv
 common/ers_ram_1r1w.sv
 common/ers_ram_1p.sv
 common/ers_clk_gate.sv
+common/ers_regbus_err.sv
+regs/ers_regs_axil.sv
+regs/ers_regs_file.sv
+regs/ers_regs.sv
+ers_top.sv

@@ -1,0 +1,161 @@
+// ers_regs_axil: AXI4-Lite subordinate on reg_clk, bridging each access to the core domain.
+// One access at a time: a write needs AWVALID and WVALID together, a read ARVALID; reads and
+// writes take turns when both wait. The request {we, addr, wdata, wstrb} crosses to core_clk
+// through ers_cdc_handshake (held stable, toggle through a two-flop synchronizer) and the
+// response {rdata, err} comes back the same way; err gives SLVERR, else OKAY.
+// Latency: about 3 core cycles forward, the register owner's time, 3 reg cycles back.
+module ers_regs_axil (
+    // register clock domain
+    input  logic        reg_clk,
+    input  logic        reg_rst,
+    // AXI4-Lite subordinate
+    input  logic [15:0] s_axil_awaddr,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [ 1:0] s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [15:0] s_axil_araddr,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    // core clock domain: one request pulse, one response pulse
+    input  logic        core_clk,
+    input  logic        core_rst,
+    output logic        core_req_valid,
+    output logic        core_req_we,
+    output logic [15:0] core_req_addr,
+    output logic [31:0] core_req_wdata,
+    output logic [ 3:0] core_req_wstrb,
+    input  logic        core_rsp_valid,
+    input  logic [31:0] core_rsp_rdata,
+    input  logic        core_rsp_err
+);
+  import ers_pkg::AXI_RESP_OKAY;
+  import ers_pkg::AXI_RESP_SLVERR;
+
+  localparam int REQ_W = 1 + 16 + 32 + 4;
+  localparam int RSP_W = 32 + 1;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_SEND,
+    ST_WAIT,
+    ST_RESP
+  } state_e;
+
+  state_e state;
+  state_e state_next;
+  logic cur_we;  // access in progress is a write
+  logic last_was_write;  // turn-taking between reads and writes
+  logic take_write;
+  logic take_read;
+  logic [REQ_W-1:0] req_data;
+  logic req_ready;
+  logic rsp_valid;
+  logic [RSP_W-1:0] rsp_data;
+  logic rsp_cdc_free;
+  logic [31:0] rsp_rdata_q;
+  logic rsp_err_q;
+
+  // Arbitration between a pending write and a pending read.
+  always_comb begin
+    take_write = 1'b0;
+    take_read  = 1'b0;
+    if (state == ST_IDLE) begin
+      if (s_axil_awvalid && s_axil_wvalid && (!s_axil_arvalid || !last_was_write)) begin
+        take_write = 1'b1;
+      end else if (s_axil_arvalid) begin
+        take_read = 1'b1;
+      end
+    end
+  end
+
+  assign s_axil_awready = take_write;
+  assign s_axil_wready  = take_write;
+  assign s_axil_arready = take_read;
+
+  always_comb begin
+    state_next = state;
+    case (state)
+      ST_IDLE: if (take_write || take_read) state_next = ST_SEND;
+      ST_SEND: if (req_ready) state_next = ST_WAIT;
+      ST_WAIT: if (rsp_valid) state_next = ST_RESP;
+      ST_RESP: begin
+        if (cur_we ? s_axil_bready : s_axil_rready) state_next = ST_IDLE;
+      end
+      default: state_next = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge reg_clk) begin
+    if (reg_rst) begin
+      state <= ST_IDLE;
+      cur_we <= 1'b0;
+      last_was_write <= 1'b0;
+    end else begin
+      state <= state_next;
+      if (take_write || take_read) begin
+        cur_we <= take_write;
+        last_was_write <= take_write;
+      end
+    end
+  end
+
+  // Request payload, captured at the address handshake and held until the next access.
+  always_ff @(posedge reg_clk) begin
+    if (take_write) req_data <= {1'b1, s_axil_awaddr, s_axil_wdata, s_axil_wstrb};
+    else if (take_read) req_data <= {1'b0, s_axil_araddr, 32'h0, 4'h0};
+  end
+
+  always_ff @(posedge reg_clk) begin
+    if (rsp_valid) begin
+      rsp_rdata_q <= rsp_data[RSP_W-1:1];
+      rsp_err_q   <= rsp_data[0];
+    end
+  end
+
+  assign s_axil_bvalid = (state == ST_RESP) && cur_we;
+  assign s_axil_rvalid = (state == ST_RESP) && !cur_we;
+  assign s_axil_bresp  = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign s_axil_rresp  = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign s_axil_rdata  = rsp_rdata_q;
+
+  // Request crossing, reg_clk to core_clk.
+  ers_cdc_handshake #(
+      .W(REQ_W)
+  ) u_req_cdc (
+      .src_clk  (reg_clk),
+      .src_rst  (reg_rst),
+      .src_valid(state == ST_SEND),
+      .src_ready(req_ready),
+      .src_data (req_data),
+      .dst_clk  (core_clk),
+      .dst_rst  (core_rst),
+      .dst_valid(core_req_valid),
+      .dst_data ({core_req_we, core_req_addr, core_req_wdata, core_req_wstrb})
+  );
+
+  // Response crossing, core_clk to reg_clk. One access is in flight at a time, so the
+  // response handshake is always free when the core side answers.
+  ers_cdc_handshake #(
+      .W(RSP_W)
+  ) u_rsp_cdc (
+      .src_clk  (core_clk),
+      .src_rst  (core_rst),
+      .src_valid(core_rsp_valid),
+      .src_ready(rsp_cdc_free),
+      .src_data ({core_rsp_rdata, core_rsp_err}),
+      .dst_clk  (reg_clk),
+      .dst_rst  (reg_rst),
+      .dst_valid(rsp_valid),
+      .dst_data (rsp_data)
+  );
+endmodule
