@@ -33,4 +33,6 @@ common/ers_regbus_err.sv
 regs/ers_regs_axil.sv
 regs/ers_regs_file.sv
 regs/ers_regs.sv
+enc/ers_enc_coef.sv
+enc/ers_enc.sv
 ers_top.sv

@@ -1,0 +1,256 @@
+Architecture
+============
+
+Etna-RS is a Reed-Solomon encode and decode engine for SSD and storage controllers. It runs
+GF(2^8) and GF(2^10) codes chosen per job through a profile table, with up to 32 parity
+symbols, decodes errors and erasures, handles shortened and parity-punctured codes, combines up
+to three reads of one codeword, serves eight job queues in memory, and moves 16 symbols per
+cycle. This chapter is the specification of the units, the interfaces between them, the
+pipeline, ordering, flow control and errors. The memory formats and the register map have
+chapters of their own; each unit's internals are in the unit chapters.
+
+References: "Design and Implementation of 100 Gbps Reed-Solomon Decoders" (thesis, Politecnico
+di Milano, 2016), chapters 3 and 4 (ePIBMA, eCSEE and peCSEE, the 16p-2s syndrome cell, the
+delay RAM), and "VLSI Architectures for Forward Error-Control Decoders: RS Decoder
+Architectures" (RiBM, Forney's formula, erasure decoding).
+
+Configurations
+--------------
+
+One design, scaled by the parameters of ``ers_top``; two shipped parameter sets, each a file
+list in ``rtl/cfg/``.
+
+====================================  ============  ============
+parameter                             enterprise    boot
+====================================  ============  ============
+``P`` symbols per cycle               16            4
+``T_MAX`` (n-k up to 2*T_MAX)         16            4
+fields                                GF(2^8), GF(2^10)  both
+``N_QUEUES``                          8             2
+jobs in flight                        4             4
+``N_SOLVERS`` key-equation solvers    2             1
+``N_SLOTS`` codeword buffer slots     4             2
+``AXI_DW`` AXI data width             128           32
+``AXI_MAX_RD`` / ``AXI_MAX_WR``       16 / 8        4 / 4
+``N_PROFILES``                        8             2
+``TRACE_DEPTH``                       1024          16
+====================================  ============  ============
+
+Shipped profiles: enterprise profile 0 is RS(255,239) in GF(2^8), profile 1 RS(528,514) in
+GF(2^10); boot cannot hold t = 8 and ships RS(255,247) and RS(528,520). All have first
+consecutive root 0 and no puncturing. The boot write-outstanding figure (4) and the job count
+(4) are the specification's choice. Parameters are checked at elaboration.
+
+Fields
+------
+
+Symbols are 10 bits wide everywhere; GF(2^8) uses the low 8 bits. GF(2^8) has the primitive
+polynomial 285 (x^8+x^4+x^3+x^2+1) of the reference documents; GF(2^10) uses x^10+x^3+1 (1033),
+the polynomial used with RS(528,514); both are constants of ``ers_pkg`` that the Python model
+reads. alpha = 2 in both fields. Every multiplier takes the field select.
+
+A code is ``(field, n, k, fcr, p)``: ``n <= 2^m-1``, ``2 <= n-k <= 2*T_MAX``, ``p < n-k``
+punctured parity symbols, first consecutive root ``fcr``. The generator is
+``g(x) = prod_{j<n-k} (x - alpha^(fcr+j))``; codewords are systematic,
+``c(x) = m(x) x^(n-k) + (m(x) x^(n-k) mod g(x))``; position ``n-1`` is the first message symbol;
+punctured parity symbols are positions ``p-1..0``.
+
+Clocks and resets
+-----------------
+
+* ``reg_clk`` (100 MHz): the AXI4-Lite subordinate and the interrupt outputs.
+* ``core_clk`` (500 MHz): everything else, the AXI4 manager included.
+* One active-low reset input per domain, each through ``ers_rst_sync`` of its domain; all flops
+  use synchronous reset.
+* Every register access crosses once, in ``ers_regs``: the request is held stable and
+  qualified by a toggle through a two-flop synchronizer (``ers_cdc_handshake``), the response
+  comes back the same way. All registers, doorbells included, live in the core domain.
+  Interrupt levels cross back through ``ers_sync2``.
+
+Units
+-----
+
+==============  ================  ============================================================
+folder          top module        function
+==============  ================  ============================================================
+rtl/common      ers_pkg, cells    field constants, types, interfaces, FIFOs, skid buffers,
+                                  arbiters, RAM / synchronizer / clock-gate wrappers
+rtl/regs        ers_regs          AXI4-Lite subordinate, register file, CDC bridge, interrupts
+rtl/qm          ers_qm            rings, descriptor prefetch, WRR, job table, retire table,
+                                  completions, abort
+rtl/dm          ers_dm            AXI4 read engine and reorder buffer, write engine and B
+                                  tracking, output merge and byte packer, record gatherer
+rtl/rc          ers_rc            three-copy combiner, byte-to-symbol gearbox, bitmap merge,
+                                  zero fill, puncture reinsertion
+rtl/prof        ers_prof          profile table, generator and alpha-power constants, lock
+rtl/enc         ers_enc           P-parallel systematic LFSR, parity puncturing
+rtl/syn         ers_syn           two-stage P-parallel Horner syndromes (16p-2s cell)
+rtl/era         ers_era           erasure positions, erasure locator, modified syndromes
+rtl/kes         ers_kes_bank      RiBM systolic solver, N_SOLVERS instances in rotation
+rtl/csee        ers_csee          P-parallel Chien search, Forney magnitudes, root count
+rtl/cbuf        ers_cbuf          codeword buffer, errata store, corrector, in-order release
+rtl/dbg         ers_dbg           counters, histogram, trace, error injection, halt, readout
+==============  ================  ============================================================
+
+Interfaces
+----------
+
+Units connect through SystemVerilog interfaces with modports (``rtl/common/ers_*_if.sv``);
+``ers_top`` alone has flat ports. Every boundary is valid/ready with registered outputs; a unit
+never depends combinationally on another unit's ready except through a skid buffer. The header
+of each interface file is its specification.
+
+===================  ====================================================================
+interface            between
+===================  ====================================================================
+ers_regbus_if        register block to the units owning register ranges
+ers_prof_if          profile unit to every datapath unit (tables per profile); lock pulses
+ers_job_if           queue manager to packer (dispatched jobs); packer to output merge
+ers_jobstat_if       queue manager: per-slot failed state
+ers_rdcmd_if         queue manager to read engine (stream, slot, address, length)
+ers_rddata_if        read engine to each stream's consumer
+ers_rddone_if        read engine to queue manager, per command
+ers_wrcmd_if         write commands of the three write channels
+ers_wrdata_if        dense byte streams of the three write channels
+ers_wrdone_if        write engine to queue manager, per command
+ers_evt_if           output merge to queue manager: last codeword of a job has passed
+ers_sym_if           symbol stream (packer, syndrome, erasure, buffer, encoder, merge)
+ers_synd_if          syndrome computer to erasure unit
+ers_kes_if           erasure unit to solver bank
+ers_loc_if           solver bank to Chien search
+ers_errata_if        Chien search to buffer, error values per row
+ers_dec_if           Chien search to buffer, decision per codeword
+ers_rec_if           buffer to record gatherer (and queue manager counters)
+===================  ====================================================================
+
+Decode framing
+--------------
+
+The symbol stream carries ``P`` lanes of 10 bits, a per-lane erasure flag, a per-lane valid
+flag, first and last beat, and a codeword context (job slot, codeword index, profile, discard,
+last codeword of the job). The packer front-pads each codeword with ``z = (-n) mod P`` zero
+symbols, which lie in the shortened region and are flagged not valid, then the ``n-p``
+transmitted symbols, then ``p`` zero placeholders for punctured parity flagged as erasures. A
+codeword is ``B = (n+z)/P`` beats; lane ``l`` of beat ``b`` holds position
+``i = n+z-1-b*P-l``. Leading zeros do not change the syndromes, so shortening costs no cycles.
+RS(255,239) at P = 16: z = 1, B = 16.
+
+Decode pipeline and latency budget
+----------------------------------
+
+Counted for RS(255,239) hard decoding from the core_clk cycle of the codeword's last data R
+handshake; the requirement is at most 48 cycles to the W handshake carrying its first byte.
+
+=====================================================================  ============
+stage                                                                  done by cycle
+=====================================================================  ============
+read buffer, realign, pack; last beat at the syndrome input             3
+syndromes final (products and partial sums, then sum and accumulate)   5
+erasure unit pass-through (e = 0); solver loaded                       6
+n-k = 16 solver iterations, one per cycle                              22
+Chien start values (start offset applied)                              23
+16 rows scanned, P positions per cycle                                 39
+last row's root flags, root count compared with the degree: decision   42
+first corrected row out of the corrector                               44
+output packing and write engine: first W handshake                     47
+=====================================================================  ============
+
+Sustained rate: an RS(255,239) codeword arrives every 16 cycles (255 bytes at 16 bytes per
+cycle) and every stage takes one codeword per 16 cycles with no bubble: the solvers alternate
+(each has 32 cycles for 18 of work), the Chien search starts the next codeword in the cycle
+after the previous one's last row, and the buffer refills a slot behind its own release.
+
+The decode stream from the packer reaches the syndrome computer, the erasure unit and the
+buffer fill in lockstep: each branch sees ``valid`` only when all three are ready, and the
+three ready outputs come from registers.
+
+Arithmetic and timing
+---------------------
+
+At 500 MHz (2 ns at the slow corner of ASAP7) a stage holds at most one variable GF multiply and
+a small XOR tree, or constant multipliers and an XOR tree of similar depth. The constant
+multipliers in the syndrome lanes, the Horner step, the Chien lanes and steps are fixed powers
+of alpha per field. The run-time first consecutive root and length enter through per-profile
+constants of the profile unit (``ers_prof_if``), applied by a few variable multipliers: the
+syndrome input scale ``alpha^(fcr*i)``, the erasure locator of the top position, the Chien start
+offsets ``alpha^(-j(n+z-1))`` and the Forney position factors. The encoder is the one place
+with a matrix of variable multipliers (``P x 2*T_MAX``), because its generator is run-time.
+
+Solver result and Forney's formula: the solver delivers the errata locator ``lambda`` and the
+RiBM high-order evaluator ``omega`` (coefficients ``n-k..2(n-k)-1`` of ``lambda(x) S(x)``),
+with one common scale factor. The error value at position ``i``, ``X = alpha^i``, is
+``X^(-(fcr+n-k)) omega(X^-1) / lambda_odd(X^-1)`` with ``lambda_odd`` the odd-degree part of
+``lambda``; this equals the classic ``X^(1-fcr) omega_low(X^-1) / lambda'(X^-1)``.
+
+Success is reported only when there is no erasure overflow, no solver degree failure, and the
+roots found in valid positions (positions ``< n``; punctured positions count, pad positions do
+not) equal the locator degree. Otherwise the codeword is uncorrectable and written back
+unmodified.
+
+Job flow and ordering
+---------------------
+
+1. Fetch. Software writes the SQ tail doorbell; the queue manager prefetches a few descriptors
+   per queue in bursts (never across the ring wrap or 4 KB) and advances the SQ head: a
+   fetched descriptor is accepted.
+2. Arbitrate. Weighted round-robin among queues with a prefetched descriptor, a reserved CQ
+   entry (jobs in flight + CQ occupancy < CQ size, so a completion never waits for CQ space)
+   and a free job slot.
+3. Dispatch into one of 4 job slots after the checks (opcode, count, copy count, profile valid
+   and within ``T_MAX``); a failed check completes with an error status and moves no data. A
+   profile being computed makes dispatch wait; its use count (lock) stays raised until the job
+   retires. The job's read and write commands are issued at dispatch.
+4. Data. The read engine serves the jobs' read streams in dispatch order; the datapath takes
+   codewords in dispatch order; the output merge keeps that order across encoder and decoder.
+5. Retire. A job is finished when its last codeword has passed the output merge, every write
+   (data and records) has its B response and no read of it is outstanding. Completion entries
+   of a queue are written in submission order; after the entry's own B response the CQ tail
+   advances and the queue interrupt is raised, subject to coalescing.
+
+Every accepted descriptor gets exactly one completion, in submission order within its queue,
+through aborts and AXI errors. Jobs of different queues may complete out of order.
+
+Data mover
+----------
+
+Read engine: read commands split into INCR bursts of at most 16 beats that never cross 4 KB; at
+most ``AXI_MAX_RD`` outstanding. The reorder buffer is one 1R1W RAM of ``AXI_MAX_RD`` burst
+slots of 16 beats; an AR is issued only with a free slot, so RREADY never drops for lack of
+space. Each read stream (descriptor, bitmap, copies 0-2) has its own ARID and an in-order list
+of its slots. Write engine: commands of three channels (data, records, completions), bursts of
+at most 16 beats without 4 KB crossing, at most ``AXI_MAX_WR`` outstanding, AW may run ahead
+of W; B responses tracked per command.
+
+Errors
+------
+
+=============================  ===============================================================
+event                          effect
+=============================  ===============================================================
+descriptor check fails         error completion, no data traffic
+RRESP SLVERR/DECERR            job failed (response and stream recorded); no new reads or
+                               writes for it; issued reads drained; a codeword cut short is
+                               finished with dummy beats flagged discard; its codewords are
+                               discarded at release; issued write bursts complete with
+                               WSTRB = 0; completion after the drain
+BRESP SLVERR/DECERR            the same, with a write-error status
+queue abort                    fetching stops; every accepted unfinished job of the queue,
+                               prefetched ones included, completes as aborted after its
+                               traffic has drained and its codewords have left the pipeline;
+                               then abort done
+uncorrectable codeword         not a job error: the record says so with a reason, the data
+                               are written unmodified
+write to a locked profile      refused: SLVERR, sticky cause, error interrupt
+unmapped register address      SLVERR
+=============================  ===============================================================
+
+Other jobs are never affected by an error in one job.
+
+Debug and performance monitor
+-----------------------------
+
+Counters (codewords by opcode, corrected-symbol histogram, erasures, uncorrectables, stall
+cycles per unit boundary, queue occupancy) with atomic snapshot-and-clear; a trace RAM of
+per-job events with timestamps and a stop-on-uncorrectable trigger; error injection by register
+mask at the decoder input; halt-on-failure with readout of syndromes, locator and evaluator.
+None of this back-pressures the datapath unless a halt is armed.

@@ -1,0 +1,95 @@
+Memory formats
+==============
+
+All structures are little-endian. Bit positions are those of the named constants in
+``rtl/common/ers_pkg.sv``; this chapter is their specification.
+
+Descriptor (32 bytes)
+---------------------
+
+Eight submission rings hold 32-byte descriptors at ``SQ base + index x 32`` (the base is 32-byte
+aligned, so a descriptor never crosses 4 KB).
+
+==========  ==========  ===============================================================
+bits        field       meaning
+==========  ==========  ===============================================================
+3:0         opcode      1 encode, 2 decode, 3 combine-and-decode; other values invalid
+5:4         copies      copies read by combine-and-decode: 2 or 3 (ignored otherwise)
+6           bitmap      an erasure bitmap is read from the bitmap address
+7           irq         request a completion interrupt (subject to coalescing)
+10:8        profile     profile index
+31:16       count       codewords in the job, 1..65535 (0 is invalid)
+47:32       tag         returned in the completion entry
+55:48       reserved    zero
+95:56       src0        byte address bits 39:0 of copy 0 (the only source of encode/decode)
+135:96      src1        copy 1 (combine-and-decode)
+175:136     src2        copy 2 (combine-and-decode with 3 copies)
+215:176     bitmap      erasure bitmap address
+255:216     dst         destination address
+==========  ==========  ===============================================================
+
+Address bits 63:40 of all five addresses come from the queue's ``ADDR_EXT`` register. Any byte
+address is legal.
+
+Codeword data
+-------------
+
+A stored codeword is its ``n-p`` transmitted symbols (``p`` punctured parity symbols are never
+stored), first message symbol (position ``n-1``, the highest degree) first, parity last.
+Symbols are packed densely, least significant bit first: symbol ``s`` of a codeword occupies
+bits ``m*s .. m*s+m-1`` of the codeword's bit string, ``m`` = 8 or 10. Every codeword starts on
+a byte boundary; it takes ``ceil((n-p)*m/8)`` bytes; the unused bits of its last byte are ignored
+on read and written as zero. The codewords of a job are contiguous. Encode input is ``k``
+message symbols per codeword, packed the same way (``ceil(k*m/8)`` bytes each); the encode
+output is the stored codeword.
+
+Erasure bitmap
+--------------
+
+One bit per transmitted symbol in transmission order, least significant bit first; bit set =
+erasure. Each codeword's bitmap starts on a byte boundary (``ceil((n-p)/8)`` bytes), contiguous
+per job.
+
+Status record (8 bytes)
+-----------------------
+
+One per codeword of decode and combine-and-decode jobs, as an array at
+``dst + roundup16(count x codeword bytes)``.
+
+=======  ==============  ======================================================
+bits     field           meaning
+=======  ==============  ======================================================
+15:0     cw_idx          codeword index within the job
+23:16    n_errors        symbols corrected that were not erasures
+31:24    n_erasures      erasures used (bitmap, disagreement, puncturing)
+32       uncorrectable   the codeword was written back unmodified
+35:33    reason          0 none, 1 erasure overflow, 2 degree failure, 3 root count
+63:36    reserved        zero
+=======  ==============  ======================================================
+
+Completion entry (16 bytes)
+---------------------------
+
+Written at ``CQ base + tail x 16``; software owns an entry when its phase bit equals the phase
+of the current pass over the ring (1 on the first pass, then alternating).
+
+========  ===============  ==========================================================
+bits      field            meaning
+========  ===============  ==========================================================
+15:0      tag              descriptor tag
+23:16     status           0 OK, 1 bad opcode, 2 bad count, 3 bad copies, 4 bad
+                           profile, 5 read error, 6 write error, 7 aborted
+26:24     queue            queue index
+47:32     sq_head          SQ head after this descriptor was fetched
+63:48     n_codewords      codewords processed
+95:64     n_symbols        symbols corrected (errors and erasures of correctable codewords)
+111:96    n_uncorrectable  uncorrectable codewords
+113:112   resp             AXI response of the failing transfer (error status only)
+116:114   stream           read stream of the failing transfer: 0 descriptor, 1 bitmap,
+                           2-4 copy 0-2
+117       write            the failing transfer was a write
+127       phase            phase bit
+========  ===============  ==========================================================
+
+Uncorrectable codewords do not make a job fail: the job completes with status OK and counts
+them.

@@ -1,0 +1,13 @@
+Etna-RS documentation
+=====================
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   formats
+   registers
+   units/index
+   integration
+   testplan
+   known-issues

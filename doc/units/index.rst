@@ -1,0 +1,8 @@
+Unit microarchitecture
+======================
+
+.. toctree::
+   :glob:
+   :maxdepth: 1
+
+   *

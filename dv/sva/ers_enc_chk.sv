@@ -1,0 +1,23 @@
+// ers_enc_chk: encoder control properties. The coefficient engine is never restarted while
+// busy, no message beat is encoded while the matrix is being computed, and a message beat and
+// a parity beat never take the output stage in the same cycle.
+module ers_enc_chk (
+    input logic clk,
+    input logic rst,
+    input logic coef_start,
+    input logic coef_busy,
+    input logic in_fire,
+    input logic par_fire
+);
+  a_no_restart :
+  assert property (@(posedge clk) disable iff (rst) coef_start |-> !coef_busy)
+  else $error("ers_enc: coefficient engine restarted while busy");
+
+  a_no_encode_while_loading :
+  assert property (@(posedge clk) disable iff (rst) coef_busy |-> !in_fire)
+  else $error("ers_enc: message beat taken while the matrix is computed");
+
+  a_one_output :
+  assert property (@(posedge clk) disable iff (rst) !(in_fire && par_fire))
+  else $error("ers_enc: message and parity beat in one cycle");
+endmodule

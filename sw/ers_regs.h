@@ -1,0 +1,207 @@
+/*
+ * ers_regs.h: register map and memory formats of the Etna-RS engine, as software sees them.
+ *
+ * Register offsets are byte offsets on the AXI4-Lite port (32-bit registers, 64 KB space); they
+ * are the ones of the specification's "Register map" chapter (rtl/common/ers_reg_pkg.sv). The
+ * memory formats (descriptor, completion entry, status record) are those of the "Memory
+ * formats" chapter (bit positions of rtl/common/ers_pkg.sv), given here as byte offsets, shifts
+ * and masks of little-endian fields. The test environment reads this file for its offsets.
+ */
+#ifndef ERS_REGS_H
+#define ERS_REGS_H
+
+/* ------------------------------------------------------------------ address ranges */
+#define ERS_RANGE_GLOBAL 0x0000u
+#define ERS_RANGE_QUEUE 0x1000u
+#define ERS_RANGE_PROF 0x2000u
+#define ERS_RANGE_MON 0x3000u
+#define ERS_RANGE_WINDOW 0x8000u
+#define ERS_RANGE_SIZE 0x1000u
+#define ERS_WINDOW_SIZE 0x8000u
+
+/* ------------------------------------------------------------------ global registers */
+#define ERS_R_ID 0x0000u            /* RO */
+#define ERS_R_VERSION 0x0004u       /* RO */
+#define ERS_R_CONFIG0 0x0008u       /* RO */
+#define ERS_R_CONFIG1 0x000Cu       /* RO */
+#define ERS_R_CTRL 0x0010u          /* RW */
+#define ERS_R_STATUS 0x0014u        /* RO */
+#define ERS_R_IRQ_STATUS 0x0020u    /* W1C */
+#define ERS_R_IRQ_ENABLE 0x0024u    /* RW */
+#define ERS_R_ERR_CAUSE 0x0028u     /* W1C */
+#define ERS_R_CQ_IRQ_STATUS 0x0030u /* W1C, bit q = queue q */
+#define ERS_R_CQ_IRQ_ENABLE 0x0034u /* RW, bit q = queue q */
+#define ERS_R_SCRATCH 0x0038u       /* RW */
+
+#define ERS_ID_VALUE 0x45525331u /* "ERS1" */
+#define ERS_VERSION_VALUE 0x00010000u
+
+/* CONFIG0 / CONFIG1: the build parameters (see the register map chapter). */
+#define ERS_CONFIG0_P_SHIFT 0
+#define ERS_CONFIG0_P_MASK 0xFFu
+#define ERS_CONFIG0_T_MAX_SHIFT 8
+#define ERS_CONFIG0_T_MAX_MASK 0xFFu
+#define ERS_CONFIG0_N_QUEUES_SHIFT 16
+#define ERS_CONFIG0_N_QUEUES_MASK 0xFu
+#define ERS_CONFIG0_N_SOLVERS_SHIFT 20
+#define ERS_CONFIG0_N_SOLVERS_MASK 0xFu
+#define ERS_CONFIG0_N_SLOTS_SHIFT 24
+#define ERS_CONFIG0_N_SLOTS_MASK 0xFu
+#define ERS_CONFIG0_N_PROFILES_SHIFT 28
+#define ERS_CONFIG0_N_PROFILES_MASK 0xFu
+#define ERS_CONFIG1_AXI_BYTES_SHIFT 0 /* AXI_DW / 8 */
+#define ERS_CONFIG1_AXI_BYTES_MASK 0xFFu
+#define ERS_CONFIG1_AXI_MAX_RD_SHIFT 8
+#define ERS_CONFIG1_AXI_MAX_RD_MASK 0xFFu
+#define ERS_CONFIG1_AXI_MAX_WR_SHIFT 16
+#define ERS_CONFIG1_AXI_MAX_WR_MASK 0xFFu
+#define ERS_CONFIG1_TRACE_LOG2_SHIFT 24 /* log2(TRACE_DEPTH) */
+#define ERS_CONFIG1_TRACE_LOG2_MASK 0xFFu
+
+#define ERS_CTRL_ENABLE (1u << 0)
+#define ERS_STATUS_IDLE (1u << 0)
+#define ERS_STATUS_HALTED (1u << 1)
+#define ERS_IRQ_ERROR (1u << 0)
+#define ERS_IRQ_HALT (1u << 1)
+#define ERS_N_ERR_CAUSES 4
+#define ERS_ERR_PROF_LOCKED (1u << 0) /* write to a locked or computing profile refused */
+#define ERS_ERR_PROF_BAD (1u << 1)    /* commit of a profile with invalid fields */
+#define ERS_ERR_JOB (1u << 2)         /* a job completed with an error status */
+#define ERS_ERR_TRACE_DROP (1u << 3)  /* a trace event was dropped */
+
+/* ------------------------------------------------------------------ queue q */
+#define ERS_QUEUE_STRIDE 0x40u
+#define ERS_Q_BASE(q) (ERS_RANGE_QUEUE + (unsigned)(q) * ERS_QUEUE_STRIDE)
+#define ERS_Q_SQ_BASE_LO 0x00u /* RW, bits 4:0 read as zero */
+#define ERS_Q_SQ_BASE_HI 0x04u /* RW */
+#define ERS_Q_SQ_SIZE 0x08u    /* RW, entries 2..65535 in bits 15:0 */
+#define ERS_Q_SQ_TAIL 0x0Cu    /* RW doorbell */
+#define ERS_Q_SQ_HEAD 0x10u    /* RO */
+#define ERS_Q_CQ_BASE_LO 0x14u /* RW, bits 3:0 read as zero */
+#define ERS_Q_CQ_BASE_HI 0x18u /* RW */
+#define ERS_Q_CQ_SIZE 0x1Cu    /* RW, entries 2..65535 in bits 15:0 */
+#define ERS_Q_CQ_HEAD 0x20u    /* RW doorbell */
+#define ERS_Q_CQ_TAIL 0x24u    /* RO */
+#define ERS_Q_CTRL 0x28u       /* RW: bit 0 enable, bit 1 abort (self-clearing) */
+#define ERS_Q_STATUS 0x2Cu     /* bit 0 active (RO), bit 1 abort done (W1C) */
+#define ERS_Q_WEIGHT 0x30u     /* RW, bits 7:0, reset 1 */
+#define ERS_Q_ADDR_EXT 0x34u   /* RW, bits 23:0 = address bits 63:40 */
+#define ERS_Q_COAL 0x38u       /* RW: 7:0 count, 31:16 timeout in core cycles */
+
+#define ERS_QCTRL_ENABLE (1u << 0)
+#define ERS_QCTRL_ABORT (1u << 1)
+#define ERS_QSTATUS_ACTIVE (1u << 0)
+#define ERS_QSTATUS_ABORT_DONE (1u << 1)
+#define ERS_Q_RING_MASK 0xFFFFu
+#define ERS_Q_SQ_BASE_LO_MASK 0xFFFFFFE0u
+#define ERS_Q_CQ_BASE_LO_MASK 0xFFFFFFF0u
+#define ERS_Q_WEIGHT_MASK 0xFFu
+#define ERS_Q_ADDR_EXT_MASK 0x00FFFFFFu
+#define ERS_Q_COAL_COUNT_SHIFT 0
+#define ERS_Q_COAL_COUNT_MASK 0xFFu
+#define ERS_Q_COAL_TIMEOUT_SHIFT 16
+#define ERS_Q_COAL_TIMEOUT_MASK 0xFFFFu
+
+/* ------------------------------------------------------------------ profile p */
+#define ERS_PROF_STRIDE 0x20u
+#define ERS_P_BASE(p) (ERS_RANGE_PROF + (unsigned)(p) * ERS_PROF_STRIDE)
+#define ERS_P_FIELD 0x00u  /* RW, bit 0: 0 GF(2^8), 1 GF(2^10) */
+#define ERS_P_N 0x04u      /* RW, bits 9:0 */
+#define ERS_P_K 0x08u      /* RW, bits 9:0 */
+#define ERS_P_FCR 0x0Cu    /* RW, bits 9:0 */
+#define ERS_P_PUNCT 0x10u  /* RW, bits 5:0 */
+#define ERS_P_COMMIT 0x14u /* WO, write 1 to check and compute */
+#define ERS_P_STATE 0x18u  /* RO: 1:0 state, 8 locked, 23:16 use count */
+
+#define ERS_P_FIELD_MASK 0x1u
+#define ERS_P_NKF_MASK 0x3FFu
+#define ERS_P_PUNCT_MASK 0x3Fu
+#define ERS_P_STATE_SHIFT 0
+#define ERS_P_STATE_MASK 0x3u
+#define ERS_P_STATE_LOCKED (1u << 8)
+#define ERS_P_STATE_USE_SHIFT 16
+#define ERS_P_STATE_USE_MASK 0xFFu
+#define ERS_PS_INVALID 0u
+#define ERS_PS_COMPUTING 1u
+#define ERS_PS_VALID 2u
+#define ERS_FIELD_GF8 0u
+#define ERS_FIELD_GF10 1u
+
+/* ------------------------------------------------------------------ descriptor (32 bytes) */
+#define ERS_DESC_BYTES 32u
+#define ERS_DESC_OPCODE_BYTE 0u /* bits 3:0 */
+#define ERS_DESC_OPCODE_MASK 0x0Fu
+#define ERS_DESC_COPIES_SHIFT 4 /* byte 0 bits 5:4 */
+#define ERS_DESC_COPIES_MASK 0x3u
+#define ERS_DESC_FLAG_BITMAP (1u << 6) /* byte 0 */
+#define ERS_DESC_FLAG_IRQ (1u << 7)    /* byte 0 */
+#define ERS_DESC_PROF_BYTE 1u          /* bits 2:0 */
+#define ERS_DESC_PROF_MASK 0x7u
+#define ERS_DESC_COUNT_BYTE 2u /* 16 bits */
+#define ERS_DESC_TAG_BYTE 4u   /* 16 bits */
+#define ERS_DESC_SRC0_BYTE 7u  /* 40-bit addresses */
+#define ERS_DESC_SRC1_BYTE 12u
+#define ERS_DESC_SRC2_BYTE 17u
+#define ERS_DESC_BMP_BYTE 22u
+#define ERS_DESC_DST_BYTE 27u
+#define ERS_DESC_ADDR_BYTES 5u
+
+#define ERS_OP_ENCODE 1u
+#define ERS_OP_DECODE 2u
+#define ERS_OP_COMBINE 3u
+
+/* ------------------------------------------------------------------ completion entry (16 B) */
+#define ERS_CPL_BYTES 16u
+#define ERS_CPL_TAG_BYTE 0u    /* 16 bits */
+#define ERS_CPL_STATUS_BYTE 2u /* 8 bits */
+#define ERS_CPL_QUEUE_BYTE 3u  /* bits 2:0 */
+#define ERS_CPL_QUEUE_MASK 0x7u
+#define ERS_CPL_SQHEAD_BYTE 4u /* 16 bits */
+#define ERS_CPL_NCW_BYTE 6u    /* 16 bits: codewords processed */
+#define ERS_CPL_NSYM_BYTE 8u   /* 32 bits: symbols corrected */
+#define ERS_CPL_NUNC_BYTE 12u  /* 16 bits: uncorrectable codewords */
+#define ERS_CPL_ERR_BYTE 14u   /* bits 1:0 resp, 4:2 stream, 5 write side */
+#define ERS_CPL_RESP_SHIFT 0
+#define ERS_CPL_RESP_MASK 0x3u
+#define ERS_CPL_STREAM_SHIFT 2
+#define ERS_CPL_STREAM_MASK 0x7u
+#define ERS_CPL_WRSIDE (1u << 5)
+#define ERS_CPL_PHASE_BYTE 15u
+#define ERS_CPL_PHASE (1u << 7)
+
+#define ERS_CPL_OK 0u
+#define ERS_CPL_BAD_OPCODE 1u
+#define ERS_CPL_BAD_COUNT 2u
+#define ERS_CPL_BAD_COPIES 3u
+#define ERS_CPL_BAD_PROFILE 4u
+#define ERS_CPL_READ_ERROR 5u
+#define ERS_CPL_WRITE_ERROR 6u
+#define ERS_CPL_ABORTED 7u
+
+/* ------------------------------------------------------------------ status record (8 bytes) */
+#define ERS_REC_BYTES 8u
+#define ERS_REC_CW_IDX_BYTE 0u /* 16 bits */
+#define ERS_REC_NERR_BYTE 2u
+#define ERS_REC_NERA_BYTE 3u
+#define ERS_REC_FLAGS_BYTE 4u /* bit 0 uncorrectable, bits 3:1 reason */
+#define ERS_REC_UNC (1u << 0)
+#define ERS_REC_REASON_SHIFT 1
+#define ERS_REC_REASON_MASK 0x7u
+
+#define ERS_UNC_NONE 0u
+#define ERS_UNC_ERASURE_OVF 1u
+#define ERS_UNC_DEGREE_FAIL 2u
+#define ERS_UNC_ROOT_COUNT 3u
+#define ERS_UNC_DISCARDED 4u
+
+/* ------------------------------------------------------------------ AXI identifiers */
+#define ERS_RS_DESC 0u
+#define ERS_RS_BITMAP 1u
+#define ERS_RS_COPY0 2u
+#define ERS_RS_COPY1 3u
+#define ERS_RS_COPY2 4u
+#define ERS_WC_DATA 0u
+#define ERS_WC_STATUS 1u
+#define ERS_WC_CPL 2u
+
+#endif /* ERS_REGS_H */
