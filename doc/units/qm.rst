@@ -1,0 +1,272 @@
+Queue manager (ers_qm)
+======================
+
+Function
+--------
+
+``ers_qm`` serves ``N_QUEUES`` submission rings (SQ) of 32-byte descriptors and completion
+rings (CQ) of 16-byte entries in host memory. It prefetches descriptors, chooses the next job
+by weighted round-robin, checks the descriptor, dispatches the job into one of ``N_JOBS`` = 4
+job slots (profile lock, read and write commands, the job to the packer), follows the job's
+completion events, and writes its completion entry in submission order within its queue. It
+owns the queue registers and runs queue aborts. Prefetch, dispatch, command issue and retire
+run concurrently: a job is fetched and dispatched while others are in flight.
+
+Structure
+---------
+
+===============  ============================================================================
+block            function
+===============  ============================================================================
+ers_qm_regs      queue registers, register bus answer, abort request and abort done
+ers_qm_fetch     descriptor fetch commands, descriptor assembly, prefetch RAM, SQ head
+ers_qm_disp      weighted round-robin, CQ reservation, descriptor checks, profile lock,
+                 length and address arithmetic (``ers_qm_mul`` multipliers)
+ers_qm_issue     per-slot command records; read, data write, status write and job outputs
+ers_qm_jobtab    job table and retire table: per-slot state, completion events, order, errors
+ers_qm_cpl       completion entry writer, CQ tail, interrupt coalescing, ``err_job``
+ers_qm_pkg       sizes and the internal records (prefetch entry, dispatch result, entry)
+===============  ============================================================================
+
+Queue registers
+---------------
+
+The offsets are those of ``ers_reg_pkg`` (queue ``q`` at ``0x1000 + q*0x40``). The bus address
+is the full 16-bit offset; an address outside the queue range, of a queue ``>= N_QUEUES``,
+offset ``0x3C`` or not 32-bit aligned answers ``err``. Byte strobes apply to every write.
+
+* ``SQ_BASE_LO/HI``, ``SQ_SIZE``, ``CQ_BASE_LO/HI``, ``CQ_SIZE``: refused (``err``, no effect)
+  while the queue is enabled or active. A size below 2 is refused. Writing ``SQ_SIZE`` clears
+  the SQ tail and, with it, the engine's SQ head and fetch pointer; writing ``CQ_SIZE`` clears
+  the CQ head, tail and reservation pointer and sets the phase to 1. Reset sizes are 0: a queue
+  whose rings were never sized does not fetch or dispatch.
+* ``SQ_TAIL`` and ``CQ_HEAD`` doorbells: a value not below the ring size is refused.
+* ``SQ_HEAD`` (the descriptors accepted) and ``CQ_TAIL`` (the entries landed) are read-only; a
+  write is ignored.
+* ``Q_CTRL``: bit 0 enable; writing bit 1 starts an abort, clears the enable and reads as 1
+  until the abort is done (a write with both bits set aborts).
+* ``Q_STATUS``: bit 0 active, the queue holds accepted work (a descriptor prefetched or being
+  fetched, a job in flight or a completion entry not yet landed); bit 1 abort done, cleared by
+  writing 1 (under its byte strobe); a set wins over a clear in one cycle.
+* ``WEIGHT`` (reset 1; 0 counts as 1), ``ADDR_EXT`` (bits 63:40 of the five descriptor
+  addresses, sampled at the dispatch grant), ``COAL`` (bits 7:0 count, 31:16 timeout).
+
+A queue works while ``eng_enable`` (global ``CTRL.ENABLE``) and its enable are set: it fetches
+and dispatches. Disabling stops both; jobs in flight complete and prefetched descriptors stay
+until the queue is enabled again. The answer comes one cycle after ``req`` rises (registered
+``ack``, ``rdata``, ``err``); a write takes effect at that edge.
+
+Descriptor prefetch
+-------------------
+
+Each queue has ``PF_DEPTH`` = 4 prefetch entries in one 1R1W RAM (``N_QUEUES x 4`` entries of
+275 bits: descriptor, SQ head after it, failed-fetch flag and response). A queue with at least
+``FETCH_MIN`` = 2 free entries (held and in flight counted) and unfetched descriptors
+(``fetch pointer != SQ tail``) requests a refill. The command generator takes one queue at a
+time by round robin and computes over four cycles (one adder level per stage): the descriptors
+available ``(tail - fptr) mod size``, the distance to the ring wrap ``size - fptr``, the
+distance to the next 4 KB boundary ``128 - addr[11:5]`` (the base is 32-byte aligned, so a
+descriptor never crosses it) and the free entries; the burst is the smallest of them (1 to 4
+descriptors). The command (``RS_DESC``, slot 0, ``base + fptr*32``, ``n*32`` bytes) is offered
+to the read command issuer; when it is taken the entries are reserved, the fetch pointer moves
+and the command is queued (up to ``FQ_DEPTH`` = 8 outstanding). One command every five cycles;
+several are outstanding at once.
+
+Because entries are reserved at the command, the descriptor data are always accepted:
+``desc_rd.ready`` is high except while a command cut short is closed. The beats (2 per
+descriptor at 128 bits, 8 at 32 bits; bus-aligned, since descriptors are) are assembled in a
+register and the descriptor is written to the RAM with its last beat; then the SQ head
+advances: the descriptor is accepted. A beat with ``RRESP`` SLVERR or DECERR marks the
+descriptor's fetch failed. If ``last`` comes before the expected final beat, the descriptor in
+progress and the command's remaining descriptors are written as failed fetches (SLVERR), one
+per cycle, with ``ready`` low; each of them is accepted and completes as a read error.
+
+Arbitration and dispatch
+------------------------
+
+==========  ==========================================================================
+stage       work
+==========  ==========================================================================
+D0          ``ers_wrr_arb`` over the eligible queues; the grant pops the queue's oldest
+            prefetch entry (RAM read), takes the lowest free slot, reserves the next CQ
+            entry (index and phase kept in the slot)
+D1          the RAM output is registered
+D2          checks; a profile in ``PS_COMPUTING`` holds D2; result to the job table; a
+            passing job raises ``prof_lock.acq`` and writes its command header
+D3, D4      ``count x cw_bytes`` and ``count x msg_bytes`` (encode) or ``count x
+            bmp_bytes`` (bitmap): two 8 x 11 partial products, then their sum
+D5          ``roundup16(count x cw_bytes)``
+D6, D7      status record address: low 32-bit sum with carry, then the high word; D7
+            writes the lengths and queues the slot for command issue
+==========  ==========================================================================
+
+A queue is eligible (registered) when it has a prefetched descriptor, its CQ credit allows one
+more entry, its CQ is sized, and it is enabled with ``eng_enable`` or aborting; a free slot is
+required for any grant. The credit is the ring-full test on the reservation pointer: the entry
+after the next reserved one must not be the software head. Every job holds its reservation from
+the grant until its entry has landed, so jobs in flight plus CQ occupancy stay below the CQ
+size and a completion never waits for CQ space. D0 grants only while D1 and D2 are empty, so
+the registered eligibility always reflects the previous grant: one dispatch every three cycles
+(one-codeword jobs need one per 16). The weighted round-robin gives a queue up to ``WEIGHT``
+consecutive grants while it stays eligible.
+
+Checks, in priority order: failed fetch (``CPL_READ_ERROR``, stream ``RS_DESC``, the fetch's
+response, tag 0), queue aborting or slot marked aborted (``CPL_ABORTED``), opcode not encode,
+decode or combine (``CPL_BAD_OPCODE``), count 0 (``CPL_BAD_COUNT``), combine with copies not 2
+or 3 (``CPL_BAD_COPIES``), profile index ``>= N_PROFILES``, state not ``PS_VALID`` or
+``n-k > 2*T_MAX`` (``CPL_BAD_PROFILE``). A failed check gives a job without traffic: it keeps
+its slot and CQ reservation, issues nothing, and completes with its status when its turn in the
+queue comes. The copies field is ignored for encode and decode jobs (``copies = 1`` in
+``job_t``); the bitmap flag is ignored for encode jobs. The lock is raised in the cycle the
+profile is seen valid, so no profile write can slip between the check and the lock; it is
+released one cycle after the slot is freed.
+
+Command issue
+-------------
+
+``ers_qm_issue`` keeps each slot's command record (``job_t`` from D2, lengths and the status
+address from D7) and four slot FIFOs of depth ``N_JOBS`` (one entry per slot at most, so they
+never overflow), one per output, each with its own output register, so a stalled output never
+holds the others:
+
+* ``rdcmd``: per job, in order, copy 0 (``src0``, ``count x cw_bytes``, or ``count x
+  msg_bytes`` for encode), copy 1 and copy 2 (``count x cw_bytes``, combine with two or three
+  copies), bitmap (``count x bmp_bytes``, when flagged); one command per cycle. Descriptor
+  fetch commands share ``rdcmd`` and take precedence (at most one every five cycles);
+* ``data_wcmd``: ``dst``, ``count x cw_bytes``;
+* ``status_wcmd`` (decode and combine): ``dst + roundup16(count x cw_bytes)``, ``count x 8``;
+* ``job``: the ``job_t``.
+
+Once a job has passed its checks all its commands are issued, even if the job fails or is
+aborted meanwhile: the read engine, packer and write engine act on ``jobstat.failed`` for the
+slot, and every command still gets its completion. The next job's read commands are issued as
+soon as a slot is free, while the previous jobs run.
+
+Job table and retire
+--------------------
+
+Per slot, control state (reset): busy, characterised (D2 done), profile lock held, failed,
+aborted, ``out_done`` seen, last status record seen, read commands outstanding (0 to 4),
+write commands outstanding (0 to 2), and the order mask (earlier jobs of the same queue whose
+entries are not yet taken). Data (no reset, written at allocation and D2): queue, CQ index and
+phase, tag, SQ head, interrupt request, opcode, profile, count, status, error response, stream
+and write side, codewords processed, symbols corrected, uncorrectable count.
+
+The completion inputs (``out_done``, ``rddone`` except ``RS_DESC``, ``wrdone`` except
+``WC_CPL``, handshakes on ``rec``) pass one register stage together, so their order is kept:
+a job's last status record is counted before the status write's ``wrdone``, which follows it.
+A slot is finished when it is characterised, no read or write command is outstanding,
+``out_done`` has come (jobs with traffic) and the status record of its last codeword
+(``ctx.last_cw``) has come (decode and combine jobs). Records with ``ctx.discard`` or reason
+``UNC_DISCARDED`` are not counted; the others count a processed codeword, and add
+``n_errors + n_erasures`` to the symbols corrected when correctable or one to the uncorrectable
+count. An encode job reports ``count`` codewords when it succeeds, 0 otherwise.
+
+A finished slot with an empty order mask is ready; the completion writer takes one ready slot
+per cycle (round robin). The take frees the slot, clears the slot's bit in every order mask and
+clears its failed state: all traffic of the job has completed, and the completion write that
+follows must not be treated as the failed job's traffic.
+
+Completion entries and events
+-----------------------------
+
+C0 take, C1 low address word (``CQ base + index x 16``, with carry), C2 high word, C3 the write
+command on ``cpl_wcmd`` (16 bytes, channel ``WC_CPL``) and the entry's beats on ``cpl_wdata``
+(one at 128 bits, four at 32) together. C3 takes the next entry only when both handshakes of the
+previous one are done (registered valids, so the data mover's ready does not reach the take):
+one entry every two cycles. Issued entries are remembered in order (up to ``CPL_OUTST`` = 8);
+the ``WC_CPL`` wrdones come in command order, so each one advances the CQ tail of the oldest
+entry's queue. Then, if the descriptor asked for an interrupt (descriptor bit 7; a failed fetch
+counts as asking), the entry counts toward the queue's coalescing: ``cq_event[q]`` pulses when
+``max(COUNT, 1)`` entries are pending or, with fewer, ``TIMEOUT`` cycles after the first
+pending one landed (``TIMEOUT = 0``: at once). ``err_job`` pulses when an entry with an error
+status lands, or when an entry's own write had an error response (it still counts as
+written).
+
+The entry (``CPL_*`` positions of ``ers_pkg``): tag, status, queue, SQ head after the
+descriptor's acceptance, codewords processed, symbols corrected, uncorrectable codewords,
+and, for ``CPL_READ_ERROR`` and ``CPL_WRITE_ERROR`` only, the response, the stream (the read
+stream, or the write channel for a write error) and the write flag; phase bit 127, 1 on the
+first pass over the ring.
+
+Errors and abort
+----------------
+
+Built:
+
+* ``rddone`` with SLVERR or DECERR marks the slot failed (``jobstat.failed``) and, if its
+  status is still OK, records ``CPL_READ_ERROR`` with the response and the stream; ``wrdone``
+  likewise records ``CPL_WRITE_ERROR`` with the channel and the write flag. The first error or
+  abort of a job wins; read before write before abort in one cycle.
+* Failed descriptor fetches and commands cut short, as above.
+* Queue abort: the abort stops fetching at once (commands already taken are completed and
+  their descriptors accepted); every busy slot of the queue that is not finished is marked
+  failed and aborted and completes as ``CPL_ABORTED`` when its outstanding commands, its
+  ``out_done`` and its last record have come, that is after its traffic has drained and its
+  codewords have left the pipeline; prefetched descriptors of the queue are dispatched as jobs
+  without traffic and complete as ``CPL_ABORTED``; jobs already finished keep their status.
+  When nothing accepted is left of the queue (no prefetched or in-flight descriptor, every
+  reserved CQ entry landed) abort done is set and the abort bit clears. Descriptors not yet
+  fetched stay in the ring; the queue stays disabled until software enables it again.
+
+Consequences: an abort needs CQ space for the completions it produces (software must keep
+consuming), and it does not cut the wait of a job that already has traffic.
+
+Contract with the data mover: descriptor fetch commands carry slot 0 and completion writes the
+slot of their job, but neither belongs to a job's traffic: the read engine must not apply
+``jobstat.failed`` to ``RS_DESC`` commands, nor the write engine to ``WC_CPL`` commands (the
+queue manager clears a slot's failed state when it frees the slot, before the completion write
+of the failed job is issued).
+
+State and buffers
+-----------------
+
+==============================  ==============================================================
+state machine                   states
+==============================  ==============================================================
+fetch command generator         IDLE, CALC, SAT, MIN, OFFER (one command in preparation)
+descriptor arrival              beat and descriptor counters, flush flag (cut command)
+dispatch pipeline               valid bits D1-D7, D2 may hold
+read command sequencer          current slot and the mask of its commands still to go
+completion writer               valid bits C1, C2, the C3 output valids
+queue abort (per queue)         idle, aborting, done (sticky until cleared)
+job slot (per slot)             free, allocated, characterised, finished; taken frees it
+==============================  ==============================================================
+
+=============================================  ===============  ===============
+buffer                                         enterprise       boot
+=============================================  ===============  ===============
+prefetch RAM (1R1W)                            32 x 275 bits    8 x 275 bits
+descriptor assembly register                   128 bits         224 bits
+fetch commands outstanding (FIFO)              8                8
+job table and command records                  4 slots          4 slots
+slot FIFOs (rdcmd, data, status, job)          4 x 4            4 x 4
+completion entries awaiting wrdone (FIFO)      8                8
+=============================================  ===============  ===============
+
+Latency and throughput
+----------------------
+
+* Descriptor's last beat to dispatch grant: 2 cycles (idle dispatcher).
+* Grant to check result and lock: 2 cycles; to the data write command and the job: 9 cycles;
+  to the first read command: 10 cycles.
+* Last completion event of a job to its entry's write command: 5 cycles.
+* Entry's ``wrdone`` to CQ tail and ``cq_event``: 2 cycles.
+* One dispatch every three cycles, one entry written every two cycles, one read command per
+  cycle.
+
+The table limits the jobs in flight to four; a one-codeword job holds its slot from the grant
+to the take of its entry, so a short job's rate is four per slot lifetime.
+
+Checkers
+--------
+
+``dv/sva/ers_qm_bind.sv`` binds valid/ready checkers on ``rdcmd``, ``desc_rd``, ``data_wcmd``,
+``status_wcmd``, ``cpl_wcmd``, ``cpl_wdata`` and ``job``, one-hot checkers on the three
+arbiters (dispatch, fetch, completion), and ``ers_qm_chk``: completion events only for busy
+slots and within their expected counts; order masks over busy slots only; entries taken oldest
+first per queue (against an allocation sequence kept in the checker); per queue, reservations
+plus CQ occupancy below the ring size (counted in the checker from allocations and landings);
+prefetch entries held plus in flight within the buffer; descriptor data and completion landings
+only with an outstanding command; the lock raised only for a valid profile; ``failed`` only on
+busy slots; ``eng_idle`` only with no busy slot.

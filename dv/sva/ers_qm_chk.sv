@@ -1,0 +1,200 @@
+// ers_qm_chk: checker bound into ers_qm (job table, retire order, credits, prefetch, lock).
+// Checks, outside reset: completion events (rddone, wrdone, out_done, status records) only for
+// busy slots and never past the counts the slot expects; the order mask names only busy slots
+// of the same queue; a completion entry is taken only for the oldest unwritten job of its
+// queue (by an allocation sequence kept here); per queue, reserved and unconsumed CQ entries
+// stay below the ring size (counted here from allocations and landings, independently of the
+// design's pointers); prefetch entries held and in flight never exceed the buffer; descriptor
+// data and completion landings only with a matching outstanding command; the profile lock is
+// raised only for a valid profile; failed only on busy slots; eng_idle only with no busy slot.
+module ers_qm_chk
+  import ers_pkg::*;
+  import ers_qm_pkg::*;
+#(
+    parameter int N_QUEUES   = 8,
+    parameter int N_PROFILES = 8
+) (
+    input logic                                       clk,
+    input logic                                       rst,
+    // job table state
+    input logic        [    N_JOBS-1:0]               busy,
+    input logic        [    N_JOBS-1:0]               info_vld,
+    input logic        [    N_JOBS-1:0][   RDP_W-1:0] rd_pend,
+    input logic        [    N_JOBS-1:0][   WRP_W-1:0] wr_pend,
+    input logic        [    N_JOBS-1:0]               out_seen,
+    input logic        [    N_JOBS-1:0]               rec_seen,
+    input logic        [    N_JOBS-1:0][  N_JOBS-1:0] wait_mask,
+    input logic        [    N_JOBS-1:0][ QUEUE_W-1:0] qidx,
+    input logic        [    N_JOBS-1:0]               failed,
+    // registered completion events as the table applies them
+    input logic                                       ev_rd_v,
+    input logic        [     JOB_W-1:0]               ev_rd_slot,
+    input logic                                       ev_wr_v,
+    input logic        [     JOB_W-1:0]               ev_wr_slot,
+    input logic                                       ev_od_v,
+    input logic        [     JOB_W-1:0]               ev_od_slot,
+    input logic                                       ev_rec_v,
+    input logic        [     JOB_W-1:0]               ev_rec_slot,
+    // allocation and completion take
+    input logic                                       alloc_valid,
+    input logic        [     JOB_W-1:0]               alloc_slot,
+    input logic        [   QUEUE_W-1:0]               alloc_queue,
+    input logic                                       cpl_take,
+    input logic        [     JOB_W-1:0]               cpl_slot,
+    // completion ring state and landings
+    input logic        [  N_QUEUES-1:0][  RING_W-1:0] cq_size,
+    input logic        [  N_QUEUES-1:0][  RING_W-1:0] cq_head,
+    input logic        [  N_QUEUES-1:0][  RING_W-1:0] cq_tail,
+    input logic        [  N_QUEUES-1:0]               cq_reset,
+    input logic                                       land_v,
+    input logic        [   QUEUE_W-1:0]               land_q,
+    input logic                                       if_valid,
+    // prefetch
+    input logic        [  N_QUEUES-1:0][PF_CNT_W-1:0] pf_count,
+    input logic        [  N_QUEUES-1:0][PF_CNT_W-1:0] pf_inflight,
+    input logic                                       desc_beat,
+    input logic                                       fq_valid,
+    input logic                                       desc_last,
+    input logic                                       desc_final,   // expected last beat
+    // profile lock
+    input logic                                       acq_valid,
+    input logic        [    PROF_W-1:0]               acq_prof,
+    input prof_state_e [N_PROFILES-1:0]               prof_state,
+    // engine idle
+    input logic                                       eng_idle
+);
+  localparam int SEQ_W = 16;
+  localparam int OUT_W = RING_W + 1;
+
+  logic [N_JOBS-1:0][SEQ_W-1:0] seq;  // allocation order of each slot
+  logic [SEQ_W-1:0] seq_next;
+  logic [N_QUEUES-1:0][OUT_W-1:0] outstanding;  // reserved, not landed
+  logic [N_QUEUES-1:0][RING_W-1:0] occupancy;  // landed, not consumed
+  logic take_oldest;
+  logic acq_ok;
+
+  // ---------------------------------------------------------------- reference bookkeeping
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      seq_next <= '0;
+    end else if (alloc_valid) begin
+      seq_next <= seq_next + SEQ_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < N_JOBS; s++) begin
+      if (alloc_valid && alloc_slot == JOB_W'(s)) seq[s] <= seq_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outstanding <= '0;
+    end else begin
+      for (int q = 0; q < N_QUEUES; q++) begin
+        outstanding[q] <= outstanding[q] + OUT_W'(alloc_valid && alloc_queue == QUEUE_W'(q)) -
+            OUT_W'(land_v && land_q == QUEUE_W'(q));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < N_QUEUES; q++) begin
+      occupancy[q] = (cq_tail[q] >= cq_head[q]) ? cq_tail[q] - cq_head[q] :
+          cq_tail[q] + cq_size[q] - cq_head[q];
+    end
+  end
+
+  always_comb begin
+    take_oldest = 1'b1;
+    for (int s = 0; s < N_JOBS; s++) begin
+      if (busy[s] && JOB_W'(s) != cpl_slot && qidx[s] == qidx[cpl_slot] &&
+          (seq[s] - seq[cpl_slot]) >= (SEQ_W'(1) << (SEQ_W - 1))) begin
+        take_oldest = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    acq_ok = 1'b0;
+    for (int p = 0; p < N_PROFILES; p++) begin
+      if (acq_prof == PROF_W'(p) && prof_state[p] == PS_VALID) acq_ok = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------- completion events
+  a_rd_busy :
+  assert property (@(posedge clk) disable iff (rst)
+      ev_rd_v |-> busy[ev_rd_slot] && info_vld[ev_rd_slot] && rd_pend[ev_rd_slot] != '0)
+  else $error("ers_qm: rddone for a slot with no read command outstanding");
+
+  a_wr_busy :
+  assert property (@(posedge clk) disable iff (rst)
+      ev_wr_v |-> busy[ev_wr_slot] && info_vld[ev_wr_slot] && wr_pend[ev_wr_slot] != '0)
+  else $error("ers_qm: wrdone for a slot with no write command outstanding");
+
+  a_od_busy :
+  assert property (@(posedge clk) disable iff (rst)
+      ev_od_v |-> busy[ev_od_slot] && info_vld[ev_od_slot] && !out_seen[ev_od_slot])
+  else $error("ers_qm: out_done for a slot that expects none");
+
+  a_rec_busy :
+  assert property (@(posedge clk) disable iff (rst)
+      ev_rec_v |-> busy[ev_rec_slot] && info_vld[ev_rec_slot] && !rec_seen[ev_rec_slot])
+  else $error("ers_qm: status record for a slot that expects none");
+
+  // ---------------------------------------------------------------- retire order
+  for (genvar s = 0; s < N_JOBS; s++) begin : g_slot
+    a_mask_busy :
+    assert property (@(posedge clk) disable iff (rst) (wait_mask[s] & ~busy) == '0)
+    else $error("ers_qm: order mask of slot %0d names a free slot", s);
+
+    a_failed_busy :
+    assert property (@(posedge clk) disable iff (rst) failed[s] |-> busy[s])
+    else $error("ers_qm: slot %0d failed while free", s);
+  end
+
+  a_take_busy :
+  assert property (@(posedge clk) disable iff (rst) cpl_take |-> busy[cpl_slot])
+  else $error("ers_qm: completion taken for a free slot");
+
+  a_take_oldest :
+  assert property (@(posedge clk) disable iff (rst) cpl_take |-> take_oldest)
+  else $error("ers_qm: completion entry out of submission order");
+
+  // ---------------------------------------------------------------- credits and rings
+  for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue
+    a_cq_credit :
+    assert property (@(posedge clk) disable iff (rst || cq_reset[q])
+        cq_size[q] > RING_W'(1) |-> (OUT_W'(occupancy[q]) + outstanding[q]) < OUT_W'(cq_size[q]))
+    else $error("ers_qm: queue %0d: CQ entries reserved beyond the ring", q);
+
+    a_pf_room :
+    assert property (@(posedge clk) disable iff (rst)
+        ({1'b0, pf_count[q]} + {1'b0, pf_inflight[q]}) <= (PF_CNT_W + 1)'(PF_DEPTH))
+    else $error("ers_qm: queue %0d: prefetch buffer overfilled", q);
+  end
+
+  a_land_inflight :
+  assert property (@(posedge clk) disable iff (rst) land_v |-> if_valid)
+  else $error("ers_qm: completion wrdone with no completion write outstanding");
+
+  a_desc_cmd :
+  assert property (@(posedge clk) disable iff (rst) desc_beat |-> fq_valid)
+  else $error("ers_qm: descriptor data with no fetch command outstanding");
+
+  a_desc_last :
+  assert property (@(posedge clk) disable iff (rst) desc_beat && desc_final |-> desc_last)
+  else $error("ers_qm: descriptor command longer than requested");
+
+  // ---------------------------------------------------------------- lock and idle
+  a_acq_valid :
+  assert property (@(posedge clk) disable iff (rst) acq_valid |-> acq_ok)
+  else $error("ers_qm: profile lock raised for a profile that is not valid");
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (rst) eng_idle |-> busy == '0)
+  else $error("ers_qm: idle with a busy job slot");
+
+endmodule

@@ -1,0 +1,320 @@
+// ers_qm: queue manager. N_QUEUES submission rings of 32-byte descriptors and completion rings
+// of 16-byte entries; descriptor prefetch (ers_qm_fetch), weighted round-robin dispatch with
+// the descriptor checks (ers_qm_disp), command issue (ers_qm_issue), the job and retire table
+// of N_JOBS slots (ers_qm_jobtab), completion writes with coalesced events (ers_qm_cpl) and the
+// queue registers (ers_qm_regs). All of them run concurrently: a job is fetched, dispatched,
+// issued and retired while others are in flight.
+// Latency (idle engine, no stalls): descriptor's last beat to dispatch grant two cycles; grant
+// to the job and the data write command nine cycles, to the first read command ten; a job's
+// last completion event to its entry's write command five cycles; the entry's wrdone to CQ tail
+// and cq_event two cycles. Throughput: one dispatch every three cycles, one completion entry
+// every two cycles, one read command per cycle.
+// Handshakes: valid/ready on rdcmd, desc_rd, data_wcmd, status_wcmd, cpl_wcmd, cpl_wdata and
+// job, all outputs from registers; rddone, wrdone, out_done and rec are monitored pulses.
+module ers_qm
+  import ers_pkg::*;
+  import ers_qm_pkg::*;
+#(
+    parameter int N_QUEUES   = 8,
+    parameter int AXI_DW     = 128,
+    parameter int P          = 16,
+    parameter int T_MAX      = 16,
+    parameter int N_PROFILES = 8
+) (
+    input  logic                             clk,
+    input  logic                             rst,
+    // register bus (queue range)
+           ers_regbus_if.unit                bus,
+    // engine control and status
+    input  logic                             eng_enable,
+    output logic                             eng_idle,
+    output logic              [N_QUEUES-1:0] cq_event,
+    output logic                             err_job,
+    // read commands, descriptor data, read completions
+           ers_rdcmd_if.src                  rdcmd,
+           ers_rddata_if.dst                 desc_rd,
+           ers_rddone_if.dst                 rddone,
+    // write commands, completion entry data, write completions
+           ers_wrcmd_if.src                  data_wcmd,
+           ers_wrcmd_if.src                  status_wcmd,
+           ers_wrcmd_if.src                  cpl_wcmd,
+           ers_wrdata_if.src                 cpl_wdata,
+           ers_wrdone_if.dst                 wrdone,
+    // output merge: last codeword of a job passed
+           ers_evt_if.dst                    out_done,
+    // jobs to the packer, per-slot failed state, status records
+           ers_job_if.src                    job,
+           ers_jobstat_if.src                jobstat,
+           ers_rec_if.mon                    rec,
+    // profile lock and profile table
+           ers_prof_if.lock                  prof_lock,
+           ers_prof_if.user                  prof
+);
+  if (N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param0
+    $fatal(1, "ers_qm: N_QUEUES must be 1..8");
+  end
+  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128) begin : g_bad_param1
+    $fatal(1, "ers_qm: AXI_DW must be 32, 64 or 128");
+  end
+  if (P < 1 || T_MAX < 1 || N_PROFILES < 1 || N_PROFILES > 8) begin : g_bad_param2
+    $fatal(1, "ers_qm: P and T_MAX must be positive, N_PROFILES 1..8");
+  end
+
+  // ---------------------------------------------------------------- queue configuration
+  logic      [N_QUEUES-1:0][  ADDR_W-1:0] sq_base;
+  logic      [N_QUEUES-1:0][  RING_W-1:0] sq_size;
+  logic      [N_QUEUES-1:0][  RING_W-1:0] sq_tail;
+  logic      [N_QUEUES-1:0][  ADDR_W-1:0] cq_base;
+  logic      [N_QUEUES-1:0][  RING_W-1:0] cq_size;
+  logic      [N_QUEUES-1:0][  RING_W-1:0] cq_head;
+  logic      [N_QUEUES-1:0]               sq_reset;
+  logic      [N_QUEUES-1:0]               cq_reset;
+  logic      [N_QUEUES-1:0]               q_enable;
+  logic      [N_QUEUES-1:0]               q_aborting;
+  logic      [N_QUEUES-1:0]               abort_start;
+  logic      [N_QUEUES-1:0][         7:0] weight;
+  logic      [N_QUEUES-1:0][        23:0] addr_ext;
+  logic      [N_QUEUES-1:0][         7:0] coal_count;
+  logic      [N_QUEUES-1:0][        15:0] coal_timeout;
+
+  // ---------------------------------------------------------------- engine state
+  logic      [N_QUEUES-1:0][  RING_W-1:0] sq_head;
+  logic      [N_QUEUES-1:0][  RING_W-1:0] cq_tail;
+  logic      [N_QUEUES-1:0][  RING_W-1:0] resv_ptr;
+  logic      [N_QUEUES-1:0][PF_CNT_W-1:0] pf_count;
+  logic      [N_QUEUES-1:0][PF_CNT_W-1:0] pf_inflight;
+  logic      [N_QUEUES-1:0]               q_quiet;
+  logic      [N_QUEUES-1:0]               q_run;
+  logic      [N_QUEUES-1:0]               fetch_en;
+  logic                                   fetch_busy;
+  logic                                   issue_busy;
+  logic                                   cpl_busy;
+
+  // ---------------------------------------------------------------- fetch to dispatch
+  logic                                   fcmd_valid;
+  logic                                   fcmd_take;
+  logic      [  ADDR_W-1:0]               fcmd_addr;
+  logic      [   LEN_W-1:0]               fcmd_len;
+  logic                                   pop_valid;
+  logic      [ QUEUE_W-1:0]               pop_q;
+  pf_entry_t                              pop_entry;
+
+  // ---------------------------------------------------------------- dispatch to table, issue
+  logic      [  N_JOBS-1:0]               slot_busy;
+  logic      [  N_JOBS-1:0]               slot_aborted;
+  logic                                   alloc_valid;
+  logic      [   JOB_W-1:0]               alloc_slot;
+  logic      [ QUEUE_W-1:0]               alloc_queue;
+  logic      [  RING_W-1:0]               alloc_cq_idx;
+  logic                                   alloc_phase;
+  logic                                   info_valid;
+  logic      [   JOB_W-1:0]               info_slot;
+  jt_info_t                               info;
+  logic                                   hdr_valid;
+  job_t                                   hdr_job;
+  logic                                   len_valid;
+  logic      [   JOB_W-1:0]               len_slot;
+  logic      [   LEN_W-1:0]               len_cw;
+  logic      [   LEN_W-1:0]               len_src;
+  logic      [   LEN_W-1:0]               len_bmp;
+  logic      [   LEN_W-1:0]               len_st;
+  logic      [  ADDR_W-1:0]               st_addr;
+
+  // ---------------------------------------------------------------- table to writer
+  logic      [  N_JOBS-1:0]               cpl_ready;
+  logic                                   cpl_take;
+  logic      [   JOB_W-1:0]               cpl_slot;
+  cpl_info_t                              cpl_info;
+
+  // ---------------------------------------------------------------- queue state
+  // A ring of fewer than two entries is not configured: the queue neither fetches nor
+  // dispatches. A queue is quiet when nothing accepted is left: no descriptor prefetched or being
+  // fetched, and every reserved CQ entry has landed (the reservation pointer equals the tail).
+  always_comb begin
+    for (int q = 0; q < N_QUEUES; q++) begin
+      q_quiet[q] = (pf_count[q] == '0) && (pf_inflight[q] == '0) && (resv_ptr[q] == cq_tail[q]);
+      q_run[q] = eng_enable && q_enable[q];
+      fetch_en[q] = q_run[q] && !q_aborting[q] && (sq_size[q] > RING_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      eng_idle <= 1'b1;
+    end else begin
+      eng_idle <= (q_quiet == '1) && !fetch_busy && !issue_busy && !cpl_busy;
+    end
+  end
+
+  // ---------------------------------------------------------------- blocks
+  ers_qm_regs #(
+      .N_QUEUES(N_QUEUES)
+  ) u_regs (
+      .clk         (clk),
+      .rst         (rst),
+      .bus         (bus),
+      .sq_head     (sq_head),
+      .cq_tail     (cq_tail),
+      .q_quiet     (q_quiet),
+      .sq_base     (sq_base),
+      .sq_size     (sq_size),
+      .sq_tail     (sq_tail),
+      .cq_base     (cq_base),
+      .cq_size     (cq_size),
+      .cq_head     (cq_head),
+      .sq_reset    (sq_reset),
+      .cq_reset    (cq_reset),
+      .q_enable    (q_enable),
+      .q_aborting  (q_aborting),
+      .abort_start (abort_start),
+      .weight      (weight),
+      .addr_ext    (addr_ext),
+      .coal_count  (coal_count),
+      .coal_timeout(coal_timeout)
+  );
+
+  ers_qm_fetch #(
+      .N_QUEUES(N_QUEUES),
+      .AXI_DW  (AXI_DW)
+  ) u_fetch (
+      .clk        (clk),
+      .rst        (rst),
+      .sq_base    (sq_base),
+      .sq_size    (sq_size),
+      .sq_tail    (sq_tail),
+      .sq_reset   (sq_reset),
+      .fetch_en   (fetch_en),
+      .fcmd_valid (fcmd_valid),
+      .fcmd_take  (fcmd_take),
+      .fcmd_addr  (fcmd_addr),
+      .fcmd_len   (fcmd_len),
+      .desc_rd    (desc_rd),
+      .sq_head    (sq_head),
+      .pf_count   (pf_count),
+      .pf_inflight(pf_inflight),
+      .fetch_busy (fetch_busy),
+      .pop_valid  (pop_valid),
+      .pop_q      (pop_q),
+      .pop_entry  (pop_entry)
+  );
+
+  ers_qm_disp #(
+      .N_QUEUES  (N_QUEUES),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_disp (
+      .clk         (clk),
+      .rst         (rst),
+      .q_run       (q_run),
+      .q_aborting  (q_aborting),
+      .pf_count    (pf_count),
+      .weight      (weight),
+      .addr_ext    (addr_ext),
+      .cq_size     (cq_size),
+      .cq_head     (cq_head),
+      .cq_reset    (cq_reset),
+      .resv_ptr    (resv_ptr),
+      .pop_valid   (pop_valid),
+      .pop_q       (pop_q),
+      .pop_entry   (pop_entry),
+      .slot_busy   (slot_busy),
+      .slot_aborted(slot_aborted),
+      .alloc_valid (alloc_valid),
+      .alloc_slot  (alloc_slot),
+      .alloc_queue (alloc_queue),
+      .alloc_cq_idx(alloc_cq_idx),
+      .alloc_phase (alloc_phase),
+      .info_valid  (info_valid),
+      .info_slot   (info_slot),
+      .info        (info),
+      .prof        (prof),
+      .acq_valid   (prof_lock.acq_valid),
+      .acq_prof    (prof_lock.acq_prof),
+      .hdr_valid   (hdr_valid),
+      .hdr_job     (hdr_job),
+      .len_valid   (len_valid),
+      .len_slot    (len_slot),
+      .len_cw      (len_cw),
+      .len_src     (len_src),
+      .len_bmp     (len_bmp),
+      .len_st      (len_st),
+      .st_addr     (st_addr)
+  );
+
+  ers_qm_issue u_issue (
+      .clk        (clk),
+      .rst        (rst),
+      .hdr_valid  (hdr_valid),
+      .hdr_job    (hdr_job),
+      .len_valid  (len_valid),
+      .len_slot   (len_slot),
+      .len_cw     (len_cw),
+      .len_src    (len_src),
+      .len_bmp    (len_bmp),
+      .len_st     (len_st),
+      .st_addr    (st_addr),
+      .fcmd_valid (fcmd_valid),
+      .fcmd_take  (fcmd_take),
+      .fcmd_addr  (fcmd_addr),
+      .fcmd_len   (fcmd_len),
+      .rdcmd      (rdcmd),
+      .data_wcmd  (data_wcmd),
+      .status_wcmd(status_wcmd),
+      .job        (job),
+      .issue_busy (issue_busy)
+  );
+
+  ers_qm_jobtab #(
+      .N_QUEUES(N_QUEUES)
+  ) u_jobtab (
+      .clk         (clk),
+      .rst         (rst),
+      .alloc_valid (alloc_valid),
+      .alloc_slot  (alloc_slot),
+      .alloc_queue (alloc_queue),
+      .alloc_cq_idx(alloc_cq_idx),
+      .alloc_phase (alloc_phase),
+      .info_valid  (info_valid),
+      .info_slot   (info_slot),
+      .info        (info),
+      .out_done    (out_done),
+      .rddone      (rddone),
+      .wrdone      (wrdone),
+      .rec         (rec),
+      .abort_start (abort_start),
+      .slot_busy   (slot_busy),
+      .slot_aborted(slot_aborted),
+      .jobstat     (jobstat),
+      .cpl_ready   (cpl_ready),
+      .cpl_take    (cpl_take),
+      .cpl_slot    (cpl_slot),
+      .cpl_info    (cpl_info),
+      .rel_valid   (prof_lock.rel_valid),
+      .rel_prof    (prof_lock.rel_prof)
+  );
+
+  ers_qm_cpl #(
+      .N_QUEUES(N_QUEUES),
+      .AXI_DW  (AXI_DW)
+  ) u_cpl (
+      .clk         (clk),
+      .rst         (rst),
+      .cpl_ready   (cpl_ready),
+      .cpl_take    (cpl_take),
+      .cpl_slot    (cpl_slot),
+      .cpl_info    (cpl_info),
+      .cq_base     (cq_base),
+      .cq_size     (cq_size),
+      .cq_reset    (cq_reset),
+      .coal_count  (coal_count),
+      .coal_timeout(coal_timeout),
+      .cpl_wcmd    (cpl_wcmd),
+      .cpl_wdata   (cpl_wdata),
+      .wrdone      (wrdone),
+      .cq_tail     (cq_tail),
+      .cq_event    (cq_event),
+      .err_job     (err_job),
+      .cpl_busy    (cpl_busy)
+  );
+
+endmodule

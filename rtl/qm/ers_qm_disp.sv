@@ -1,0 +1,455 @@
+// ers_qm_disp: arbitration and dispatch of the queue manager.
+// D0: weighted round-robin among eligible queues (a prefetched descriptor, a reserved CQ entry,
+//     enabled or aborting); the grant pops the descriptor, takes the lowest free job slot and
+//     reserves the next CQ entry of the queue. D0 grants only with D1 and D2 empty, so the
+//     registered eligibility always reflects the previous grant: one dispatch every three
+//     cycles, and no path from the checks back into the grant.
+// D1: the popped descriptor (RAM output) is registered.
+// D2: descriptor checks (fetch error, abort, opcode, count, copies, profile). A profile being
+//     computed holds D2. The result goes to the job table; a passing job raises its profile
+//     lock in the same cycle and writes its command header to the issuer.
+// D3-D4: lengths count x codeword bytes and count x message or bitmap bytes (pipelined).
+// D5-D7: status record address dst + roundup16(count x codeword bytes), in two adder stages;
+//     D7 writes the lengths and starts the job's command issue.
+// Latency: grant to issue start seven cycles. Handshakes: none outward (pulses); D2 may stall.
+module ers_qm_disp
+  import ers_pkg::*;
+  import ers_qm_pkg::*;
+#(
+    parameter int N_QUEUES   = 8,
+    parameter int T_MAX      = 16,
+    parameter int N_PROFILES = 8
+) (
+    input  logic                                         clk,
+    input  logic                                         rst,
+    // queue state
+    input  logic            [N_QUEUES-1:0]               q_run,         // enabled, engine enabled
+    input  logic            [N_QUEUES-1:0]               q_aborting,
+    input  logic            [N_QUEUES-1:0][PF_CNT_W-1:0] pf_count,
+    input  logic            [N_QUEUES-1:0][         7:0] weight,
+    input  logic            [N_QUEUES-1:0][        23:0] addr_ext,
+    input  logic            [N_QUEUES-1:0][  RING_W-1:0] cq_size,
+    input  logic            [N_QUEUES-1:0][  RING_W-1:0] cq_head,
+    input  logic            [N_QUEUES-1:0]               cq_reset,
+    output logic            [N_QUEUES-1:0][  RING_W-1:0] resv_ptr,      // next CQ entry to reserve
+    // prefetch pop
+    output logic                                         pop_valid,
+    output logic            [ QUEUE_W-1:0]               pop_q,
+    input  pf_entry_t                                    pop_entry,
+    // job table: slot state, allocation at D0, check result at D2
+    input  logic            [  N_JOBS-1:0]               slot_busy,
+    input  logic            [  N_JOBS-1:0]               slot_aborted,
+    output logic                                         alloc_valid,
+    output logic            [   JOB_W-1:0]               alloc_slot,
+    output logic            [ QUEUE_W-1:0]               alloc_queue,
+    output logic            [  RING_W-1:0]               alloc_cq_idx,
+    output logic                                         alloc_phase,
+    output logic                                         info_valid,
+    output logic            [   JOB_W-1:0]               info_slot,
+    output jt_info_t                                     info,
+    // profile table and lock
+           ers_prof_if.user                              prof,
+    output logic                                         acq_valid,
+    output logic            [  PROF_W-1:0]               acq_prof,
+    // command issuer: header at D2, lengths at D7
+    output logic                                         hdr_valid,
+    output job_t                                         hdr_job,
+    output logic                                         len_valid,
+    output logic            [   JOB_W-1:0]               len_slot,
+    output logic            [   LEN_W-1:0]               len_cw,        // count x codeword bytes
+    output logic            [   LEN_W-1:0]               len_src,       // encode source length
+    output logic            [   LEN_W-1:0]               len_bmp,       // bitmap length
+    output logic            [   LEN_W-1:0]               len_st,        // status records length
+    output logic            [  ADDR_W-1:0]               st_addr
+);
+  if (N_PROFILES < 1 || N_PROFILES > 8) begin : g_bad_param0
+    $fatal(1, "ers_qm_disp: N_PROFILES must be 1..8");
+  end
+  if (2 * T_MAX >= (1 << CNT_W)) begin : g_bad_param1
+    $fatal(1, "ers_qm_disp: 2*T_MAX must fit CNT_W bits");
+  end
+
+  localparam int CPL_RU = 15;  // round-up of the codeword bytes to the record array
+
+  // ---------------------------------------------------------------- D0 state
+  logic        [N_QUEUES-1:0]             elig;
+  logic        [N_QUEUES-1:0]             grant;
+  logic                                   d0_ok;
+  logic                                   d0_go;
+  logic        [ QUEUE_W-1:0]             gq;
+  logic        [   JOB_W-1:0]             free_slot;
+  logic        [N_QUEUES-1:0][RING_W-1:0] resv_next;  // resv_ptr + 1 around the ring
+  logic        [N_QUEUES-1:0]             resv_phase;
+
+  // ---------------------------------------------------------------- D1 state
+  logic                                   d1_v;
+  logic        [   JOB_W-1:0]             d1_slot;
+  logic        [ QUEUE_W-1:0]             d1_q;
+  logic        [        23:0]             d1_ext;
+  logic                                   d1_abort;  // queue aborting at the grant
+
+  // ---------------------------------------------------------------- D2 state and checks
+  pf_entry_t                              d2_entry;
+  logic                                   d2_v;
+  logic        [   JOB_W-1:0]             d2_slot;
+  logic        [ QUEUE_W-1:0]             d2_q;
+  logic        [        23:0]             d2_ext;
+  logic                                   d2_abort;  // queue aborting at the grant
+  logic                                   d2_wait;
+  logic                                   d2_fire;
+  logic                                   d2_pass;
+  logic        [         3:0]             dsc_op;
+  logic        [         1:0]             dsc_copies;
+  logic                                   dsc_bmp;
+  logic                                   dsc_irq;
+  logic        [  PROF_W-1:0]             dsc_prof;
+  logic        [CW_IDX_W-1:0]             dsc_count;
+  logic                                   is_enc;
+  logic                                   is_cmb;
+  logic                                   aborted;
+  logic                                   op_ok;
+  logic                                   copies_ok;
+  logic                                   prof_in;
+  prof_state_e                            p_state;
+  logic        [   CNT_W-1:0]             p_nk;
+  logic        [   CWB_W-1:0]             p_cw_bytes;
+  logic        [   CWB_W-1:0]             p_msg_bytes;
+  logic        [         7:0]             p_bmp_bytes;
+  logic                                   prof_ok;
+  logic                                   prof_busy;
+  cpl_status_e                            d2_status;
+  logic        [         1:0]             copies_eff;
+  logic                                   bmp_eff;
+
+  // ---------------------------------------------------------------- D3-D7 state
+  logic                                   d3_v;
+  logic                                   d4_v;
+  logic                                   d5_v;
+  logic                                   d6_v;
+  logic                                   d7_v;
+  logic        [   JOB_W-1:0]             d3_slot;
+  logic        [   JOB_W-1:0]             d4_slot;
+  logic        [   JOB_W-1:0]             d5_slot;
+  logic        [   JOB_W-1:0]             d6_slot;
+  logic        [   JOB_W-1:0]             d7_slot;
+  logic        [CW_IDX_W-1:0]             d3_count;
+  logic        [CW_IDX_W-1:0]             d4_count;
+  logic        [CW_IDX_W-1:0]             d5_count;
+  logic        [CW_IDX_W-1:0]             d6_count;
+  logic        [CW_IDX_W-1:0]             d7_count;
+  logic                                   d3_enc;
+  logic                                   d4_enc;
+  logic                                   d5_enc;
+  logic                                   d6_enc;
+  logic                                   d7_enc;
+  logic        [  ADDR_W-1:0]             d3_dst;
+  logic        [  ADDR_W-1:0]             d4_dst;
+  logic        [  ADDR_W-1:0]             d5_dst;
+  logic        [        31:0]             d6_dst_hi;
+  logic        [  XLEN_W-1:0]             p_cw;  // D3: count x codeword bytes
+  logic        [  XLEN_W-1:0]             p_aux;  // D3: count x message or bitmap bytes
+  logic        [  XLEN_W-1:0]             d5_cw;
+  logic        [  XLEN_W-1:0]             d6_cw;
+  logic        [  XLEN_W-1:0]             d7_cw;
+  logic        [  XLEN_W-1:0]             d5_aux;
+  logic        [  XLEN_W-1:0]             d6_aux;
+  logic        [  XLEN_W-1:0]             d7_aux;
+  logic        [  XLEN_W-5:0]             d5_ru;  // roundup16(count x codeword bytes) / 16
+  logic        [        32:0]             d6_lo;  // dst[31:0] + roundup16, with carry
+  logic        [        31:0]             d7_hi;
+  logic        [        31:0]             d7_lo;
+
+  function automatic logic [RING_W-1:0] ring_next(input logic [RING_W-1:0] v,
+                                                  input logic [RING_W-1:0] size);
+    return (v + RING_W'(1) == size) ? '0 : v + RING_W'(1);
+  endfunction
+
+  // ---------------------------------------------------------------- D0: eligibility
+  // Registered. The CQ credit is the ring-full test on the reservation pointer: the entry
+  // after the next reserved one must not be the software head, so reserved, in-flight and
+  // unconsumed entries together stay below the ring size.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      elig <= '0;
+    end else begin
+      for (int q = 0; q < N_QUEUES; q++) begin
+        elig[q] <= (pf_count[q] != '0) && (cq_size[q] > RING_W'(1)) &&
+            (resv_next[q] != cq_head[q]) && (q_run[q] || q_aborting[q]);
+      end
+    end
+  end
+
+  always_comb begin
+    free_slot = '0;
+    for (int s = N_JOBS - 1; s >= 0; s--) begin
+      if (!slot_busy[s]) free_slot = JOB_W'(s);
+    end
+  end
+
+  assign d0_ok = (slot_busy != '1) && !d1_v && !d2_v;
+
+  ers_wrr_arb #(
+      .N (N_QUEUES),
+      .WW(8)
+  ) u_wrr (
+      .clk   (clk),
+      .rst   (rst),
+      .req   (elig),
+      .weight(weight),
+      .accept(d0_ok),
+      .grant (grant)
+  );
+
+  always_comb begin
+    gq = '0;
+    for (int q = 0; q < N_QUEUES; q++) begin
+      if (grant[q]) gq = QUEUE_W'(q);
+    end
+  end
+
+  assign d0_go = d0_ok && (grant != '0);
+  assign pop_valid = d0_go;
+  assign pop_q = gq;
+  assign alloc_valid = d0_go;
+  assign alloc_slot = free_slot;
+  assign alloc_queue = gq;
+  assign alloc_cq_idx = resv_ptr[gq];
+  assign alloc_phase = q_bit(8'(resv_phase), gq);
+
+  // Reservation pointers: phase 1 on the first pass, toggled at each wrap.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resv_ptr   <= '0;
+      resv_next  <= {N_QUEUES{RING_W'(1)}};
+      resv_phase <= '1;
+    end else begin
+      for (int q = 0; q < N_QUEUES; q++) begin
+        if (cq_reset[q]) begin
+          resv_ptr[q]   <= '0;
+          resv_next[q]  <= RING_W'(1);
+          resv_phase[q] <= 1'b1;
+        end else if (d0_go && gq == QUEUE_W'(q)) begin
+          resv_ptr[q]  <= resv_next[q];
+          resv_next[q] <= ring_next(resv_next[q], cq_size[q]);
+          if (resv_next[q] == '0) resv_phase[q] <= !resv_phase[q];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      d1_v <= 1'b0;
+      d2_v <= 1'b0;
+    end else begin
+      d1_v <= d0_go;
+      if (d1_v) d2_v <= 1'b1;
+      else if (d2_fire) d2_v <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d0_go) begin
+      d1_slot  <= free_slot;
+      d1_q     <= gq;
+      d1_ext   <= addr_ext[gq];
+      d1_abort <= q_bit(8'(q_aborting), gq);
+    end
+  end
+
+  // D1 always moves on: D2 was empty when D1 was granted.
+  always_ff @(posedge clk) begin
+    if (d1_v) begin
+      d2_entry <= pop_entry;
+      d2_slot  <= d1_slot;
+      d2_q     <= d1_q;
+      d2_ext   <= d1_ext;
+      d2_abort <= d1_abort;
+    end
+  end
+
+  // ---------------------------------------------------------------- D2: descriptor fields
+  assign dsc_op = d2_entry.desc[DESC_OPCODE_LSB+:4];
+  assign dsc_copies = d2_entry.desc[DESC_COPIES_LSB+:2];
+  assign dsc_bmp = d2_entry.desc[DESC_FLAG_BITMAP];
+  assign dsc_irq = d2_entry.desc[DESC_FLAG_IRQ];
+  assign dsc_prof = d2_entry.desc[DESC_PROF_LSB+:PROF_W];
+  assign dsc_count = d2_entry.desc[DESC_COUNT_LSB+:CW_IDX_W];
+  assign is_enc = (dsc_op == OP_ENCODE);
+  assign is_cmb = (dsc_op == OP_COMBINE);
+
+  // Profile of the descriptor; an index past N_PROFILES reads as invalid.
+  always_comb begin
+    p_state = PS_INVALID;
+    p_nk = '0;
+    p_cw_bytes = '0;
+    p_msg_bytes = '0;
+    p_bmp_bytes = '0;
+    for (int p = 0; p < N_PROFILES; p++) begin
+      if (dsc_prof == PROF_W'(p)) begin
+        p_state = prof.state[p];
+        p_nk = prof.nk[p];
+        p_cw_bytes = prof.cw_bytes[p];
+        p_msg_bytes = prof.msg_bytes[p];
+        p_bmp_bytes = prof.bmp_bytes[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- D2: checks
+  assign aborted = d2_abort || q_bit(8'(q_aborting), d2_q) || slot_aborted[d2_slot];
+  assign op_ok = (dsc_op == OP_ENCODE) || (dsc_op == OP_DECODE) || (dsc_op == OP_COMBINE);
+  assign copies_ok = !is_cmb || (dsc_copies == 2'd2) || (dsc_copies == 2'd3);
+  assign prof_in = ({1'b0, dsc_prof} < (PROF_W + 1)'(N_PROFILES));
+  assign prof_ok = prof_in && (p_state == PS_VALID) && (p_nk <= CNT_W'(2 * T_MAX));
+  assign prof_busy = prof_in && (p_state == PS_COMPUTING);
+
+  always_comb begin
+    d2_status = CPL_OK;
+    d2_wait   = 1'b0;
+    if (d2_entry.bad) d2_status = CPL_READ_ERROR;
+    else if (aborted) d2_status = CPL_ABORTED;
+    else if (!op_ok) d2_status = CPL_BAD_OPCODE;
+    else if (dsc_count == '0) d2_status = CPL_BAD_COUNT;
+    else if (!copies_ok) d2_status = CPL_BAD_COPIES;
+    else if (prof_busy) d2_wait = 1'b1;
+    else if (!prof_ok) d2_status = CPL_BAD_PROFILE;
+  end
+
+  assign d2_fire = d2_v && !d2_wait;
+  assign d2_pass = d2_fire && (d2_status == CPL_OK);
+  assign copies_eff = is_cmb ? dsc_copies : 2'd1;
+  assign bmp_eff = dsc_bmp && !is_enc;
+
+  // The lock is raised in the cycle the profile is seen valid, so no commit can slip between.
+  assign acq_valid = d2_pass;
+  assign acq_prof = dsc_prof;
+
+  assign info_valid = d2_fire;
+  assign info_slot = d2_slot;
+
+  always_comb begin
+    info.tag = d2_entry.bad ? '0 : d2_entry.desc[DESC_TAG_LSB+:TAG_W];
+    info.sq_head = d2_entry.sq_head;
+    info.irq = dsc_irq || d2_entry.bad;
+    info.encode = is_enc;
+    info.prof = dsc_prof;
+    info.count = dsc_count;
+    info.status = d2_status;
+    info.resp = d2_entry.resp;
+    info.traffic = (d2_status == CPL_OK);
+    info.n_rd = (d2_status == CPL_OK) ? RDP_W'(copies_eff) + RDP_W'(bmp_eff) : '0;
+    info.n_wr = (d2_status == CPL_OK) ? (is_enc ? WRP_W'(1) : WRP_W'(2)) : '0;
+    info.recs = (d2_status == CPL_OK) && !is_enc;
+  end
+
+  assign hdr_valid = d2_pass;
+
+  always_comb begin
+    hdr_job.slot = d2_slot;
+    hdr_job.opcode = opcode_e'(dsc_op);
+    hdr_job.copies = copies_eff;
+    hdr_job.bitmap = bmp_eff;
+    hdr_job.prof = dsc_prof;
+    hdr_job.count = dsc_count;
+    hdr_job.src0 = {d2_ext, d2_entry.desc[DESC_SRC0_LSB+:DESC_ADDR_W]};
+    hdr_job.src1 = {d2_ext, d2_entry.desc[DESC_SRC1_LSB+:DESC_ADDR_W]};
+    hdr_job.src2 = {d2_ext, d2_entry.desc[DESC_SRC2_LSB+:DESC_ADDR_W]};
+    hdr_job.bmp = {d2_ext, d2_entry.desc[DESC_BMP_LSB+:DESC_ADDR_W]};
+    hdr_job.dst = {d2_ext, d2_entry.desc[DESC_DST_LSB+:DESC_ADDR_W]};
+  end
+
+  // ---------------------------------------------------------------- D3-D4: lengths
+  ers_qm_mul #(
+      .A_W(CW_IDX_W),
+      .B_W(CWB_W)
+  ) u_mul_cw (
+      .clk(clk),
+      .en1(d2_pass),
+      .a  (dsc_count),
+      .b  (p_cw_bytes),
+      .en2(d3_v),
+      .p  (p_cw)
+  );
+
+  ers_qm_mul #(
+      .A_W(CW_IDX_W),
+      .B_W(CWB_W)
+  ) u_mul_aux (
+      .clk(clk),
+      .en1(d2_pass),
+      .a  (dsc_count),
+      .b  (is_enc ? p_msg_bytes : CWB_W'(p_bmp_bytes)),
+      .en2(d3_v),
+      .p  (p_aux)
+  );
+
+  // ---------------------------------------------------------------- D3-D7 valid chain
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      d3_v <= 1'b0;
+      d4_v <= 1'b0;
+      d5_v <= 1'b0;
+      d6_v <= 1'b0;
+      d7_v <= 1'b0;
+    end else begin
+      d3_v <= d2_pass;
+      d4_v <= d3_v;
+      d5_v <= d4_v;
+      d6_v <= d5_v;
+      d7_v <= d6_v;
+    end
+  end
+
+  // ---------------------------------------------------------------- D3-D7 datapath
+  always_ff @(posedge clk) begin
+    if (d2_pass) begin
+      d3_slot  <= d2_slot;
+      d3_count <= dsc_count;
+      d3_enc   <= is_enc;
+      d3_dst   <= hdr_job.dst;
+    end
+    if (d3_v) begin
+      d4_slot  <= d3_slot;
+      d4_count <= d3_count;
+      d4_enc   <= d3_enc;
+      d4_dst   <= d3_dst;
+    end
+    if (d4_v) begin
+      d5_slot  <= d4_slot;
+      d5_count <= d4_count;
+      d5_enc   <= d4_enc;
+      d5_dst   <= d4_dst;
+      d5_cw    <= p_cw;
+      d5_aux   <= p_aux;
+      d5_ru    <= (XLEN_W - 4)'((p_cw + XLEN_W'(CPL_RU)) >> 4);
+    end
+    if (d5_v) begin
+      d6_slot   <= d5_slot;
+      d6_count  <= d5_count;
+      d6_enc    <= d5_enc;
+      d6_dst_hi <= d5_dst[63:32];
+      d6_cw     <= d5_cw;
+      d6_aux    <= d5_aux;
+      d6_lo     <= {1'b0, d5_dst[31:0]} + {{(33 - XLEN_W) {1'b0}}, d5_ru, 4'h0};
+    end
+    if (d6_v) begin
+      d7_slot  <= d6_slot;
+      d7_count <= d6_count;
+      d7_enc   <= d6_enc;
+      d7_cw    <= d6_cw;
+      d7_aux   <= d6_aux;
+      d7_lo    <= d6_lo[31:0];
+      d7_hi    <= d6_dst_hi + {31'h0, d6_lo[32]};
+    end
+  end
+
+  assign len_valid = d7_v;
+  assign len_slot = d7_slot;
+  assign len_cw = LEN_W'(d7_cw);
+  assign len_src = d7_enc ? LEN_W'(d7_aux) : LEN_W'(d7_cw);
+  assign len_bmp = LEN_W'(d7_aux);
+  assign len_st = LEN_W'(d7_count) << 3;
+  assign st_addr = {d7_hi, d7_lo};
+
+endmodule

@@ -1,0 +1,350 @@
+// ers_qm_fetch: descriptor prefetch of the queue manager.
+// Keeps PF_DEPTH descriptors per queue in one 1R1W RAM. A queue with FETCH_MIN free entries
+// and unfetched descriptors is refilled by one read command (stream RS_DESC) of up to PF_DEPTH
+// descriptors that never crosses the ring wrap or a 4 KB boundary; entries are reserved when
+// the command is taken, so the data are always accepted (desc_rd.ready stays high, except while
+// a command cut short is closed). Descriptor beats are assembled and written to the RAM at the
+// descriptor's last beat; the SQ head advances then (the descriptor is accepted).
+// Command generation: select (round robin) -> ring arithmetic -> limits -> burst length ->
+// offer, one command every five cycles, with up to FQ_DEPTH commands outstanding.
+// Pop: the dispatcher pops a queue's oldest entry; it is on pop_entry in the next cycle and
+// stays there until the next pop.
+module ers_qm_fetch
+  import ers_pkg::*;
+  import ers_qm_pkg::*;
+#(
+    parameter int N_QUEUES = 8,
+    parameter int AXI_DW   = 128
+) (
+    input  logic                                          clk,
+    input  logic                                          rst,
+    // ring configuration
+    input  logic             [N_QUEUES-1:0][  ADDR_W-1:0] sq_base,
+    input  logic             [N_QUEUES-1:0][  RING_W-1:0] sq_size,
+    input  logic             [N_QUEUES-1:0][  RING_W-1:0] sq_tail,
+    input  logic             [N_QUEUES-1:0]               sq_reset,
+    input  logic             [N_QUEUES-1:0]               fetch_en,     // queue may fetch now
+    // descriptor read command, taken by the read command issuer
+    output logic                                          fcmd_valid,
+    input  logic                                          fcmd_take,
+    output logic             [  ADDR_W-1:0]               fcmd_addr,
+    output logic             [   LEN_W-1:0]               fcmd_len,
+    // descriptor data from the read engine
+           ers_rddata_if.dst                              desc_rd,
+    // prefetch state
+    output logic             [N_QUEUES-1:0][  RING_W-1:0] sq_head,
+    output logic             [N_QUEUES-1:0][PF_CNT_W-1:0] pf_count,     // entries held
+    output logic             [N_QUEUES-1:0][PF_CNT_W-1:0] pf_inflight,  // entries being fetched
+    output logic                                          fetch_busy,
+    // pop by the dispatcher
+    input  logic                                          pop_valid,
+    input  logic             [ QUEUE_W-1:0]               pop_q,
+    output pf_entry_t                                     pop_entry
+);
+  localparam int DESC_BEATS = DESC_W / AXI_DW;
+  localparam int BT_W = (DESC_BEATS > 1) ? $clog2(DESC_BEATS) : 1;
+  localparam int PF_RAM_DEPTH = N_QUEUES * PF_DEPTH;
+  localparam int PF_AW = $clog2(PF_RAM_DEPTH);
+  localparam int PF_ENTRY_W = $bits(pf_entry_t);
+  localparam int DESC_PER_4K = AXI_4K / DESC_BYTES;
+  localparam int FQ_W = QUEUE_W + PF_CNT_W;
+
+  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128) begin : g_bad_param0
+    $fatal(1, "ers_qm_fetch: AXI_DW must be 32, 64 or 128");
+  end
+  if (N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param1
+    $fatal(1, "ers_qm_fetch: N_QUEUES must be 1..8");
+  end
+  if ((1 << PF_PTR_W) != PF_DEPTH || FETCH_MIN > PF_DEPTH) begin : g_bad_param2
+    $fatal(1, "ers_qm_fetch: PF_DEPTH must be 2^PF_PTR_W and at least FETCH_MIN");
+  end
+
+  typedef enum logic [2:0] {
+    FS_IDLE,  // choose a queue that needs a refill
+    FS_CALC,  // ring distance, distance to the wrap, low address sum, free entries
+    FS_SAT,   // descriptors available, each limit saturated at PF_DEPTH, high address
+    FS_MIN,   // burst length: the smallest limit
+    FS_OFFER  // command offered to the read command issuer
+  } fetch_state_e;
+
+  // ---------------------------------------------------------------- per-queue state
+  logic [N_QUEUES-1:0][RING_W-1:0] fptr;  // next descriptor to fetch
+  logic [N_QUEUES-1:0][PF_PTR_W-1:0] pf_wr;
+  logic [N_QUEUES-1:0][PF_PTR_W-1:0] pf_rd;
+  logic [N_QUEUES-1:0] fetch_req;
+  logic [N_QUEUES-1:0] q_got;  // an entry of the queue is written
+  logic [N_QUEUES-1:0] q_popped;  // the dispatcher pops the queue
+  logic [N_QUEUES-1:0] q_sent;  // a command of the queue is taken
+
+  // ---------------------------------------------------------------- command generation
+  fetch_state_e fs;
+  logic [QUEUE_W-1:0] f_q;
+  logic [RING_W:0] f_diff;  // tail - fptr, bit RING_W: negative
+  logic [RING_W-1:0] f_wrap;  // size - fptr
+  logic [32:0] f_alo;  // base[31:0] + fptr*32, with carry
+  logic [PF_CNT_W-1:0] f_space;
+  logic [PF_CNT_W-1:0] f_avail_s;
+  logic [PF_CNT_W-1:0] f_wrap_s;
+  logic [PF_CNT_W-1:0] f_4k_s;
+  logic [31:0] f_ahi;
+  logic [PF_CNT_W-1:0] f_n;
+  logic [N_QUEUES-1:0] arb_req;
+  logic [N_QUEUES-1:0] arb_grant;
+  logic arb_take;
+  logic [QUEUE_W-1:0] arb_q;
+  logic take;
+  logic [PF_CNT_W-1:0] n_min;
+
+  // ---------------------------------------------------------------- command FIFO, arrival
+  logic fq_wr_ready;
+  logic [$clog2(FQ_DEPTH+1)-1:0] unused_fq_count;  // fullness is wr_ready
+  logic fq_rd_valid;
+  logic [FQ_W-1:0] fq_rd_data;
+  logic [QUEUE_W-1:0] a_q;  // queue of the oldest outstanding command
+  logic [PF_CNT_W-1:0] a_n;  // its descriptors
+  logic [PF_CNT_W-1:0] a_done;  // descriptors of it written so far
+  logic [BT_W-1:0] a_beat;  // beat inside the descriptor
+  logic a_flush;  // closing a command cut short
+  logic [1:0] a_resp;  // worst response of the descriptor so far
+  logic [DESC_W-AXI_DW-1:0] a_asm;  // earlier beats of the descriptor
+  logic beat;
+  logic unused_desc;
+  logic final_beat;
+  logic last_desc;
+  logic ent_wr;  // a prefetch entry is written this cycle
+  logic cmd_end;  // the oldest command is complete
+  logic [1:0] beat_resp;
+  pf_entry_t ent;
+  logic [PF_AW-1:0] ram_waddr;
+  logic [PF_AW-1:0] ram_raddr;
+
+  function automatic logic [PF_CNT_W-1:0] sat_pf(input logic [RING_W-1:0] v);
+    return (v >= RING_W'(PF_DEPTH)) ? PF_CNT_W'(PF_DEPTH) : v[PF_CNT_W-1:0];
+  endfunction
+
+  function automatic logic [PF_CNT_W-1:0] min_pf(input logic [PF_CNT_W-1:0] a,
+                                                 input logic [PF_CNT_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [RING_W-1:0] ring_next(input logic [RING_W-1:0] v,
+                                                  input logic [RING_W-1:0] size);
+    return (v + RING_W'(1) == size) ? '0 : v + RING_W'(1);
+  endfunction
+
+  // ---------------------------------------------------------------- refill requests
+  // Registered; a request seen one cycle late is harmless because FS_CALC recomputes
+  // everything from the current pointers.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fetch_req <= '0;
+    end else begin
+      for (int q = 0; q < N_QUEUES; q++) begin
+        fetch_req[q] <= fetch_en[q] && (fptr[q] != sq_tail[q]) &&
+            ({1'b0, pf_count[q]} + {1'b0, pf_inflight[q]} <= (PF_CNT_W + 1)'(PF_DEPTH - FETCH_MIN));
+      end
+    end
+  end
+
+  assign arb_req  = (fs == FS_IDLE && fq_wr_ready) ? fetch_req : '0;
+  assign arb_take = (arb_grant != '0);
+
+  ers_rr_arb #(
+      .N(N_QUEUES)
+  ) u_arb (
+      .clk   (clk),
+      .rst   (rst),
+      .req   (arb_req),
+      .accept(arb_take),
+      .grant (arb_grant)
+  );
+
+  always_comb begin
+    arb_q = '0;
+    for (int q = 0; q < N_QUEUES; q++) begin
+      if (arb_grant[q]) arb_q = QUEUE_W'(q);
+    end
+  end
+
+  // ---------------------------------------------------------------- command sequence
+  always_comb begin
+    n_min = min_pf(min_pf(f_avail_s, f_wrap_s), min_pf(f_4k_s, f_space));
+  end
+
+  assign fcmd_valid = (fs == FS_OFFER) && q_bit(8'(fetch_en), f_q);
+  assign take = fcmd_valid && fcmd_take;
+  assign fcmd_addr = {f_ahi, f_alo[31:0]};
+  assign fcmd_len = LEN_W'(f_n) << DESC_SHIFT;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fs <= FS_IDLE;
+    end else if (fs != FS_IDLE && q_bit(8'(sq_reset), f_q)) begin
+      fs <= FS_IDLE;  // the ring was reconfigured under a computed command
+    end else begin
+      case (fs)
+        FS_IDLE:  if (arb_take) fs <= FS_CALC;
+        FS_CALC:  fs <= FS_SAT;
+        FS_SAT:   fs <= FS_MIN;
+        FS_MIN:   fs <= (n_min == '0) ? FS_IDLE : FS_OFFER;
+        FS_OFFER: if (take || !q_bit(8'(fetch_en), f_q)) fs <= FS_IDLE;
+        default:  fs <= FS_IDLE;
+      endcase
+    end
+  end
+
+  // Ring arithmetic of the selected queue, one adder level per stage.
+  always_ff @(posedge clk) begin
+    if (fs == FS_IDLE && arb_take) f_q <= arb_q;
+    if (fs == FS_CALC) begin
+      f_diff <= {1'b0, sq_tail[f_q]} - {1'b0, fptr[f_q]};
+      f_wrap <= sq_size[f_q] - fptr[f_q];
+      f_alo <= {1'b0, sq_base[f_q][31:0]} + {{(33 - RING_W - DESC_SHIFT) {1'b0}}, fptr[f_q],
+                                            {DESC_SHIFT{1'b0}}};
+      f_space <= PF_CNT_W'(PF_DEPTH) - pf_count[f_q] - pf_inflight[f_q];
+    end
+    if (fs == FS_SAT) begin
+      f_avail_s <= sat_pf(f_diff[RING_W-1:0] + (f_diff[RING_W] ? sq_size[f_q] : '0));
+      f_wrap_s <= sat_pf(f_wrap);
+      f_4k_s <= sat_pf(RING_W'(DESC_PER_4K) - RING_W'(f_alo[11:DESC_SHIFT]));
+      f_ahi <= sq_base[f_q][63:32] + {31'h0, f_alo[32]};
+    end
+    if (fs == FS_MIN) f_n <= n_min;
+  end
+
+  // ---------------------------------------------------------------- outstanding commands
+  ers_fifo #(
+      .W    (FQ_W),
+      .DEPTH(FQ_DEPTH)
+  ) u_fq (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_valid(take),
+      .wr_ready(fq_wr_ready),
+      .wr_data ({f_q, f_n}),
+      .rd_valid(fq_rd_valid),
+      .rd_ready(cmd_end),
+      .rd_data (fq_rd_data),
+      .count   (unused_fq_count)
+  );
+
+  assign a_q = fq_rd_data[FQ_W-1-:QUEUE_W];
+  assign a_n = fq_rd_data[PF_CNT_W-1:0];
+
+  // ---------------------------------------------------------------- arrival
+  // Beats of the oldest command. A command that ends early (last before its final beat, as
+  // after a read error on a failed slot) is closed by writing its remaining descriptors as
+  // failed fetches, one per cycle, with ready low.
+  assign desc_rd.ready = !a_flush;
+  // first and slot carry nothing here: the command order gives the first beat, and
+  // descriptor commands belong to no job slot.
+  assign unused_desc = desc_rd.first ^ (^desc_rd.slot);
+  assign beat = desc_rd.valid && desc_rd.ready;
+  assign final_beat = (a_beat == BT_W'(DESC_BEATS - 1));
+  assign last_desc = (a_done + PF_CNT_W'(1) == a_n);
+  assign ent_wr = a_flush || (beat && (final_beat || desc_rd.last));
+  assign cmd_end = ent_wr && last_desc;
+  assign beat_resp = (desc_rd.resp > a_resp) ? desc_rd.resp : a_resp;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      a_done  <= '0;
+      a_beat  <= '0;
+      a_flush <= 1'b0;
+      a_resp  <= AXI_RESP_OKAY;
+    end else begin
+      if (beat) begin
+        a_beat <= (final_beat || desc_rd.last) ? '0 : a_beat + BT_W'(1);
+        a_resp <= (final_beat || desc_rd.last) ? AXI_RESP_OKAY : beat_resp;
+      end
+      if (ent_wr) a_done <= last_desc ? '0 : a_done + PF_CNT_W'(1);
+      if (beat && desc_rd.last && !last_desc) a_flush <= 1'b1;
+      if (a_flush && last_desc) a_flush <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < DESC_BEATS - 1; b++) begin
+      if (beat && a_beat == BT_W'(b)) a_asm[b*AXI_DW+:AXI_DW] <= desc_rd.data;
+    end
+  end
+
+  always_comb begin
+    ent.sq_head = ring_next(sq_head[a_q], sq_size[a_q]);
+    ent.desc = {desc_rd.data, a_asm};
+    ent.bad = a_flush || !final_beat || beat_resp[1];
+    ent.resp = a_flush ? AXI_RESP_SLVERR : beat_resp;
+    if (!a_flush && !final_beat && !beat_resp[1]) ent.resp = AXI_RESP_SLVERR;
+  end
+
+  // ---------------------------------------------------------------- prefetch RAM
+  assign ram_waddr = PF_AW'({a_q, pf_wr[a_q]});
+  assign ram_raddr = PF_AW'({pop_q, pf_rd[pop_q]});
+
+  ers_ram_1r1w #(
+      .W    (PF_ENTRY_W),
+      .DEPTH(PF_RAM_DEPTH)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (ent_wr),
+      .wr_addr(ram_waddr),
+      .wr_data(ent),
+      .rd_en  (pop_valid),
+      .rd_addr(ram_raddr),
+      .rd_data(pop_entry)
+  );
+
+  // ---------------------------------------------------------------- pointers and counts
+  always_comb begin
+    for (int q = 0; q < N_QUEUES; q++) begin
+      q_got[q] = ent_wr && (a_q == QUEUE_W'(q));
+      q_popped[q] = pop_valid && (pop_q == QUEUE_W'(q));
+      q_sent[q] = take && (f_q == QUEUE_W'(q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fptr <= '0;
+      sq_head <= '0;
+      pf_wr <= '0;
+      pf_rd <= '0;
+    end else begin
+      for (int q = 0; q < N_QUEUES; q++) begin
+        if (sq_reset[q]) begin
+          fptr[q] <= '0;
+          sq_head[q] <= '0;
+          pf_wr[q] <= '0;
+          pf_rd[q] <= '0;
+        end else begin
+          if (q_sent[q]) begin
+            fptr[q] <= ({1'b0, fptr[q]} + (RING_W + 1)'(f_n) == {1'b0, sq_size[q]}) ? '0 :
+                fptr[q] + RING_W'(f_n);
+          end
+          if (q_got[q]) begin
+            sq_head[q] <= ent.sq_head;
+            pf_wr[q]   <= pf_wr[q] + PF_PTR_W'(1);
+          end
+          if (q_popped[q]) pf_rd[q] <= pf_rd[q] + PF_PTR_W'(1);
+        end
+      end
+    end
+  end
+
+  // Entries held move by arrivals and pops; entries being fetched by reservations (a whole
+  // command when it is taken) and arrivals.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pf_count <= '0;
+      pf_inflight <= '0;
+    end else begin
+      for (int q = 0; q < N_QUEUES; q++) begin
+        pf_count[q] <= pf_count[q] + PF_CNT_W'(q_got[q]) - PF_CNT_W'(q_popped[q]);
+        pf_inflight[q] <= pf_inflight[q] + (q_sent[q] ? f_n : '0) - PF_CNT_W'(q_got[q]);
+      end
+    end
+  end
+
+  assign fetch_busy = (fs != FS_IDLE) || fq_rd_valid;
+
+endmodule

@@ -1,0 +1,68 @@
+// ers_qm_pkg: sizes and internal records of the queue manager (ers_qm and its sub-blocks).
+// Prefetch buffer depth, outstanding limits, the prefetch entry kept per descriptor, the job
+// facts fixed by the dispatch checks, and the completion record handed to the writer.
+// No logic, no state.
+package ers_qm_pkg;
+  import ers_pkg::*;
+
+  // ---------------------------------------------------------------- sizes
+  localparam int RING_W = 16;  // ring index and ring size width (2..65535 entries)
+  localparam int PF_DEPTH = 4;  // prefetched descriptors per queue
+  localparam int PF_PTR_W = 2;  // index inside one queue's prefetch buffer
+  localparam int PF_CNT_W = 3;  // 0..PF_DEPTH
+  localparam int FETCH_MIN = 2;  // free entries that start a refill burst
+  localparam int FQ_DEPTH = 8;  // descriptor fetch commands outstanding
+  localparam int CPL_OUTST = 8;  // completion writes awaiting their wrdone
+  localparam int XLEN_W = 27;  // count x codeword bytes (65535 x 1279 < 2^27)
+  localparam int RDP_W = 3;  // read commands of one job still to complete (up to 4)
+  localparam int WRP_W = 2;  // write commands of one job still to complete (up to 2)
+  localparam int DESC_SHIFT = 5;  // log2 of the descriptor size
+  localparam int CPL_SHIFT = 4;  // log2 of the completion entry size
+  localparam int NSYM_W = 32;  // symbols corrected per job
+
+  // ---------------------------------------------------------------- prefetch entry
+  // One fetched descriptor; bad marks a fetch that failed (its data are undefined and it
+  // completes with CPL_READ_ERROR on stream RS_DESC).
+  typedef struct packed {
+    logic [RING_W-1:0] sq_head;  // SQ head after this descriptor's acceptance
+    logic [1:0]        resp;     // worst RRESP of the descriptor's beats
+    logic              bad;
+    logic [DESC_W-1:0] desc;
+  } pf_entry_t;
+
+  // ---------------------------------------------------------------- job facts at dispatch
+  // Written into the job table when the dispatch checks resolve. traffic = 0 for a job that
+  // failed a check, was aborted before its checks or came from a failed fetch: it issues no
+  // command and completes with status as soon as its turn in the queue comes.
+  typedef struct packed {
+    logic [TAG_W-1:0]    tag;
+    logic [RING_W-1:0]   sq_head;
+    logic                irq;      // descriptor asks for a completion interrupt
+    logic                encode;
+    logic [PROF_W-1:0]   prof;
+    logic [CW_IDX_W-1:0] count;
+    cpl_status_e         status;   // CPL_OK, or the failed check
+    logic [1:0]          resp;     // response of a failed fetch
+    logic                traffic;
+    logic [RDP_W-1:0]    n_rd;     // read commands the job issues
+    logic [WRP_W-1:0]    n_wr;     // write commands the job issues
+    logic                recs;     // the job's codewords produce status records
+  } jt_info_t;
+
+  // ---------------------------------------------------------------- completion record
+  // A finished job as taken by the completion writer.
+  typedef struct packed {
+    logic [CPL_W-1:0]   entry;   // the 16-byte completion entry, phase included
+    logic [QUEUE_W-1:0] qidx;    // queue index
+    logic [RING_W-1:0]  cq_idx;  // CQ index reserved at dispatch
+    logic               irq;     // counts toward the queue's interrupt coalescing
+    logic               err;     // status is not CPL_OK
+  } cpl_info_t;
+
+  // ---------------------------------------------------------------- helpers
+  // Flag of queue i in a per-queue vector (up to eight queues; the caller zero-extends).
+  function automatic logic q_bit(input logic [7:0] v, input logic [QUEUE_W-1:0] i);
+    return v[i];
+  endfunction
+
+endpackage
