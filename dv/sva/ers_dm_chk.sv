@@ -1,0 +1,344 @@
+// ers_dm_chk: checker bound into ers_dm (internal properties of the data mover).
+// Read engine: reads outstanding within AXI_MAX_RD and each covered by an allocated reorder-
+// buffer slot; a slot is allocated only when free and released only when allocated; no list
+// entry beyond its stream's cap; every R beat finds an unfilled burst entry (never a dummy) and
+// RLAST falls on the entry's last beat; RREADY stays high. Write engine: writes outstanding
+// within AXI_MAX_WR and matching the engine's counter; no W burst starts before its AW; burst
+// buffers never over- or underflow; internal byte streams carry full beats but the last. Merge:
+// the valid lanes of an input beat are contiguous. Every internal valid/ready stream is checked
+// with ers_chk_vr, every arbiter grant with ers_chk_onehot.
+module ers_dm_chk #(
+    parameter int AXI_DW = 128,
+    parameter int AXI_MAX_RD = 16,
+    parameter int AXI_MAX_WR = 8,
+    parameter int P = 16,
+    localparam int BW = AXI_DW / 8,
+    localparam int OST_W = $clog2(AXI_MAX_WR + 1),
+    localparam int MG_W = P * 11 + 6,  // symbols, lane flags, eof, profile, discard, last_cw
+    localparam int BQ_W = 73,  // address, length, job slot, last, marker
+    localparam int N_S = 5,
+    localparam int N_C = 3
+) (
+    input logic                  clk,
+    input logic                  rst,
+    // AXI4 manager handshakes
+    input logic                  arvalid,
+    input logic                  arready,
+    input logic                  rvalid,
+    input logic                  rready,
+    input logic                  rlast,
+    input logic                  awvalid,
+    input logic                  awready,
+    input logic                  wvalid,
+    input logic                  wready,
+    input logic                  wlast,
+    input logic                  bvalid,
+    input logic                  bready,
+    // reorder buffer
+    input logic [AXI_MAX_RD-1:0] free_q,
+    input logic                  alloc_valid,
+    input logic                  alloc_dummy,
+    input logic [           2:0] alloc_stream,
+    input logic [AXI_MAX_RD-1:0] alloc_mask,
+    input logic [AXI_MAX_RD-1:0] release_mask,
+    input logic [       N_S-1:0] list_full,
+    input logic [       N_S-1:0] r_hit,
+    input logic [       N_S-1:0] fill_open,         // stream has an unfilled entry
+    input logic [       N_S-1:0] fill_dummy,        // that entry is a dummy
+    input logic [       N_S-1:0] fill_end,          // the next R beat of the stream ends its entry
+    input logic [       N_S-1:0] dsel,
+    // arbiters
+    input logic [       N_S-1:0] sched_req,
+    input logic [       N_S-1:0] sched_grant,
+    input logic [       N_S-1:0] rob_req,
+    input logic [       N_S-1:0] rob_grant,
+    input logic [       N_C-1:0] aw_req,
+    input logic [       N_C-1:0] aw_grant,
+    input logic [       N_C-1:0] cpl_req,
+    input logic [       N_C-1:0] cpl_grant,
+    // write engine
+    input logic [     OST_W-1:0] outst_q,
+    input logic [           5:0] buf_count_data,
+    input logic [           4:0] buf_count_status,
+    input logic [           2:0] buf_count_cpl,
+    input logic [       N_C-1:0] buf_rd,
+    // internal byte streams (data, status)
+    input logic                  dw_valid,
+    input logic                  dw_ready,
+    input logic                  dw_last,
+    input logic [  $clog2(BW):0] dw_nbytes,
+    input logic [    AXI_DW-1:0] dw_data,
+    input logic                  sw_valid,
+    input logic                  sw_ready,
+    input logic                  sw_last,
+    input logic [  $clog2(BW):0] sw_nbytes,
+    input logic [    AXI_DW-1:0] sw_data,
+    // merged codeword stream and the two inputs
+    input logic                  mg_valid,
+    input logic                  mg_ready,
+    input logic [      MG_W-1:0] mg_payload,
+    input logic                  enc_valid,
+    input logic [         P-1:0] enc_lane_vld,
+    input logic                  dec_valid,
+    input logic [         P-1:0] dec_lane_vld,
+    // burst queues of the write channels
+    input logic [       N_C-1:0] bq_valid,
+    input logic [       N_C-1:0] bq_ready,
+    input logic [      BQ_W-1:0] bq_payload0,
+    input logic [      BQ_W-1:0] bq_payload1,
+    input logic [      BQ_W-1:0] bq_payload2,
+    // read data outputs, in stream order
+    input logic [       N_S-1:0] rd_valid,
+    input logic [       N_S-1:0] rd_ready,
+    input logic [    AXI_DW+5:0] rd_payload0,
+    input logic [    AXI_DW+5:0] rd_payload1,
+    input logic [    AXI_DW+5:0] rd_payload2,
+    input logic [    AXI_DW+5:0] rd_payload3,
+    input logic [    AXI_DW+5:0] rd_payload4
+);
+  localparam int RC_W = $clog2(AXI_MAX_RD + 2);
+  localparam int WC_W = $clog2(AXI_MAX_WR + 2);
+
+  // ---------------------------------------------------------------- read engine
+  logic [RC_W-1:0] rd_out;  // AR handshakes minus last R beats
+  logic [RC_W-1:0] slots_used;
+
+  always_ff @(posedge clk) begin
+    if (rst) rd_out <= '0;
+    else rd_out <= rd_out + RC_W'(arvalid && arready) - RC_W'(rvalid && rready && rlast);
+  end
+
+  always_comb begin
+    slots_used = RC_W'(AXI_MAX_RD);
+    for (int i = 0; i < AXI_MAX_RD; i++) slots_used = slots_used - RC_W'(free_q[i]);
+  end
+
+  a_rd_outstanding :
+  assert property (@(posedge clk) disable iff (rst) rd_out <= RC_W'(AXI_MAX_RD))
+  else $error("ers_dm: more than AXI_MAX_RD reads outstanding");
+
+  a_rd_slot_per_read :
+  assert property (@(posedge clk) disable iff (rst) rd_out <= slots_used)
+  else $error("ers_dm: an outstanding read holds no reorder-buffer slot");
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid && !alloc_dummy |-> $onehot(
+      alloc_mask
+  ) && ((alloc_mask & ~free_q) == '0))
+  else $error("ers_dm: burst slot allocated while not free");
+
+  a_release_used :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      release_mask
+  ) && ((release_mask & free_q) == '0))
+  else $error("ers_dm: burst slot released while free");
+
+  a_list_cap :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> !list_full[alloc_stream])
+  else $error("ers_dm: list entry pushed beyond the stream's cap");
+
+  a_r_has_slot :
+  assert property (@(posedge clk) disable iff (rst) (r_hit & ~(fill_open & ~fill_dummy)) == '0)
+  else $error("ers_dm: R beat without an unfilled burst entry of its stream");
+
+  a_rlast_entry :
+  assert property (@(posedge clk) disable iff (rst)
+      rvalid && rready && (r_hit != '0) |-> (rlast == ((r_hit & fill_end) != '0)))
+  else $error("ers_dm: RLAST does not fall on the burst's last beat");
+
+  a_r_id :
+  assert property (@(posedge clk) disable iff (rst) rvalid && rready |-> (r_hit != '0))
+  else $error("ers_dm: R beat with an RID that is no read stream");
+
+  a_dummy_fill :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      dsel
+  ) && ((dsel & ~(fill_open & fill_dummy)) == '0) && ((dsel & r_hit) == '0))
+  else $error("ers_dm: dummy fill without a dummy entry, or with an R beat");
+
+  a_rready :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> rready)
+  else $error("ers_dm: RREADY low after reset");
+
+  // ---------------------------------------------------------------- write engine
+  logic [WC_W-1:0] wr_out;  // AW handshakes minus B handshakes
+  logic [WC_W-1:0] w_open;  // AW handshakes minus W bursts started
+  logic w_mid_q;  // a W burst is under way
+  logic w_start;
+
+  assign w_start = wvalid && wready && !w_mid_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wr_out  <= '0;
+      w_open  <= '0;
+      w_mid_q <= 1'b0;
+    end else begin
+      wr_out <= wr_out + WC_W'(awvalid && awready) - WC_W'(bvalid && bready);
+      w_open <= w_open + WC_W'(awvalid && awready) - WC_W'(w_start);
+      if (wvalid && wready) w_mid_q <= !wlast;
+    end
+  end
+
+  a_wr_outstanding :
+  assert property (@(posedge clk) disable iff (rst) wr_out <= WC_W'(AXI_MAX_WR))
+  else $error("ers_dm: more than AXI_MAX_WR writes outstanding");
+
+  a_wr_counter :
+  assert property (@(posedge clk) disable iff (rst) WC_W'(outst_q) == wr_out + WC_W'(awvalid))
+  else $error("ers_dm: write outstanding counter differs from the AW and B handshakes");
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (rst) w_start |-> (w_open != '0))
+  else $error("ers_dm: W burst started before its AW handshake");
+
+  a_buf_level :
+  assert property (@(posedge clk) disable iff (rst)
+      buf_count_data <= 6'd32 && buf_count_status <= 5'd16 && buf_count_cpl <= 3'd4)
+  else $error("ers_dm: write burst buffer over its depth");
+
+  a_buf_read :
+  assert property (@(posedge clk) disable iff (rst)
+      (!buf_rd[0] || buf_count_data != '0) && (!buf_rd[1] || buf_count_status != '0)
+      && (!buf_rd[2] || buf_count_cpl != '0))
+  else $error("ers_dm: write burst buffer read while empty");
+
+  a_data_stream_full :
+  assert property (@(posedge clk) disable iff (rst) dw_valid |-> (dw_nbytes <= ($clog2(
+      BW
+  ) + 1)'(BW)) && (dw_last || dw_nbytes == ($clog2(
+      BW
+  ) + 1)'(BW)))
+  else $error("ers_dm: data byte stream beat not full before its last");
+
+  a_status_stream_full :
+  assert property (@(posedge clk) disable iff (rst) sw_valid |-> (sw_nbytes <= ($clog2(
+      BW
+  ) + 1)'(BW)) && (sw_last || sw_nbytes == ($clog2(
+      BW
+  ) + 1)'(BW)))
+  else $error("ers_dm: status byte stream beat not full before its last");
+
+  // ---------------------------------------------------------------- merge inputs
+  function automatic logic contiguous(input logic [P-1:0] v);
+    logic [P-1:0] low;
+    logic [P-1:0] run;
+    low = v & (~v + P'(1));
+    run = v + low;  // clears a contiguous run and sets the bit above it
+    return (run & v) == '0;
+  endfunction
+
+  a_enc_lanes :
+  assert property (@(posedge clk) disable iff (rst) enc_valid |-> contiguous(enc_lane_vld))
+  else $error("ers_dm: encoder beat with non-contiguous valid lanes");
+
+  a_dec_lanes :
+  assert property (@(posedge clk) disable iff (rst) dec_valid |-> contiguous(dec_lane_vld))
+  else $error("ers_dm: decoder beat with non-contiguous valid lanes");
+
+  // ---------------------------------------------------------------- handshakes and grants
+  ers_chk_vr #(
+      .W   (MG_W),
+      .NAME("ers_dm merged")
+  ) u_vr_merged (
+      .clk    (clk),
+      .rst    (rst),
+      .valid  (mg_valid),
+      .ready  (mg_ready),
+      .payload(mg_payload)
+  );
+
+  ers_chk_vr #(
+      .W   (AXI_DW + $clog2(BW) + 2),
+      .NAME("ers_dm data bytes")
+  ) u_vr_data (
+      .clk    (clk),
+      .rst    (rst),
+      .valid  (dw_valid),
+      .ready  (dw_ready),
+      .payload({dw_data, dw_nbytes, dw_last})
+  );
+
+  ers_chk_vr #(
+      .W   (AXI_DW + $clog2(BW) + 2),
+      .NAME("ers_dm status bytes")
+  ) u_vr_status (
+      .clk    (clk),
+      .rst    (rst),
+      .valid  (sw_valid),
+      .ready  (sw_ready),
+      .payload({sw_data, sw_nbytes, sw_last})
+  );
+
+  logic [  BQ_W-1:0] bq_payload[N_C];
+  logic [AXI_DW+5:0] rd_payload[N_S];
+
+  assign bq_payload = '{bq_payload0, bq_payload1, bq_payload2};
+  assign rd_payload = '{rd_payload0, rd_payload1, rd_payload2, rd_payload3, rd_payload4};
+
+  for (genvar c = 0; c < N_C; c++) begin : g_bq
+    ers_chk_vr #(
+        .W   (BQ_W),
+        .NAME("ers_dm burst queue")
+    ) u_vr (
+        .clk    (clk),
+        .rst    (rst),
+        .valid  (bq_valid[c]),
+        .ready  (bq_ready[c]),
+        .payload(bq_payload[c])
+    );
+  end
+
+  for (genvar s = 0; s < N_S; s++) begin : g_rd
+    ers_chk_vr #(
+        .W   (AXI_DW + 6),
+        .NAME("ers_dm read data")
+    ) u_vr (
+        .clk    (clk),
+        .rst    (rst),
+        .valid  (rd_valid[s]),
+        .ready  (rd_ready[s]),
+        .payload(rd_payload[s])
+    );
+  end
+
+  ers_chk_onehot #(
+      .N   (N_S),
+      .NAME("ers_dm AR scheduler")
+  ) u_oh_sched (
+      .clk  (clk),
+      .rst  (rst),
+      .req  (sched_req),
+      .grant(sched_grant)
+  );
+
+  ers_chk_onehot #(
+      .N   (N_S),
+      .NAME("ers_dm reorder-buffer read")
+  ) u_oh_rob (
+      .clk  (clk),
+      .rst  (rst),
+      .req  (rob_req),
+      .grant(rob_grant)
+  );
+
+  ers_chk_onehot #(
+      .N   (N_C),
+      .NAME("ers_dm AW arbiter")
+  ) u_oh_aw (
+      .clk  (clk),
+      .rst  (rst),
+      .req  (aw_req),
+      .grant(aw_grant)
+  );
+
+  ers_chk_onehot #(
+      .N   (N_C),
+      .NAME("ers_dm write completion")
+  ) u_oh_cpl (
+      .clk  (clk),
+      .rst  (rst),
+      .req  (cpl_req),
+      .grant(cpl_grant)
+  );
+endmodule

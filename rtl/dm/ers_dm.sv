@@ -1,0 +1,241 @@
+// ers_dm: data mover of Etna-RS: AXI4 read engine with reorder buffer, AXI4 write engine with
+// B tracking, in-order output merge and byte packer, status-record gatherer.
+// Read: rdcmd commands are split into INCR bursts (<= 16 beats, no 4 KB crossing, ARID =
+// stream), at most AXI_MAX_RD outstanding, each with a reorder-buffer slot; consumers read
+// their stream in command order; rddone per command. Write: three channels (AWID = data,
+// status, completion) realigned to the destination, bursts issued once buffered, at most
+// AXI_MAX_WR outstanding, wrdone per command after its B responses. Output: codewords of each
+// job from enc_in or dec_in in the job order given by `order`, packed to bytes on the data
+// channel; status records gathered on the status channel; out_done per job.
+// Latency (cycles): R handshake to consumer beat 3; merge input beat to data byte stream 4;
+// a buffered burst to its first W beat 4. Throughput: R and W one beat per cycle each, one
+// AR and one AW per cycle, 16 (GF(2^8)) output bytes per cycle.
+// Handshakes: valid/ready on every stream, AXI4 on the manager port; CACHE 0011, PROT 000,
+// LOCK 0, SIZE = bus width, BURST INCR.
+module ers_dm #(
+    parameter int AXI_DW = 128,  // AXI data width
+    parameter int AXI_MAX_RD = 16,  // reads outstanding
+    parameter int AXI_MAX_WR = 8,  // writes outstanding
+    parameter int P = 16,  // symbol lanes
+    parameter int T_MAX = 16,  // correctable symbols (profile interface sizing)
+    parameter int N_PROFILES = 8
+) (
+    input  logic                                      clk,
+    input  logic                                      rst,
+    // AXI4 manager: write address
+    output logic              [ers_pkg::AXI_ID_W-1:0] m_axi_awid,
+    output logic              [  ers_pkg::ADDR_W-1:0] m_axi_awaddr,
+    output logic              [                  7:0] m_axi_awlen,
+    output logic              [                  2:0] m_axi_awsize,
+    output logic              [                  1:0] m_axi_awburst,
+    output logic                                      m_axi_awlock,
+    output logic              [                  3:0] m_axi_awcache,
+    output logic              [                  2:0] m_axi_awprot,
+    output logic                                      m_axi_awvalid,
+    input  logic                                      m_axi_awready,
+    // AXI4 manager: write data
+    output logic              [           AXI_DW-1:0] m_axi_wdata,
+    output logic              [         AXI_DW/8-1:0] m_axi_wstrb,
+    output logic                                      m_axi_wlast,
+    output logic                                      m_axi_wvalid,
+    input  logic                                      m_axi_wready,
+    // AXI4 manager: write response
+    input  logic              [ers_pkg::AXI_ID_W-1:0] m_axi_bid,
+    input  logic              [                  1:0] m_axi_bresp,
+    input  logic                                      m_axi_bvalid,
+    output logic                                      m_axi_bready,
+    // AXI4 manager: read address
+    output logic              [ers_pkg::AXI_ID_W-1:0] m_axi_arid,
+    output logic              [  ers_pkg::ADDR_W-1:0] m_axi_araddr,
+    output logic              [                  7:0] m_axi_arlen,
+    output logic              [                  2:0] m_axi_arsize,
+    output logic              [                  1:0] m_axi_arburst,
+    output logic                                      m_axi_arlock,
+    output logic              [                  3:0] m_axi_arcache,
+    output logic              [                  2:0] m_axi_arprot,
+    output logic                                      m_axi_arvalid,
+    input  logic                                      m_axi_arready,
+    // AXI4 manager: read data
+    input  logic              [ers_pkg::AXI_ID_W-1:0] m_axi_rid,
+    input  logic              [           AXI_DW-1:0] m_axi_rdata,
+    input  logic              [                  1:0] m_axi_rresp,
+    input  logic                                      m_axi_rlast,
+    input  logic                                      m_axi_rvalid,
+    output logic                                      m_axi_rready,
+    // read commands, read data per stream, read completions
+           ers_rdcmd_if.dst                           rdcmd,
+           ers_rddata_if.src                          desc_rd,
+           ers_rddata_if.src                          bmp_rd,
+           ers_rddata_if.src                          copy0_rd,
+           ers_rddata_if.src                          copy1_rd,
+           ers_rddata_if.src                          copy2_rd,
+           ers_rddone_if.src                          rddone,
+    // write commands, completion-entry bytes, write completions
+           ers_wrcmd_if.dst                           data_wcmd,
+           ers_wrcmd_if.dst                           status_wcmd,
+           ers_wrcmd_if.dst                           cpl_wcmd,
+           ers_wrdata_if.dst                          cpl_wdata,
+           ers_wrdone_if.src                          wrdone,
+    // failed job slots
+           ers_jobstat_if.mon                         jobstat,
+    // job order, codeword streams, status records, profiles
+           ers_job_if.dst                             order,
+           ers_sym_if.dst                             enc_in,
+           ers_sym_if.dst                             dec_in,
+           ers_rec_if.dst                             rec,
+           ers_prof_if.user                           prof,
+    // last codeword of a job has passed the merge
+           ers_evt_if.src                             out_done
+);
+  import ers_pkg::*;
+
+  localparam logic [3:0] AXI_CACHE = 4'b0011;  // normal, non-cacheable, bufferable
+  localparam logic [2:0] AXI_PROT = 3'b000;
+
+  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128 && AXI_DW != 256) begin : g_bad_param0
+    $fatal(1, "ers_dm: AXI_DW must be 32, 64, 128 or 256");
+  end
+  if (T_MAX < 1 || prof.T_MAX != T_MAX) begin : g_bad_param1
+    $fatal(1, "ers_dm: T_MAX must be at least 1 and match the profile interface");
+  end
+
+  assign m_axi_awsize  = 3'($clog2(AXI_DW / 8));
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = AXI_CACHE;
+  assign m_axi_awprot  = AXI_PROT;
+  assign m_axi_arsize  = 3'($clog2(AXI_DW / 8));
+  assign m_axi_arburst = AXI_BURST_INCR;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = AXI_CACHE;
+  assign m_axi_arprot  = AXI_PROT;
+
+  // ---------------------------------------------------------------- read engine
+  ers_dm_rd #(
+      .DW    (AXI_DW),
+      .MAX_RD(AXI_MAX_RD)
+  ) u_rd (
+      .clk          (clk),
+      .rst          (rst),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .rdcmd        (rdcmd),
+      .desc_rd      (desc_rd),
+      .bmp_rd       (bmp_rd),
+      .copy0_rd     (copy0_rd),
+      .copy1_rd     (copy1_rd),
+      .copy2_rd     (copy2_rd),
+      .rddone       (rddone),
+      .failed       (jobstat.failed)
+  );
+
+  // ---------------------------------------------------------------- output merge and packer
+  logic                         mg_valid;
+  logic                         mg_ready;
+  logic [     P-1:0][SYM_W-1:0] mg_sym;
+  logic [     P-1:0]            mg_lane_vld;
+  logic                         mg_eof;
+  logic [PROF_W-1:0]            mg_prof;
+  logic                         mg_discard;
+  logic                         mg_last_cw;
+
+  ers_wrdata_if #(
+      .DW(AXI_DW)
+  ) data_wdata (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_wrdata_if #(
+      .DW(AXI_DW)
+  ) status_wdata (
+      .clk(clk),
+      .rst(rst)
+  );
+
+  ers_dm_merge #(
+      .P(P)
+  ) u_merge (
+      .clk         (clk),
+      .rst         (rst),
+      .order       (order),
+      .enc_in      (enc_in),
+      .dec_in      (dec_in),
+      .out_valid   (mg_valid),
+      .out_ready   (mg_ready),
+      .out_sym     (mg_sym),
+      .out_lane_vld(mg_lane_vld),
+      .out_eof     (mg_eof),
+      .out_prof    (mg_prof),
+      .out_discard (mg_discard),
+      .out_last_cw (mg_last_cw),
+      .out_done    (out_done)
+  );
+
+  ers_dm_pack #(
+      .P         (P),
+      .DW        (AXI_DW),
+      .N_PROFILES(N_PROFILES)
+  ) u_pack (
+      .clk        (clk),
+      .rst        (rst),
+      .in_valid   (mg_valid),
+      .in_ready   (mg_ready),
+      .in_sym     (mg_sym),
+      .in_lane_vld(mg_lane_vld),
+      .in_eof     (mg_eof),
+      .in_prof    (mg_prof),
+      .in_discard (mg_discard),
+      .in_last_cw (mg_last_cw),
+      .prof       (prof),
+      .out        (data_wdata)
+  );
+
+  ers_dm_gather #(
+      .DW(AXI_DW)
+  ) u_gather (
+      .clk(clk),
+      .rst(rst),
+      .rec(rec),
+      .out(status_wdata)
+  );
+
+  // ---------------------------------------------------------------- write engine
+  ers_dm_wr #(
+      .DW    (AXI_DW),
+      .MAX_WR(AXI_MAX_WR)
+  ) u_wr (
+      .clk          (clk),
+      .rst          (rst),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .data_wcmd    (data_wcmd),
+      .data_wdata   (data_wdata),
+      .status_wcmd  (status_wcmd),
+      .status_wdata (status_wdata),
+      .cpl_wcmd     (cpl_wcmd),
+      .cpl_wdata    (cpl_wdata),
+      .wrdone       (wrdone),
+      .failed       (jobstat.failed)
+  );
+endmodule

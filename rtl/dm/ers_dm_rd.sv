@@ -1,0 +1,269 @@
+// ers_dm_rd: AXI4 read engine of the data mover: command intake, burst scheduling, AR channel
+// and the reorder buffer (ers_dm_rob) with its consumer ports.
+// Commands are queued per stream; the data-stream commands are also listed in arrival order,
+// which is the jobs' dispatch order: the head of that list names the current job, and only
+// data bursts of the current job are scheduled (a later job starts when every burst of the
+// earlier job's commands is issued). The bursts of the current job's streams (and the
+// descriptor stream, at any time) are interleaved round robin, one per cycle at most, each
+// needing a free slot and room under the stream's cap. A command of a failed job is cut: no
+// more bursts, one dummy entry closes it (data consumers see their last beat, QM its rddone).
+// Latency: a command at the FIFO head gives its first AR two cycles later. Throughput: one AR
+// per cycle; R every cycle (the slots bound the outstanding reads to MAX_RD).
+module ers_dm_rd #(
+    parameter int DW = 128,  // AXI data width
+    parameter int MAX_RD = 16,  // reads outstanding = reorder-buffer slots
+    localparam int N_S = ers_pkg::N_RD_STREAMS
+) (
+    input  logic                                     clk,
+    input  logic                                     rst,
+    // AXI4 AR channel
+    output logic             [ers_pkg::AXI_ID_W-1:0] m_axi_arid,
+    output logic             [  ers_pkg::ADDR_W-1:0] m_axi_araddr,
+    output logic             [                  7:0] m_axi_arlen,
+    output logic                                     m_axi_arvalid,
+    input  logic                                     m_axi_arready,
+    // AXI4 R channel
+    input  logic                                     m_axi_rvalid,
+    output logic                                     m_axi_rready,
+    input  logic             [ers_pkg::AXI_ID_W-1:0] m_axi_rid,
+    input  logic             [               DW-1:0] m_axi_rdata,
+    input  logic             [                  1:0] m_axi_rresp,
+    input  logic                                     m_axi_rlast,
+    // read commands (queue manager)
+           ers_rdcmd_if.dst                          rdcmd,
+    // read data per stream
+           ers_rddata_if.src                         desc_rd,
+           ers_rddata_if.src                         bmp_rd,
+           ers_rddata_if.src                         copy0_rd,
+           ers_rddata_if.src                         copy1_rd,
+           ers_rddata_if.src                         copy2_rd,
+    // command completions
+           ers_rddone_if.src                         rddone,
+    // failed job slots (queue manager)
+    input  logic             [  ers_pkg::N_JOBS-1:0] failed
+);
+  import ers_pkg::*;
+
+  localparam int BEAT_LG = $clog2(DW / 8);
+  localparam int CMD_W = ADDR_W + LEN_W + JOB_W;
+  localparam int CMD_DEPTH = 2;  // commands queued per stream (besides the generator's)
+  localparam int ORD_DEPTH = 16;  // data commands in arrival order
+  localparam int ORD_W = STREAM_W + JOB_W;
+  localparam int DONE_W = 3;  // finished commands not yet popped from the order list
+
+  if ((8 << BEAT_LG) != DW || DW < 32) begin : g_bad_param0
+    $fatal(1, "ers_dm_rd: DW must be a power of two of at least 32");
+  end
+
+  // ---------------------------------------------------------------- command intake
+  logic [N_S-1:0] cf_wr_ready;
+  logic [N_S-1:0] cf_wr;
+  logic [N_S-1:0] cf_valid;
+  logic [N_S-1:0] cf_pop;
+  logic [CMD_W-1:0] cf_data[N_S];
+  logic ord_wr_ready;
+  logic ord_valid;
+  logic ord_pop;
+  logic [ORD_W-1:0] ord_data;
+  logic [$clog2(ORD_DEPTH+1)-1:0] ord_count_unused;
+  logic [STREAM_W-1:0] ord_stream;
+  logic [JOB_W-1:0] cur_slot;
+  logic cmd_fire;
+  logic cmd_is_data;
+
+  // Ready only when every queue has room: a registered condition, independent of the payload.
+  assign rdcmd.ready = (&cf_wr_ready) && ord_wr_ready;
+  assign cmd_fire    = rdcmd.valid && rdcmd.ready;
+  assign cmd_is_data = (rdcmd.stream != RS_DESC);
+
+  always_comb begin
+    for (int s = 0; s < N_S; s++) begin
+      cf_wr[s] = cmd_fire && (rdcmd.stream == rd_stream_e'(s));
+    end
+  end
+
+  ers_fifo #(
+      .W    (ORD_W),
+      .DEPTH(ORD_DEPTH)
+  ) u_ord (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_valid(cmd_fire && cmd_is_data),
+      .wr_ready(ord_wr_ready),
+      .wr_data ({rdcmd.stream, rdcmd.slot}),
+      .rd_valid(ord_valid),
+      .rd_ready(ord_pop),
+      .rd_data (ord_data),
+      .count   (ord_count_unused)
+  );
+
+  assign {ord_stream, cur_slot} = ord_data;
+
+  // ---------------------------------------------------------------- per-stream generators
+  logic [N_S-1:0] g_valid;
+  logic [ADDR_W-BEAT_LG-1:0] g_addr[N_S];
+  logic [4:0] g_blen[N_S];
+  logic [N_S-1:0] g_first;
+  logic [N_S-1:0] g_last;
+  logic [JOB_W-1:0] g_slot[N_S];
+  logic [N_S-1:0] g_take;
+  logic [N_S-1:0] g_cut;
+  logic [N_S-1:0] g_done;
+
+  for (genvar s = 0; s < N_S; s++) begin : g_gen
+    logic [ADDR_W-1:0] c_addr;
+    logic [LEN_W-1:0] c_len;
+    logic [JOB_W-1:0] c_slot;
+    logic [$clog2(CMD_DEPTH+1)-1:0] cf_count_unused;
+
+    ers_fifo #(
+        .W    (CMD_W),
+        .DEPTH(CMD_DEPTH)
+    ) u_cf (
+        .clk     (clk),
+        .rst     (rst),
+        .wr_valid(cf_wr[s]),
+        .wr_ready(cf_wr_ready[s]),
+        .wr_data ({rdcmd.addr, rdcmd.len, rdcmd.slot}),
+        .rd_valid(cf_valid[s]),
+        .rd_ready(cf_pop[s]),
+        .rd_data (cf_data[s]),
+        .count   (cf_count_unused)
+    );
+
+    assign {c_addr, c_len, c_slot} = cf_data[s];
+
+    ers_dm_rd_gen #(
+        .BEAT_LG(BEAT_LG)
+    ) u_gen (
+        .clk      (clk),
+        .rst      (rst),
+        .cmd_valid(cf_valid[s]),
+        .cmd_pop  (cf_pop[s]),
+        .cmd_addr (c_addr),
+        .cmd_len  (c_len),
+        .cmd_slot (c_slot),
+        .valid    (g_valid[s]),
+        .addr     (g_addr[s]),
+        .blen     (g_blen[s]),
+        .first    (g_first[s]),
+        .last     (g_last[s]),
+        .slot     (g_slot[s]),
+        .take     (g_take[s]),
+        .cut      (g_cut[s]),
+        .done     (g_done[s])
+    );
+  end
+
+  // ---------------------------------------------------------------- order list of data commands
+  // done_q[s] counts commands of data stream s that have ended and are still in the order
+  // list; the head pops when its stream has one, which moves the current job on.
+  logic [DONE_W-1:0] done_q[N_S];
+
+  assign ord_pop = ord_valid && (done_q[ord_stream] != '0);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int s = 0; s < N_S; s++) done_q[s] <= '0;
+    end else begin
+      for (int s = 0; s < N_S; s++) begin
+        done_q[s] <= done_q[s] + DONE_W'(g_done[s] && (s != int'(RS_DESC)))
+                     - DONE_W'(ord_pop && (ord_stream == STREAM_W'(s)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- burst scheduler
+  logic [N_S-1:0] list_full;
+  logic [N_S-1:0] dummy_pend;
+  logic free_any;
+  logic [N_S-1:0] sreq;
+  logic [N_S-1:0] sgrant;
+  logic [STREAM_W-1:0] sg;
+  logic ar_free;
+  logic sgo;
+  logic s_cut;
+
+  assign ar_free = !m_axi_arvalid || m_axi_arready;
+
+  always_comb begin
+    for (int s = 0; s < N_S; s++) begin
+      logic is_data;
+      logic in_job;
+      is_data = (s != int'(RS_DESC));
+      in_job = !is_data || (ord_valid && (g_slot[s] == cur_slot));
+      g_cut[s] = is_data && failed[g_slot[s]];
+      sreq[s] = g_valid[s] && in_job && !list_full[s] && ar_free
+                && (g_cut[s] || (free_any && !dummy_pend[s]));
+    end
+  end
+
+  ers_rr_arb #(
+      .N(N_S)
+  ) u_sched_arb (
+      .clk   (clk),
+      .rst   (rst),
+      .req   (sreq),
+      .accept(1'b1),
+      .grant (sgrant)
+  );
+
+  always_comb begin
+    sg = '0;
+    for (int s = 0; s < N_S; s++) begin
+      if (sgrant[s]) sg = STREAM_W'(s);
+    end
+  end
+
+  assign sgo    = (sgrant != '0);
+  assign s_cut  = g_cut[sg];
+  assign g_take = sgrant;
+
+  // AR register: loaded with the granted burst, held until ARREADY.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      m_axi_arvalid <= 1'b0;
+    end else if (ar_free) begin
+      m_axi_arvalid <= sgo && !s_cut;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_free && sgo && !s_cut) begin
+      m_axi_arid   <= AXI_ID_W'(sg);
+      m_axi_araddr <= {g_addr[sg], {BEAT_LG{1'b0}}};
+      m_axi_arlen  <= 8'(g_blen[sg] - 5'd1);
+    end
+  end
+
+  // ---------------------------------------------------------------- reorder buffer
+  ers_dm_rob #(
+      .DW    (DW),
+      .MAX_RD(MAX_RD)
+  ) u_rob (
+      .clk          (clk),
+      .rst          (rst),
+      .alloc_valid  (sgo),
+      .alloc_stream (sg),
+      .alloc_blen_m1(4'(g_blen[sg] - 5'd1)),
+      .alloc_first  (g_first[sg]),
+      .alloc_last   (g_last[sg] || s_cut),
+      .alloc_dummy  (s_cut),
+      .alloc_jslot  (g_slot[sg]),
+      .list_full    (list_full),
+      .dummy_pend   (dummy_pend),
+      .free_any     (free_any),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .desc_rd      (desc_rd),
+      .bmp_rd       (bmp_rd),
+      .copy0_rd     (copy0_rd),
+      .copy1_rd     (copy1_rd),
+      .copy2_rd     (copy2_rd),
+      .rddone       (rddone)
+  );
+endmodule
