@@ -1,0 +1,174 @@
+Read combiner and symbol packer (ers_rc)
+========================================
+
+Function
+--------
+
+``ers_rc`` takes the dispatched jobs from the queue manager on ``job`` in dispatch order,
+announces each on ``order`` (to the output merge) when it takes it, and turns the job's read
+streams into codewords:
+
+* per-stream byte realignment: the read beats are bus-aligned; the bytes before the job's
+  source address and after its last byte are dropped; any byte address is legal;
+* the byte-to-symbol gearbox: GF(2^8) one byte per symbol; GF(2^10) symbols packed densely,
+  LSB first (symbol ``s`` at bits ``10s..10s+9`` of the codeword's little-endian bit string, 5
+  bytes hold 4 symbols); every codeword starts on a byte boundary and the unused bits of its
+  last byte are ignored;
+* decode framing on ``dec_out`` (decode and combine-and-decode jobs): ``z = (-n) mod P`` front
+  pad lanes (``lane_vld = 0``, symbol 0), the ``n-p`` transmitted symbols, then ``p`` zero
+  placeholders with ``era = 1`` for the punctured parity; lane ``l`` of beat ``b`` holds
+  position ``n+z-1-b*P-l``, ``(n+z)/P`` beats per codeword;
+* the erasure bitmap merge (jobs with a bitmap): bit ``t`` of a codeword's bitmap (LSB first,
+  each codeword's bitmap on a byte boundary, contiguous per job) sets ``era`` of transmitted
+  symbol ``t``;
+* encode framing on ``enc_out``: ``(-k) mod P`` pad lanes, then the ``k`` message symbols,
+  ``ceil(k/P)`` beats per codeword;
+* the combiner (combine-and-decode, two or three copies): each copy is realigned on its own
+  stream, the symbols are voted per lane, then framed as a decode codeword.
+
+Every beat carries the codeword context: job slot, codeword index in the job, profile,
+``discard`` and ``last_cw`` (the job's last codeword).
+
+Stream contract
+---------------
+
+The packer relies on the queue manager issuing, per job and per stream the job uses, exactly
+one read command that covers the job's bytes: copy ``c`` reads ``count x cw_bytes`` bytes from
+``src_c`` (``msg_bytes`` for encode jobs), the bitmap stream ``count x bmp_bytes`` bytes from
+``bmp``. Copy 0 is used by every job, copies 1 and 2 by combine-and-decode jobs with two or
+three copies, the bitmap stream by decode and combine-and-decode jobs with the bitmap flag.
+The packer takes a stream's beats up to the beat with ``last``; ``first`` and ``slot`` are
+checked by the bound checker only. For a combine job the read engine must deliver the copies'
+beats of the same byte range close together (it interleaves their bursts): the packer holds at
+most four beats of each copy.
+
+Structure
+---------
+
+``ers_rc_ring`` (one per stream: four beats for each copy, two for the bitmap)
+  Stores the stream's beats in a ring and tracks, in absolute bit addresses of the stream
+  (modulo ``2^AW``, ``AW = log2(P) + 8``), the current output beat: ``base`` (bit address of
+  lane 0; before the data on a codeword's first beat, where the pad lanes are), ``dstart`` (the
+  beat's first data bit) and ``endm1`` (its last data bit). At a job start the job's first byte
+  is ``{beats written, source address mod P, 000}``. Every update is one add: within a codeword
+  ``base += m*P``, ``dstart = endm1 + 1``, ``endm1 += data bits of the next beat``; at a codeword
+  boundary the next codeword starts ``8 x cw_bytes`` bits after the current one. A slot is free
+  once ``dstart`` has passed it; a beat can be formed (``avail``) when the slot holding
+  ``endm1`` has been written. ``rd_ready`` is a register: a free slot while the stream is open.
+
+``ers_rc_unpack`` (one per copy)
+  Reads the ``P`` lanes at ``base``: the three ring slots from the slot of ``base``, a byte
+  rotate by the byte offset, and per lane a 4-way select of the GF(2^10) bit offset (symbol bit
+  addresses are even). No shifter is wider than a lane.
+
+``ers_rc_bmsel``
+  Reads the ``P`` bitmap bits at the bitmap ring's ``base``: slot select, byte rotate of three
+  bytes, 8-way bit select.
+
+``ers_rc_ctrl``
+  Job intake and ``order``; six setup cycles derive the job's constants from its profile
+  (``T = n-p`` or ``k`` symbols, ``z``, the first beat's lane masks, data bits per beat, strides
+  in bits), overlapped with the previous job; the framing sequencer walks the beats of each
+  codeword. Lane ``l`` of beat ``b`` is transmitted symbol ``t = b*P+l-z``: a pad lane for
+  ``t < 0``, a data lane for ``t < T``, a punctured lane otherwise. The sequencer keeps the
+  next two beats' lane counts one beat ahead, so each step is one compare or one small add.
+  A beat leaves when every stream the job uses holds its data and the sink is free.
+
+``ers_rc_out``
+  Lane masking and bitmap merge into the output registers; the combiner's vote stage
+  (``ers_rc_vote``); ``dec_out`` and ``enc_out`` share the payload registers (one of them is
+  valid at a time).
+
+Combiner
+--------
+
+For a combine-and-decode job the three (or two) copy rings fill independently; a beat leaves
+when each copy holds its data. The three read-outs are registered in the vote stage; in the next
+cycle each lane is voted: with three copies the symbol is the majority where two copies agree,
+and where no two agree the lane is an erasure (copy 0's symbol); with two copies a disagreement
+is an erasure. A data lane's ``era`` is the bitmap bit OR the disagreement. A strict mode (any
+disagreement an erasure, the majority symbol kept) is built into ``ers_rc_vote``; it is tied off
+(``STRICT_VOTE = 0`` in ``ers_rc_out``) because no register selects it. The vote stage adds one
+cycle of latency to combine jobs only: the single-copy path bypasses it, and the vote stage
+takes a beat every cycle, so neither path loses throughput.
+
+Jobs in sequence
+----------------
+
+A job ends when its last codeword has left and every stream it uses has delivered its last
+beat (streams still open are drained: their beats are taken and dropped). A stream that has
+delivered its job's last beat while the prepared next job uses it already stores the next job's
+beats behind the current job's (ring state ``NEXT``); for the current job such a stream counts
+only the beats before the next job's first. The prepared job starts in the cycle of the
+previous job's last output beat. Measured with one-codeword RS(255,239) jobs back to back: no
+idle output cycle when the input keeps up.
+
+Errors
+------
+
+``discard`` of a codeword is set when ``jobstat.failed[slot]`` is high, after any beat of the
+job with an error response (RRESP not OKAY), and after a cut read; it stays set for the rest of
+the job. A cut read is a stream whose last beat has come (the read engine closes a command cut
+short by a failure with one dummy beat, ``last = 1``, SLVERR) while the current beat still
+needs data from it: the codeword in progress is completed with dummy beats (the lane framing of
+the profile, zero symbols, punctured lanes still erasures), marked ``discard`` and ``last_cw``,
+and the job ends after its other streams are drained. If the cut falls on a codeword boundary
+one whole dummy codeword is sent. ``discard`` and ``last_cw`` can therefore rise within a
+codeword (never fall); a consumer takes them from the ``eof`` beat. Every other context field
+is constant over a codeword.
+
+Pipeline, latency, throughput
+-----------------------------
+
+==============================================  ===============================================
+quantity                                        value
+==============================================  ===============================================
+read beat handshake to ring                     1 cycle
+codeword's last data beat to its last beat      2 cycles (single copy), 3 cycles (combine)
+valid on ``dec_out`` / ``enc_out``
+output rate                                     one beat of ``P`` lanes per cycle
+input rate                                      one bus beat per cycle and stream
+idle cycles between jobs                        0 (next job's beats prefetched)
+==============================================  ===============================================
+
+Measured at the unit level in simulation (Verilator, no stalls; the unit harness is not part of
+the repository): RS(255,239) at ``P = 16``,
+64 codewords: 1024 output beats in 1024 cycles, 1021 input beats taken in those cycles (the
+framing's 256 lanes per 255 bytes make the output the limit; the input waits one cycle per
+sixteen codewords); the first codeword's last beat leaves 2 cycles after its last input beat,
+later ones up to 2 cycles more because they queue in the ring behind the output. RS(528,514) in
+GF(2^10): 1321 input beats in 1321 cycles (input limited, 660 bytes per 33-beat codeword),
+latency 2 cycles for every codeword. Three-copy RS(255,239) with the copies' streams each
+delivering a beat a cycle: 256 output beats in 256 cycles.
+
+Timing: the read-out path is a register (``base``, ring slots) through a 4:1 slot select, a
+16:1 byte rotate, a 4:1 bit select, the field select and the lane mask into the output
+register; the sequencer's decision is a 5-bit compare per stream and the sink's ready, which
+enables the output registers and the address updates (one add each).
+
+Hazards and ordering
+--------------------
+
+* ``job.ready`` is low while a job waits in the setup registers or ``order`` is not yet taken,
+  so ``order`` carries the jobs in exactly the order they were taken.
+* A ring slot is overwritten only when the current beat's data start has passed it; the read
+  of lanes before the data start (pad lanes) may see a newer beat and is masked.
+* The profile's constants are read once, in the setup cycles; the profile is locked while the
+  job is in flight, so they cannot change.
+* A job's beats on a stream are only counted for it up to its own last beat: a cut read cannot
+  borrow the next job's beats.
+
+Resources
+---------
+
+Four-beat rings for three copies and a two-beat bitmap ring (``14 x 8P`` bits), three read-outs,
+the vote stage (three beats of ``P`` symbols), the output registers and the sequencer. Scratch
+synthesis of the enterprise configuration: about 3,400 flip-flops and 27,000 cells before
+buffering.
+
+Parameters
+----------
+
+``P`` (power of two, 4 to 32), ``AXI_DW`` (must be ``8 x P``: one bus beat per ``P`` GF(2^8)
+symbols, true of both shipped configurations), ``T_MAX``, ``N_PROFILES``; checked at
+elaboration.

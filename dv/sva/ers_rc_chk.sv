@@ -1,0 +1,187 @@
+// ers_rc_chk: checker bound into ers_rc.
+// Every valid/ready interface of the unit through ers_chk_vr (job, order, the four read
+// streams, dec_out, enc_out). Read streams: `first` only on the beat after a `last`. Order: the
+// announced job is the one last taken. Output streams: never both valid; codeword framing (sof
+// after eof, eof after exactly the profile's beats: (n+z)/P decode, ceil(k/P) encode); context
+// constant within a codeword except discard and last_cw, which may only rise; pad lanes only on
+// a codeword's first beat, zero symbols and no erasure on lanes that are not valid. The profile
+// of a running job is valid.
+module ers_rc_chk #(
+    parameter int P = 16,
+    parameter int AXI_DW = 128,
+    parameter int N_PROFILES = 8
+) (
+    input logic clk,
+    input logic rst,
+    // jobs and order
+    input logic job_valid,
+    input logic job_ready,
+    input ers_pkg::job_t job,
+    input logic order_valid,
+    input logic order_ready,
+    input ers_pkg::job_t order_job,
+    // read streams: copy 0..2, bitmap
+    input logic [3:0] rd_valid,
+    input logic [3:0] rd_ready,
+    input logic [3:0][AXI_DW+ers_pkg::JOB_W+3:0] rd_payload,  // data, resp, first, last, slot
+    input logic [3:0] rd_first,
+    input logic [3:0] rd_last,
+    // output streams
+    input logic dec_valid,
+    input logic dec_ready,
+    input logic [P*(ers_pkg::SYM_W+2)+1:0] dec_beat,  // sym, era, lane_vld, sof, eof
+    input ers_pkg::cw_ctx_t dec_ctx,
+    input logic enc_valid,
+    input logic enc_ready,
+    input logic [P*(ers_pkg::SYM_W+2)+1:0] enc_beat,
+    input ers_pkg::cw_ctx_t enc_ctx,
+    // profile table and sequencer state
+    input ers_pkg::prof_state_e [N_PROFILES-1:0] prof_state,
+    input logic [N_PROFILES-1:0][ers_pkg::BEAT_W-1:0] prof_beats,
+    input logic [N_PROFILES-1:0][ers_pkg::BEAT_W-1:0] prof_enc_beats,
+    input logic run,
+    input logic [ers_pkg::PROF_W-1:0] run_prof
+);
+  import ers_pkg::*;
+
+  localparam int BW = P * (SYM_W + 2) + 2;
+
+  ers_chk_vr #(
+      .W($bits(job_t)),
+      .NAME("rc.job")
+  ) u_vr_job (
+      .clk(clk),
+      .rst(rst),
+      .valid(job_valid),
+      .ready(job_ready),
+      .payload(job)
+  );
+
+  ers_chk_vr #(
+      .W($bits(job_t)),
+      .NAME("rc.order")
+  ) u_vr_order (
+      .clk(clk),
+      .rst(rst),
+      .valid(order_valid),
+      .ready(order_ready),
+      .payload(order_job)
+  );
+
+  for (genvar i = 0; i < 4; i++) begin : g_rd
+    logic after_last_q;  // the next beat begins a command
+    ers_chk_vr #(
+        .W(AXI_DW + JOB_W + 4),
+        .NAME("rc.rd")
+    ) u_vr_rd (
+        .clk(clk),
+        .rst(rst),
+        .valid(rd_valid[i]),
+        .ready(rd_ready[i]),
+        .payload(rd_payload[i])
+    );
+
+    always_ff @(posedge clk) begin
+      if (rst) after_last_q <= 1'b1;
+      else if (rd_valid[i] && rd_ready[i]) after_last_q <= rd_last[i];
+    end
+
+    a_first_after_last :
+    assert property (@(posedge clk) disable iff (rst)
+        rd_valid[i] && rd_ready[i] |-> rd_first[i] == after_last_q)
+    else $error("rc: read stream %0d: first does not follow a last beat", i);
+  end
+
+  // Order announces the job taken last.
+  job_t taken_q;
+  always_ff @(posedge clk) begin
+    if (job_valid && job_ready) taken_q <= job;
+  end
+
+  a_order_job :
+  assert property (@(posedge clk) disable iff (rst) order_valid |-> order_job == taken_q)
+  else $error("rc: order announces another job than the one taken");
+
+  a_one_output :
+  assert property (@(posedge clk) disable iff (rst) !(dec_valid && enc_valid))
+  else $error("rc: dec_out and enc_out valid together");
+
+  a_prof_valid :
+  assert property (@(posedge clk) disable iff (rst)
+      run |-> (int'(run_prof) < N_PROFILES) && prof_state[run_prof] == PS_VALID)
+  else $error("rc: profile of the running job is not valid");
+
+  // ---------------------------------------------------------------- output stream framing
+  for (genvar s = 0; s < 2; s++) begin : g_out
+    logic valid;
+    logic ready;
+    logic [BW-1:0] beat;
+    cw_ctx_t ctx;
+    logic [P-1:0][SYM_W-1:0] sym;
+    logic [P-1:0] era;
+    logic [P-1:0] vld;
+    logic sof;
+    logic eof;
+    logic [BEAT_W-1:0] cnt_q;  // beats of the codeword so far
+    logic in_cw_q;
+    cw_ctx_t ctx_q;
+    logic [BEAT_W-1:0] nbeats;
+
+    assign valid = (s == 0) ? dec_valid : enc_valid;
+    assign ready = (s == 0) ? dec_ready : enc_ready;
+    assign beat = (s == 0) ? dec_beat : enc_beat;
+    assign ctx = (s == 0) ? dec_ctx : enc_ctx;
+    assign {sym, era, vld, sof, eof} = beat;
+    assign nbeats = (int'(ctx.prof) >= N_PROFILES) ? '0 :
+        ((s == 0) ? prof_beats[ctx.prof] : prof_enc_beats[ctx.prof]);
+
+    ers_chk_vr #(
+        .W(BW + $bits(cw_ctx_t)),
+        .NAME("rc.out")
+    ) u_vr_out (
+        .clk(clk),
+        .rst(rst),
+        .valid(valid),
+        .ready(ready),
+        .payload({beat, ctx})
+    );
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        cnt_q   <= '0;
+        in_cw_q <= 1'b0;
+      end else if (valid && ready) begin
+        cnt_q   <= eof ? '0 : cnt_q + BEAT_W'(1);
+        in_cw_q <= !eof;
+        ctx_q   <= ctx;
+      end
+    end
+
+    a_sof :
+    assert property (@(posedge clk) disable iff (rst) valid |-> sof == !in_cw_q)
+    else $error("rc: output %0d: sof does not follow eof", s);
+
+    a_eof :
+    assert property (@(posedge clk) disable iff (rst)
+        valid |-> eof == (cnt_q == nbeats - BEAT_W'(1)))
+    else $error("rc: output %0d: codeword length differs from the profile's beats", s);
+
+    a_ctx_const :
+    assert property (@(posedge clk) disable iff (rst)
+        valid && in_cw_q |-> ctx.slot == ctx_q.slot && ctx.cw_idx == ctx_q.cw_idx &&
+        ctx.prof == ctx_q.prof && (ctx.discard || !ctx_q.discard) &&
+        (ctx.last_cw || !ctx_q.last_cw))
+    else $error("rc: output %0d: context changed within a codeword", s);
+
+    a_pad_first :
+    assert property (@(posedge clk) disable iff (rst) valid && !sof |-> &vld)
+    else $error("rc: output %0d: pad lanes after the first beat", s);
+
+    for (genvar l = 0; l < P; l++) begin : g_lane
+      a_pad_zero :
+      assert property (@(posedge clk) disable iff (rst)
+          valid && !vld[l] |-> sym[l] == '0 && !era[l])
+      else $error("rc: output %0d lane %0d: pad lane not zero", s, l);
+    end
+  end
+endmodule
