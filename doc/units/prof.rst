@@ -1,0 +1,134 @@
+Profile and generator unit (ers_prof)
+=====================================
+
+Function
+--------
+
+``ers_prof`` holds the profile table (``N_PROFILES`` code profiles: field, ``n``, ``k``, first
+consecutive root ``fcr``, punctured parity count ``p``), answers the profile registers, computes
+each committed profile's constants for the datapath (``ers_prof_if``) and keeps the profile
+lock (use counts of jobs in flight).
+
+Shipped profiles
+  Profile 0 is GF(2^8) ``n = 255``, profile 1 GF(2^10) ``n = 528``, both ``fcr = 0``, ``p = 0``,
+  with ``n-k = 16`` where ``T_MAX`` allows it (enterprise: RS(255,239), RS(528,514)) and
+  ``n-k = 2*T_MAX`` otherwise (boot: RS(255,247), RS(528,520)). They reset to
+  ``PS_COMPUTING`` and are computed by the same engines as a commit, lowest index first; every
+  other profile resets to zero fields and ``PS_INVALID``. A profile is never ``PS_VALID`` with
+  constants of other fields.
+
+Registers
+---------
+
+Profile ``p`` at ``0x2000 + p x 0x20`` (the full 16-bit offset on the register bus; bits 1:0
+of the address are ignored, byte strobes select the bytes written):
+
+======  ======  ============================================================================
+offset  name    behaviour
+======  ======  ============================================================================
+0x00    FIELD   RW, bit 0. A write makes the profile ``PS_INVALID``.
+0x04    N       RW, bits 9:0. Same.
+0x08    K       RW, bits 9:0. Same.
+0x0C    FCR     RW, bits 9:0. Same.
+0x10    PUNCT   RW, bits 5:0. Same.
+0x14    COMMIT  WO, reads 0. Writing bit 0 = 1 checks ``n <= 2^m-1``, ``2 <= n-k <= 2*T_MAX``,
+                ``p < n-k``, ``k >= 1``. Pass: ``PS_COMPUTING``, then ``PS_VALID`` when every
+                constant is written. Fail: the profile stays ``PS_INVALID``, the write
+                answers SLVERR (``err``) and ``err_bad`` pulses.
+0x18    STATE   RO: 1:0 state, 8 locked (use count > 0), 23:16 use count. A write is
+                ignored (answered OKAY) unless the profile is locked or computing.
+======  ======  ============================================================================
+
+A write to any register of a profile that is locked, computing, or acquired in the same cycle
+is refused: SLVERR and an ``err_locked`` pulse. Reads are always answered. Offsets 0x1C, profile
+indices from ``N_PROFILES`` on and addresses outside ``0x2000-0x2FFF`` answer SLVERR. An access is
+answered two cycles after ``req`` rises (the first cycle decodes and checks the addressed
+profile's fields, the second applies the write and registers ``ack``, ``rdata``, ``err``).
+
+Lock
+----
+
+``acq_valid``/``acq_prof`` raise and ``rel_valid``/``rel_prof`` lower a profile's 8-bit use count;
+both may come in one cycle, for the same or different profiles. The queue manager acquires
+only a valid profile, and checks ``PS_VALID`` in the same cycle as it raises ``acq_valid``: a
+register write in that cycle is refused, so no write can slip between the check and the lock.
+
+Constants
+---------
+
+For the profile being computed, with ``z = (-n) mod P`` (a mask of ``-n``, ``P`` a power of
+two), ``e = n+z-1`` and ``c = fcr+n-k``:
+
+==================  ==========================================  =============================
+constant            value                                       computed by
+==================  ==========================================  =============================
+nk, pad             ``n-k``, ``z``                              subtract, mask
+beats, enc_beats    ``(n+z)/P``, ``ceil(k/P)``                  shifts
+cw_bytes            ``ceil(m(n-p)/8)``                          ``t + ((2t+7) >> 3)`` (GF(2^10))
+msg_bytes           ``ceil(mk/8)``                              the same with ``k``
+bmp_bytes           ``ceil((n-p)/8)``                           add, shift
+syn_scale0[l]       ``alpha^(fcr(e-l))``                        ``A^e``, then ``x A^-1`` per lane
+syn_step            ``alpha^(-fcr P)``                          ``(A^-1)^P``
+pos_top             ``alpha^e``                                 power
+chien_off[j]        ``alpha^(-je)``                             ``(alpha^-e)^j``, series
+forney0[l]          ``alpha^(-c(e-l))``                         ``F^e``, then ``x F^-1`` per lane
+forney_step         ``alpha^(cP)``                              ``(F^-1)^P``
+gen[j]              coefficient ``j`` of                        generator engine
+                    ``prod_{j<n-k} (x - alpha^(fcr+j))``
+==================  ==========================================  =============================
+
+(``A = alpha^fcr``, ``F = alpha^-c``.) The tables are registers; an entry is written only
+while its profile is ``PS_COMPUTING`` and is stable while the profile is ``PS_VALID``.
+
+Engines
+-------
+
+``ers_prof_eng`` (constant engine, one variable multiplier)
+  Three integer cycles (masks, shifts and adds only: no divide or modulo on signals), then
+  thirteen operations in a fixed order. A power ``b^x`` runs square-and-multiply over 11
+  exponent bits, two multiplies per bit (``acc*acc``, then ``acc*b`` or ``acc*1`` by the
+  exponent's top bit, the exponent register shifting left); a series multiplies by a constant
+  factor once per element and writes each element. Inverse powers use ``alpha^-1`` of the field
+  as the base, so no inversion is needed. The engine starts the generator engine as soon as
+  ``alpha^fcr`` is known and finishes when both are done: about 300 cycles per profile.
+
+``ers_prof_gen`` (generator engine, four variable multipliers)
+  The ``2*T_MAX+1`` coefficients circulate, lowest degree leading, in a ring of as many
+  registers, four of which are multiply stages: stage ``m`` computes
+  ``y_i = x_(i-1) + r_m x_i``, the product of the passing polynomial with ``(x + r_m)``. A pass
+  of the ring applies four roots; the stages' roots advance by ``alpha^4`` (a constant
+  multiplier) at the end of their pass, and a stage whose root index has reached ``n-k`` passes
+  the polynomial through. After ``ceil((n-k)/4)`` passes, one more pass writes the coefficients
+  from the ring's last register: ``(ceil((n-k)/4)+1) x (2*T_MAX+1)`` cycles, 165 for
+  RS(255,239) at ``T_MAX = 16``.
+
+Each stage of both engines holds one variable GF multiply and at most an XOR and a select.
+Measured after reset: both shipped profiles valid after 603 cycles (enterprise) and 507 cycles
+(boot).
+
+Hazards
+-------
+
+* Commits queue: a profile committed while the engines serve another stays ``PS_COMPUTING``
+  (pending) and is served next in index order.
+* The field check of a commit is registered in the access's first cycle; the fields cannot
+  change before the second, since the bus carries one access at a time.
+* The generator engine takes the field from the profile's registers, which cannot change while
+  the profile is computing.
+
+Resources
+---------
+
+Per profile: the fields, state, use count and the constant tables
+(``(2P + 2(2*T_MAX+1) + 3) x 10`` bits of symbols and 70 bits of counts); the constant engine
+(one multiplier, eleven symbol registers), the generator engine (four multipliers, ``2*T_MAX+1``
+ring registers). Scratch synthesis of the enterprise configuration: about 9,600 flip-flops and
+15,000 cells, nearly all of them the table.
+
+Verification
+------------
+
+The bound checker ``ers_prof_chk`` checks the bus answer (one-cycle ``ack``, error pulses only
+with an erroring ``ack``), the lock (no release below zero, no overflow, acquire of a valid
+profile only, a profile in use is valid) and that a valid profile's fields and constants do not
+change.
