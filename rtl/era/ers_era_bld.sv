@@ -1,0 +1,192 @@
+// ers_era_bld: erasure locator build of the erasure unit, Gamma(x) = prod (1 - X_j x) at R roots
+// per cycle (R = 1 or 2), starting with the first captured root of a codeword.
+//   Reader: takes R positions per cycle from the root buffer. While the codeword's capture is
+//      running (no summary yet) it takes full groups only; once the summary gives the stored
+//      count it takes the rest and marks the last group, or issues an end-only group if none
+//      is left. Codewords without stored positions never reach this module.
+//   T1: the group's locators. T2: pair terms s1 = Xa + Xb, s2 = Xa*Xb (the one multiplier).
+//   Build: Gamma <- Gamma*(1 + s1 x + s2 x^2), two variable multipliers per coefficient in
+//      parallel and a three-input XOR; a group marked first starts from Gamma = 1.
+// A finished Gamma goes to the hold register (read by the modified-syndrome stage and the
+// output) in the cycle of its last group if the hold register is free or freed in that cycle;
+// otherwise it waits in the build register and the build stalls.
+// Latency: a group read in cycle c is in Gamma at the end of c+2; a codeword's Gamma is in the
+// hold register in the cycle after its last group is built.
+// Handshakes: the summary queue head is popped with the codeword's last group; gh_valid/
+// gh_release pass the hold register (released by the modified-syndrome stage with its result).
+module ers_era_bld
+  import ers_pkg::*;
+  import ers_era_pkg::*;
+#(
+    parameter  int P       = 16,
+    parameter  int T_MAX   = 16,
+    parameter  int RB_ROWS = 5,
+    parameter  int R       = 2,
+    localparam int LANE_W  = $clog2(P),
+    localparam int ROW_W   = (RB_ROWS > 1) ? $clog2(RB_ROWS) : 1,
+    localparam int RB_AW   = LANE_W + ROW_W,
+    localparam int PC_W    = $clog2(P + 1),
+    localparam int RD_W    = $clog2(R + 1)
+) (
+    input  logic                                  clk,
+    input  logic                                  rst,
+    // root buffer
+    input  logic     [             PC_W-1:0]      rb_wr_n,    // positions written this cycle
+    input  field_e                                rb_wr_fld,  // field of the capturing codeword
+    output logic     [            RB_AW-1:0]      rb_ra0,
+    output logic     [            RB_AW-1:0]      rb_ra1,
+    input  sym_t                                  rb_rd0,
+    input  sym_t                                  rb_rd1,
+    output logic     [             RD_W-1:0]      rb_rd_n,    // positions read this cycle
+    // codeword summaries (codewords with stored positions)
+    input  logic                                  bq_valid,
+    output logic                                  bq_pop,
+    input  era_bld_t                              bq_data,
+    // hold register: coefficients 1..2*T_MAX of Gamma (coefficient 0 is 1)
+    output logic                                  gh_valid,
+    output logic     [2*T_MAX-1:0][SYM_W-1:0]      gh,
+    input  logic                                  gh_release
+);
+  localparam int NRB = RB_ROWS * P;
+  localparam int N_COEF = 2 * T_MAX;
+  localparam int AV_W = $clog2(NRB + 1);
+
+  if (R != 1 && R != 2) begin : g_bad_r
+    $fatal(1, "ers_era_bld: R (roots per cycle) must be 1 or 2");
+  end
+
+  // ---------------------------------------------------------------- reader
+  logic [RB_AW-1:0] rp;  // next entry to read
+  logic [ AV_W-1:0] avail;  // written entries not yet read
+  logic [CNT_W-1:0] cons;  // positions of the current codeword already read
+  logic [CNT_W-1:0] rem;  // positions of the current codeword left (summary known)
+  logic             known;
+  logic [ RD_W-1:0] take;
+  logic             grp_last;
+  logic             issue;
+  logic             t1_free;
+
+  assign known = bq_valid;
+  assign rem   = bq_data.n_root - cons;
+
+  // Group size: R positions while enough are there; the remainder once the count is known.
+  always_comb begin
+    if (known) begin
+      take     = (rem >= CNT_W'(R)) ? RD_W'(R) : RD_W'(rem);
+      grp_last = (rem <= CNT_W'(R));
+    end else begin
+      take     = (avail >= AV_W'(R)) ? RD_W'(R) : '0;
+      grp_last = 1'b0;
+    end
+  end
+
+  assign issue   = t1_free && (known || take != '0);
+  assign rb_rd_n = issue ? take : '0;
+  assign bq_pop  = issue && known && grp_last;
+
+  function automatic logic [RB_AW-1:0] ptr_add(input logic [RB_AW-1:0] ptr,
+                                                input logic [RD_W-1:0] n);
+    logic [RB_AW:0] sum;
+    sum = {1'b0, ptr} + (RB_AW + 1)'(n);
+    return (sum >= (RB_AW + 1)'(NRB)) ? RB_AW'(sum - (RB_AW + 1)'(NRB)) : sum[RB_AW-1:0];
+  endfunction
+
+  assign rb_ra0 = rp;
+  assign rb_ra1 = ptr_add(rp, RD_W'(1));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rp    <= '0;
+      avail <= '0;
+      cons  <= '0;
+    end else begin
+      if (issue) rp <= ptr_add(rp, take);
+      avail <= avail + AV_W'(rb_wr_n) - AV_W'(rb_rd_n);
+      if (issue) cons <= grp_last ? '0 : cons + CNT_W'(take);
+    end
+  end
+
+  // ---------------------------------------------------------------- T1, T2 pipeline
+  logic   t1_valid;
+  logic   t1_first;
+  logic   t1_last;
+  field_e t1_fld;
+  sym_t   t1_xa;
+  sym_t   t1_xb;
+  logic   t2_valid;
+  logic   t2_first;
+  logic   t2_last;
+  field_e t2_fld;
+  sym_t   t2_s1;
+  sym_t   t2_s2;
+  logic   t2_load;
+  logic   bld_go;
+
+  assign t2_load = t1_valid && (!t2_valid || bld_go);
+  assign t1_free = !t1_valid || t2_load;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      t1_first <= (cons == '0);
+      t1_last  <= grp_last;
+      t1_fld   <= known ? bq_data.fld : rb_wr_fld;
+      t1_xa    <= (take != '0) ? rb_rd0 : '0;
+      t1_xb    <= (R == 2 && int'(take) == 2) ? rb_rd1 : '0;
+    end
+    if (t2_load) begin
+      t2_first <= t1_first;
+      t2_last  <= t1_last;
+      t2_fld   <= t1_fld;
+      t2_s1    <= t1_xa ^ t1_xb;
+      t2_s2    <= (R == 2) ? gf_mul(t1_xa, t1_xb, t1_fld) : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------- build and hold registers
+  logic [N_COEF-1:0][SYM_W-1:0] gw;  // Gamma being built, coefficients 1..2*T_MAX
+  logic [N_COEF-1:0][SYM_W-1:0] gw_nxt;
+  logic                         gw_final;  // gw holds a finished Gamma waiting for gh
+  logic                         gh_free;
+  logic                         gh_xfer;  // gw -> gh
+  logic                         gh_direct;  // finished Gamma straight into gh
+
+  // Coefficient m of Gamma*(1 + s1 x + s2 x^2): g_m + s1 g_(m-1) + s2 g_(m-2), g_0 = 1.
+  always_comb begin
+    for (int m = 1; m <= N_COEF; m++) begin
+      if (t2_first) begin
+        gw_nxt[m-1] = (m == 1) ? t2_s1 : ((m == 2) ? t2_s2 : '0);
+      end else if (m == 1) begin
+        gw_nxt[m-1] = gw[0] ^ t2_s1;
+      end else if (m == 2) begin
+        gw_nxt[m-1] = gw[1] ^ gf_mul(t2_s1, gw[0], t2_fld) ^ t2_s2;
+      end else begin
+        gw_nxt[m-1] = gw[m-1] ^ gf_mul(t2_s1, gw[m-2], t2_fld) ^ gf_mul(t2_s2, gw[m-3], t2_fld);
+      end
+    end
+  end
+
+  assign gh_free   = !gh_valid || gh_release;
+  assign bld_go    = t2_valid && (!gw_final || gh_free);
+  assign gh_xfer   = gw_final && gh_free;
+  assign gh_direct = !gw_final && bld_go && t2_last && gh_free;
+
+  always_ff @(posedge clk) begin
+    if (bld_go) gw <= gw_nxt;
+    if (gh_xfer) gh <= gw;
+    else if (gh_direct) gh <= gw_nxt;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      t1_valid <= 1'b0;
+      t2_valid <= 1'b0;
+      gw_final <= 1'b0;
+      gh_valid <= 1'b0;
+    end else begin
+      t1_valid <= issue || (t1_valid && !t2_load);
+      t2_valid <= t2_load || (t2_valid && !bld_go);
+      gw_final <= (bld_go && t2_last && !gh_direct) || (gw_final && !gh_xfer);
+      gh_valid <= gh_xfer || gh_direct || (gh_valid && !gh_release);
+    end
+  end
+endmodule

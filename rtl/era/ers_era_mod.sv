@@ -1,0 +1,218 @@
+// ers_era_mod: modified syndromes and output register of the erasure unit.
+// T(x) = S(x)*Gamma(x) mod x^(n-k), R coefficients of Gamma per cycle (R = 1 or 2):
+//   first cycle:  T = S + G1 x S + G2 x^2 S, Sh = x^2 S         (operands S and hold register)
+//   later cycles: T = T + Ga x Sh + Gb x^2 Sh, Sh = x^2 Sh      (Ga, Gb prefetched one ahead)
+// ceil(n_root/R) cycles, two variable multipliers per coefficient in parallel and a three-input
+// XOR per cycle; coefficients at and above n-k are cleared at the end. The next codeword
+// starts in the cycle after the last one of the previous, so the stage takes ceil(n_root/R)
+// cycles per codeword. Codewords with no stored position (e = 0, or n-k = 0) bypass the engine:
+// T = S, Gamma = 1, straight from the syndrome input into the output register when nothing
+// older is pending. More than n-k erasures set overflow; T and Gamma then hold the result of
+// the first n-k positions and carry no meaning.
+// Latency: e = 0: syndromes accepted in cycle c are at the output in c+1. Otherwise the
+// syndromes wait in the syndrome buffer; the engine starts when the codeword's Gamma is in the
+// hold register and ends ceil(n_root/R) cycles later; output valid in the next cycle.
+// Handshakes: synd.ready is a register (the syndrome buffer is empty). out is valid/ready from
+// the output register. The summary queue head is popped when the codeword's syndromes leave
+// the buffer; gh_release frees the hold register with the engine's result.
+module ers_era_mod
+  import ers_pkg::*;
+  import ers_era_pkg::*;
+#(
+    parameter int T_MAX = 16,
+    parameter int R     = 2
+) (
+    input  logic                                 clk,
+    input  logic                                 rst,
+    // syndromes from the syndrome computer
+    ers_synd_if.dst                              synd,
+    // codeword summaries from the capture stage
+    input  logic                                 mq_valid,
+    output logic                                 mq_pop,
+    input  era_cw_t                              mq_data,
+    // Gamma hold register of the locator build
+    input  logic                                 gh_valid,
+    input  logic    [2*T_MAX-1:0][SYM_W-1:0]      gh,
+    output logic                                 gh_release,
+    // solver input
+    ers_kes_if.src                               out
+);
+  localparam int N_SYN = 2 * T_MAX;
+
+  if (R != 1 && R != 2) begin : g_bad_r
+    $fatal(1, "ers_era_mod: R (coefficients per cycle) must be 1 or 2");
+  end
+
+  typedef enum logic [1:0] {
+    MOD_IDLE = 2'd0,  // no codeword in the engine
+    MOD_RUN  = 2'd1,  // computing, at least one more cycle
+    MOD_HOLD = 2'd2   // result in T, waiting for the output register
+  } mod_state_e;
+
+  // ---------------------------------------------------------------- syndrome buffer
+  logic                         sin_valid;
+  logic    [N_SYN-1:0][SYM_W-1:0] sin_synd;
+  cw_ctx_t                      sin_ctx;
+  logic                         synd_fire;
+
+  assign synd.ready = !sin_valid;
+  assign synd_fire  = synd.valid && !sin_valid;
+
+  // ---------------------------------------------------------------- engine state
+  mod_state_e                   state;
+  logic    [CNT_W-1:0]          mod_cnt;  // groups done
+  logic    [CNT_W-1:0]          mod_ngrp;  // groups of the codeword
+  logic    [CNT_W-1:0]          mod_nk;
+  field_e                       mod_fld;
+  logic    [CNT_W-1:0]          mod_nera;
+  logic                         mod_ovf;
+  cw_ctx_t                      mod_ctx;
+  logic    [N_SYN-1:0][SYM_W-1:0] tsyn;  // T accumulator
+  logic    [N_SYN-1:0][SYM_W-1:0] shs;  // x^(R*cycle) S
+  logic    [    R-1:0][SYM_W-1:0] gpre;  // Gamma coefficients of the next cycle
+
+  logic                         out_free;
+  logic                         hd_bypass;
+  logic                         mod_idle;
+  logic                         byp_sin;  // bypass from the syndrome buffer
+  logic                         byp_syn;  // bypass straight from the syndrome input
+  logic                         ld;  // engine starts a codeword (its first cycle)
+  logic                         act;  // engine computes this cycle
+  logic                         fin;  // last cycle of the codeword
+  logic                         mod_out;  // engine result into the output register
+  logic    [CNT_W-1:0]          ngrp_ld;
+  logic    [CNT_W-1:0]          cnt_cur;
+  logic    [CNT_W-1:0]          ngrp_cur;
+  logic    [CNT_W-1:0]          nk_cur;
+  field_e                       fld_cur;
+  logic    [N_SYN-1:0][SYM_W-1:0] base;
+  logic    [N_SYN-1:0][SYM_W-1:0] sop;
+  logic    [    R-1:0][SYM_W-1:0] gop;
+  logic    [    R-1:0][SYM_W-1:0] gpre_nxt;
+  logic    [N_SYN-1:0][SYM_W-1:0] tsyn_nxt;
+  logic    [N_SYN-1:0][SYM_W-1:0] tsyn_fin;  // cleared at and above n-k
+  logic    [N_SYN-1:0][SYM_W-1:0] shs_nxt;
+
+  logic                         out_valid;
+  logic                         out_load;
+
+  assign out_free  = !out_valid || out.ready;
+  assign hd_bypass = (mq_data.n_root == '0);
+  assign mod_idle  = (state == MOD_IDLE);
+  // A bypass overtakes nothing: the engine is empty and older syndromes would be buffered.
+  assign byp_sin   = sin_valid && mq_valid && hd_bypass && mod_idle && out_free;
+  assign byp_syn   = synd_fire && mq_valid && hd_bypass && mod_idle && out_free;
+  assign ld        = sin_valid && mq_valid && !hd_bypass && gh_valid && mod_idle;
+  assign act       = ld || (state == MOD_RUN);
+  assign mq_pop    = byp_sin || byp_syn || ld;
+
+  assign ngrp_ld   = (R == 2) ? CNT_W'((mq_data.n_root + CNT_W'(1)) >> 1) : mq_data.n_root;
+  assign cnt_cur   = ld ? '0 : mod_cnt;
+  assign ngrp_cur  = ld ? ngrp_ld : mod_ngrp;
+  assign nk_cur    = ld ? mq_data.nk : mod_nk;
+  assign fld_cur   = ld ? mq_data.fld : mod_fld;
+  assign fin       = act && (cnt_cur == ngrp_cur - CNT_W'(1));
+  assign mod_out   = (fin || (state == MOD_HOLD)) && out_free;
+
+  // Operands: the first cycle reads the syndrome buffer and the hold register directly.
+  assign base      = ld ? sin_synd : tsyn;
+  assign sop       = ld ? sin_synd : shs;
+  always_comb begin
+    for (int r = 0; r < R; r++) gop[r] = ld ? gh[r] : gpre[r];
+  end
+
+  // Prefetch of the next cycle's coefficients R*(c+1)+1 .. R*(c+1)+R (zero past 2*T_MAX).
+  always_comb begin
+    int idx;
+    for (int r = 0; r < R; r++) begin
+      idx         = R * (int'(cnt_cur) + 1) + r;
+      gpre_nxt[r] = (idx < N_SYN) ? gh[idx] : '0;
+    end
+  end
+
+  // T_j + Ga Sh_(j-1) + Gb Sh_(j-2); Sh shifted up by R.
+  always_comb begin
+    for (int j = 0; j < N_SYN; j++) begin
+      tsyn_nxt[j] = base[j];
+      for (int r = 0; r < R; r++) begin
+        if (j >= r + 1) tsyn_nxt[j] = tsyn_nxt[j] ^ gf_mul(gop[r], sop[j-r-1], fld_cur);
+      end
+      shs_nxt[j]  = (j >= R) ? sop[j-R] : '0;
+      tsyn_fin[j] = (CNT_W'(j) < nk_cur) ? tsyn_nxt[j] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------- engine registers
+  always_ff @(posedge clk) begin
+    if (act) begin
+      tsyn    <= fin ? tsyn_fin : tsyn_nxt;
+      shs     <= shs_nxt;
+      gpre    <= gpre_nxt;
+      mod_cnt <= cnt_cur + CNT_W'(1);
+    end
+    if (ld) begin
+      mod_ngrp <= ngrp_ld;
+      mod_nk   <= mq_data.nk;
+      mod_fld  <= mq_data.fld;
+      mod_nera <= mq_data.n_era;
+      mod_ovf  <= mq_data.overflow;
+      mod_ctx  <= sin_ctx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state <= MOD_IDLE;
+    end else begin
+      case (state)
+        MOD_IDLE: if (ld) state <= fin ? (out_free ? MOD_IDLE : MOD_HOLD) : MOD_RUN;
+        MOD_RUN:  if (fin) state <= out_free ? MOD_IDLE : MOD_HOLD;
+        MOD_HOLD: if (out_free) state <= MOD_IDLE;
+        default:  state <= MOD_IDLE;
+      endcase
+    end
+  end
+
+  assign gh_release = mod_out;
+
+  // ---------------------------------------------------------------- syndrome buffer registers
+  always_ff @(posedge clk) begin
+    if (synd_fire && !byp_syn) begin
+      sin_synd <= synd.synd;
+      sin_ctx  <= synd.ctx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) sin_valid <= 1'b0;
+    else if (synd_fire && !byp_syn) sin_valid <= 1'b1;
+    else if (byp_sin || ld) sin_valid <= 1'b0;
+  end
+
+  // ---------------------------------------------------------------- output register
+  assign out_load = mod_out || byp_sin || byp_syn;
+
+  always_ff @(posedge clk) begin
+    if (mod_out) begin
+      out.tsyn     <= (state == MOD_HOLD) ? tsyn : tsyn_fin;
+      out.gamma    <= {gh, SYM_W'(1)};
+      out.n_era    <= ld ? mq_data.n_era : mod_nera;
+      out.overflow <= ld ? mq_data.overflow : mod_ovf;
+      out.ctx      <= ld ? sin_ctx : mod_ctx;
+    end else if (byp_sin || byp_syn) begin
+      out.tsyn     <= byp_sin ? sin_synd : synd.synd;
+      out.gamma    <= {{N_SYN{SYM_W'(0)}}, SYM_W'(1)};
+      out.n_era    <= mq_data.n_era;
+      out.overflow <= mq_data.overflow;
+      out.ctx      <= byp_sin ? sin_ctx : synd.ctx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) out_valid <= 1'b0;
+    else if (out_load) out_valid <= 1'b1;
+    else if (out.ready) out_valid <= 1'b0;
+  end
+
+  assign out.valid = out_valid;
+endmodule
