@@ -1,0 +1,92 @@
+// Binds the checkers of the key-equation solver: valid/ready protocol of every solver's input
+// and output and of the bank's, the solver control properties, and the bank's two rotation
+// pointers (always exactly one-hot: the request vector is all ones).
+bind ers_kes ers_chk_vr #(
+    .W((4 * T_MAX + 1) * ers_pkg::SYM_W + ers_pkg::CNT_W + 1 + $bits(ers_pkg::cw_ctx_t)),
+    .NAME("ers_kes.in")
+) u_chk_kes_in (
+    .clk    (clk),
+    .rst    (rst),
+    .valid  (in.valid),
+    .ready  (in.ready),
+    .payload({in.tsyn, in.gamma, in.n_era, in.overflow, in.ctx})
+);
+
+bind ers_kes ers_chk_vr #(
+    .W((4 * T_MAX + 1) * ers_pkg::SYM_W + 2 * ers_pkg::CNT_W + 2 + $bits(ers_pkg::cw_ctx_t)),
+    .NAME("ers_kes.out")
+) u_chk_kes_out (
+    .clk    (clk),
+    .rst    (rst),
+    .valid  (out.valid),
+    .ready  (out.ready),
+    .payload({out.lambda, out.omega, out.lam_deg, out.n_era, out.fail, out.overflow, out.ctx})
+);
+
+bind ers_kes ers_kes_chk #(
+    .CW(ers_pkg::CNT_W)
+) u_chk_kes (
+    .clk       (clk),
+    .rst       (rst),
+    .in_ready  (in.ready),
+    .fire_in   (fire_in),
+    .idle      (st == ST_IDLE),
+    .nk        (nk_q),
+    .n_era     (nera_q),
+    .iters     (iters_q),
+    .bm_iter   (bm_iter),
+    .bm_last   (bm_last),
+    .r_idx     (r_q),
+    .bm_len    (bm_len_q),
+    .rd_first  (swap ? m0_swap : m0_keep),
+    .rd_idx    (s_idx_q),
+    .div_left  (u_div.steps_left),
+    .div_wr_idx(u_div.wr_idx),
+    .ev_step   (ev_step),
+    .ev_last   (ev_last),
+    .ev_left   (left_q),
+    .out_wr    (out_wr),
+    .out_free  (out_free)
+);
+
+bind ers_kes_bank ers_chk_vr #(
+    .W((4 * T_MAX + 1) * ers_pkg::SYM_W + ers_pkg::CNT_W + 1 + $bits(ers_pkg::cw_ctx_t)),
+    .NAME("ers_kes_bank.in")
+) u_chk_bank_in (
+    .clk    (clk),
+    .rst    (rst),
+    .valid  (in.valid),
+    .ready  (in.ready),
+    .payload({in.tsyn, in.gamma, in.n_era, in.overflow, in.ctx})
+);
+
+bind ers_kes_bank ers_chk_vr #(
+    .W((4 * T_MAX + 1) * ers_pkg::SYM_W + 2 * ers_pkg::CNT_W + 2 + $bits(ers_pkg::cw_ctx_t)),
+    .NAME("ers_kes_bank.out")
+) u_chk_bank_out (
+    .clk    (clk),
+    .rst    (rst),
+    .valid  (out.valid),
+    .ready  (out.ready),
+    .payload({out.lambda, out.omega, out.lam_deg, out.n_era, out.fail, out.overflow, out.ctx})
+);
+
+bind ers_kes_bank ers_chk_onehot #(
+    .N(N_SOLVERS),
+    .NAME("ers_kes_bank.disp_sel")
+) u_chk_bank_disp (
+    .clk  (clk),
+    .rst  (rst),
+    .req  ({N_SOLVERS{1'b1}}),
+    .grant(disp_sel)
+);
+
+bind ers_kes_bank ers_chk_onehot #(
+    .N(N_SOLVERS),
+    .NAME("ers_kes_bank.coll_sel")
+) u_chk_bank_coll (
+    .clk  (clk),
+    .rst  (rst),
+    .req  ({N_SOLVERS{1'b1}}),
+    .grant(coll_sel)
+);
