@@ -1,0 +1,68 @@
+// ers_csee_cmul: dual-field constant multiplier y = a * alpha^EXP in GF(2^8) or GF(2^10).
+// Each field's product is a fixed XOR matrix: column i is alpha^EXP * alpha^i, so y is the XOR of
+// the columns selected by the bits of a; the field select picks one of the two results.
+// GF(2^8) operands have bits 9:8 at zero (those columns are zero), and so does the GF(2^8) result.
+// Latency: none (combinational). Depth: an XOR tree of at most SYM_W inputs and one 2:1 mux.
+module ers_csee_cmul
+  import ers_pkg::*;
+#(
+    parameter int EXP = 0  // exponent of the constant factor alpha^EXP (any integer)
+) (
+    // field select and operand
+    input  field_e fld,
+    input  sym_t   a,
+    // product
+    output sym_t   y
+);
+  typedef logic [SYM_W-1:0][SYM_W-1:0] cols_t;
+
+  // alpha^e by square-and-multiply (elaboration only), exponent reduced to 0..order-1.
+  function automatic sym_t alpha_pow(input int e, input field_e f);
+    int   ord;
+    int   ee;
+    sym_t base;
+    sym_t acc;
+    ord = (f == FIELD_GF10) ? GF10_ORDER : GF8_ORDER;
+    ee  = e;
+    while (ee < 0) ee = ee + ord;
+    while (ee >= ord) ee = ee - ord;
+    base = sym_t'(2);
+    acc  = sym_t'(1);
+    while (ee > 0) begin
+      if (ee[0]) acc = gf_mul(acc, base, f);
+      base = gf_mul(base, base, f);
+      ee   = ee >>> 1;
+    end
+    return acc;
+  endfunction
+
+  // Columns of the constant matrix: column i = alpha^e * alpha^i (zero above bit m-1 of a).
+  function automatic cols_t mul_cols(input int e, input field_e f);
+    cols_t c;
+    int    m;
+    m    = (f == FIELD_GF10) ? GF10_M : GF8_M;
+    c    = '0;
+    c[0] = alpha_pow(e, f);
+    for (int i = 1; i < m; i++) c[i] = gf_mul(c[i-1], sym_t'(2), f);
+    return c;
+  endfunction
+
+  localparam cols_t COLS8 = mul_cols(EXP, FIELD_GF8);
+  localparam cols_t COLS10 = mul_cols(EXP, FIELD_GF10);
+
+  sym_t y8;
+  sym_t y10;
+
+  always_comb begin : p_products
+    y8  = '0;
+    y10 = '0;
+    for (int i = 0; i < SYM_W; i++) begin
+      if (a[i]) begin
+        y8  = y8 ^ COLS8[i];
+        y10 = y10 ^ COLS10[i];
+      end
+    end
+  end
+
+  assign y = (fld == FIELD_GF10) ? y10 : y8;
+endmodule
