@@ -1,0 +1,257 @@
+// ers_cbuf: codeword buffer and corrector: delay RAM of N_SLOTS codeword slots, errata store,
+// correction and in-order release with one status record per codeword.
+// Fill: the decode stream (in lockstep with the syndrome and erasure units) writes beat b of a
+// codeword to row b of its slot; a slot is refilled behind its own release. Errata: the rows of
+// the Chien search go to an errata store of E_SLOTS codeword areas, row b to row b. Release: once
+// the slot is filled and all errata rows are in, the slot is read in ascending row order (the
+// reversal (n+z-1-i)/P of the Chien position), corrected with the errata when the decision (taken
+// from the next cycle on) says ok, pad lanes and punctured positions marked not valid; a
+// discarded codeword leaves as one beat with no valid lane. One record per decision.
+// Latency: last errata row taken in cycle e, release start e, decision taken e+1, first
+// corrected row valid on out e+2 (RS(255,239): last row 42, decision 43, first row 44); rows
+// leave one per cycle with no bubble between codewords.
+// Handshakes: in.ready, errata.ready and dec.ready are functions of registers only; out and rec
+// are valid/ready from FIFOs. RAMs: codeword buffer N_SLOTS*ceil(1023/P) x P*10, errata store
+// 2*ceil(1023/P) x P*10, both 1R1W.
+module ers_cbuf
+  import ers_pkg::*;
+#(
+    parameter int P = 16,
+    parameter int N_SLOTS = 4,
+    parameter int N_PROFILES = 8
+) (
+    input logic             clk,
+    input logic             rst,
+          ers_sym_if.dst    in,      // decode stream (fill)
+          ers_errata_if.dst errata,  // errata rows of the Chien search
+          ers_dec_if.dst    dec,     // codeword decisions
+          ers_prof_if.user  prof,    // profile constants
+          ers_sym_if.src    out,     // corrected codewords, in order
+          ers_rec_if.src    rec      // status records, in release order
+);
+  localparam int ROWS = (1023 + P - 1) / P;  // rows of one slot: the longest codeword
+  localparam int E_SLOTS = 2;  // errata store: one codeword in release, one being written
+  localparam int SLOT_W = (N_SLOTS > 1) ? $clog2(N_SLOTS) : 1;
+  localparam int RAM_AW = $clog2(N_SLOTS * ROWS);
+  localparam int ERAM_AW = $clog2(E_SLOTS * ROWS);
+  localparam int ROW_W = P * SYM_W;
+  localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
+  localparam int REC_DEPTH = 2;
+  localparam int RFIFO_W = $bits(status_rec_t) + $bits(cw_ctx_t);
+
+  if (P < 1 || P > 32) begin : g_bad_param0
+    $fatal(1, "ers_cbuf: P must be in 1..32");
+  end
+  if (N_SLOTS < 2) begin : g_bad_param1
+    $fatal(1, "ers_cbuf: N_SLOTS must be at least 2");
+  end
+  if (N_PROFILES < 1 || N_PROFILES > 2 ** PROF_W) begin : g_bad_param2
+    $fatal(1, "ers_cbuf: N_PROFILES must be in 1..8");
+  end
+  if (ROWS >= 2 ** BEAT_W) begin : g_bad_param3
+    $fatal(1, "ers_cbuf: rows of a slot exceed the beat count width");
+  end
+
+  // fill side
+  logic                      cw_wr_en;
+  logic        [ RAM_AW-1:0] cw_wr_addr;
+  logic                      filled;
+  cw_ctx_t                   tbl_ctx;
+  logic        [ BEAT_W-1:0] tbl_last_row;
+  // errata store write side
+  logic                      err_wr_en;
+  logic        [ERAM_AW-1:0] err_wr_addr;
+  logic                      e_avail;
+  // release
+  logic        [ SLOT_W-1:0] rel_slot;
+  logic                      rel_start;
+  logic                      rel_active;
+  logic        [ BEAT_W-1:0] rel_row;
+  logic                      dec_take;
+  logic                      take_ok;
+  logic                      cor_hold;
+  logic                      iss_known;
+  logic                      cw_rd_en;
+  logic        [ RAM_AW-1:0] cw_rd_addr;
+  logic                      err_rd_en;
+  logic        [ERAM_AW-1:0] err_rd_addr;
+  logic                      issue;
+  logic                      iss_sof;
+  logic                      iss_eof;
+  logic        [      P-1:0] iss_lane_vld;
+  logic                      iss_ok;
+  cw_ctx_t                   iss_ctx;
+  logic                      out_credit;
+  logic                      rec_wr;
+  logic                      rec_room;
+  status_rec_t               rec_data;
+  cw_ctx_t                   rec_ctx;
+  logic        [   PI_W-1:0] tbl_pidx;
+  // RAM read data
+  logic        [  ROW_W-1:0] cw_rd_data;
+  logic        [  ROW_W-1:0] err_rd_data;
+  logic        [RFIFO_W-1:0] rfifo_rd_data;
+  logic        [        1:0] rfifo_count;
+  logic                      unused_rfifo_count;
+
+  assign tbl_pidx = tbl_ctx.prof[PI_W-1:0];
+
+  ers_cbuf_fill #(
+      .N_SLOTS(N_SLOTS),
+      .ROWS   (ROWS)
+  ) u_fill (
+      .clk         (clk),
+      .rst         (rst),
+      .in_valid    (in.valid),
+      .in_ready    (in.ready),
+      .in_sof      (in.sof),
+      .in_eof      (in.eof),
+      .in_ctx      (in.ctx),
+      .rel_start   (rel_start),
+      .rel_active  (rel_active),
+      .rel_row     (rel_row),
+      .wr_en       (cw_wr_en),
+      .wr_addr     (cw_wr_addr),
+      .filled      (filled),
+      .tbl_slot    (rel_slot),
+      .tbl_ctx     (tbl_ctx),
+      .tbl_last_row(tbl_last_row)
+  );
+
+  ers_ram_1r1w #(
+      .W    (ROW_W),
+      .DEPTH(N_SLOTS * ROWS)
+  ) u_cw_ram (
+      .clk    (clk),
+      .wr_en  (cw_wr_en),
+      .wr_addr(cw_wr_addr),
+      .wr_data(in.sym),
+      .rd_en  (cw_rd_en),
+      .rd_addr(cw_rd_addr),
+      .rd_data(cw_rd_data)
+  );
+
+  ers_cbuf_ewr #(
+      .E_SLOTS(E_SLOTS),
+      .ROWS   (ROWS)
+  ) u_ewr (
+      .clk       (clk),
+      .rst       (rst),
+      .e_valid   (errata.valid),
+      .e_ready   (errata.ready),
+      .e_last    (errata.last),
+      .rel_start (rel_start),
+      .rel_active(rel_active),
+      .rel_row   (rel_row),
+      .wr_en     (err_wr_en),
+      .wr_addr   (err_wr_addr),
+      .avail     (e_avail)
+  );
+
+  ers_ram_1r1w #(
+      .W    (ROW_W),
+      .DEPTH(E_SLOTS * ROWS)
+  ) u_err_ram (
+      .clk    (clk),
+      .wr_en  (err_wr_en),
+      .wr_addr(err_wr_addr),
+      .wr_data(errata.val),
+      .rd_en  (err_rd_en),
+      .rd_addr(err_rd_addr),
+      .rd_data(err_rd_data)
+  );
+
+  ers_cbuf_rel #(
+      .P      (P),
+      .N_SLOTS(N_SLOTS),
+      .E_SLOTS(E_SLOTS),
+      .ROWS   (ROWS)
+  ) u_rel (
+      .clk          (clk),
+      .rst          (rst),
+      .dec_valid    (dec.valid),
+      .dec_ready    (dec.ready),
+      .dec_ok       (dec.ok),
+      .dec_reason   (dec.reason),
+      .dec_n_err    (dec.n_err),
+      .dec_n_era    (dec.n_era),
+      .dec_take     (dec_take),
+      .take_ok      (take_ok),
+      .filled       (filled),
+      .e_avail      (e_avail),
+      .out_credit   (out_credit),
+      .cor_hold     (cor_hold),
+      .rec_room     (rec_room),
+      .rel_slot     (rel_slot),
+      .slot_ctx     (tbl_ctx),
+      .slot_last_row(tbl_last_row),
+      .cw_n         (prof.cfg[tbl_pidx].n),
+      .cw_pad       (prof.pad[tbl_pidx]),
+      .cw_punct     (prof.cfg[tbl_pidx].punct),
+      .rel_start    (rel_start),
+      .rel_active   (rel_active),
+      .rel_row      (rel_row),
+      .rd_en        (cw_rd_en),
+      .rd_addr      (cw_rd_addr),
+      .erd_en       (err_rd_en),
+      .erd_addr     (err_rd_addr),
+      .issue        (issue),
+      .iss_sof      (iss_sof),
+      .iss_eof      (iss_eof),
+      .iss_lane_vld (iss_lane_vld),
+      .iss_known    (iss_known),
+      .iss_ok       (iss_ok),
+      .iss_ctx      (iss_ctx),
+      .rec_wr       (rec_wr),
+      .rec_data     (rec_data),
+      .rec_ctx      (rec_ctx)
+  );
+
+  ers_cbuf_out #(
+      .P(P)
+  ) u_out (
+      .clk         (clk),
+      .rst         (rst),
+      .issue       (issue),
+      .iss_sof     (iss_sof),
+      .iss_eof     (iss_eof),
+      .iss_lane_vld(iss_lane_vld),
+      .iss_known   (iss_known),
+      .iss_ok      (iss_ok),
+      .iss_ctx     (iss_ctx),
+      .out_credit  (out_credit),
+      .cor_hold    (cor_hold),
+      .dec_take    (dec_take),
+      .take_ok     (take_ok),
+      .cw_rd_data  (cw_rd_data),
+      .err_rd_data (err_rd_data),
+      .out_valid   (out.valid),
+      .out_ready   (out.ready),
+      .out_sym     (out.sym),
+      .out_era     (out.era),
+      .out_lane_vld(out.lane_vld),
+      .out_sof     (out.sof),
+      .out_eof     (out.eof),
+      .out_ctx     (out.ctx)
+  );
+
+  // Status records, in release order.
+  ers_fifo #(
+      .W    (RFIFO_W),
+      .DEPTH(REC_DEPTH)
+  ) u_rec_fifo (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_valid(rec_wr),
+      .wr_ready(rec_room),
+      .wr_data ({rec_data, rec_ctx}),
+      .rd_valid(rec.valid),
+      .rd_ready(rec.ready),
+      .rd_data (rfifo_rd_data),
+      .count   (rfifo_count)
+  );
+
+  assign {rec.rec, rec.ctx} = rfifo_rd_data;
+  // The release start checks wr_ready (rec_room); the count is not needed.
+  assign unused_rfifo_count = ^rfifo_count;
+endmodule

@@ -1,0 +1,86 @@
+// ers_cbuf_fill: fill side of the codeword buffer: slot ring, write address, slot table.
+// Codewords take the N_SLOTS slots in ring order; beat b of a codeword is written to row b of
+// its slot (arrival order). A slot is refilled behind its own release: while the previous
+// occupant of the fill slot is being released, row w may be written only once the release has
+// read it (rel_row > w); a fill never enters a slot whose occupant has not started its release.
+// The slot table keeps each codeword's context (from its first beat) and last row index.
+// Latency: the RAM write is issued in the cycle of the in handshake.
+// Handshake: in_ready is a function of registers only (fill position, slot occupancy and the
+// release position), never of in_valid, as the decode stream is shared in lockstep.
+module ers_cbuf_fill
+  import ers_pkg::*;
+#(
+    parameter int N_SLOTS = 4,
+    parameter int ROWS = 64,
+    localparam int SLOT_W = (N_SLOTS > 1) ? $clog2(N_SLOTS) : 1,
+    localparam int RAM_AW = $clog2(N_SLOTS * ROWS)
+) (
+    input  logic                 clk,
+    input  logic                 rst,
+    // fill stream (control fields of ers_sym_if; the symbols go to the RAM directly)
+    input  logic                 in_valid,
+    output logic                 in_ready,
+    input  logic                 in_sof,
+    input  logic                 in_eof,
+    input  cw_ctx_t              in_ctx,
+    // release progress
+    input  logic                 rel_start,    // release of the oldest filled codeword starts
+    input  logic                 rel_active,   // a codeword is being released (row 1 onwards)
+    input  logic    [BEAT_W-1:0] rel_row,      // next row the release reads
+    // codeword RAM write port
+    output logic                 wr_en,
+    output logic    [RAM_AW-1:0] wr_addr,
+    // filled codewords and the slot table
+    output logic                 filled,       // the oldest unreleased codeword is filled
+    input  logic    [SLOT_W-1:0] tbl_slot,
+    output cw_ctx_t              tbl_ctx,
+    output logic    [BEAT_W-1:0] tbl_last_row
+);
+  localparam int OCC_W = $clog2(N_SLOTS + 2);
+
+  logic    [ SLOT_W-1:0]             fill_slot;
+  logic    [ BEAT_W-1:0]             fill_row;
+  logic    [  OCC_W-1:0]             occ;  // filled codewords whose release has not started
+  logic    [  OCC_W-1:0]             held;  // slots held by codewords other than the fill's
+  logic                              fill_hs;
+  cw_ctx_t [N_SLOTS-1:0]             ctx_tbl;
+  logic    [N_SLOTS-1:0][BEAT_W-1:0] last_tbl;
+
+  assign held = occ + OCC_W'(rel_active);
+  // The fill slot is free when fewer than N_SLOTS codewords hold slots; with exactly N_SLOTS the
+  // oldest (in release) holds the fill slot and the fill stays behind its read row.
+  assign in_ready = (held < OCC_W'(N_SLOTS)) ||
+      ((held == OCC_W'(N_SLOTS)) && rel_active && (rel_row > fill_row));
+  assign fill_hs = in_valid && in_ready;
+  assign wr_en = fill_hs;
+  assign wr_addr = RAM_AW'(fill_slot) * RAM_AW'(ROWS) + RAM_AW'(fill_row);
+  assign filled = (occ != '0);
+  assign tbl_ctx = ctx_tbl[tbl_slot];
+  assign tbl_last_row = last_tbl[tbl_slot];
+
+  function automatic logic [SLOT_W-1:0] slot_next(input logic [SLOT_W-1:0] s);
+    return (s == SLOT_W'(N_SLOTS - 1)) ? '0 : s + SLOT_W'(1);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fill_slot <= '0;
+      fill_row  <= '0;
+      occ       <= '0;
+    end else begin
+      if (fill_hs && in_eof) begin
+        fill_slot <= slot_next(fill_slot);
+        fill_row  <= '0;
+      end else if (fill_hs) begin
+        fill_row <= fill_row + BEAT_W'(1);
+      end
+      occ <= occ + OCC_W'(fill_hs && in_eof) - OCC_W'(rel_start);
+    end
+  end
+
+  // Slot table: context from the first beat, last row index from the last beat.
+  always_ff @(posedge clk) begin
+    if (fill_hs && in_sof) ctx_tbl[fill_slot] <= in_ctx;
+    if (fill_hs && in_eof) last_tbl[fill_slot] <= fill_row;
+  end
+endmodule
