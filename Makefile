@@ -20,7 +20,7 @@ lint:
 	  slang -q -F rtl/cfg/$$c.f --top $(TOP); \
 	done
 	@echo "lint: verible format check"
-	@verible-verilog-format --flagfile=lint/verible.flags --verify $(SV_FILES)
+	@verible-verilog-format --flagfile=lint/verible.flags --verify --inplace $(SV_FILES)
 
 format:
 	verible-verilog-format --flagfile=lint/verible.flags --inplace $(SV_FILES)

@@ -161,8 +161,11 @@ cycle) and every stage takes one codeword per 16 cycles with no bubble: the solv
 after the previous one's last row, and the buffer refills a slot behind its own release.
 
 The decode stream from the packer reaches the syndrome computer, the erasure unit and the
-buffer fill in lockstep: each branch sees ``valid`` only when all three are ready, and the
-three ready outputs come from registers.
+buffer fill through an eager fork (``ers_fork``): each branch holds ``valid`` until its own
+handshake, a branch that has taken the beat is masked until all three have, and the packer's
+beat retires when the last branch takes it. The three ready outputs come from registers, so the
+fork adds one AND gate to the packer's ready; a unit may run one beat ahead of another, and none
+relies on lockstep.
 
 Arithmetic and timing
 ---------------------

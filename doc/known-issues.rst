@@ -6,7 +6,6 @@ Each failing test, missed target, unbuilt feature and known weakness, a line and
 Unbuilt features
 ----------------
 
-* Encoder (``ers_enc``): not built; encode jobs cannot run.
 * Debug and performance monitor (``ers_dbg``): not built; the monitor range and the debug
   window answer SLVERR, no counters, trace, injection or halt.
 * RAM wrappers map to behavioural arrays only; the mapping of arrays over 4,096 bits to the

@@ -14,3 +14,20 @@ lint_off -rule UNUSEDSIGNAL -file "*ers_top.sv" -match "*s_axil_arprot*"
 // The response crossing of the register bridge is always free when the core side answers
 // (one access in flight); its ready output is checked by the bound checker, not used.
 lint_off -rule UNUSEDSIGNAL -file "*ers_regs_axil.sv" -match "*rsp_cdc_free*"
+
+// Every interface takes the clock and reset of its domain so that the valid/ready checkers
+// bound into the interfaces (dv/sva) can sample them; the RTL units use their own ports.
+lint_off -rule UNUSEDSIGNAL -file "*common/ers_*_if.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*common/ers_*_if.sv" -match "*'rst'*"
+
+// The codeword buffer pairs errata rows and decisions with its codewords by arrival order (the
+// Chien search emits them in the order it received codewords); the row index and context are
+// carried for the bound checkers, which compare them with the buffer's own order.
+lint_off -rule UNUSEDSIGNAL -file "*common/ers_errata_if.sv" -match "*'row'*"
+lint_off -rule UNUSEDSIGNAL -file "*common/ers_errata_if.sv" -match "*'ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*common/ers_dec_if.sv" -match "*'ctx'*"
+
+// Status records: the reserved bytes are written as zero by the gatherer, which also takes the
+// codeword index from the record itself, so the context's index and profile are not read.
+lint_off -rule UNUSEDSIGNAL -file "*common/ers_rec_if.sv" -match "*'rec'*"
+lint_off -rule UNUSEDSIGNAL -file "*common/ers_rec_if.sv" -match "*'ctx'*"

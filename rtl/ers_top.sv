@@ -196,53 +196,467 @@ module ers_top #(
       .irq_halt      (irq_halt)
   );
 
-  // ---------------------------------------------------------------- units not yet built in
-  // Queue manager, data mover, datapath and monitor are added here as they land; until then
-  // their register ranges answer SLVERR and the AXI4 manager is idle.
-  ers_regbus_err u_qm_bus_err (
+  // ---------------------------------------------------------------- datapath interfaces
+  // Profile table, constants and lock (one table; the queue manager both locks and reads it).
+  ers_prof_if #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) prof_tab (
       .clk(clk),
-      .rst(rst),
-      .bus(qm_bus)
+      .rst(rst)
   );
-  ers_regbus_err u_prof_bus_err (
+
+  // Read side: commands, per-stream read data, completions.
+  ers_rdcmd_if rd_cmd (
       .clk(clk),
-      .rst(rst),
-      .bus(prof_bus)
+      .rst(rst)
   );
+  ers_rddata_if #(
+      .DW(AXI_DW)
+  ) desc_rd (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_rddata_if #(
+      .DW(AXI_DW)
+  ) bmp_rd (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_rddata_if #(
+      .DW(AXI_DW)
+  ) copy0_rd (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_rddata_if #(
+      .DW(AXI_DW)
+  ) copy1_rd (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_rddata_if #(
+      .DW(AXI_DW)
+  ) copy2_rd (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_rddone_if rd_done (
+      .clk(clk),
+      .rst(rst)
+  );
+
+  // Write side: data, status-record and completion commands, completion bytes, completions.
+  ers_wrcmd_if data_wcmd (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_wrcmd_if status_wcmd (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_wrcmd_if cpl_wcmd (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_wrdata_if #(
+      .DW(AXI_DW)
+  ) cpl_wdata (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_wrdone_if wr_done (
+      .clk(clk),
+      .rst(rst)
+  );
+
+  // Jobs: queue manager to packer, packer to output merge; per-slot failed state; merge events.
+  ers_job_if qm_job (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_job_if rc_order (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_jobstat_if job_state (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_evt_if out_done (
+      .clk(clk),
+      .rst(rst)
+  );
+
+  // Symbol streams: packer to encoder and decoder, decoder fork, outputs to the merge.
+  ers_sym_if #(
+      .P(P)
+  ) enc_msg (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_sym_if #(
+      .P(P)
+  ) enc_cw (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_sym_if #(
+      .P(P)
+  ) dec_in (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_sym_if #(
+      .P(P)
+  ) syn_in (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_sym_if #(
+      .P(P)
+  ) era_in (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_sym_if #(
+      .P(P)
+  ) cbuf_in (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_sym_if #(
+      .P(P)
+  ) dec_cw (
+      .clk(clk),
+      .rst(rst)
+  );
+
+  // Decoder hand-offs: syndromes, solver input, locator and evaluator, errata, decisions.
+  ers_synd_if #(
+      .T_MAX(T_MAX)
+  ) syn_out (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_kes_if #(
+      .T_MAX(T_MAX)
+  ) kes_in (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_loc_if #(
+      .T_MAX(T_MAX)
+  ) kes_loc (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_errata_if #(
+      .P(P)
+  ) csee_errata (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_dec_if csee_dec (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_rec_if cw_rec (
+      .clk(clk),
+      .rst(rst)
+  );
+
+  // ---------------------------------------------------------------- queue manager
+  logic qm_err_job;
+
+  ers_qm #(
+      .N_QUEUES  (N_QUEUES),
+      .AXI_DW    (AXI_DW),
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_qm (
+      .clk        (clk),
+      .rst        (rst),
+      .bus        (qm_bus),
+      .eng_enable (eng_enable),
+      .eng_idle   (eng_idle),
+      .cq_event   (cq_event),
+      .err_job    (qm_err_job),
+      .rdcmd      (rd_cmd),
+      .desc_rd    (desc_rd),
+      .rddone     (rd_done),
+      .data_wcmd  (data_wcmd),
+      .status_wcmd(status_wcmd),
+      .cpl_wcmd   (cpl_wcmd),
+      .cpl_wdata  (cpl_wdata),
+      .wrdone     (wr_done),
+      .out_done   (out_done),
+      .job        (qm_job),
+      .jobstat    (job_state),
+      .rec        (cw_rec),
+      .prof_lock  (prof_tab),
+      .prof       (prof_tab)
+  );
+
+  // ---------------------------------------------------------------- profile unit
+  logic prof_err_locked;
+  logic prof_err_bad;
+
+  ers_prof #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_prof (
+      .clk       (clk),
+      .rst       (rst),
+      .bus       (prof_bus),
+      .prof      (prof_tab),
+      .err_locked(prof_err_locked),
+      .err_bad   (prof_err_bad)
+  );
+
+  // ---------------------------------------------------------------- data mover
+  ers_dm #(
+      .AXI_DW    (AXI_DW),
+      .AXI_MAX_RD(AXI_MAX_RD),
+      .AXI_MAX_WR(AXI_MAX_WR),
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_dm (
+      .clk          (clk),
+      .rst          (rst),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .rdcmd        (rd_cmd),
+      .desc_rd      (desc_rd),
+      .bmp_rd       (bmp_rd),
+      .copy0_rd     (copy0_rd),
+      .copy1_rd     (copy1_rd),
+      .copy2_rd     (copy2_rd),
+      .rddone       (rd_done),
+      .data_wcmd    (data_wcmd),
+      .status_wcmd  (status_wcmd),
+      .cpl_wcmd     (cpl_wcmd),
+      .cpl_wdata    (cpl_wdata),
+      .wrdone       (wr_done),
+      .jobstat      (job_state),
+      .order        (rc_order),
+      .enc_in       (enc_cw),
+      .dec_in       (dec_cw),
+      .rec          (cw_rec),
+      .prof         (prof_tab),
+      .out_done     (out_done)
+  );
+
+  // ---------------------------------------------------------------- read combiner and packer
+  ers_rc #(
+      .P         (P),
+      .AXI_DW    (AXI_DW),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_rc (
+      .clk     (clk),
+      .rst     (rst),
+      .job     (qm_job),
+      .order   (rc_order),
+      .copy0_rd(copy0_rd),
+      .copy1_rd(copy1_rd),
+      .copy2_rd(copy2_rd),
+      .bmp_rd  (bmp_rd),
+      .prof    (prof_tab),
+      .jobstat (job_state),
+      .dec_out (dec_in),
+      .enc_out (enc_msg)
+  );
+
+  // ---------------------------------------------------------------- encoder
+  ers_enc #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_enc (
+      .clk (clk),
+      .rst (rst),
+      .in  (enc_msg),
+      .prof(prof_tab),
+      .out (enc_cw)
+  );
+
+  // ---------------------------------------------------------------- decode stream fork
+  // The decode stream feeds the syndrome computer, the erasure unit and the codeword buffer.
+  // Each branch is released by its own handshake, so one unit may run a beat ahead of another;
+  // their readies are registers, so the fork adds one AND gate to the packer's ready.
+  localparam int N_DEC_BRANCHES = 3;
+  localparam int BR_SYN = 0;
+  localparam int BR_ERA = 1;
+  localparam int BR_CBUF = 2;
+
+  logic [N_DEC_BRANCHES-1:0] dec_br_valid;
+  logic [N_DEC_BRANCHES-1:0] dec_br_ready;
+
+  ers_fork #(
+      .N(N_DEC_BRANCHES)
+  ) u_dec_fork (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (dec_in.valid),
+      .in_ready (dec_in.ready),
+      .out_valid(dec_br_valid),
+      .out_ready(dec_br_ready)
+  );
+
+  assign syn_in.valid = dec_br_valid[BR_SYN];
+  assign era_in.valid = dec_br_valid[BR_ERA];
+  assign cbuf_in.valid = dec_br_valid[BR_CBUF];
+  assign dec_br_ready[BR_SYN] = syn_in.ready;
+  assign dec_br_ready[BR_ERA] = era_in.ready;
+  assign dec_br_ready[BR_CBUF] = cbuf_in.ready;
+
+  assign syn_in.sym = dec_in.sym;
+  assign syn_in.era = dec_in.era;
+  assign syn_in.lane_vld = dec_in.lane_vld;
+  assign syn_in.sof = dec_in.sof;
+  assign syn_in.eof = dec_in.eof;
+  assign syn_in.ctx = dec_in.ctx;
+
+  assign era_in.sym = dec_in.sym;
+  assign era_in.era = dec_in.era;
+  assign era_in.lane_vld = dec_in.lane_vld;
+  assign era_in.sof = dec_in.sof;
+  assign era_in.eof = dec_in.eof;
+  assign era_in.ctx = dec_in.ctx;
+
+  assign cbuf_in.sym = dec_in.sym;
+  assign cbuf_in.era = dec_in.era;
+  assign cbuf_in.lane_vld = dec_in.lane_vld;
+  assign cbuf_in.sof = dec_in.sof;
+  assign cbuf_in.eof = dec_in.eof;
+  assign cbuf_in.ctx = dec_in.ctx;
+
+  // ---------------------------------------------------------------- syndrome computer
+  ers_syn #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_syn (
+      .clk (clk),
+      .rst (rst),
+      .in  (syn_in),
+      .prof(prof_tab),
+      .out (syn_out)
+  );
+
+  // ---------------------------------------------------------------- erasure unit
+  ers_era #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_era (
+      .clk (clk),
+      .rst (rst),
+      .in  (era_in),
+      .synd(syn_out),
+      .prof(prof_tab),
+      .out (kes_in)
+  );
+
+  // ---------------------------------------------------------------- key-equation solver bank
+  ers_kes_bank #(
+      .T_MAX     (T_MAX),
+      .N_SOLVERS (N_SOLVERS),
+      .N_PROFILES(N_PROFILES)
+  ) u_kes_bank (
+      .clk (clk),
+      .rst (rst),
+      .in  (kes_in),
+      .prof(prof_tab),
+      .out (kes_loc)
+  );
+
+  // ---------------------------------------------------------------- Chien search and Forney
+  ers_csee #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_csee (
+      .clk   (clk),
+      .rst   (rst),
+      .in    (kes_loc),
+      .prof  (prof_tab),
+      .errata(csee_errata),
+      .dec   (csee_dec)
+  );
+
+  // ---------------------------------------------------------------- codeword buffer, corrector
+  ers_cbuf #(
+      .P         (P),
+      .N_SLOTS   (N_SLOTS),
+      .N_PROFILES(N_PROFILES)
+  ) u_cbuf (
+      .clk   (clk),
+      .rst   (rst),
+      .in    (cbuf_in),
+      .errata(csee_errata),
+      .dec   (csee_dec),
+      .prof  (prof_tab),
+      .out   (dec_cw),
+      .rec   (cw_rec)
+  );
+
+  // ---------------------------------------------------------------- monitor (not built)
+  // The debug and performance monitor is not built: its register range and the debug window
+  // answer SLVERR, nothing halts and no trace event is dropped.
   ers_regbus_err u_dbg_bus_err (
       .clk(clk),
       .rst(rst),
       .bus(dbg_bus)
   );
 
-  assign eng_idle = 1'b1;
   assign eng_halted = 1'b0;
-  assign err_event = '0;
   assign halt_event = 1'b0;
-  assign cq_event = '0;
 
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = AXI_BURST_INCR;
-  assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot = 3'b000;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b1;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = AXI_BURST_INCR;
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot = 3'b000;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b1;
+  // ---------------------------------------------------------------- error causes
+  always_comb begin
+    err_event = '0;
+    err_event[ERR_PROF_LOCKED] = prof_err_locked;
+    err_event[ERR_PROF_BAD] = prof_err_bad;
+    err_event[ERR_JOB] = qm_err_job;
+    err_event[ERR_TRACE_DROP] = 1'b0;
+  end
 endmodule
