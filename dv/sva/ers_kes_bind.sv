@@ -1,6 +1,8 @@
 // Binds the checkers of the key-equation solver: valid/ready protocol of every solver's input
-// and output and of the bank's, the solver control properties, and the bank's two rotation
-// pointers (always exactly one-hot: the request vector is all ones).
+// and result port and of the bank's, the solver control properties, the bank's two rotation
+// pointers (always exactly one-hot: the request vector is all ones), and the bank's registered
+// in.ready against the dispatch solver's own in.ready register (a one-bit grant that must
+// follow its request both ways, that is, equal it).
 bind ers_kes ers_chk_vr #(
     .W((4 * T_MAX + 1) * ers_pkg::SYM_W + ers_pkg::CNT_W + 1 + $bits(ers_pkg::cw_ctx_t)),
     .NAME("ers_kes.in")
@@ -45,8 +47,7 @@ bind ers_kes ers_kes_chk #(
     .ev_step   (ev_step),
     .ev_last   (ev_last),
     .ev_left   (left_q),
-    .out_wr    (out_wr),
-    .out_free  (out_free)
+    .res_take  (res_take)
 );
 
 bind ers_kes_bank ers_chk_vr #(
@@ -89,4 +90,14 @@ bind ers_kes_bank ers_chk_onehot #(
     .rst  (rst),
     .req  ({N_SOLVERS{1'b1}}),
     .grant(coll_sel)
+);
+
+bind ers_kes_bank ers_chk_onehot #(
+    .N   (1),
+    .NAME("ers_kes_bank.in_ready")
+) u_chk_bank_ready (
+    .clk  (clk),
+    .rst  (rst),
+    .req  (|(disp_sel & sin_ready)),
+    .grant(in_ready_q)
 );

@@ -2,7 +2,7 @@
 // A codeword is only taken while the solver is idle; the plain-syndrome division never
 // outlives its codeword; every syndrome the evaluator reads has been stored; the iteration
 // index stays below the iteration count and the BM length never exceeds it; the evaluator
-// runs between 1 and n-k steps; the output register is only written when it is free.
+// runs between 1 and n-k steps; a solver is idle in the cycle after its result is taken.
 module ers_kes_chk #(
     parameter int CW = 6
 ) (
@@ -30,9 +30,8 @@ module ers_kes_chk #(
     input logic          ev_step,
     input logic          ev_last,
     input logic [CW-1:0] ev_left,
-    // output register
-    input logic          out_wr,
-    input logic          out_free
+    // result taken by the bank's output register
+    input logic          res_take
 );
   a_ready_idle :
   assert property (@(posedge clk) disable iff (rst) in_ready |-> idle)
@@ -67,7 +66,7 @@ module ers_kes_chk #(
   assert property (@(posedge clk) disable iff (rst) ev_step |-> ev_left != '0 && ev_left <= nk)
   else $error("ers_kes: evaluator step count out of range");
 
-  a_out_free :
-  assert property (@(posedge clk) disable iff (rst) out_wr |-> out_free)
-  else $error("ers_kes: output register overwritten");
+  a_taken_idle :
+  assert property (@(posedge clk) disable iff (rst) res_take |=> idle)
+  else $error("ers_kes: solver not idle after its result was taken");
 endmodule

@@ -5,25 +5,28 @@
 // cells t..3t. With e = 0 the low cells hold the high-order evaluator. With e > 0 the
 // evaluator is formed from the locator and the plain syndromes S = T/Gamma (ers_kes_div,
 // running beside the iterations) by ers_kes_eval, started by the last iteration.
-// Latency, in handshake to out.valid (L = errors found by the iterations):
-//   e = 0: n-k+2 cycles; 0 < e < n-k: n-k+max(L,1)+1; e = n-k: n-k+2; overflow: 2.
-// The next codeword is taken in the cycle out.valid rises when the output register is free
-// then, so the initiation interval equals the latency (e > 0: at most 2(n-k)-e+1).
+// Latency, in handshake to the result offered on out (L = errors found by the iterations):
+//   e = 0: n-k+1 cycles; 0 < e < n-k: n-k+max(L,1); e = n-k: n-k+1; overflow: 1.
+// The bank's output register takes the result at the end of the first cycle it is offered
+// and its turn has come, so out.valid of the bank follows one cycle later.
 // Handshakes: in valid/ready, one codeword per transfer; in.ready is a register (the solver is
-// idle). out valid/ready with an output register; a finished result waits there, and the
-// solver holds its last step while the register is still taken.
+// idle) and in_ready_next its next value. out is a result port for the bank's output register:
+// valid is decoded from the state register, the payload comes from the array, the flags and,
+// for e > 0, the evaluator's last step; all of it holds while valid and not ready.
 module ers_kes #(
     parameter int T_MAX = 16,
     parameter int N_PROFILES = 8
 ) (
-    input logic            clk,
-    input logic            rst,
+    input  logic            clk,
+    input  logic            rst,
     // modified syndromes, erasure locator and erasure count of one codeword
-          ers_kes_if.dst   in,
+           ers_kes_if.dst   in,
     // profile table: n-k and field of the codeword's profile
-          ers_prof_if.user prof,
-    // errata locator and high-order evaluator
-          ers_loc_if.src   out
+           ers_prof_if.user prof,
+    // value in.ready takes in the next cycle (the bank registers its own copy)
+    output logic            in_ready_next,
+    // errata locator and high-order evaluator, offered to the bank's output register
+           ers_loc_if.src   out
 );
   import ers_pkg::*;
 
@@ -48,10 +51,10 @@ module ers_kes #(
   typedef enum logic [2:0] {
     ST_IDLE     = 3'd0,  // waiting for a codeword (in.ready)
     ST_BM       = 3'd1,  // RiBM iterations
-    ST_BM_DONE  = 3'd2,  // e = 0: array final, result to the output register
+    ST_BM_DONE  = 3'd2,  // e = 0: array final, result offered
     ST_EV_START = 3'd3,  // e = n-k (no iteration): first evaluator syndrome read
-    ST_EVAL     = 3'd4,  // evaluator steps; the last one writes the output register
-    ST_OVF      = 3'd5   // erasure overflow: uncorrectable result to the output register
+    ST_EVAL     = 3'd4,  // evaluator steps; the last one is offered as the result
+    ST_OVF      = 3'd5   // erasure overflow: uncorrectable result offered
   } state_e;
 
   // ---------------------------------------------------------------- input decode
@@ -136,23 +139,22 @@ module ers_kes #(
   state_e st;
   state_e st_next;
   logic [CNT_W-1:0] left_q;  // iterations left (ST_BM) or evaluator steps left (ST_EVAL)
-  logic out_valid_q;
-  logic out_free;
+  logic res_offer;  // result on out (decoded from the state register)
+  logic res_take;  // the bank's output register takes it in this cycle
   logic bm_iter;
   logic bm_last;
   logic ev_last;
   logic ev_step;
   logic ev_clear;
-  logic out_wr;
 
-  assign out_free = !out_valid_q || out.ready;
-  assign bm_iter  = (st == ST_BM);
-  assign bm_last  = bm_iter && (left_q == CNT_W'(1));
-  assign ev_last  = (st == ST_EVAL) && (left_q == CNT_W'(1));
-  // The last evaluator step writes the output register, so it waits for it.
-  assign ev_step  = (st == ST_EVAL) && (!ev_last || out_free);
-  assign ev_clear = (bm_last && nera_q != '0) || (st == ST_EV_START);
-  assign out_wr   = out_free && ((st == ST_BM_DONE) || ev_last || (st == ST_OVF));
+  assign bm_iter   = (st == ST_BM);
+  assign bm_last   = bm_iter && (left_q == CNT_W'(1));
+  assign ev_last   = (st == ST_EVAL) && (left_q == CNT_W'(1));
+  assign res_offer = (st == ST_BM_DONE) || ev_last || (st == ST_OVF);
+  assign res_take  = res_offer && out.ready;
+  // The last evaluator step is the result itself, so it waits until it is taken.
+  assign ev_step   = (st == ST_EVAL) && (!ev_last || out.ready);
+  assign ev_clear  = (bm_last && nera_q != '0) || (st == ST_EV_START);
 
   always_comb begin
     st_next = st;
@@ -166,13 +168,15 @@ module ers_kes #(
         end
       end
       ST_BM: if (bm_last) st_next = (nera_q == '0) ? ST_BM_DONE : ST_EVAL;
-      ST_BM_DONE: if (out_free) st_next = ST_IDLE;
+      ST_BM_DONE: if (res_take) st_next = ST_IDLE;
       ST_EV_START: st_next = ST_EVAL;
-      ST_EVAL: if (ev_last && out_free) st_next = ST_IDLE;
-      ST_OVF: if (out_free) st_next = ST_IDLE;
+      ST_EVAL: if (res_take) st_next = ST_IDLE;
+      ST_OVF: if (res_take) st_next = ST_IDLE;
       default: st_next = ST_IDLE;
     endcase
   end
+
+  assign in_ready_next = !rst && (st_next == ST_IDLE);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -180,7 +184,7 @@ module ers_kes #(
       in_ready_q <= 1'b0;
     end else begin
       st <= st_next;
-      in_ready_q <= (st_next == ST_IDLE);
+      in_ready_q <= in_ready_next;
     end
   end
 
@@ -354,6 +358,8 @@ module ers_kes #(
   // leading-one detector in OR trees (coefficient j leads when it is nonzero and every
   // coefficient above it is zero; each degree bit ORs the leading flags that have it); the
   // test deg == L + e checks the flag at L + e and no flag above it, without the degree.
+  // A Berlekamp-Massey locator has no coefficient above its length; the second check only
+  // guards that.
   logic [NL-1:0] lam_nz;
   logic [NL-1:0] lam_lead;
 
@@ -395,8 +401,8 @@ module ers_kes #(
     deg_above_len = |(lam_nz & len_gt);
   end
 
-  assign fail_c = !deg_at_len || deg_above_len ||
-      ({1'b0, bm_len_q, 1'b0} + {2'b00, nera_q} > {2'b00, nk_q});
+  // After the R iterations k = R - 2L, so 2L + e > n-k is the sign of k.
+  assign fail_c = !deg_at_len || deg_above_len || k_q[K_W-1];
 
   // e = 0: the evaluator is in cells 0..t-1 (the locator occupies t and above).
   always_comb begin
@@ -408,50 +414,22 @@ module ers_kes #(
     end
   end
 
-  logic [NL-1:0][SYM_W-1:0] out_lambda_q;
-  logic [NS-1:0][SYM_W-1:0] out_omega_q;
-  logic [CNT_W-1:0] out_deg_q;
-  logic [CNT_W-1:0] out_nera_q;
-  logic out_fail_q;
-  logic out_ovf_q;
-  cw_ctx_t out_ctx_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      out_valid_q <= 1'b0;
-    end else if (out_wr) begin
-      out_valid_q <= 1'b1;
-    end else if (out.ready) begin
-      out_valid_q <= 1'b0;
+  // The result port: constants for an overflow codeword, else the array and the flags.
+  always_comb begin
+    out.valid    = res_offer;
+    out.n_era    = nera_q;
+    out.ctx      = ctx_q;
+    out.lambda   = delta[LOC+NL-1:LOC];
+    out.omega    = omega_src;
+    out.lam_deg  = lam_deg_c;
+    out.fail     = fail_c;
+    out.overflow = 1'b0;
+    if (st == ST_OVF) begin
+      out.lambda   = UNIT_LAMBDA;
+      out.omega    = '0;
+      out.lam_deg  = '0;
+      out.fail     = 1'b0;
+      out.overflow = 1'b1;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (out_wr) begin
-      out_nera_q <= nera_q;
-      out_ctx_q  <= ctx_q;
-      if (st == ST_OVF) begin
-        out_lambda_q <= UNIT_LAMBDA;
-        out_omega_q  <= '0;
-        out_deg_q    <= '0;
-        out_fail_q   <= 1'b0;
-        out_ovf_q    <= 1'b1;
-      end else begin
-        out_lambda_q <= delta[LOC+NL-1:LOC];
-        out_omega_q  <= omega_src;
-        out_deg_q    <= lam_deg_c;
-        out_fail_q   <= fail_c;
-        out_ovf_q    <= 1'b0;
-      end
-    end
-  end
-
-  assign out.valid = out_valid_q;
-  assign out.lambda = out_lambda_q;
-  assign out.omega = out_omega_q;
-  assign out.lam_deg = out_deg_q;
-  assign out.n_era = out_nera_q;
-  assign out.fail = out_fail_q;
-  assign out.overflow = out_ovf_q;
-  assign out.ctx = out_ctx_q;
 endmodule

@@ -1,15 +1,17 @@
-// ers_kes_bank: N_SOLVERS key-equation solvers (ers_kes) used in strict rotation.
+// ers_kes_bank: N_SOLVERS key-equation solvers (ers_kes) used in strict rotation, and the
+// output register they share.
 // Codeword c goes to solver c mod N_SOLVERS and its result is taken from the same solver in the
 // same turn, so results leave in arrival order whatever each codeword's n-k or e. Two one-hot
-// rotation pointers: dispatch advances on every in transfer, collect on every out transfer.
-// A solver takes its next codeword while its previous result still waits in its output
-// register, so a solver whose turn is late in the collect rotation does not stall dispatch
-// until it has both a finished result and a codeword in work.
-// Latency: that of ers_kes (no added stage). Throughput: one codeword per cycle into idle
-// solvers; sustained, one per (solver initiation interval / N_SOLVERS) cycles.
-// Handshakes: valid/ready. in.ready is the dispatch solver's in.ready, a register selected by a
-// register; out.valid and the result are the collect solver's output registers, selected the
-// same way.
+// rotation pointers: dispatch advances on every in transfer, collect on every result moved
+// into the output register. A solver goes idle, and takes its next codeword, once its result
+// is in the output register; until then it holds its result.
+// Latency: in handshake to out.valid, e = 0: n-k+2 cycles; 0 < e < n-k: n-k+max(L,1)+1
+// (L = errors found); e = n-k: n-k+2; overflow: 2; plus any wait for the output register.
+// Initiation interval: a solver takes a codeword per latency; the bank one per (solver
+// latency / N_SOLVERS) cycles sustained, and up to N_SOLVERS back to back into idle solvers.
+// Handshakes: valid/ready. in.ready is a register: the next value of the dispatch solver's
+// in.ready. out.valid and the payload are the output register; out.ready reaches the solvers'
+// next-state logic only, never in.ready within the cycle.
 module ers_kes_bank #(
     parameter int T_MAX = 16,
     parameter int N_SOLVERS = 2,
@@ -38,15 +40,18 @@ module ers_kes_bank #(
 
   // ---------------------------------------------------------------- rotation pointers
   logic [N_SOLVERS-1:0] disp_sel;  // solver that takes the next codeword (one-hot)
-  logic [N_SOLVERS-1:0] coll_sel;  // solver whose result leaves next (one-hot)
-  logic fire_in;
-  logic fire_out;
-
-  assign fire_in  = in.valid && in.ready;
-  assign fire_out = out.valid && out.ready;
-
+  logic [N_SOLVERS-1:0] disp_next;
+  logic [N_SOLVERS-1:0] coll_sel;  // solver whose result is taken next (one-hot)
   logic [N_SOLVERS-1:0] disp_rot;  // pointers moved on by one solver
   logic [N_SOLVERS-1:0] coll_rot;
+  logic fire_in;
+  logic res_take;  // the collect solver's result moves into the output register
+  logic out_free;
+  logic in_ready_q;
+  logic out_valid_q;
+
+  assign fire_in  = in.valid && in_ready_q;
+  assign out_free = !out_valid_q || out.ready;
 
   if (N_SOLVERS == 1) begin : g_one
     assign disp_rot = disp_sel;
@@ -56,13 +61,15 @@ module ers_kes_bank #(
     assign coll_rot = {coll_sel[N_SOLVERS-2:0], coll_sel[N_SOLVERS-1]};
   end
 
+  assign disp_next = fire_in ? disp_rot : disp_sel;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       disp_sel <= N_SOLVERS'(1);
       coll_sel <= N_SOLVERS'(1);
     end else begin
-      if (fire_in) disp_sel <= disp_rot;
-      if (fire_out) coll_sel <= coll_rot;
+      disp_sel <= disp_next;
+      if (res_take) coll_sel <= coll_rot;
     end
   end
 
@@ -81,7 +88,9 @@ module ers_kes_bank #(
   );
 
   logic [N_SOLVERS-1:0] sin_ready;
+  logic [N_SOLVERS-1:0] sin_ready_next;
   logic [N_SOLVERS-1:0] sout_valid;
+  logic [N_SOLVERS-1:0] sout_ready;
   logic [N_SOLVERS-1:0][NL-1:0][SYM_W-1:0] sout_lambda;
   logic [N_SOLVERS-1:0][NS-1:0][SYM_W-1:0] sout_omega;
   logic [N_SOLVERS-1:0][CNT_W-1:0] sout_deg;
@@ -104,14 +113,17 @@ module ers_kes_bank #(
         .T_MAX     (T_MAX),
         .N_PROFILES(N_PROFILES)
     ) u_kes (
-        .clk (clk),
-        .rst (rst),
-        .in  (sin[g]),
-        .prof(prof),
-        .out (sout[g])
+        .clk          (clk),
+        .rst          (rst),
+        .in           (sin[g]),
+        .prof         (prof),
+        .in_ready_next(sin_ready_next[g]),
+        .out          (sout[g])
     );
 
-    assign sout[g].ready = out.ready && coll_sel[g];
+    // Only the collect solver's result is taken, and only into a free output register.
+    assign sout_ready[g] = coll_sel[g] && out_free;
+    assign sout[g].ready = sout_ready[g];
     assign sout_valid[g] = sout[g].valid;
     assign sout_lambda[g] = sout[g].lambda;
     assign sout_omega[g] = sout[g].omega;
@@ -122,29 +134,89 @@ module ers_kes_bank #(
     assign sout_ctx[g] = sout[g].ctx;
   end
 
-  assign in.ready = |(disp_sel & sin_ready);
+  // in.ready follows the dispatch solver's in.ready one for one (both registers take the same
+  // next value), without a multiplexer behind the flop.
+  always_ff @(posedge clk) begin
+    if (rst) in_ready_q <= 1'b0;
+    else in_ready_q <= |(disp_next & sin_ready_next);
+  end
 
-  // ---------------------------------------------------------------- result select
-  // AND-OR multiplexer by the one-hot collect pointer.
+  assign in.ready = in_ready_q;
+
+  // The solvers' own in.ready registers are read by the bound checker only, which asserts that
+  // in.ready equals the dispatch solver's.
+  logic unused_sin_ready;
+  assign unused_sin_ready = ^sin_ready;
+
+  // ---------------------------------------------------------------- output register
+  // AND-OR multiplexer by the one-hot collect pointer in front of the register.
+  logic [NL-1:0][SYM_W-1:0] res_lambda;
+  logic [NS-1:0][SYM_W-1:0] res_omega;
+  logic [CNT_W-1:0] res_deg;
+  logic [CNT_W-1:0] res_nera;
+  logic res_fail;
+  logic res_ovf;
+  cw_ctx_t res_ctx;
+
+  assign res_take = out_free && |(coll_sel & sout_valid);
+
   always_comb begin
-    out.valid = |(coll_sel & sout_valid);
-    out.lambda = '0;
-    out.omega = '0;
-    out.lam_deg = '0;
-    out.n_era = '0;
-    out.fail = 1'b0;
-    out.overflow = 1'b0;
-    out.ctx = '0;
+    res_lambda = '0;
+    res_omega = '0;
+    res_deg = '0;
+    res_nera = '0;
+    res_fail = 1'b0;
+    res_ovf = 1'b0;
+    res_ctx = '0;
     for (int g = 0; g < N_SOLVERS; g++) begin
       if (coll_sel[g]) begin
-        out.lambda = out.lambda | sout_lambda[g];
-        out.omega = out.omega | sout_omega[g];
-        out.lam_deg = out.lam_deg | sout_deg[g];
-        out.n_era = out.n_era | sout_nera[g];
-        out.fail = out.fail | sout_fail[g];
-        out.overflow = out.overflow | sout_ovf[g];
-        out.ctx = out.ctx | sout_ctx[g];
+        res_lambda = res_lambda | sout_lambda[g];
+        res_omega = res_omega | sout_omega[g];
+        res_deg = res_deg | sout_deg[g];
+        res_nera = res_nera | sout_nera[g];
+        res_fail = res_fail | sout_fail[g];
+        res_ovf = res_ovf | sout_ovf[g];
+        res_ctx = res_ctx | sout_ctx[g];
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_valid_q <= 1'b0;
+    end else if (res_take) begin
+      out_valid_q <= 1'b1;
+    end else if (out.ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  logic [NL-1:0][SYM_W-1:0] out_lambda_q;
+  logic [NS-1:0][SYM_W-1:0] out_omega_q;
+  logic [CNT_W-1:0] out_deg_q;
+  logic [CNT_W-1:0] out_nera_q;
+  logic out_fail_q;
+  logic out_ovf_q;
+  cw_ctx_t out_ctx_q;
+
+  always_ff @(posedge clk) begin
+    if (res_take) begin
+      out_lambda_q <= res_lambda;
+      out_omega_q  <= res_omega;
+      out_deg_q    <= res_deg;
+      out_nera_q   <= res_nera;
+      out_fail_q   <= res_fail;
+      out_ovf_q    <= res_ovf;
+      out_ctx_q    <= res_ctx;
+    end
+  end
+
+  assign out.valid = out_valid_q;
+  assign out.lambda = out_lambda_q;
+  assign out.omega = out_omega_q;
+  assign out.lam_deg = out_deg_q;
+  assign out.n_era = out_nera_q;
+  assign out.fail = out_fail_q;
+  assign out.overflow = out_ovf_q;
+  assign out.ctx = out_ctx_q;
 endmodule
