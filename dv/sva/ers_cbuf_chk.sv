@@ -1,21 +1,25 @@
 // ers_cbuf_chk: checker bound into ers_cbuf.
 // Protocol of the five interfaces (ers_chk_vr). Buffer hazards: a fill write into the slot being
 // released, or an errata write into the area being released, is behind the release's read row;
-// a fill beat stays inside its slot and sof marks row 0; errata rows arrive in row order; neither
-// RAM is read and written at one address in one cycle. A release starts only for a filled
-// codeword whose errata rows are all written, and the decision taken next belongs to that
-// codeword. The output FIFO is never written without room. The output stream is framed (sof
-// first, eof last, one codeword at a time) and a discarded codeword is one beat, no valid lane.
+// no write enters a slot or area whose codeword has not started its release; a fill beat stays
+// inside its slot and sof marks row 0; errata rows arrive in row order; neither RAM is read and
+// written at one address in one cycle. A release starts only for a filled codeword whose errata
+// rows are all written, and the decision taken next belongs to that codeword. The output FIFO
+// is never written without room. The output stream is framed (sof first, eof last, one codeword
+// at a time) and a discarded codeword is one beat, no valid lane.
 module ers_cbuf_chk
   import ers_pkg::*;
 #(
     parameter int P = 16,
     parameter int N_SLOTS = 4,
+    parameter int E_SLOTS = 2,
     parameter int ROWS = 64,
     parameter int SLOT_W = 2,
     parameter int AREA_W = 1,
     parameter int RAM_AW = 8,
-    parameter int ERAM_AW = 7
+    parameter int ERAM_AW = 7,
+    localparam int OCC_W = $clog2(N_SLOTS + 2),
+    localparam int DONE_W = $clog2(E_SLOTS + 2)
 ) (
     input logic                            clk,
     input logic                            rst,
@@ -50,6 +54,8 @@ module ers_cbuf_chk
     input cw_ctx_t                         r_ctx,
     // internals
     input logic                            cw_wr_en,
+    input logic        [        OCC_W-1:0] fill_occ,
+    input logic        [       DONE_W-1:0] err_done,
     input logic        [       SLOT_W-1:0] fill_slot,
     input logic        [       BEAT_W-1:0] fill_row,
     input logic                            err_wr_en,
@@ -62,7 +68,8 @@ module ers_cbuf_chk
     input logic        [       BEAT_W-1:0] rel_row,
     input logic                            filled,
     input logic                            e_avail,
-    input cw_ctx_t                         tbl_ctx,
+    input logic                            dec_take,
+    input cw_ctx_t                         rel_ctx,
     input logic                            cor_valid,
     input logic                            out_fifo_wr_ready,
     // RAM ports
@@ -124,11 +131,57 @@ module ers_cbuf_chk
       .payload({r_rec, r_ctx})
   );
 
+  // The registered readies equal the occupancy rule on the current state: a slot (area) is free
+  // when fewer than N_SLOTS (E_SLOTS) codewords hold one, or the release of the one being
+  // refilled has read past the row written next.
+  logic [ OCC_W-1:0] slots_held;
+  logic [DONE_W-1:0] areas_held;
+
+  assign slots_held = fill_occ + OCC_W'(rel_active);
+  assign areas_held = err_done + DONE_W'(rel_active);
+
+  a_in_ready_rule :
+  assert property (@(posedge clk) disable iff (rst)
+      in_ready == ((slots_held < OCC_W'(N_SLOTS)) ||
+                   ((slots_held == OCC_W'(N_SLOTS)) && rel_active && (rel_row > fill_row))))
+  else $error("ers_cbuf: in.ready differs from the slot occupancy rule");
+
+  a_e_ready_rule :
+  assert property (@(posedge clk) disable iff (rst)
+      e_ready == ((areas_held < DONE_W'(E_SLOTS)) ||
+                  ((areas_held == DONE_W'(E_SLOTS)) && rel_active && (rel_row > err_row))))
+  else $error("ers_cbuf: errata.ready differs from the area occupancy rule");
+
   a_fill_behind_read :
   assert property (@(posedge clk) disable iff (rst)
       cw_wr_en && rel_active && (fill_slot == rel_slot) |-> fill_row < rel_row)
   else
     $error("ers_cbuf: fill write of row %0d not behind the release (row %0d)", fill_row, rel_row);
+
+  // Slots and areas holding a complete codeword whose release has not started.
+  logic [N_SLOTS-1:0] slot_held;
+  logic [(2**AREA_W)-1:0] area_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_held <= '0;
+      area_held <= '0;
+    end else begin
+      // A release may start in the cycle of its codeword's last errata row: the clear wins.
+      if (cw_wr_en && in_beat[0]) slot_held[fill_slot] <= 1'b1;
+      if (rel_start) slot_held[rel_slot] <= 1'b0;
+      if (err_wr_en && e_data[0]) area_held[err_area] <= 1'b1;
+      if (rel_start) area_held[rel_area] <= 1'b0;
+    end
+  end
+
+  a_fill_free_slot :
+  assert property (@(posedge clk) disable iff (rst) cw_wr_en |-> !slot_held[fill_slot])
+  else $error("ers_cbuf: fill write into slot %0d before its codeword's release", fill_slot);
+
+  a_errata_free_area :
+  assert property (@(posedge clk) disable iff (rst) err_wr_en |-> !area_held[err_area])
+  else $error("ers_cbuf: errata write into area %0d before its codeword's release", err_area);
 
   a_fill_in_slot :
   assert property (@(posedge clk) disable iff (rst) cw_wr_en |-> fill_row < BEAT_W'(ROWS))
@@ -152,9 +205,14 @@ module ers_cbuf_chk
   assert property (@(posedge clk) disable iff (rst) rel_start |-> filled && e_avail && !rel_active)
   else $error("ers_cbuf: release started without its data or errata");
 
+  // The discard and last-codeword flags are not compared: they may rise within a codeword.
+  logic unused_rel_flags;
+  assign unused_rel_flags = rel_ctx.discard ^ rel_ctx.last_cw;
+
   a_release_decision :
   assert property (@(posedge clk) disable iff (rst)
-      dec_take |-> (d_ctx.cw_idx == rel_ctx.cw_idx) && (d_ctx.slot == rel_ctx.slot))
+      dec_take |-> (d_ctx.cw_idx == rel_ctx.cw_idx) && (d_ctx.slot == rel_ctx.slot) &&
+                   (d_ctx.prof == rel_ctx.prof))
   else $error("ers_cbuf: decision taken for another codeword than the one released");
 
   // A read of the word written in the same cycle would return the old word: never wanted.

@@ -27,5 +27,7 @@ bind ers_csee ers_csee_chk #(
     .err_wr_ready(err_wr_ready),
     .dec_wr      (dec_wr),
     .dec_wr_ready(dec_wr_ready),
-    .sh_valid    (sh_valid)
+    .sh_valid    (sh_valid),
+    .load        (load),
+    .start       (start)
 );

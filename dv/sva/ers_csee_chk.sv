@@ -1,9 +1,10 @@
 // ers_csee_chk: checker bound into ers_csee.
 // Protocol of the three interfaces (ers_chk_vr); the output FIFOs are never written without room
-// (the issue credits); errata rows of a codeword come in order 0, 1, .. with last on the final
-// row and restart at 0; a decision is offered only after its codeword's last errata row has been
-// taken; the decision fields are consistent (reason UNC_NONE exactly when ok, no errors counted
-// when not ok).
+// (the issue credits); a result is taken only while the shadow set is free and never in the
+// cycle the shadow set moves into the scan set; errata rows of a codeword come in order 0, 1, ..
+// with last on the final row and restart at 0; a decision is offered only after its codeword's
+// last errata row has been taken; the decision fields are consistent (reason UNC_NONE exactly
+// when ok, no errors counted when not ok).
 module ers_csee_chk
   import ers_pkg::*;
 #(
@@ -38,7 +39,9 @@ module ers_csee_chk
     input logic                                err_wr_ready,
     input logic                                dec_wr,
     input logic                                dec_wr_ready,
-    input logic                                sh_valid
+    input logic                                sh_valid,
+    input logic                                load,
+    input logic                                start
 );
   localparam int IN_W = (4 * T_MAX + 1) * SYM_W + 2 * CNT_W + 2 + $bits(cw_ctx_t);
   localparam int E_W = BEAT_W + P * SYM_W + 1 + $bits(cw_ctx_t);
@@ -86,6 +89,10 @@ module ers_csee_chk
   a_in_ready_shadow :
   assert property (@(posedge clk) disable iff (rst) in_ready == !sh_valid)
   else $error("ers_csee: in.ready is not the free shadow set");
+
+  a_load_start_excl :
+  assert property (@(posedge clk) disable iff (rst) !(load && start))
+  else $error("ers_csee: result taken while the shadow set moves into the scan set");
 
   // Row order and decisions after rows, with reference counters.
   logic [BEAT_W-1:0] exp_row;

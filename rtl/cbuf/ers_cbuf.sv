@@ -1,17 +1,18 @@
 // ers_cbuf: codeword buffer and corrector: delay RAM of N_SLOTS codeword slots, errata store,
 // correction and in-order release with one status record per codeword.
-// Fill: the decode stream (in lockstep with the syndrome and erasure units) writes beat b of a
-// codeword to row b of its slot; a slot is refilled behind its own release. Errata: the rows of
-// the Chien search go to an errata store of E_SLOTS codeword areas, row b to row b. Release: once
-// the slot is filled and all errata rows are in, the slot is read in ascending row order (the
-// reversal (n+z-1-i)/P of the Chien position), corrected with the errata when the decision (taken
-// from the next cycle on) says ok, pad lanes and punctured positions marked not valid; a
-// discarded codeword leaves as one beat with no valid lane. One record per decision.
+// Fill: the decode stream (an eager-fork branch shared with the syndrome and erasure units)
+// writes beat b of a codeword to row b of its slot; a slot is refilled behind its own release.
+// Errata: the rows of the Chien search go to an errata store of E_SLOTS codeword areas, row b to
+// row b. Release: once the slot is filled and all errata rows are in, the slot is read in
+// ascending row order (the reversal (n+z-1-i)/P of the Chien position), corrected with the
+// errata when the decision (taken from the next cycle on) says ok, pad lanes and punctured
+// positions marked not valid; a discarded codeword leaves as one beat with no valid lane.
+// One record per decision.
 // Latency: last errata row taken in cycle e, release start e, decision taken e+1, first
-// corrected row valid on out e+2 (RS(255,239): last row 42, decision 43, first row 44); rows
+// corrected row valid on out e+2 (RS(255,239): last row 41, decision 42, first row 43); rows
 // leave one per cycle with no bubble between codewords.
-// Handshakes: in.ready, errata.ready and dec.ready are functions of registers only; out and rec
-// are valid/ready from FIFOs. RAMs: codeword buffer N_SLOTS*ceil(1023/P) x P*10, errata store
+// Handshakes: in.ready, errata.ready and dec.ready are registers; out and rec are valid/ready
+// from FIFOs. RAMs: codeword buffer N_SLOTS*ceil(1023/P) x P*10, errata store
 // 2*ceil(1023/P) x P*10, both 1R1W.
 module ers_cbuf
   import ers_pkg::*;
@@ -65,8 +66,8 @@ module ers_cbuf
   // release
   logic        [ SLOT_W-1:0] rel_slot;
   logic                      rel_start;
-  logic                      rel_active;
-  logic        [ BEAT_W-1:0] rel_row;
+  logic                      rel_active_nx;
+  logic        [ BEAT_W-1:0] rel_row_nx;
   logic                      dec_take;
   logic                      take_ok;
   logic                      cor_hold;
@@ -100,22 +101,21 @@ module ers_cbuf
       .N_SLOTS(N_SLOTS),
       .ROWS   (ROWS)
   ) u_fill (
-      .clk         (clk),
-      .rst         (rst),
-      .in_valid    (in.valid),
-      .in_ready    (in.ready),
-      .in_sof      (in.sof),
-      .in_eof      (in.eof),
-      .in_ctx      (in.ctx),
-      .rel_start   (rel_start),
-      .rel_active  (rel_active),
-      .rel_row     (rel_row),
-      .wr_en       (cw_wr_en),
-      .wr_addr     (cw_wr_addr),
-      .filled      (filled),
-      .tbl_slot    (rel_slot),
-      .tbl_ctx     (tbl_ctx),
-      .tbl_last_row(tbl_last_row)
+      .clk          (clk),
+      .rst          (rst),
+      .in_valid     (in.valid),
+      .in_ready     (in.ready),
+      .in_eof       (in.eof),
+      .in_ctx       (in.ctx),
+      .rel_start    (rel_start),
+      .rel_active_nx(rel_active_nx),
+      .rel_row_nx   (rel_row_nx),
+      .wr_en        (cw_wr_en),
+      .wr_addr      (cw_wr_addr),
+      .filled       (filled),
+      .tbl_slot     (rel_slot),
+      .tbl_ctx      (tbl_ctx),
+      .tbl_last_row (tbl_last_row)
   );
 
   ers_ram_1r1w #(
@@ -135,17 +135,17 @@ module ers_cbuf
       .E_SLOTS(E_SLOTS),
       .ROWS   (ROWS)
   ) u_ewr (
-      .clk       (clk),
-      .rst       (rst),
-      .e_valid   (errata.valid),
-      .e_ready   (errata.ready),
-      .e_last    (errata.last),
-      .rel_start (rel_start),
-      .rel_active(rel_active),
-      .rel_row   (rel_row),
-      .wr_en     (err_wr_en),
-      .wr_addr   (err_wr_addr),
-      .avail     (e_avail)
+      .clk          (clk),
+      .rst          (rst),
+      .e_valid      (errata.valid),
+      .e_ready      (errata.ready),
+      .e_last       (errata.last),
+      .rel_start    (rel_start),
+      .rel_active_nx(rel_active_nx),
+      .rel_row_nx   (rel_row_nx),
+      .wr_en        (err_wr_en),
+      .wr_addr      (err_wr_addr),
+      .avail        (e_avail)
   );
 
   ers_ram_1r1w #(
@@ -189,8 +189,8 @@ module ers_cbuf
       .cw_pad       (prof.pad[tbl_pidx]),
       .cw_punct     (prof.cfg[tbl_pidx].punct),
       .rel_start    (rel_start),
-      .rel_active   (rel_active),
-      .rel_row      (rel_row),
+      .rel_active_nx(rel_active_nx),
+      .rel_row_nx   (rel_row_nx),
       .rd_en        (cw_rd_en),
       .rd_addr      (cw_rd_addr),
       .erd_en       (err_rd_en),

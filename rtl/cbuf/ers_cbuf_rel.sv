@@ -49,10 +49,10 @@ module ers_cbuf_rel
     input  logic        [    N_W-1:0] cw_n,
     input  logic        [        4:0] cw_pad,
     input  logic        [  CNT_W-1:0] cw_punct,
-    // release progress
+    // release progress, and its next-state values for the registered readies
     output logic                      rel_start,
-    output logic                      rel_active,
-    output logic        [ BEAT_W-1:0] rel_row,
+    output logic                      rel_active_nx,
+    output logic        [ BEAT_W-1:0] rel_row_nx,
     // RAM read ports
     output logic                      rd_en,
     output logic        [ RAM_AW-1:0] rd_addr,
@@ -74,6 +74,8 @@ module ers_cbuf_rel
   localparam int POS_W = N_W + 1;  // positions up to n+z-1 and n+l
   localparam int ROW_AW = $clog2(ROWS);  // row index within a slot
 
+  logic                 rel_active;  // a codeword is being released (row 1 onwards)
+  logic    [BEAT_W-1:0] rel_row;  // next row the release reads
   logic                 dec_owed;  // release started, its decision not yet taken
   logic                 discard;
   logic                 single;  // the starting codeword is one beat
@@ -143,6 +145,16 @@ module ers_cbuf_rel
   assign rec_wr  = dec_take;
   assign rec_ctx = rel_ctx;
 
+  // Next release position (also used by the fill and errata sides for their readies).
+  always_comb begin : p_rel_next
+    rel_active_nx = rel_active;
+    rel_row_nx    = rel_row;
+    if (rel_start && !single) rel_active_nx = 1'b1;
+    else if (act_issue && act_last) rel_active_nx = 1'b0;
+    if (rel_start) rel_row_nx = BEAT_W'(1);
+    else if (act_issue) rel_row_nx = rel_row + BEAT_W'(1);
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       rel_active <= 1'b0;
@@ -151,10 +163,8 @@ module ers_cbuf_rel
       rel_area   <= '0;
       dec_owed   <= 1'b0;
     end else begin
-      if (rel_start && !single) rel_active <= 1'b1;
-      else if (act_issue && act_last) rel_active <= 1'b0;
-      if (rel_start) rel_row <= BEAT_W'(1);
-      else if (act_issue) rel_row <= rel_row + BEAT_W'(1);
+      rel_active <= rel_active_nx;
+      rel_row    <= rel_row_nx;
       if (done) begin
         rel_slot <= (rel_slot == SLOT_W'(N_SLOTS - 1)) ? '0 : rel_slot + SLOT_W'(1);
         rel_area <= (rel_area == AREA_W'(E_SLOTS - 1)) ? '0 : rel_area + AREA_W'(1);

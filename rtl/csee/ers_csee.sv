@@ -4,14 +4,15 @@
 // errata row per row (error value where lambda(X^-1) = 0, else 0) and then the decision: ok when
 // there is no erasure overflow, no degree failure and the roots in the valid positions (pad lanes
 // excluded, punctured positions included) number lam_deg.
-// Pipeline: load (loc handshake) -> shadow set -> scan set (row 0) -> stage 1 lane sums ->
+// Pipeline: start values (loc handshake) -> scan set (row register) -> stage 1 lane sums ->
 // stage 2 root flags, inverse ROM, F*omega -> stage 3 error values and decision into the output
-// FIFOs. The next codeword's start values wait in the shadow set and its row 0 follows the
-// previous codeword's last row in the next cycle.
-// Latency: loc handshake in cycle c, row 0 in the scan set at c+2, row b issued at c+2+b, its
-// errata row valid at c+5+b; the decision is registered with the last row and offered in the
-// cycle after that row is taken. RS(255,239): solver result 22, start values 23, rows 24..39,
-// last errata row and registered decision 42, decision offered 43.
+// FIFOs. A result taken while the scan set is free goes straight to row 0; one taken while a
+// codeword is scanned waits in the shadow set, and its row 0 follows the previous codeword's
+// last row in the next cycle.
+// Latency: loc handshake in cycle c (scan set free), row b issued at c+1+b, errata row b valid
+// at c+4+b; the decision is offered in the cycle after its last errata row is taken, c+B+4 at
+// the earliest. RS(255,239): solver result 22, start values (row 0) 23, rows 23..38, last
+// errata row 41, decision 42.
 // Handshakes: in.ready = shadow set free (a register). errata and dec are valid/ready from FIFOs;
 // a row is issued only when the errata FIFO has room for every row in flight, a last row only
 // when the decision FIFO has room, so the stages never stall.
@@ -34,7 +35,10 @@ module ers_csee
   // Rows issued and not yet popped: stage 1, stage 2 and the FIFO; a row issued in cycle t is
   // popped at the earliest at the end of t+3, so 4 entries sustain one row per cycle.
   localparam int ERR_DEPTH = 4;
-  localparam int DEC_DEPTH = 2;
+  // A decision holds its credit from the issue of its last row (t) until its pop, at the
+  // earliest in t+4 (the cycle after its last errata row is taken): 5 entries sustain one
+  // codeword per cycle (B = 1), fewer would put bubbles between short codewords.
+  localparam int DEC_DEPTH = 5;
   localparam int ERR_CNT_W = $clog2(ERR_DEPTH + 1);
   localparam int DEC_CNT_W = $clog2(DEC_DEPTH + 1);
   localparam int ROOT_W = BEAT_W + $clog2(P + 1);  // roots of a codeword: up to B*P
@@ -72,8 +76,12 @@ module ers_csee
   logic                sh_valid;
   cw_meta_t            sh_meta;
   logic                load;
+  logic                load_direct;
+  logic                load_shadow;
   logic     [PI_W-1:0] in_pidx;
   logic     [PI_W-1:0] sh_pidx;
+  logic     [PI_W-1:0] nx_pidx;
+  cw_meta_t            in_meta;
 
   assign in_pidx = in.ctx.prof[PI_W-1:0];
   assign sh_pidx = sh_meta.ctx.prof[PI_W-1:0];
@@ -89,6 +97,7 @@ module ers_csee
   cw_meta_t              sc_meta;
   logic     [  PI_W-1:0] sc_pidx;
   logic                  sc_last;
+  logic                  scan_free;
   logic                  start;
   logic                  issue;
   logic                  row_credit;
@@ -133,8 +142,14 @@ module ers_csee
   end
 
   assign issue = sc_valid && row_credit && (!sc_last || dec_credit);
-  // The shadow set moves into the scan set when the scan set is idle or issues its last row.
-  assign start = sh_valid && (!sc_valid || (issue && sc_last));
+  // The scan set takes the next codeword when it is idle or issues its last row: from the
+  // shadow set when that holds one, else straight from the input (load and start never meet,
+  // as the input is taken only while the shadow set is free).
+  assign scan_free = !sc_valid || (issue && sc_last);
+  assign start = sh_valid && scan_free;
+  assign load_direct = load && scan_free;
+  assign load_shadow = load && !scan_free;
+  assign nx_pidx = sh_valid ? sh_pidx : in_pidx;
 
   always_comb begin : p_issue_pad
     for (int l = 0; l < P; l++) issue_pad[l] = (sc_row == '0) && (PAD_W'(l) < sc_pad);
@@ -146,29 +161,30 @@ module ers_csee
       sc_valid <= 1'b0;
       sc_row   <= '0;
     end else begin
-      if (load) sh_valid <= 1'b1;
+      if (load_shadow) sh_valid <= 1'b1;
       else if (start) sh_valid <= 1'b0;
-      if (start) sc_valid <= 1'b1;
+      if (start || load_direct) sc_valid <= 1'b1;
       else if (issue && sc_last) sc_valid <= 1'b0;
-      if (start) sc_row <= '0;
+      if (start || load_direct) sc_row <= '0;
       else if (issue) sc_row <= sc_row + BEAT_W'(1);
     end
   end
 
-  // Codeword context of the shadow and scan sets; profile values looked up when moving on.
+  assign in_meta.deg  = in.lam_deg;
+  assign in_meta.era  = in.n_era;
+  assign in_meta.fail = in.fail;
+  assign in_meta.ovf  = in.overflow;
+  assign in_meta.ctx  = in.ctx;
+
+  // Codeword context of the shadow and scan sets; profile values looked up when entering the
+  // scan set.
   always_ff @(posedge clk) begin
-    if (load) begin
-      sh_meta.deg  <= in.lam_deg;
-      sh_meta.era  <= in.n_era;
-      sh_meta.fail <= in.fail;
-      sh_meta.ovf  <= in.overflow;
-      sh_meta.ctx  <= in.ctx;
-    end
-    if (start) begin
-      sc_meta     <= sh_meta;
-      sc_last_row <= prof.beats[sh_pidx] - BEAT_W'(1);
-      sc_pad      <= prof.pad[sh_pidx];
-      sc_fld      <= prof.cfg[sh_pidx].field;
+    if (load_shadow) sh_meta <= in_meta;
+    if (start || load_direct) begin
+      sc_meta     <= sh_valid ? sh_meta : in_meta;
+      sc_last_row <= prof.beats[nx_pidx] - BEAT_W'(1);
+      sc_pad      <= prof.pad[nx_pidx];
+      sc_fld      <= prof.cfg[nx_pidx].field;
     end
   end
 
@@ -177,7 +193,8 @@ module ers_csee
       .T_MAX(T_MAX)
   ) u_coef (
       .clk        (clk),
-      .load       (load),
+      .load       (load_shadow),
+      .direct     (load_direct),
       .load_fld   (prof.cfg[in_pidx].field),
       .load_nk    (prof.nk[in_pidx]),
       .load_lambda(in.lambda),

@@ -1,13 +1,15 @@
 // ers_csee_coef: Chien start values and row registers of the locator and evaluator coefficients.
-// Shadow set: on load, coefficient j of lambda and omega is multiplied by the profile's start
-// offset chien_off[j] = alpha^(-j(n+z-1)) (one variable multiply per coefficient, one stage), so
-// that row 0 evaluates position n+z-1; coefficients above n-k (lambda) or from n-k (omega) are
-// cleared. chien_off[0] = 1 by definition, so coefficient 0 is loaded unscaled.
-// Scan set: start copies the shadow set (row 0 of the next codeword); step multiplies coefficient
-// j by the constant alpha^(j*P), moving the evaluation point down by P positions (next row).
-// Latency: one cycle from load to the shadow set, one from start or step to lam/om.
-// No handshake: the controller never asserts start and step together, and loads the shadow set
-// only while it is free.
+// Start values: coefficient j of lambda and omega times the profile's start offset
+// chien_off[j] = alpha^(-j(n+z-1)) (one variable multiply per coefficient), so that row 0
+// evaluates position n+z-1; coefficients above n-k (lambda) or from n-k (omega) are cleared.
+// chien_off[0] = 1 by definition, so coefficient 0 is taken unscaled.
+// Scan set (lam/om): direct takes the start values as row 0 when the scan set is free, start
+// copies the shadow set (row 0 of the next codeword, loaded by load while a codeword is being
+// scanned), step multiplies coefficient j by the constant alpha^(j*P), moving the evaluation
+// point down by P positions (next row).
+// Latency: one cycle from load to the shadow set, one from direct, start or step to lam/om.
+// No handshake: the controller asserts at most one of direct, start and step, never load and
+// direct together, and loads the shadow set only while it is free.
 module ers_csee_coef
   import ers_pkg::*;
 #(
@@ -15,8 +17,9 @@ module ers_csee_coef
     parameter int T_MAX = 16
 ) (
     input  logic                 clk,
-    // shadow load (result of the key-equation solver and the profile's start offsets)
+    // start values (result of the key-equation solver and the profile's start offsets)
     input  logic                 load,
+    input  logic                 direct,
     input  field_e               load_fld,
     input  logic   [  CNT_W-1:0] load_nk,
     input  sym_t   [  2*T_MAX:0] load_lambda,
@@ -73,13 +76,16 @@ module ers_csee_coef
     );
   end
 
-  // Datapath registers, enabled by load, start and step.
+  // Datapath registers, enabled by load, direct, start and step.
   always_ff @(posedge clk) begin
     if (load) begin
       sh_lam <= start_lam;
       sh_om  <= start_om;
     end
-    if (start) begin
+    if (direct) begin
+      lam <= start_lam;
+      om  <= start_om;
+    end else if (start) begin
       lam <= sh_lam;
       om  <= sh_om;
     end else if (step) begin
