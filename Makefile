@@ -5,6 +5,7 @@ VENV ?= $(BUILD)/venv
 PYTHON ?= $(VENV)/bin/python
 CONFIGS := enterprise boot
 TOP := ers_top
+JOBS ?= 2
 SV_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
 .PHONY: all lint test elab format venv clean
@@ -41,7 +42,7 @@ $(VENV)/.done: dv/requirements.txt
 
 # Unit and top-level tests of both configurations; ends with "N passed, N failed".
 test: venv
-	$(PYTHON) dv/run.py --build $(BUILD)
+	$(PYTHON) dv/run.py --build $(BUILD) -j $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

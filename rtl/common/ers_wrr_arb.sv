@@ -52,6 +52,10 @@ module ers_wrr_arb #(
         holder <= rr_grant;
         used   <= '0;
       end
+    end else if ((holder & req) == '0) begin
+      // The holder dropped its request: its turn ends even though no grant was accepted.
+      holder <= '0;
+      used   <= '0;
     end
   end
 endmodule

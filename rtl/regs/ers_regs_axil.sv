@@ -110,9 +110,12 @@ module ers_regs_axil (
   end
 
   // Request payload, captured at the address handshake and held until the next access.
+  // Address bits 1:0 are cleared: a byte or half-word store to AWADDR with bits 1:0 set writes
+  // the strobed bytes of the addressed register (the specification's access rules).
+  localparam logic [15:0] WORD_MASK = 16'hFFFC;
   always_ff @(posedge reg_clk) begin
-    if (take_write) req_data <= {1'b1, s_axil_awaddr, s_axil_wdata, s_axil_wstrb};
-    else if (take_read) req_data <= {1'b0, s_axil_araddr, 32'h0, 4'h0};
+    if (take_write) req_data <= {1'b1, s_axil_awaddr & WORD_MASK, s_axil_wdata, s_axil_wstrb};
+    else if (take_read) req_data <= {1'b0, s_axil_araddr & WORD_MASK, 32'h0, 4'h0};
   end
 
   always_ff @(posedge reg_clk) begin
