@@ -36,15 +36,19 @@ is the full 16-bit offset; an address outside the queue range, of a queue ``>= N
 offset ``0x3C`` or not 32-bit aligned answers ``err``. Byte strobes apply to every write.
 
 * ``SQ_BASE_LO/HI``, ``SQ_SIZE``, ``CQ_BASE_LO/HI``, ``CQ_SIZE``: refused (``err``, no effect)
-  while the queue is enabled or active. A size below 2 is refused. Writing ``SQ_SIZE`` clears
-  the SQ tail and, with it, the engine's SQ head and fetch pointer; writing ``CQ_SIZE`` clears
-  the CQ head, tail and reservation pointer and sets the phase to 1. Reset sizes are 0: a queue
-  whose rings were never sized does not fetch or dispatch.
-* ``SQ_TAIL`` and ``CQ_HEAD`` doorbells: a value not below the ring size is refused.
+  while the queue is enabled or active. Writing ``SQ_SIZE`` clears the SQ tail and, with it, the
+  engine's SQ head and fetch pointer; writing ``CQ_SIZE`` clears the CQ head, tail and
+  reservation pointer and sets the phase to 1. A size below 2 is stored and read back, and
+  leaves the ring unconfigured. Reset sizes are 0. A queue fetches only when both its rings are
+  configured (a fetched descriptor must be able to complete) and dispatches only with a
+  configured CQ.
+* ``SQ_TAIL`` and ``CQ_HEAD`` doorbells: with the ring configured, a value not below the ring
+  size is refused; on an unconfigured ring the value is stored (the size write clears it).
 * ``SQ_HEAD`` (the descriptors accepted) and ``CQ_TAIL`` (the entries landed) are read-only; a
   write is ignored.
-* ``Q_CTRL``: bit 0 enable; writing bit 1 starts an abort, clears the enable and reads as 1
-  until the abort is done (a write with both bits set aborts).
+* ``Q_CTRL``: bit 0 enable; writing bit 1 starts an abort and clears the enable (a write with
+  both bits set aborts). The abort bit is self-clearing and reads 0; the abort's end shows in
+  ``Q_STATUS``. An abort write while the queue is still aborting starts nothing new.
 * ``Q_STATUS``: bit 0 active, the queue holds accepted work (a descriptor prefetched or being
   fetched, a job in flight or a completion entry not yet landed); bit 1 abort done, cleared by
   writing 1 (under its byte strobe); a set wins over a clear in one cycle.
@@ -60,17 +64,17 @@ Descriptor prefetch
 -------------------
 
 Each queue has ``PF_DEPTH`` = 4 prefetch entries in one 1R1W RAM (``N_QUEUES x 4`` entries of
-275 bits: descriptor, SQ head after it, failed-fetch flag and response). A queue with at least
-``FETCH_MIN`` = 2 free entries (held and in flight counted) and unfetched descriptors
-(``fetch pointer != SQ tail``) requests a refill. The command generator takes one queue at a
-time by round robin and computes over four cycles (one adder level per stage): the descriptors
-available ``(tail - fptr) mod size``, the distance to the ring wrap ``size - fptr``, the
-distance to the next 4 KB boundary ``128 - addr[11:5]`` (the base is 32-byte aligned, so a
-descriptor never crosses it) and the free entries; the burst is the smallest of them (1 to 4
-descriptors). The command (``RS_DESC``, slot 0, ``base + fptr*32``, ``n*32`` bytes) is offered
-to the read command issuer; when it is taken the entries are reserved, the fetch pointer moves
-and the command is queued (up to ``FQ_DEPTH`` = 8 outstanding). One command every five cycles;
-several are outstanding at once.
+275 bits: descriptor, SQ head after it, failed-fetch flag and response). A running queue (not
+aborting, both rings configured) with at least ``FETCH_MIN`` = 2 free entries (held and in
+flight counted) and unfetched descriptors (``fetch pointer != SQ tail``) requests a refill. The
+command generator takes one queue at a time by round robin and computes over four cycles (one
+adder level per stage): the descriptors available ``(tail - fptr) mod size``, the distance to
+the ring wrap ``size - fptr``, the distance to the next 4 KB boundary ``128 - addr[11:5]`` (the
+base is 32-byte aligned, so a descriptor never crosses it) and the free entries; the burst is
+the smallest of them (1 to 4 descriptors). The command (``RS_DESC``, slot 0, ``base + fptr*32``,
+``n*32`` bytes) is offered to the read command issuer; when it is taken the entries are
+reserved, the fetch pointer moves and the command is queued (up to ``FQ_DEPTH`` = 8
+outstanding). One command every five cycles; several are outstanding at once.
 
 Because entries are reserved at the command, the descriptor data are always accepted:
 ``desc_rd.ready`` is high except while a command cut short is closed. The beats (2 per
@@ -90,7 +94,7 @@ stage       work
 D0          ``ers_wrr_arb`` over the eligible queues; the grant pops the queue's oldest
             prefetch entry (RAM read), takes the lowest free slot, reserves the next CQ
             entry (index and phase kept in the slot)
-D1          the RAM output is registered
+D1          the RAM read data, valid in D1, are captured into the D2 register
 D2          checks; a profile in ``PS_COMPUTING`` holds D2; result to the job table; a
             passing job raises ``prof_lock.acq`` and writes its command header
 D3, D4      ``count x cw_bytes`` and ``count x msg_bytes`` (encode) or ``count x
@@ -108,7 +112,10 @@ the grant until its entry has landed, so jobs in flight plus CQ occupancy stay b
 size and a completion never waits for CQ space. D0 grants only while D1 and D2 are empty, so
 the registered eligibility always reflects the previous grant: one dispatch every three cycles
 (one-codeword jobs need one per 16). The weighted round-robin gives a queue up to ``WEIGHT``
-consecutive grants while it stays eligible.
+consecutive grants while it stays eligible. D1 is the capture stage of the dispatch path: the
+checks start from a flop next to them, not from the RAM macro's output and its clock-to-output
+delay. A job held in D2 by a computing profile holds the whole dispatcher: no queue dispatches until
+the profile is valid (or the queue is aborted).
 
 Checks, in priority order: failed fetch (``CPL_READ_ERROR``, stream ``RS_DESC``, the fetch's
 response, tag 0), queue aborting or slot marked aborted (``CPL_ABORTED``), opcode not encode,
@@ -149,7 +156,7 @@ Per slot, control state (reset): busy, characterised (D2 done), profile lock hel
 aborted, ``out_done`` seen, last status record seen, read commands outstanding (0 to 4),
 write commands outstanding (0 to 2), and the order mask (earlier jobs of the same queue whose
 entries are not yet taken). Data (no reset, written at allocation and D2): queue, CQ index and
-phase, tag, SQ head, interrupt request, opcode, profile, count, status, error response, stream
+phase, tag, SQ head, interrupt request, encode flag, profile, count, status, error response, stream
 and write side, codewords processed, symbols corrected, uncorrectable count.
 
 The completion inputs (``out_done``, ``rddone`` except ``RS_DESC``, ``wrdone`` except
@@ -174,14 +181,14 @@ C0 take, C1 low address word (``CQ base + index x 16``, with carry), C2 high wor
 command on ``cpl_wcmd`` (16 bytes, channel ``WC_CPL``) and the entry's beats on ``cpl_wdata``
 (one at 128 bits, four at 32) together. C3 takes the next entry only when both handshakes of the
 previous one are done (registered valids, so the data mover's ready does not reach the take):
-one entry every two cycles. Issued entries are remembered in order (up to ``CPL_OUTST`` = 8);
-the ``WC_CPL`` wrdones come in command order, so each one advances the CQ tail of the oldest
-entry's queue. Then, if the descriptor asked for an interrupt (descriptor bit 7; a failed fetch
-counts as asking), the entry counts toward the queue's coalescing: ``cq_event[q]`` pulses when
-``max(COUNT, 1)`` entries are pending or, with fewer, ``TIMEOUT`` cycles after the first
-pending one landed (``TIMEOUT = 0``: at once). ``err_job`` pulses when an entry with an error
-status lands, or when an entry's own write had an error response (it still counts as
-written).
+one entry every two cycles at 128 bits, every five at 32 bits. Issued entries are remembered in
+order (up to ``CPL_OUTST`` = 8); the ``WC_CPL`` wrdones come in command order, so each one
+advances the CQ tail of the oldest entry's queue. Then, if the descriptor asked for an interrupt
+(descriptor bit 7; a failed fetch counts as asking), the entry counts toward the queue's
+coalescing: ``cq_event[q]`` pulses when ``max(COUNT, 1)`` entries are pending or, with fewer,
+``TIMEOUT`` cycles after the first pending one landed (``TIMEOUT = 0``: at once). ``err_job``
+pulses when an entry with an error status lands, or when an entry's own write had an error
+response (it still counts as written).
 
 The entry (``CPL_*`` positions of ``ers_pkg``): tag, status, queue, SQ head after the
 descriptor's acceptance, codewords processed, symbols corrected, uncorrectable codewords,
@@ -194,6 +201,10 @@ Errors and abort
 
 Built:
 
+* Per slot, the job table keeps the failed and aborted flags, the first error (status,
+  response, stream or channel, write flag) and the read and write commands outstanding; every
+  command of a job gets its completion whatever happens to the job, so a slot is freed only
+  when none is outstanding.
 * ``rddone`` with SLVERR or DECERR marks the slot failed (``jobstat.failed``) and, if its
   status is still OK, records ``CPL_READ_ERROR`` with the response and the stream; ``wrdone``
   likewise records ``CPL_WRITE_ERROR`` with the channel and the write flag. The first error or
@@ -209,8 +220,19 @@ Built:
   reserved CQ entry landed) abort done is set and the abort bit clears. Descriptors not yet
   fetched stay in the ring; the queue stays disabled until software enables it again.
 
-Consequences: an abort needs CQ space for the completions it produces (software must keep
-consuming), and it does not cut the wait of a job that already has traffic.
+Not built, or limited:
+
+* An abort needs CQ space for the completions it produces (software must keep consuming), and
+  it does not cut the wait of a job that already has traffic: such a job completes when the
+  data mover and the datapath have drained it.
+* A job that fails or is aborted after its checks still has all its commands issued; the data
+  mover turns them into no traffic (``jobstat.failed``). No command is withdrawn.
+* A completion entry whose own write answers SLVERR or DECERR counts as written: the CQ tail
+  advances and ``err_job`` pulses, but the entry may be missing in memory. Nothing retries it.
+* The cut-short path of the descriptor arrival (``last`` before the expected beat) is kept for
+  robustness; the data mover delivers every beat of a command, so it is not expected to run.
+* Coalescing state (pending count, timer) is cleared only by a ``CQ_SIZE`` write; disabling a
+  queue keeps it.
 
 Contract with the data mover: descriptor fetch commands carry slot 0 and completion writes the
 slot of their job, but neither belongs to a job's traffic: the read engine must not apply
@@ -252,21 +274,50 @@ Latency and throughput
   to the first read command: 10 cycles.
 * Last completion event of a job to its entry's write command: 5 cycles.
 * Entry's ``wrdone`` to CQ tail and ``cq_event``: 2 cycles.
-* One dispatch every three cycles, one entry written every two cycles, one read command per
-  cycle.
+* One dispatch every three cycles, one entry written every two cycles (128 bits), one read
+  command per cycle.
 
 The table limits the jobs in flight to four; a one-codeword job holds its slot from the grant
 to the take of its entry, so a short job's rate is four per slot lifetime.
+
+Timing
+------
+
+Every output is a register except ``prof_lock.acq_valid`` (and ``acq_prof``, a register bit):
+the lock is raised in the cycle D2 sees the profile valid, and the profile unit refuses a
+write to a profile acquired in that cycle, so no write can slip between check and lock. That
+path runs from the D2 register through the profile-state select, the check priority and the
+profile unit's lock compare into its answer register; ``acq_valid`` leaves the unit about
+0.8 ns after the clock. No stage holds more than one 32-bit add.
+
+The unit was synthesized alone in the enterprise configuration (Yosys and ABC mapping to the
+ASAP7 RVT slow-corner cells, OpenSTA at 2 ns, no placement, no wire load, inputs 0.1 ns after
+the clock, the prefetch RAM as flops): worst path 1.49 ns, 0.5 ns of slack. The deepest
+paths:
+
+* D0: weighted round-robin state, grant, queue encode, prefetch read pointer select, into the
+  RAM's read register (1.49 ns; with the RAM macro this ends at its address pins);
+* register bus address decode, register image select, byte-strobe merge and the write checks,
+  into the ring configuration registers (1.46 ns);
+* fetch CALC and SAT: the 8:1 base select and the 33-bit address add (1.44 ns);
+* C2 to C3: the 8:1 base select and the 32-bit high-word increment (1.41 ns);
+* D2 to D3: profile select and the 8 x 11 partial products of ``ers_qm_mul`` (1.40 ns).
+
+The ``ready`` inputs reach no register later than 0.65 ns after the clock.
+
+The data mover's ``ready`` inputs only enable output registers and FIFO pops; the completion
+writer does not use them at all (it starts an entry only when both output valids are low).
 
 Checkers
 --------
 
 ``dv/sva/ers_qm_bind.sv`` binds valid/ready checkers on ``rdcmd``, ``desc_rd``, ``data_wcmd``,
-``status_wcmd``, ``cpl_wcmd``, ``cpl_wdata`` and ``job``, one-hot checkers on the three
-arbiters (dispatch, fetch, completion), and ``ers_qm_chk``: completion events only for busy
-slots and within their expected counts; order masks over busy slots only; entries taken oldest
-first per queue (against an allocation sequence kept in the checker); per queue, reservations
-plus CQ occupancy below the ring size (counted in the checker from allocations and landings);
-prefetch entries held plus in flight within the buffer; descriptor data and completion landings
-only with an outstanding command; the lock raised only for a valid profile; ``failed`` only on
-busy slots; ``eng_idle`` only with no busy slot.
+``status_wcmd``, ``cpl_wcmd``, ``cpl_wdata`` and ``job``, one-hot checkers on the three arbiters
+(dispatch, fetch, completion), and ``ers_qm_chk``: completion events only for busy slots and
+within their expected counts; order masks over busy slots only; entries taken oldest first per
+queue (against an allocation sequence kept in the checker); per queue, reservations plus CQ
+occupancy below the ring size (counted in the checker from allocations and landings); prefetch
+entries held plus in flight within the buffer; every descriptor fetch command 1 to ``PF_DEPTH``
+descriptors long, within the ring (no wrap) and within one 4 KB page; descriptor data and
+completion landings only with an outstanding command; the lock raised only for a valid profile;
+``failed`` only on busy slots; ``eng_idle`` only with no busy slot.

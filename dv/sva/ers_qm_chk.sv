@@ -4,9 +4,11 @@
 // of the same queue; a completion entry is taken only for the oldest unwritten job of its
 // queue (by an allocation sequence kept here); per queue, reserved and unconsumed CQ entries
 // stay below the ring size (counted here from allocations and landings, independently of the
-// design's pointers); prefetch entries held and in flight never exceed the buffer; descriptor
-// data and completion landings only with a matching outstanding command; the profile lock is
-// raised only for a valid profile; failed only on busy slots; eng_idle only with no busy slot.
+// design's pointers); prefetch entries held and in flight never exceed the buffer; a descriptor
+// fetch command of 1 to PF_DEPTH descriptors that crosses neither the ring wrap nor a 4 KB
+// boundary; descriptor data and completion landings only with a matching outstanding command;
+// the profile lock raised only for a valid profile; failed only on busy slots; eng_idle only
+// with no busy slot.
 module ers_qm_chk
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -56,6 +58,11 @@ module ers_qm_chk
     input logic                                       fq_valid,
     input logic                                       desc_last,
     input logic                                       desc_final,   // expected last beat
+    input logic                                       fcmd_take,
+    input logic        [    ADDR_W-1:0]               fcmd_addr,
+    input logic        [     LEN_W-1:0]               fcmd_len,
+    input logic        [    RING_W-1:0]               fcmd_idx,     // ring index of its first
+    input logic        [    RING_W-1:0]               fcmd_size,    // ring size of its queue
     // profile lock
     input logic                                       acq_valid,
     input logic        [    PROF_W-1:0]               acq_prof,
@@ -179,6 +186,23 @@ module ers_qm_chk
   a_land_inflight :
   assert property (@(posedge clk) disable iff (rst) land_v |-> if_valid)
   else $error("ers_qm: completion wrdone with no completion write outstanding");
+
+  a_fetch_len :
+  assert property (@(posedge clk) disable iff (rst)
+      fcmd_take |-> fcmd_len[DESC_SHIFT-1:0] == '0 && fcmd_len != '0 &&
+      fcmd_len <= LEN_W'(PF_DEPTH * DESC_BYTES))
+  else $error("ers_qm: descriptor fetch of %0d bytes", fcmd_len);
+
+  a_fetch_4k :
+  assert property (@(posedge clk) disable iff (rst)
+      fcmd_take |-> ({1'b0, fcmd_addr[11:0]} + 13'(fcmd_len)) <= 13'(AXI_4K))
+  else $error("ers_qm: descriptor fetch at 0x%0h crosses 4 KB", fcmd_addr);
+
+  a_fetch_wrap :
+  assert property (@(posedge clk) disable iff (rst)
+      fcmd_take |-> ({1'b0, fcmd_idx} + (RING_W + 1)'(fcmd_len >> DESC_SHIFT)) <=
+      {1'b0, fcmd_size})
+  else $error("ers_qm: descriptor fetch crosses the ring wrap");
 
   a_desc_cmd :
   assert property (@(posedge clk) disable iff (rst) desc_beat |-> fq_valid)

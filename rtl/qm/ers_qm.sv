@@ -127,14 +127,17 @@ module ers_qm
   cpl_info_t                              cpl_info;
 
   // ---------------------------------------------------------------- queue state
-  // A ring of fewer than two entries is not configured: the queue neither fetches nor
-  // dispatches. A queue is quiet when nothing accepted is left: no descriptor prefetched or being
-  // fetched, and every reserved CQ entry has landed (the reservation pointer equals the tail).
+  // A ring of fewer than two entries is not configured: the queue fetches only when both its
+  // rings are configured (a fetched descriptor must be able to complete), and dispatches only
+  // with a configured CQ. A queue is quiet when nothing accepted is left: no descriptor
+  // prefetched or being fetched, and every reserved CQ entry has landed (the reservation
+  // pointer equals the tail).
   always_comb begin
     for (int q = 0; q < N_QUEUES; q++) begin
       q_quiet[q] = (pf_count[q] == '0) && (pf_inflight[q] == '0) && (resv_ptr[q] == cq_tail[q]);
       q_run[q] = eng_enable && q_enable[q];
-      fetch_en[q] = q_run[q] && !q_aborting[q] && (sq_size[q] > RING_W'(1));
+      fetch_en[q] = q_run[q] && !q_aborting[q] && (sq_size[q] > RING_W'(1)) &&
+          (cq_size[q] > RING_W'(1));
     end
   end
 

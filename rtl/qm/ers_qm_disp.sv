@@ -4,7 +4,8 @@
 //     reserves the next CQ entry of the queue. D0 grants only with D1 and D2 empty, so the
 //     registered eligibility always reflects the previous grant: one dispatch every three
 //     cycles, and no path from the checks back into the grant.
-// D1: the popped descriptor (RAM output) is registered.
+// D1: capture stage: the popped descriptor (RAM read data) is registered, so the checks start
+//     from a flop and not from the RAM macro's output.
 // D2: descriptor checks (fetch error, abort, opcode, count, copies, profile). A profile being
 //     computed holds D2. The result goes to the job table; a passing job raises its profile
 //     lock in the same cycle and writes its command header to the issuer.
@@ -86,7 +87,6 @@ module ers_qm_disp
   logic        [   JOB_W-1:0]             d1_slot;
   logic        [ QUEUE_W-1:0]             d1_q;
   logic        [        23:0]             d1_ext;
-  logic                                   d1_abort;  // queue aborting at the grant
 
   // ---------------------------------------------------------------- D2 state and checks
   pf_entry_t                              d2_entry;
@@ -94,7 +94,6 @@ module ers_qm_disp
   logic        [   JOB_W-1:0]             d2_slot;
   logic        [ QUEUE_W-1:0]             d2_q;
   logic        [        23:0]             d2_ext;
-  logic                                   d2_abort;  // queue aborting at the grant
   logic                                   d2_wait;
   logic                                   d2_fire;
   logic                                   d2_pass;
@@ -250,10 +249,9 @@ module ers_qm_disp
 
   always_ff @(posedge clk) begin
     if (d0_go) begin
-      d1_slot  <= free_slot;
-      d1_q     <= gq;
-      d1_ext   <= addr_ext[gq];
-      d1_abort <= q_bit(8'(q_aborting), gq);
+      d1_slot <= free_slot;
+      d1_q    <= gq;
+      d1_ext  <= addr_ext[gq];
     end
   end
 
@@ -264,7 +262,6 @@ module ers_qm_disp
       d2_slot  <= d1_slot;
       d2_q     <= d1_q;
       d2_ext   <= d1_ext;
-      d2_abort <= d1_abort;
     end
   end
 
@@ -297,7 +294,10 @@ module ers_qm_disp
   end
 
   // ---------------------------------------------------------------- D2: checks
-  assign aborted = d2_abort || q_bit(8'(q_aborting), d2_q) || slot_aborted[d2_slot];
+  // A job of an aborting queue completes as aborted: the queue's abort flag covers an abort
+  // that began before the grant (it cannot end while the job holds its CQ reservation), the
+  // slot's flag one that began between the grant and this check.
+  assign aborted = q_bit(8'(q_aborting), d2_q) || slot_aborted[d2_slot];
   assign op_ok = (dsc_op == OP_ENCODE) || (dsc_op == OP_DECODE) || (dsc_op == OP_COMBINE);
   assign copies_ok = !is_cmb || (dsc_copies == 2'd2) || (dsc_copies == 2'd3);
   assign prof_in = ({1'b0, dsc_prof} < (PROF_W + 1)'(N_PROFILES));
