@@ -38,8 +38,8 @@ offset ``0x3C`` or not 32-bit aligned answers ``err``. Byte strobes apply to eve
 * ``SQ_BASE_LO/HI``, ``SQ_SIZE``, ``CQ_BASE_LO/HI``, ``CQ_SIZE``: refused (``err``, no effect)
   while the queue is enabled or active. Writing ``SQ_SIZE`` clears the SQ tail and, with it, the
   engine's SQ head and fetch pointer; writing ``CQ_SIZE`` clears the CQ head, tail and
-  reservation pointer and sets the phase to 1. A size below 2 is stored and read back, and
-  leaves the ring unconfigured. Reset sizes are 0. A queue fetches only when both its rings are
+  reservation pointer and sets the phase to 1. A size below 2 is refused. Reset sizes are 0,
+  which leaves the ring unconfigured. A queue fetches only when both its rings are
   configured (a fetched descriptor must be able to complete) and dispatches only with a
   configured CQ.
 * ``SQ_TAIL`` and ``CQ_HEAD`` doorbells: with the ring configured, a value not below the ring

@@ -2,8 +2,9 @@
 // Holds the software-written ring configuration, doorbells, queue control, weight, address
 // extension and coalescing settings; reads back the engine-owned SQ head and CQ tail; runs the
 // abort request / abort done state. Ring base and size writes are refused (err) while the
-// queue is enabled or holds accepted work; a size write clears that ring's pointers. A doorbell
-// value outside a configured ring (size 2 or more) is refused. Unmapped offsets answer err.
+// queue is enabled or holds accepted work, and a size below 2 is refused; a size write clears
+// that ring's pointers. A doorbell value outside a configured ring (size 2 or more) is refused.
+// Unmapped offsets answer err.
 // Latency: ack one cycle after req rises (registered ack, rdata and err); a write takes effect
 // at the ack edge. Handshake: ers_regbus_if (req held until the one-cycle ack).
 module ers_qm_regs
@@ -128,7 +129,7 @@ module ers_qm_regs
     if (mapped && bus.we) begin
       case (off)
         Q_SQ_BASE_LO, Q_SQ_BASE_HI, Q_CQ_BASE_LO, Q_CQ_BASE_HI: refuse = cfg_locked;
-        Q_SQ_SIZE, Q_CQ_SIZE: refuse = cfg_locked;
+        Q_SQ_SIZE, Q_CQ_SIZE: refuse = cfg_locked || (wval[RING_W-1:0] < RING_W'(2));
         Q_SQ_TAIL: refuse = (sel_sq_size > RING_W'(1)) && (wval[RING_W-1:0] >= sel_sq_size);
         Q_CQ_HEAD: refuse = (sel_cq_size > RING_W'(1)) && (wval[RING_W-1:0] >= sel_cq_size);
         default: refuse = 1'b0;
