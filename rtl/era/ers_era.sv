@@ -1,21 +1,20 @@
-// ers_era: erasure unit. Captures the erasure positions of each codeword from the decode stream
-// (lockstep with the syndrome computer), builds the erasure locator Gamma(x) = prod (1 - X_j x)
-// at ROOTS_PER_CYCLE roots per cycle from the first captured root on, and once the syndromes
-// are in forms the modified syndromes T = S*Gamma mod x^(n-k) for the key-equation solver.
-// The build of one codeword overlaps the modified-syndrome step of the previous one.
-//   ers_era_cap: compaction of up to P positions per beat into the root buffer, counts.
-//   ers_era_rb:  root buffer, (4*T_MAX+P rounded up to rows of P) positions in flops.
-//   ers_era_bld: reader, pair terms, Gamma build, Gamma hold register.
-//   ers_era_mod: syndrome buffer, modified-syndrome engine, bypass, output register.
-// e = 0 forwards S in one cycle (T = S, Gamma = 1). e > n-k sets overflow (the solver passes the
-// codeword through as uncorrectable).
-// Latency: e = 0: out.valid one cycle after the syndromes are accepted (last beat + 3 cycles).
-// e > 0: Gamma is held about 5 cycles after its last root's beat or 2 cycles after its last
-// pair; T follows ceil(n_root/ROOTS_PER_CYCLE) cycles after that.
-// Throughput: initiation interval at most max(B, ceil((n-k)/ROOTS_PER_CYCLE)) cycles per
-// codeword for every e, B = beats per codeword.
-// Handshakes: in.ready and synd.ready are registers (own state only); out is valid/ready from
-// the output register.
+// ers_era: erasure unit. Captures the erasure positions of each codeword from the decode stream,
+// builds the erasure locator Gamma(x) = prod (1 - X_j x) at ROOTS_PER_CYCLE roots per cycle from
+// the first captured root on, and once the syndromes are in forms the modified syndromes
+// T = S*Gamma mod x^(n-k) for the solver; the build of one codeword overlaps the modified-
+// syndrome step of the previous one. Submodules: ers_era_cap (compaction of up to P positions a
+// beat), ers_era_rb (root buffer in flops), ers_era_bld (reader, pair terms, Gamma build and
+// hold register), ers_era_mod (syndrome buffer, modified-syndrome engine, bypass, output).
+// e = 0 forwards S in one cycle (T = S, Gamma = 1); e > n-k sets overflow.
+// Latency, from the last beat's handshake in cycle c with the syndromes at c+2: e = 0: out.valid
+// at c+3 (one cycle after the syndrome handshake). e > 0: at c+5+r+ceil(min(e,n-k)/R), r >= 1
+// the cycle after c+2 in which the codeword's last root pair is read (r = 1 when the reader has
+// caught up with the capture).
+// Throughput: initiation interval at most max(B, ceil((n-k)/ROOTS_PER_CYCLE)) cycles for every
+// e, B = beats per codeword.
+// Handshakes: in.ready and synd.ready are registers. The decode stream reaches this unit and the
+// syndrome computer through an eager fork, so the syndromes of a codeword may arrive before its
+// last beat; they wait in the syndrome buffer. out is valid/ready from the output register.
 module ers_era
   import ers_pkg::*;
   import ers_era_pkg::*;
@@ -27,14 +26,14 @@ module ers_era
 ) (
     input logic            clk,
     input logic            rst,
-    // decode stream (lockstep with the syndrome computer and the codeword buffer)
-    ers_sym_if.dst         in,
+    // decode stream (eager fork with the syndrome computer and the codeword buffer)
+          ers_sym_if.dst   in,
     // syndromes of the codeword
-    ers_synd_if.dst        synd,
+          ers_synd_if.dst  synd,
     // profile table
-    ers_prof_if.user       prof,
+          ers_prof_if.user prof,
     // solver input
-    ers_kes_if.src         out
+          ers_kes_if.src   out
 );
   localparam int R = ROOTS_PER_CYCLE;
   localparam int RB_ROWS = (4 * T_MAX + P - 1) / P + 1;
@@ -43,6 +42,7 @@ module ers_era
   localparam int RB_AW = LANE_W + ROW_W;
   localparam int PC_W = $clog2(P + 1);
   localparam int RD_W = $clog2(R + 1);
+  localparam int Q_DEPTH = 4;  // codeword summaries in flight per summary queue
 
   if (P < 2 || (1 << LANE_W) != P) begin : g_bad_p
     $fatal(1, "ers_era: P must be a power of two, at least 2");
@@ -57,32 +57,33 @@ module ers_era
     $fatal(1, "ers_era: ROOTS_PER_CYCLE must be 1 or 2");
   end
 
-  logic     [P-1:0]                rb_we;
-  logic     [P-1:0][    ROW_W-1:0] rb_wrow;
-  logic     [P-1:0][    SYM_W-1:0] rb_wdata;
-  logic     [ PC_W-1:0]            rb_wr_n;
-  field_e                          rb_wr_fld;
-  logic     [ RD_W-1:0]            rb_rd_n;
-  logic     [RB_AW-1:0]            rb_ra0;
-  logic     [RB_AW-1:0]            rb_ra1;
-  sym_t                            rb_rd0;
-  sym_t                            rb_rd1;
-  logic                            mq_valid;
-  logic                            mq_pop;
-  era_cw_t                         mq_data;
-  logic                            bq_valid;
-  logic                            bq_pop;
-  era_bld_t                        bq_data;
-  logic                            gh_valid;
+  logic     [      P-1:0]            rb_we;
+  logic     [      P-1:0][ROW_W-1:0] rb_wrow;
+  logic     [      P-1:0][SYM_W-1:0] rb_wdata;
+  logic     [   PC_W-1:0]            rb_wr_n;
+  field_e                            rb_wr_fld;
+  logic     [   RD_W-1:0]            rb_rd_n;
+  logic     [  RB_AW-1:0]            rb_ra0;
+  logic     [  RB_AW-1:0]            rb_ra1;
+  sym_t                              rb_rd0;
+  sym_t                              rb_rd1;
+  logic                              mq_valid;
+  logic                              mq_pop;
+  era_cw_t                           mq_data;
+  logic                              bq_valid;
+  logic                              bq_pop;
+  era_bld_t                          bq_data;
+  logic                              gh_valid;
   logic     [2*T_MAX-1:0][SYM_W-1:0] gh;
-  logic                            gh_release;
+  logic                              gh_release;
 
   ers_era_cap #(
       .P         (P),
       .T_MAX     (T_MAX),
       .N_PROFILES(N_PROFILES),
       .RB_ROWS   (RB_ROWS),
-      .R         (R)
+      .R         (R),
+      .Q_DEPTH   (Q_DEPTH)
   ) u_cap (
       .clk      (clk),
       .rst      (rst),

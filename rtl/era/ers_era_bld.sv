@@ -28,24 +28,24 @@ module ers_era_bld
     localparam int PC_W    = $clog2(P + 1),
     localparam int RD_W    = $clog2(R + 1)
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst,
+    input  logic                              clk,
+    input  logic                              rst,
     // root buffer
-    input  logic     [             PC_W-1:0]      rb_wr_n,    // positions written this cycle
-    input  field_e                                rb_wr_fld,  // field of the capturing codeword
-    output logic     [            RB_AW-1:0]      rb_ra0,
-    output logic     [            RB_AW-1:0]      rb_ra1,
-    input  sym_t                                  rb_rd0,
-    input  sym_t                                  rb_rd1,
-    output logic     [             RD_W-1:0]      rb_rd_n,    // positions read this cycle
+    input  logic     [   PC_W-1:0]            rb_wr_n,    // positions written this cycle
+    input  field_e                            rb_wr_fld,  // field of the capturing codeword
+    output logic     [  RB_AW-1:0]            rb_ra0,
+    output logic     [  RB_AW-1:0]            rb_ra1,
+    input  sym_t                              rb_rd0,
+    input  sym_t                              rb_rd1,
+    output logic     [   RD_W-1:0]            rb_rd_n,    // positions read this cycle
     // codeword summaries (codewords with stored positions)
-    input  logic                                  bq_valid,
-    output logic                                  bq_pop,
-    input  era_bld_t                              bq_data,
+    input  logic                              bq_valid,
+    output logic                              bq_pop,
+    input  era_bld_t                          bq_data,
     // hold register: coefficients 1..2*T_MAX of Gamma (coefficient 0 is 1)
-    output logic                                  gh_valid,
-    output logic     [2*T_MAX-1:0][SYM_W-1:0]      gh,
-    input  logic                                  gh_release
+    output logic                              gh_valid,
+    output logic     [2*T_MAX-1:0][SYM_W-1:0] gh,
+    input  logic                              gh_release
 );
   localparam int NRB = RB_ROWS * P;
   localparam int N_COEF = 2 * T_MAX;
@@ -56,15 +56,18 @@ module ers_era_bld
   end
 
   // ---------------------------------------------------------------- reader
-  logic [RB_AW-1:0] rp;  // next entry to read
-  logic [ AV_W-1:0] avail;  // written entries not yet read
-  logic [CNT_W-1:0] cons;  // positions of the current codeword already read
-  logic [CNT_W-1:0] rem;  // positions of the current codeword left (summary known)
-  logic             known;
-  logic [ RD_W-1:0] take;
-  logic             grp_last;
-  logic             issue;
-  logic             t1_free;
+  logic [RB_AW-1:0]            rp;  // next entry to read
+  logic [      R:0][RB_AW-1:0] rp_inc;
+  logic [ AV_W-1:0]            avail;  // written entries not yet read
+  logic [ AV_W-1:0]            avail_wr;  // the same with this cycle's writes
+  logic [      R:0][ AV_W-1:0] avail_dec;  // avail_wr less 0..R entries read
+  logic [CNT_W-1:0]            cons;  // positions of the current codeword already read
+  logic [CNT_W-1:0]            rem;  // positions of the current codeword left (summary known)
+  logic                        known;
+  logic [ RD_W-1:0]            take;
+  logic                        grp_last;
+  logic                        issue;
+  logic                        t1_free;
 
   assign known = bq_valid;
   assign rem   = bq_data.n_root - cons;
@@ -85,14 +88,27 @@ module ers_era_bld
   assign bq_pop  = issue && known && grp_last;
 
   function automatic logic [RB_AW-1:0] ptr_add(input logic [RB_AW-1:0] ptr,
-                                                input logic [RD_W-1:0] n);
+                                               input logic [RD_W-1:0] n);
     logic [RB_AW:0] sum;
     sum = {1'b0, ptr} + (RB_AW + 1)'(n);
     return (sum >= (RB_AW + 1)'(NRB)) ? RB_AW'(sum - (RB_AW + 1)'(NRB)) : sum[RB_AW-1:0];
   endfunction
 
+  // The read issue and the group size come late (stall chain, queue head): the counts are
+  // formed for every group size before them.
+  assign avail_wr = avail + AV_W'(rb_wr_n);
+  always_comb begin
+    for (int r = 0; r <= R; r++) avail_dec[r] = avail_wr - AV_W'(r);
+  end
+
+  // Read pointer candidates rp+0..R, wrapped at NRB, selected by the group size.
+  always_comb begin
+    rp_inc[0] = rp;
+    for (int r = 1; r <= R; r++) rp_inc[r] = ptr_add(rp, RD_W'(r));
+  end
+
   assign rb_ra0 = rp;
-  assign rb_ra1 = ptr_add(rp, RD_W'(1));
+  assign rb_ra1 = rp_inc[1];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -100,8 +116,8 @@ module ers_era_bld
       avail <= '0;
       cons  <= '0;
     end else begin
-      if (issue) rp <= ptr_add(rp, take);
-      avail <= avail + AV_W'(rb_wr_n) - AV_W'(rb_rd_n);
+      if (issue) rp <= rp_inc[take];
+      avail <= issue ? avail_dec[take] : avail_wr;
       if (issue) cons <= grp_last ? '0 : cons + CNT_W'(take);
     end
   end

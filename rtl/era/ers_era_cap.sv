@@ -1,7 +1,7 @@
-// ers_era_cap: erasure capture of the erasure unit. Taps the decode stream in lockstep with the
-// syndrome computer and writes the locator X = alpha^i of every erased lane (era = 1, lane_vld
-// = 1; punctured placeholders included) into the root buffer, compacted: no multipliers, the
-// per-beat locators come from prof.pos_top and constant multipliers.
+// ers_era_cap: erasure capture of the erasure unit. Takes the decode stream and writes the
+// locator X = alpha^i of every erased lane (era = 1, lane_vld = 1; punctured placeholders
+// included) into the root buffer, compacted: no variable multiplier, the lane locators come
+// from prof.pos_top and fixed powers of alpha (constant multipliers per field).
 //   C0 (input cycle): lane locators X_l = xb*alpha^(-l), xb = pos_top on the first beat and
 //      xb*alpha^(-P) after each beat; exclusive prefix counts of the erased lanes.
 //   C1: capacity cut (at most n-k positions are stored per codeword), buffer positions, counts;
@@ -22,44 +22,47 @@ module ers_era_cap
     parameter  int N_PROFILES = 8,
     parameter  int RB_ROWS    = 5,
     parameter  int R          = 2,
+    parameter  int Q_DEPTH    = 4,
     localparam int LANE_W     = $clog2(P),
     localparam int ROW_W      = (RB_ROWS > 1) ? $clog2(RB_ROWS) : 1,
     localparam int RB_AW      = LANE_W + ROW_W,
     localparam int PC_W       = $clog2(P + 1),
     localparam int RD_W       = $clog2(R + 1)
 ) (
-    input  logic                        clk,
-    input  logic                        rst,
-    // decode stream (lockstep with the syndrome computer)
-    ers_sym_if.dst                      in,
+    input  logic                                  clk,
+    input  logic                                  rst,
+    // decode stream
+           ers_sym_if.dst                         in,
     // profile table
-    ers_prof_if.user                    prof,
+           ers_prof_if.user                       prof,
     // root buffer write ports (bank = entry mod P)
-    output logic     [P-1:0]            rb_we,
-    output logic     [P-1:0][ROW_W-1:0] rb_wrow,
-    output logic     [P-1:0][SYM_W-1:0] rb_wdata,
-    output logic     [ PC_W-1:0]        rb_wr_n,    // positions written this cycle
-    output field_e                      rb_wr_fld,  // field of the last written codeword
-    input  logic     [ RD_W-1:0]        rb_rd_n,    // positions read by the locator build
+    output logic            [   P-1:0]            rb_we,
+    output logic            [   P-1:0][ROW_W-1:0] rb_wrow,
+    output logic            [   P-1:0][SYM_W-1:0] rb_wdata,
+    output logic            [PC_W-1:0]            rb_wr_n,    // positions written this cycle
+    output field_e                                rb_wr_fld,  // field of the last written codeword
+    input  logic            [RD_W-1:0]            rb_rd_n,    // positions read by the locator build
     // codeword summaries to the modified-syndrome stage
-    output logic                        mq_valid,
-    input  logic                        mq_pop,
-    output era_cw_t                     mq_data,
+    output logic                                  mq_valid,
+    input  logic                                  mq_pop,
+    output era_cw_t                               mq_data,
     // codeword summaries to the locator build
-    output logic                        bq_valid,
-    input  logic                        bq_pop,
-    output era_bld_t                    bq_data
+    output logic                                  bq_valid,
+    input  logic                                  bq_pop,
+    output era_bld_t                              bq_data
 );
   localparam int NRB = RB_ROWS * P;
   localparam int CLM_W = $clog2(NRB + 1);
   localparam int PIDX_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
-  localparam int Q_DEPTH = 4;  // codeword summaries in flight per queue
   localparam int QC_W = $clog2(Q_DEPTH + 1);
   localparam int KS_LEVELS = $clog2(P);
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   if (P < 2 || (1 << LANE_W) != P) begin : g_bad_p
     $fatal(1, "ers_era_cap: P must be a power of two, at least 2");
+  end
+  if (Q_DEPTH < 2) begin : g_bad_q
+    $fatal(1, "ers_era_cap: Q_DEPTH must be at least 2");
   end
   if (NRB < 4 * T_MAX + P) begin : g_bad_rows
     $fatal(1, "ers_era_cap: RB_ROWS*P must hold 4*T_MAX+P positions");
@@ -95,22 +98,22 @@ module ers_era_cap
 
   // a * alpha^(-e) in the selected field: two constant multipliers and a field select.
   function automatic sym_t cmul_inv(input sym_t a, input int e, input field_e fld);
-    return (fld == FIELD_GF10) ? gf_mul(a, INV_GF10[e], FIELD_GF10) : gf_mul(a, INV_GF8[e],
-                                                                              FIELD_GF8);
+    return (fld == FIELD_GF10) ? gf_mul(a, INV_GF10[e], FIELD_GF10) :
+        gf_mul(a, INV_GF8[e], FIELD_GF8);
   endfunction
 
   // ---------------------------------------------------------------- C0: input cycle
-  logic                             in_fire;
-  logic     [PIDX_W-1:0]            in_prof;
-  field_e                           c0_fld;
-  logic     [     P-1:0]            c0_flag;
-  logic     [     P-1:0][ PC_W-1:0] c0_incl;  // inclusive prefix counts of erased lanes
-  logic     [     P-1:0][ PC_W-1:0] c0_pre;  // exclusive prefix counts
-  logic     [  PC_W-1:0]            c0_pc;  // erased lanes of the beat
-  sym_t                             xb_q;  // locator of lane 0 of the next beat
-  sym_t                             xb_cur;
-  logic     [     P-1:0][SYM_W-1:0] c0_x;
-  logic                             in_ready_q;
+  logic                           in_fire;
+  logic   [PIDX_W-1:0]            in_prof;
+  field_e                         c0_fld;
+  logic   [     P-1:0]            c0_flag;
+  logic   [     P-1:0][ PC_W-1:0] c0_incl;  // inclusive prefix counts of erased lanes
+  logic   [     P-1:0][ PC_W-1:0] c0_pre;  // exclusive prefix counts
+  logic   [  PC_W-1:0]            c0_pc;  // erased lanes of the beat
+  sym_t                           xb_q;  // locator of lane 0 of the next beat
+  sym_t                           xb_cur;
+  logic   [     P-1:0][SYM_W-1:0] c0_x;
+  logic                           in_ready_q;
 
   assign in_fire  = in.valid && in_ready_q;
   assign in.ready = in_ready_q;
@@ -151,31 +154,31 @@ module ers_era_cap
   end
 
   // ---------------------------------------------------------------- C1: capacity and position
-  logic                             c1_valid;
-  logic                             c1_sof;
-  logic                             c1_eof;
-  field_e                           c1_fld;
-  logic     [ CNT_W-1:0]            c1_nk;
-  logic     [     P-1:0]            c1_flag;
-  logic     [     P-1:0][ PC_W-1:0] c1_pre;
-  logic     [  PC_W-1:0]            c1_pc;
-  logic     [     P-1:0][SYM_W-1:0] c1_x;
+  logic                           c1_valid;
+  logic                           c1_sof;
+  logic                           c1_eof;
+  field_e                         c1_fld;
+  logic    [CNT_W-1:0]            c1_nk;
+  logic    [    P-1:0]            c1_flag;
+  logic    [    P-1:0][ PC_W-1:0] c1_pre;
+  logic    [ PC_W-1:0]            c1_pc;
+  logic    [    P-1:0][SYM_W-1:0] c1_x;
 
-  logic     [ CNT_W-1:0]            room_q;  // positions the codeword may still store
-  logic     [ CNT_W-1:0]            nera_q;  // erasures counted so far, saturating
-  logic     [ CNT_W-1:0]            room_cur;
-  logic     [ CNT_W-1:0]            nera_cur;
-  logic     [ CNT_W-1:0]            room_nxt;
-  logic     [ CNT_W-1:0]            nera_nxt;
-  logic     [   CNT_W:0]            nera_sum;
-  logic     [ CNT_W-1:0]            c1_nst;  // positions stored from this beat
-  logic     [     P-1:0]            c1_keep;
-  logic     [     P-1:0][RB_AW-1:0] c1_pos;
-  logic     [ RB_AW-1:0]            wp;  // next free root buffer entry
-  logic     [   RB_AW:0]            wp_sum;
-  logic     [ RB_AW-1:0]            wp_nxt;
-  logic                             mq_push;
-  era_cw_t                          mq_wdata;
+  logic    [CNT_W-1:0]            room_q;  // positions the codeword may still store
+  logic    [CNT_W-1:0]            nera_q;  // erasures counted so far, saturating
+  logic    [CNT_W-1:0]            room_cur;
+  logic    [CNT_W-1:0]            nera_cur;
+  logic    [CNT_W-1:0]            room_nxt;
+  logic    [CNT_W-1:0]            nera_nxt;
+  logic    [  CNT_W:0]            nera_sum;
+  logic    [CNT_W-1:0]            c1_nst;  // positions stored from this beat
+  logic    [    P-1:0]            c1_keep;
+  logic    [    P-1:0][RB_AW-1:0] c1_pos;
+  logic    [RB_AW-1:0]            wp;  // next free root buffer entry
+  logic    [  RB_AW:0]            wp_sum;
+  logic    [RB_AW-1:0]            wp_nxt;
+  logic                           mq_push;
+  era_cw_t                        mq_wdata;
 
   always_ff @(posedge clk) begin
     if (in_fire) begin
@@ -207,7 +210,7 @@ module ers_era_cap
     end
   end
 
-  assign wp_sum   = {1'b0, wp} + (RB_AW + 1)'(c1_nst);
+  assign wp_sum = {1'b0, wp} + (RB_AW + 1)'(c1_nst);
   assign wp_nxt   = (wp_sum >= (RB_AW + 1)'(NRB)) ? RB_AW'(wp_sum - (RB_AW + 1)'(NRB))
                                                   : wp_sum[RB_AW-1:0];
 
@@ -227,16 +230,16 @@ module ers_era_cap
   assign mq_wdata.nk       = c1_nk;
 
   // ---------------------------------------------------------------- C2: root buffer write
-  logic                             c2_valid;
-  logic                             c2_eof;
-  field_e                           c2_fld;
-  logic     [ CNT_W-1:0]            c2_nroot;
-  logic     [  PC_W-1:0]            c2_nst;
-  logic     [     P-1:0]            c2_keep;
-  logic     [     P-1:0][RB_AW-1:0] c2_pos;
-  logic     [     P-1:0][SYM_W-1:0] c2_x;
-  logic                             bq_push;
-  era_bld_t                         bq_wdata;
+  logic                            c2_valid;
+  logic                            c2_eof;
+  field_e                          c2_fld;
+  logic     [CNT_W-1:0]            c2_nroot;
+  logic     [ PC_W-1:0]            c2_nst;
+  logic     [    P-1:0]            c2_keep;
+  logic     [    P-1:0][RB_AW-1:0] c2_pos;
+  logic     [    P-1:0][SYM_W-1:0] c2_x;
+  logic                            bq_push;
+  era_bld_t                        bq_wdata;
 
   always_ff @(posedge clk) begin
     if (c1_valid) begin
@@ -267,10 +270,10 @@ module ers_era_cap
     end
   end
 
-  assign rb_wr_n          = c2_valid ? c2_nst : '0;
-  assign bq_push          = c2_valid && c2_eof && (c2_nroot != '0);
-  assign bq_wdata.n_root  = c2_nroot;
-  assign bq_wdata.fld     = c2_fld;
+  assign rb_wr_n         = c2_valid ? c2_nst : '0;
+  assign bq_push         = c2_valid && c2_eof && (c2_nroot != '0);
+  assign bq_wdata.n_root = c2_nroot;
+  assign bq_wdata.fld    = c2_fld;
 
   always_ff @(posedge clk) begin
     if (c2_valid) rb_wr_fld <= c2_fld;
@@ -314,14 +317,17 @@ module ers_era_cap
   // ---------------------------------------------------------------- flow control
   // claim: root buffer entries written and not yet read, plus the erased lanes of accepted
   // beats not yet written. Releases (lanes dropped by the capacity cut of C1, registered in
-  // C2; entries read by the locator build) reduce the claim and are seen by in.ready one cycle
-  // late, as are queue pops (through the counts): in.ready then never waits on the reader's
-  // stall chain. in.valid arrives late in the cycle (lockstep AND at the top level), so the
-  // accepted beat enters only through the final select.
+  // C2; entries read by the locator build, registered in rd_n_q) reduce the claim one cycle
+  // late, as queue pops do through the counts: the claim is never below the occupancy, and
+  // neither the claim nor in.ready waits on the reader's stall chain (output ready, hold
+  // register release, build stall, read issue). in.valid arrives late in the cycle (the fork at
+  // the top level), so the accepted beat enters only through the final select.
   localparam int HEAD_W = CLM_W + 1;
   logic [ CLM_W-1:0] claim;
   logic [ CLM_W-1:0] claim_nxt;
+  logic [ CLM_W-1:0] claim_rel;  // claim less the releases
   logic [  PC_W-1:0] c2_rel;  // lanes that C1 dropped (no room in the codeword)
+  logic [  RD_W-1:0] rd_n_q;  // entries read by the locator build in the previous cycle
   logic [HEAD_W-1:0] headroom;  // NRB - P - claim, negative when over
   logic [  QC_W : 0] mq_base;
   logic [  QC_W : 0] bq_base;
@@ -332,9 +338,11 @@ module ers_era_cap
     if (c1_valid) c2_rel <= PC_W'(CNT_W'(c1_pc) - c1_nst);
   end
 
-  assign claim_nxt = claim + (in_fire ? CLM_W'(c0_pc) : '0) - (c2_valid ? CLM_W'(c2_rel) : '0)
-                   - CLM_W'(rb_rd_n);
-  assign headroom  = HEAD_W'(NRB - P) - HEAD_W'(claim);
+  // The releases come from registers; the accepted beat's count (prefix tree on the input
+  // flags) is added last.
+  assign claim_rel = claim - (c2_valid ? CLM_W'(c2_rel) : '0) - CLM_W'(rd_n_q);
+  assign claim_nxt = in_fire ? claim_rel + CLM_W'(c0_pc) : claim_rel;
+  assign headroom = HEAD_W'(NRB - P) - HEAD_W'(claim);
 
   // Summary entries held or queued next cycle (pops ignored), plus last beats in C1 still to
   // be queued for the build queue; one more last beat must fit.
@@ -353,12 +361,14 @@ module ers_era_cap
       c2_valid   <= 1'b0;
       wp         <= '0;
       claim      <= '0;
+      rd_n_q     <= '0;
       in_ready_q <= 1'b0;
     end else begin
-      c1_valid   <= in_fire;
-      c2_valid   <= c1_valid;
+      c1_valid <= in_fire;
+      c2_valid <= c1_valid;
       if (c1_valid) wp <= wp_nxt;
       claim      <= claim_nxt;
+      rd_n_q     <= rb_rd_n;
       in_ready_q <= in_fire ? ok_fire : ok_idle;
     end
   end

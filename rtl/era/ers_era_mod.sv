@@ -22,20 +22,20 @@ module ers_era_mod
     parameter int T_MAX = 16,
     parameter int R     = 2
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst,
+    input  logic                                    clk,
+    input  logic                                    rst,
     // syndromes from the syndrome computer
-    ers_synd_if.dst                              synd,
+           ers_synd_if.dst                          synd,
     // codeword summaries from the capture stage
-    input  logic                                 mq_valid,
-    output logic                                 mq_pop,
-    input  era_cw_t                              mq_data,
+    input  logic                                    mq_valid,
+    output logic                                    mq_pop,
+    input  era_cw_t                                 mq_data,
     // Gamma hold register of the locator build
-    input  logic                                 gh_valid,
-    input  logic    [2*T_MAX-1:0][SYM_W-1:0]      gh,
-    output logic                                 gh_release,
+    input  logic                                    gh_valid,
+    input  logic           [2*T_MAX-1:0][SYM_W-1:0] gh,
+    output logic                                    gh_release,
     // solver input
-    ers_kes_if.src                               out
+           ers_kes_if.src                           out
 );
   localparam int N_SYN = 2 * T_MAX;
 
@@ -50,51 +50,52 @@ module ers_era_mod
   } mod_state_e;
 
   // ---------------------------------------------------------------- syndrome buffer
-  logic                         sin_valid;
+  logic                           sin_valid;
   logic    [N_SYN-1:0][SYM_W-1:0] sin_synd;
-  cw_ctx_t                      sin_ctx;
-  logic                         synd_fire;
+  cw_ctx_t                        sin_ctx;
+  logic                           synd_fire;
 
   assign synd.ready = !sin_valid;
   assign synd_fire  = synd.valid && !sin_valid;
 
   // ---------------------------------------------------------------- engine state
-  mod_state_e                   state;
-  logic    [CNT_W-1:0]          mod_cnt;  // groups done
-  logic    [CNT_W-1:0]          mod_ngrp;  // groups of the codeword
-  logic    [CNT_W-1:0]          mod_nk;
-  field_e                       mod_fld;
-  logic    [CNT_W-1:0]          mod_nera;
-  logic                         mod_ovf;
-  cw_ctx_t                      mod_ctx;
-  logic    [N_SYN-1:0][SYM_W-1:0] tsyn;  // T accumulator
-  logic    [N_SYN-1:0][SYM_W-1:0] shs;  // x^(R*cycle) S
-  logic    [    R-1:0][SYM_W-1:0] gpre;  // Gamma coefficients of the next cycle
+  mod_state_e                        state;
+  logic       [CNT_W-1:0]            mod_cnt;  // groups done
+  logic       [CNT_W-1:0]            mod_ngrp;  // groups of the codeword
+  logic                              run_last;  // the next engine cycle is the codeword's last
+  logic       [CNT_W-1:0]            mod_nk;
+  field_e                            mod_fld;
+  logic       [CNT_W-1:0]            mod_nera;
+  logic                              mod_ovf;
+  cw_ctx_t                           mod_ctx;
+  logic       [N_SYN-1:0][SYM_W-1:0] tsyn;  // T accumulator
+  logic       [N_SYN-1:0][SYM_W-1:0] shs;  // x^(R*cycle) S
+  logic       [    R-1:0][SYM_W-1:0] gpre;  // Gamma coefficients of the next cycle
 
-  logic                         out_free;
-  logic                         hd_bypass;
-  logic                         mod_idle;
-  logic                         byp_sin;  // bypass from the syndrome buffer
-  logic                         byp_syn;  // bypass straight from the syndrome input
-  logic                         ld;  // engine starts a codeword (its first cycle)
-  logic                         act;  // engine computes this cycle
-  logic                         fin;  // last cycle of the codeword
-  logic                         mod_out;  // engine result into the output register
-  logic    [CNT_W-1:0]          ngrp_ld;
-  logic    [CNT_W-1:0]          cnt_cur;
-  logic    [CNT_W-1:0]          ngrp_cur;
-  logic    [CNT_W-1:0]          nk_cur;
-  field_e                       fld_cur;
-  logic    [N_SYN-1:0][SYM_W-1:0] base;
-  logic    [N_SYN-1:0][SYM_W-1:0] sop;
-  logic    [    R-1:0][SYM_W-1:0] gop;
-  logic    [    R-1:0][SYM_W-1:0] gpre_nxt;
-  logic    [N_SYN-1:0][SYM_W-1:0] tsyn_nxt;
-  logic    [N_SYN-1:0][SYM_W-1:0] tsyn_fin;  // cleared at and above n-k
-  logic    [N_SYN-1:0][SYM_W-1:0] shs_nxt;
+  logic                              out_free;
+  logic                              hd_bypass;
+  logic                              mod_idle;
+  logic                              byp_sin;  // bypass from the syndrome buffer
+  logic                              byp_syn;  // bypass straight from the syndrome input
+  logic                              ld;  // engine starts a codeword (its first cycle)
+  logic                              act;  // engine computes this cycle
+  logic                              fin;  // last cycle of the codeword
+  logic                              mod_out;  // engine result into the output register
+  logic       [CNT_W-1:0]            ngrp_ld;
+  logic                              last_ld;  // the codeword has one group: its load cycle is last
+  logic       [CNT_W-1:0]            cnt_cur;
+  logic       [CNT_W-1:0]            nk_cur;
+  field_e                            fld_cur;
+  logic       [N_SYN-1:0][SYM_W-1:0] base;
+  logic       [N_SYN-1:0][SYM_W-1:0] sop;
+  logic       [    R-1:0][SYM_W-1:0] gop;
+  logic       [    R-1:0][SYM_W-1:0] gpre_nxt;
+  logic       [N_SYN-1:0][SYM_W-1:0] tsyn_nxt;
+  logic       [N_SYN-1:0][SYM_W-1:0] tsyn_fin;  // cleared at and above n-k
+  logic       [N_SYN-1:0][SYM_W-1:0] shs_nxt;
 
-  logic                         out_valid;
-  logic                         out_load;
+  logic                              out_valid;
+  logic                              out_load;
 
   assign out_free  = !out_valid || out.ready;
   assign hd_bypass = (mq_data.n_root == '0);
@@ -107,18 +108,24 @@ module ers_era_mod
   assign mq_pop    = byp_sin || byp_syn || ld;
 
   assign ngrp_ld   = (R == 2) ? CNT_W'((mq_data.n_root + CNT_W'(1)) >> 1) : mq_data.n_root;
-  assign cnt_cur   = ld ? '0 : mod_cnt;
-  assign ngrp_cur  = ld ? ngrp_ld : mod_ngrp;
-  assign nk_cur    = ld ? mq_data.nk : mod_nk;
-  assign fld_cur   = ld ? mq_data.fld : mod_fld;
-  assign fin       = act && (cnt_cur == ngrp_cur - CNT_W'(1));
+  assign last_ld   = (mq_data.n_root <= CNT_W'(R));
+  // Operand selects follow the state register, not ld: an idle engine computes on the syndrome
+  // buffer, the queue head and the hold register, and the result is kept only when ld is high.
+  // This keeps ld (queue, buffer and hold register occupancy) off the multiplier inputs.
+  assign cnt_cur   = mod_idle ? '0 : mod_cnt;
+  assign nk_cur    = mod_idle ? mq_data.nk : mod_nk;
+  assign fld_cur   = mod_idle ? mq_data.fld : mod_fld;
+  // The end test comes from a register (run_last) or a compare on the queue head, not from the
+  // group counter: fin feeds the release of the hold register and through it the locator
+  // build's stall chain.
+  assign fin       = ld ? last_ld : (state == MOD_RUN) && run_last;
   assign mod_out   = (fin || (state == MOD_HOLD)) && out_free;
 
   // Operands: the first cycle reads the syndrome buffer and the hold register directly.
-  assign base      = ld ? sin_synd : tsyn;
-  assign sop       = ld ? sin_synd : shs;
+  assign base      = mod_idle ? sin_synd : tsyn;
+  assign sop       = mod_idle ? sin_synd : shs;
   always_comb begin
-    for (int r = 0; r < R; r++) gop[r] = ld ? gh[r] : gpre[r];
+    for (int r = 0; r < R; r++) gop[r] = mod_idle ? gh[r] : gpre[r];
   end
 
   // Prefetch of the next cycle's coefficients R*(c+1)+1 .. R*(c+1)+R (zero past 2*T_MAX).
@@ -161,6 +168,11 @@ module ers_era_mod
   end
 
   always_ff @(posedge clk) begin
+    if (rst) run_last <= 1'b0;
+    else if (act) run_last <= mod_idle ? (ngrp_ld == CNT_W'(2)) : (mod_cnt + CNT_W'(2) == mod_ngrp);
+  end
+
+  always_ff @(posedge clk) begin
     if (rst) begin
       state <= MOD_IDLE;
     end else begin
@@ -196,9 +208,9 @@ module ers_era_mod
     if (mod_out) begin
       out.tsyn     <= (state == MOD_HOLD) ? tsyn : tsyn_fin;
       out.gamma    <= {gh, SYM_W'(1)};
-      out.n_era    <= ld ? mq_data.n_era : mod_nera;
-      out.overflow <= ld ? mq_data.overflow : mod_ovf;
-      out.ctx      <= ld ? sin_ctx : mod_ctx;
+      out.n_era    <= mod_idle ? mq_data.n_era : mod_nera;
+      out.overflow <= mod_idle ? mq_data.overflow : mod_ovf;
+      out.ctx      <= mod_idle ? sin_ctx : mod_ctx;
     end else if (byp_sin || byp_syn) begin
       out.tsyn     <= byp_sin ? sin_synd : synd.synd;
       out.gamma    <= {{N_SYN{SYM_W'(0)}}, SYM_W'(1)};

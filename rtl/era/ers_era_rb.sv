@@ -16,12 +16,12 @@ module ers_era_rb
 ) (
     input  logic                        clk,
     // write ports, one per bank
-    input  logic [P-1:0]                we,
-    input  logic [P-1:0][    ROW_W-1:0] wrow,
-    input  logic [P-1:0][    SYM_W-1:0] wdata,
+    input  logic [    P-1:0]            we,
+    input  logic [    P-1:0][ROW_W-1:0] wrow,
+    input  logic [    P-1:0][SYM_W-1:0] wdata,
     // read ports
-    input  logic        [    RB_AW-1:0] ra0,
-    input  logic        [    RB_AW-1:0] ra1,
+    input  logic [RB_AW-1:0]            ra0,
+    input  logic [RB_AW-1:0]            ra1,
     output sym_t                        rd0,
     output sym_t                        rd1
 );

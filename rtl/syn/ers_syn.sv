@@ -8,11 +8,12 @@
 // constant multipliers per field, XOR tree over the lanes, Horner accumulator and the result
 // register, loaded on the last beat so that the next codeword accumulates behind it.
 // Latency: the last beat accepted in cycle c gives out.valid in cycle c+2.
-// Throughput: one beat per cycle; a codeword's last beat stalls only when the result register
-// still holds the previous codeword when that beat reaches stage 2.
-// Handshakes: in.ready is a register (never depends on in.valid or out.ready): it is low while
-// stage 1 holds a last beat and the result register is occupied, since that beat may have to
-// wait for out.ready. out is valid/ready from the result register, payload stable while held.
+// Throughput: one beat per cycle while the result register is read within B-1 cycles of
+// out.valid (B beats per codeword); otherwise the input stops after the next last beat until
+// the cycle after the read.
+// Handshakes: in.ready is a register: it goes low for the cycle after a last beat is accepted
+// while the result register is occupied and not read, since that beat may have to wait in
+// stage 1, and stays low while the beat waits. out is valid/ready from the result register.
 module ers_syn
   import ers_pkg::*;
 #(
@@ -22,12 +23,12 @@ module ers_syn
 ) (
     input logic            clk,
     input logic            rst,
-    // decode stream (lockstep with the erasure unit and the codeword buffer)
-    ers_sym_if.dst         in,
+    // decode stream (eager fork with the erasure unit and the codeword buffer)
+          ers_sym_if.dst   in,
     // profile table and constants
-    ers_prof_if.user       prof,
+          ers_prof_if.user prof,
     // syndromes to the erasure unit
-    ers_synd_if.src        out
+          ers_synd_if.src  out
 );
   localparam int N_SYN = 2 * T_MAX;
   localparam int PIDX_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
@@ -43,38 +44,38 @@ module ers_syn
   end
 
   // ---------------------------------------------------------------- stage 1: lane scaling
-  logic                           in_fire;
-  logic    [        PIDX_W-1:0]   in_prof;
-  field_e                         in_fld;
-  logic    [         P-1:0][SYM_W-1:0] in_sym_m;  // pad lanes zero, GF(2^8) high bits zero
-  logic    [         P-1:0][SYM_W-1:0] scale_q;  // scale of the next beat's lanes
-  logic    [         P-1:0][SYM_W-1:0] scale_cur;  // scale of the beat at the input
-  logic    [         P-1:0][SYM_W-1:0] scale_nxt;
-  logic    [         P-1:0][SYM_W-1:0] u_nxt;
-  sym_t                           step_cur;
+  logic                            in_fire;
+  logic    [PIDX_W-1:0]            in_prof;
+  field_e                          in_fld;
+  logic    [     P-1:0][SYM_W-1:0] in_sym_m;  // pad lanes zero, GF(2^8) high bits zero
+  logic    [     P-1:0][SYM_W-1:0] scale_q;  // scale of the next beat's lanes
+  logic    [     P-1:0][SYM_W-1:0] scale_cur;  // scale of the beat at the input
+  logic    [     P-1:0][SYM_W-1:0] scale_nxt;
+  logic    [     P-1:0][SYM_W-1:0] u_nxt;
+  sym_t                            step_cur;
 
   // Stage 1 register: the scaled beat and its codeword context.
-  logic                           s1_valid;
-  logic                           s1_sof;
-  logic                           s1_eof;
-  field_e                         s1_fld;
-  logic    [         CNT_W-1:0]   s1_nk;
-  cw_ctx_t                        s1_ctx;
-  logic    [         P-1:0][SYM_W-1:0] s1_u;
+  logic                            s1_valid;
+  logic                            s1_sof;
+  logic                            s1_eof;
+  field_e                          s1_fld;
+  logic    [ CNT_W-1:0]            s1_nk;
+  cw_ctx_t                         s1_ctx;
+  logic    [     P-1:0][SYM_W-1:0] s1_u;
 
   // Stage 2 control and result register occupancy.
-  logic                           s1_hold;  // last beat waits for the result register
-  logic                           s1_adv;  // stage 1 beat enters the accumulators
-  logic                           res_load;
-  logic                           res_valid;
-  cw_ctx_t                        res_ctx;
-  logic    [         N_SYN-1:0]   synd_keep;
-  logic                           in_ready_q;
-  logic                           s1_valid_nxt;
-  logic                           s1_eof_nxt;
-  logic                           res_valid_nxt;
+  logic                            s1_hold;  // last beat waits for the result register
+  logic                            s1_adv;  // stage 1 beat enters the accumulators
+  logic                            res_load;
+  logic                            res_valid;
+  cw_ctx_t                         res_ctx;
+  logic    [ N_SYN-1:0]            synd_keep;
+  logic                            in_ready_q;
+  logic                            s1_valid_nxt;
+  logic                            s1_eof_nxt;
+  logic                            res_valid_nxt;
 
-  assign in_fire = in.valid && in_ready_q;
+  assign in_fire  = in.valid && in_ready_q;
   assign in.ready = in_ready_q;
 
   if (N_PROFILES > 1) begin : g_prof_idx
@@ -83,7 +84,7 @@ module ers_syn
     assign in_prof = '0;
   end
 
-  assign in_fld = prof.cfg[in_prof].field;
+  assign in_fld   = prof.cfg[in_prof].field;
   assign step_cur = prof.syn_step[in_prof];
 
   // Per lane: mask, select the scale (profile constant on the first beat), two multipliers.

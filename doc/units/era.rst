@@ -1,0 +1,249 @@
+Erasure unit (ers_era)
+======================
+
+Function
+--------
+
+The erasure unit prepares the solver input of every decode codeword: it captures the positions
+of the erased symbols from the decode stream, builds the erasure locator
+``Gamma(x) = prod (1 - X_j x)`` over the erasure locators ``X_j = alpha^i``, and forms the
+modified syndromes ``T(x) = S(x) Gamma(x) mod x^(n-k)`` once the syndromes have arrived (the
+erasure decoding of "VLSI Architectures for Forward Error-Control Decoders: RS Decoder
+Architectures", section "Advanced RS Decoders: Soft-Decision Decoders": the decoder's
+initialization is modified by the erasures). With no erasure it forwards ``S`` in one cycle
+(``T = S``, ``Gamma = 1``). More than ``n-k`` erasures is an erasure overflow: ``overflow`` is
+set and the solver passes the codeword through as uncorrectable.
+
+Files: ``rtl/era/ers_era.sv`` (top), ``ers_era_cap.sv`` (capture), ``ers_era_rb.sv`` (root
+buffer), ``ers_era_bld.sv`` (locator build), ``ers_era_mod.sv`` (modified syndromes and output),
+``ers_era_pkg.sv`` (the two codeword summaries). Compile order: the package after ``ers_pkg``,
+then the submodules, then ``ers_era.sv``. Checkers: ``dv/sva/ers_era_chk.sv``, bound with the
+protocol checker of the output by ``dv/sva/ers_era_bind.sv``.
+
+Interfaces
+----------
+
+==========  =================  ===============================================================
+port        interface          use
+==========  =================  ===============================================================
+in          ers_sym_if.dst     decode stream: ``era``, ``lane_vld``, ``sof``, ``eof``, ``ctx``
+                               (``sym`` is not used)
+synd        ers_synd_if.dst    syndromes of the codeword, in codeword order
+prof        ers_prof_if.user   ``cfg[ctx.prof].field``, ``nk``, ``pos_top`` (= alpha^(n+z-1)),
+                               sampled with each beat
+out         ers_kes_if.src     ``tsyn`` (T, zero at and above n-k), ``gamma`` (degree e,
+                               ``gamma[0] = 1``), ``n_era`` = e, ``overflow``, ``ctx``
+==========  =================  ===============================================================
+
+At the top level the decode stream reaches this unit, the syndrome computer and the codeword
+buffer through an eager fork, so a codeword's syndromes may arrive before this unit has taken
+its last beat (when ``in.ready`` was low); they wait in the syndrome buffer until the codeword's
+summary is queued. Nothing depends on the branches moving in lockstep.
+
+Structure
+---------
+
+::
+
+  in --> [cap C0: lane locators, prefix counts] --> [C1: capacity cut, buffer entries]
+           --> [C2: bank write] --> root buffer (RB_ROWS x P entries, flops)
+                  |                               |
+                  | summary queue (4)             | build queue (4)
+                  v                               v
+  synd --> [syndrome buffer] --> [mod engine] <-- [bld: reader, T1, T2 pair terms, build,
+                                      |             Gamma hold register]
+                                      v
+                                [output register] --> out
+
+Capture (``ers_era_cap``)
+-------------------------
+
+* C0, the input cycle: the locator of lane 0 is ``xb = pos_top`` on the first beat and
+  ``xb * alpha^(-P)`` after each beat; lane ``l`` has ``X_l = xb * alpha^(-l)``. These are
+  fixed powers of alpha (constant multipliers per field, selected by the field); there is no
+  variable multiplier in the capture. An erased lane is ``era & lane_vld`` (the punctured
+  placeholders are flagged erasures by the packer). A parallel prefix of ``log2(P)`` adder
+  levels gives each erased lane its rank and the beat's count.
+* C1: the capacity cut keeps at most ``n-k`` positions per codeword (the rest can only mean
+  overflow); the erasure count runs on, saturating at 63, for ``n_era`` and ``overflow``. Each
+  kept lane gets its root buffer entry, write pointer plus rank, wrapped at ``NRB`` by a compare
+  and subtract. On the last beat the codeword summary (stored count ``min(e, n-k)``, ``e``,
+  ``overflow``, field, ``n-k``) is pushed into the summary queue for the modified-syndrome stage.
+* C2: the root buffer is ``P`` banks (entry ``e`` in bank ``e mod P``, row ``e div P``, with
+  P a power of two); the up to ``P`` positions of one beat are consecutive entries, so each bank
+  takes at most one, selected by a ``P x P`` one-hot match. On the last beat of a codeword with
+  stored positions its summary (count, field) is pushed into the build queue.
+
+``NRB = RB_ROWS * P`` with ``RB_ROWS = ceil(4*T_MAX/P) + 1`` holds two codewords' worth of
+positions plus one beat: 80 entries at the enterprise set, 20 at boot.
+
+Locator build (``ers_era_bld``)
+-------------------------------
+
+* Reader: two entries a cycle (``ROOTS_PER_CYCLE = R = 2``) from the first written entry of a
+  codeword on, while its capture is still running; only full groups of R until the codeword's
+  summary is in the build queue, then the remainder, the last group marked. If the reader has
+  already taken every entry when the summary arrives, it issues an empty last group.
+* T1: the group's two locators ``Xa``, ``Xb`` (``Xb = 0`` for a single one).
+* T2: ``s1 = Xa + Xb``, ``s2 = Xa Xb`` (one variable multiplier).
+* Build: ``Gamma <- Gamma (1 + s1 x + s2 x^2)``, coefficient ``m`` is
+  ``g_m + s1 g_(m-1) + s2 g_(m-2)``: two variable multipliers and a three-input XOR per
+  coefficient; the first group of a codeword starts from ``Gamma = 1``.
+* Hold register: a finished Gamma moves into it in the cycle of its last group if it is free or
+  freed in that cycle, else it waits in the build register and the build stalls. The hold
+  register is read by the modified-syndrome engine and the output register and released when
+  the engine's result moves to the output register. So the build of codeword N+1 runs while
+  codeword N's modified syndromes are formed.
+
+Modified syndromes and output (``ers_era_mod``)
+-----------------------------------------------
+
+* Syndrome buffer: one codeword's syndromes; ``synd.ready`` is "buffer empty" (a register).
+* Engine: ``G = ceil(min(e, n-k)/2)`` cycles, two Gamma coefficients a cycle. First cycle
+  ``T = S + G_1 x S + G_2 x^2 S`` and ``Sh = x^2 S`` from the syndrome buffer and the hold
+  register; cycle ``c``: ``T = T + G_(2c+1) x Sh + G_(2c+2) x^2 Sh``, ``Sh = x^2 Sh``, with the
+  two coefficients prefetched one cycle ahead (a register, so the coefficient multiplexer is not
+  in front of the multipliers). Two variable multipliers and a three-input XOR per coefficient.
+  In the last cycle the coefficients at and above ``n-k`` are cleared. The next codeword starts
+  in the following cycle. The operand selects follow the engine's state register (idle: buffer
+  and hold register; running: the engine registers), so the start decision (queue, buffer and
+  hold register occupancy) drives only enables.
+* Bypass: a codeword with no stored position goes from the syndrome input (or the buffer)
+  straight into the output register, with ``Gamma = 1``, when the engine is idle, so it never
+  overtakes an older codeword.
+* Output register: loaded from the engine's last cycle (or from the engine's held result when
+  the output was busy) or from the bypass, when it is free or read in that cycle.
+
+On overflow the first ``n-k`` positions are built and used; ``tsyn`` and ``gamma`` then have no
+meaning and ``n_era`` holds the saturated count (above ``n-k``).
+
+Latency
+-------
+
+Counted from the cycle of the codeword's last beat handshake (cycle c), with the syndromes
+arriving in cycle c+2 (the syndrome computer's latency) and the unit holding no older codeword:
+
+=====================  ====================================================================
+codeword               first cycle of ``out.valid``
+=====================  ====================================================================
+e = 0                  c+3: one cycle after the syndrome handshake
+e > 0 (and overflow)   c+5+r+G, ``G = ceil(min(e, n-k)/2)``; ``r >= 1`` is such that the
+                       last group is read in cycle c+2+r (``r = 1`` when the reader has
+                       caught up; larger when many erasures lie in the last beats)
+=====================  ====================================================================
+
+Cycle by cycle for e > 0 with r = 1: C1 in c+1, C2 writes in c+2, the last group is read in
+c+3, pair terms in c+4, Gamma built at the end of c+5 into the hold register, engine from c+6 to
+c+5+G, ``out.valid`` at c+6+G. RS(255,239) with e = 16: 14 cycles after the last beat.
+
+A codeword behind an older one waits for it: the results leave in codeword order. In a mixed
+stream an e = 0 codeword can wait several cycles behind an e > 0 codeword (up to 9 cycles after
+its syndrome handshake measured in the full-rate test); in hard decoding (e = 0 throughout) the
+pass-through is one cycle.
+
+Initiation interval
+-------------------
+
+Every stage takes a codeword in at most ``max(B, ceil((n-k)/2))`` cycles (``B`` beats per
+codeword) for every e:
+
+* capture: one beat a cycle; ``in.ready`` drops only when the root buffer or a summary queue
+  has no room, which happens only when the stages behind it are the bottleneck;
+* reader and build: ``ceil(stored/2)`` groups, one a cycle, plus at most one empty group that
+  only occurs when the reader was idle;
+* engine: ``G`` cycles, the next codeword in the following cycle; bypass: one cycle.
+
+Measured (full-rate test, no stalls, syndromes two cycles after the last beat): the longest
+interval between consecutive codewords' first beats equalled or stayed below the bound for
+every profile of the main tables, for e = p, e = n-k and random e: for example 16 cycles
+(bound 16) for RS(255,239) and RS(255,223) at P = 16, 7 (bound 7) for RS(63,50) with e = 13,
+15 (bound 15) for RS(160,130) with e = 30, 64 (bound 64) for RS(255,247) at P = 4.
+
+Handshakes and flow control
+---------------------------
+
+* ``in.ready`` is a register. The capture keeps a claim (entries written and not read, plus the
+  erased lanes of accepted beats not yet written) and accepts a beat only if the claim leaves
+  room for one more full beat after it and both summary queues have room for another last beat.
+  Releases (lanes cut in C1, entries read by the reader) reduce the claim one cycle late, so
+  the claim is never below the occupancy and neither it nor ``in.ready`` waits on the reader's
+  stall chain (output ready, hold register release, build stall, read issue). An accepted beat
+  never stalls.
+* ``synd.ready`` is a register (syndrome buffer empty).
+* ``out`` is the output register, stable while ``out.valid`` is high and ``out.ready`` low.
+* The reader never reads an unwritten entry: its count of written entries follows the C2 writes
+  one cycle late (a write is readable in the next cycle).
+
+Stage contents and timing
+-------------------------
+
+Each stage holds at most one variable multiply and a small XOR tree, or constant multipliers and
+an XOR tree: C0 the profile multiplexer and the lane constant multipliers, and the prefix count;
+T2 one multiplier; the build and the engine two parallel multipliers and a three-input XOR per
+coefficient. The reader's pointer and count updates are formed for every group size before the
+late issue and group-size selects. A generic Yosys mapping to two-input gates (as for the
+syndrome computer, on a flat-port wrapper in a scratch area) gives a longest register-to-register
+path of 23 gates for both the enterprise and boot sets (the prefix count of the input flags
+into the claim adder; the engine's operand select, multiplier and XOR are shorter). No ASAP7
+synthesis or timing analysis of this unit has been run.
+
+State
+-----
+
+* Control (reset): C1 and C2 valid, write pointer, claim, registered read count, ``in.ready``;
+  summary queue pointers and counts (``ers_fifo``); reader pointer, written count, consumed
+  count; T1, T2 valid, build-final flag, hold register valid; engine state (``MOD_IDLE``,
+  ``MOD_RUN``, ``MOD_HOLD``), last-cycle flag, syndrome buffer valid, output valid.
+* Datapath (enables, no reset; each written before it is read): lane locators, ranks, counts,
+  root buffer, pair terms, build and hold registers, syndrome buffer, engine registers
+  (``tsyn``, ``Sh``, prefetched coefficients, group count, codeword attributes), output
+  register.
+
+Parameters
+----------
+
+``P`` a power of two, at least 2; ``T_MAX >= 1`` with ``2*T_MAX`` at most 62; ``N_PROFILES``
+1..8; ``ROOTS_PER_CYCLE`` 1 or 2 (2 in both shipped configurations; 1 has not been
+simulated); summary queue depth 4 (at least 2). Checked at elaboration with ``$fatal``.
+
+Resources
+---------
+
+=====================================  ====================  ==========  ======
+item                                   count                 enterprise  boot
+=====================================  ====================  ==========  ======
+variable multipliers: pair term        1                     1           1
+variable multipliers: locator build    4*T_MAX-3             61          13
+variable multipliers: engine           4*T_MAX-3             61          13
+constant matrices per field (C0)       P+1                   17          5
+root buffer entries (flops)            RB_ROWS*P             80          20
+flops                                                        3,925       1,227
+two-input gates, generic mapping                             48,446      10,143
+=====================================  ====================  ==========  ======
+
+Checkers
+--------
+
+``ers_era_chk`` asserts: ``in.ready`` and ``synd.ready`` known; the syndromes carry the
+codewords in the order of their last beats at the decode input, whichever of the two arrives
+first; results leave in syndrome order; claim and written entries within the root buffer, reads
+within the written entries; summary queue counts within their depth, no push when full, no pop
+when empty; build queue entries with 1..2*T_MAX stored positions and the reader's count within
+them; the hold register loaded only when free or freed, released only when full, full while the
+engine runs; legal engine state and group count within the codeword's groups; one source into
+the output register, only when it is free, held until read; ``gamma[0] = 1``, ``overflow``
+exactly when ``n_era > n-k``, and without overflow ``gamma`` of degree ``n_era`` and ``tsyn``
+zero at and above ``n-k``. ``ers_chk_vr`` checks the output's valid/ready protocol.
+
+Verification run
+----------------
+
+The unit bench ``dv/unit/era`` (written from the specification by the verification engineer;
+expected Gamma and T from the Python model) passed in both parameter sets: ``unit_era_enterprise``
+and ``unit_era_boot``, four tests each (random erasure patterns over every profile table with
+random stalls on all three interfaces, directed edge patterns including exactly n-k and
+overflow, full rate against the initiation-interval bound, reset under traffic), with the
+checkers above bound. The bench offers the syndromes no earlier than two cycles after the last
+beat, so the syndromes-before-last-beat order of the eager fork is exercised only at the top
+level. Verilator ``-Wall`` and slang report nothing on the enterprise and boot configurations.
+Not run: gate-level simulation, ASAP7 synthesis and timing, formal proofs.
