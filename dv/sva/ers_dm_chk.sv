@@ -4,9 +4,11 @@
 // entry beyond its stream's cap; every R beat finds an unfilled burst entry (never a dummy) and
 // RLAST falls on the entry's last beat; RREADY stays high. Write engine: writes outstanding
 // within AXI_MAX_WR and matching the engine's counter; no W burst starts before its AW; burst
-// buffers never over- or underflow; internal byte streams carry full beats but the last. Merge:
-// the valid lanes of an input beat are contiguous. Every internal valid/ready stream is checked
-// with ers_chk_vr, every arbiter grant with ers_chk_onehot.
+// buffers never over- or underflow; internal byte streams carry full beats but the last; the
+// data channel never takes a byte that the packer has not promised, and its count of promised
+// bytes never overflows; the issue lag of every channel stays in its range. Merge: the valid
+// lanes of an input beat are contiguous. Every internal valid/ready stream is checked with
+// ers_chk_vr, every arbiter grant with ers_chk_onehot.
 module ers_dm_chk #(
     parameter int AXI_DW = 128,
     parameter int AXI_MAX_RD = 16,
@@ -14,7 +16,7 @@ module ers_dm_chk #(
     parameter int P = 16,
     localparam int BW = AXI_DW / 8,
     localparam int OST_W = $clog2(AXI_MAX_WR + 1),
-    localparam int MG_W = P * 11 + 6,  // symbols, lane flags, eof, profile, discard, last_cw
+    localparam int MG_W = P * 11 + 7,  // symbols, lane flags, sof, eof, profile, discard, last
     localparam int BQ_W = 73,  // address, length, job slot, last, marker
     localparam int N_S = 5,
     localparam int N_C = 3
@@ -62,6 +64,14 @@ module ers_dm_chk #(
     input logic [           4:0] buf_count_status,
     input logic [           2:0] buf_count_cpl,
     input logic [       N_C-1:0] buf_rd,
+    input logic [       N_C-1:0] buf_wr,            // the channel writes a beat (bypass)
+    input logic [          11:0] lag_data,          // issue lag of each channel
+    input logic [          11:0] lag_status,
+    input logic [          11:0] lag_cpl,
+    input logic                  prom_valid,        // packer promise
+    input logic [          10:0] prom_bytes,
+    input logic [          13:0] pend,              // data channel: promised bytes not taken
+    input logic                  dw_take,           // data channel takes a stream beat
     // internal byte streams (data, status)
     input logic                  dw_valid,
     input logic                  dw_ready,
@@ -184,8 +194,10 @@ module ers_dm_chk #(
   assert property (@(posedge clk) disable iff (rst) wr_out <= WC_W'(AXI_MAX_WR))
   else $error("ers_dm: more than AXI_MAX_WR writes outstanding");
 
+  // The engine counts a burst from its entry into the two-entry AW skid buffer.
   a_wr_counter :
-  assert property (@(posedge clk) disable iff (rst) WC_W'(outst_q) == wr_out + WC_W'(awvalid))
+  assert property (@(posedge clk) disable iff (rst)
+      wr_out <= WC_W'(outst_q) && WC_W'(outst_q) <= wr_out + WC_W'(2))
   else $error("ers_dm: write outstanding counter differs from the AW and B handshakes");
 
   a_w_after_aw :
@@ -199,9 +211,37 @@ module ers_dm_chk #(
 
   a_buf_read :
   assert property (@(posedge clk) disable iff (rst)
-      (!buf_rd[0] || buf_count_data != '0) && (!buf_rd[1] || buf_count_status != '0)
-      && (!buf_rd[2] || buf_count_cpl != '0))
+      (!buf_rd[0] || buf_count_data != '0 || buf_wr[0])
+      && (!buf_rd[1] || buf_count_status != '0 || buf_wr[1])
+      && (!buf_rd[2] || buf_count_cpl != '0 || buf_wr[2]))
   else $error("ers_dm: write burst buffer read while empty");
+
+  a_promise_cover :
+  assert property (@(posedge clk) disable iff (rst)
+      dw_take |-> (15'(pend) + 15'(prom_valid ? prom_bytes : 11'd0) >= 15'(dw_nbytes)))
+  else $error("ers_dm: data channel took bytes that the packer had not promised");
+
+  a_promise_range :
+  assert property (@(posedge clk) disable iff (rst)
+      prom_valid |-> (15'(pend) + 15'(prom_bytes) < 15'(1 << 14)))
+  else $error("ers_dm: promised byte count overflows");
+
+  // Issue lag: at most the buffer depth behind (written, not issued), and bounded ahead.
+  a_lag_range :
+  assert property (@(posedge clk) disable iff (rst) $signed(
+      lag_data
+  ) >= -32 && $signed(
+      lag_data
+  ) <= 1040 && $signed(
+      lag_status
+  ) >= -16 && $signed(
+      lag_status
+  ) <= 1040 && $signed(
+      lag_cpl
+  ) >= -4 && $signed(
+      lag_cpl
+  ) <= 1040)
+  else $error("ers_dm: write channel issue lag out of range");
 
   a_data_stream_full :
   assert property (@(posedge clk) disable iff (rst) dw_valid |-> (dw_nbytes <= ($clog2(

@@ -3,13 +3,14 @@
 // Read: rdcmd commands are split into INCR bursts (<= 16 beats, no 4 KB crossing, ARID =
 // stream), at most AXI_MAX_RD outstanding, each with a reorder-buffer slot; consumers read
 // their stream in command order; rddone per command. Write: three channels (AWID = data,
-// status, completion) realigned to the destination, bursts issued once buffered, at most
-// AXI_MAX_WR outstanding, wrdone per command after its B responses. Output: codewords of each
-// job from enc_in or dec_in in the job order given by `order`, packed to bytes on the data
-// channel; status records gathered on the status channel; out_done per job.
-// Latency (cycles): R handshake to consumer beat 3; merge input beat to data byte stream 4;
-// a buffered burst to its first W beat 4. Throughput: R and W one beat per cycle each, one
-// AR and one AW per cycle, 16 (GF(2^8)) output bytes per cycle.
+// status, completion) realigned to the destination; a burst is issued once its beats are
+// written or promised by the packer, at most AXI_MAX_WR outstanding, wrdone per command after
+// its B responses. Output: codewords of each job from enc_in or dec_in in the job order given
+// by `order`, packed to bytes on the data channel; status records gathered on the status
+// channel; out_done per job.
+// Latency (cycles): R handshake to consumer beat 3; merge input beat to its first W beat 6.
+// Throughput: R and W one beat per cycle each, one AR and one AW per cycle, 16 (GF(2^8))
+// output bytes per cycle.
 // Handshakes: valid/ready on every stream, AXI4 on the manager port; CACHE 0011, PROT 000,
 // LOCK 0, SIZE = bus width, BURST INCR.
 module ers_dm #(
@@ -143,10 +144,13 @@ module ers_dm #(
   logic                         mg_ready;
   logic [     P-1:0][SYM_W-1:0] mg_sym;
   logic [     P-1:0]            mg_lane_vld;
+  logic                         mg_sof;
   logic                         mg_eof;
   logic [PROF_W-1:0]            mg_prof;
   logic                         mg_discard;
   logic                         mg_last_cw;
+  logic                         prom_valid;
+  logic [ CWB_W-1:0]            prom_bytes;
 
   ers_wrdata_if #(
       .DW(AXI_DW)
@@ -173,6 +177,7 @@ module ers_dm #(
       .out_ready   (mg_ready),
       .out_sym     (mg_sym),
       .out_lane_vld(mg_lane_vld),
+      .out_sof     (mg_sof),
       .out_eof     (mg_eof),
       .out_prof    (mg_prof),
       .out_discard (mg_discard),
@@ -191,12 +196,15 @@ module ers_dm #(
       .in_ready   (mg_ready),
       .in_sym     (mg_sym),
       .in_lane_vld(mg_lane_vld),
+      .in_sof     (mg_sof),
       .in_eof     (mg_eof),
       .in_prof    (mg_prof),
       .in_discard (mg_discard),
       .in_last_cw (mg_last_cw),
       .prof       (prof),
-      .out        (data_wdata)
+      .out        (data_wdata),
+      .prom_valid (prom_valid),
+      .prom_bytes (prom_bytes)
   );
 
   ers_dm_gather #(
@@ -213,29 +221,31 @@ module ers_dm #(
       .DW    (AXI_DW),
       .MAX_WR(AXI_MAX_WR)
   ) u_wr (
-      .clk          (clk),
-      .rst          (rst),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .data_wcmd    (data_wcmd),
-      .data_wdata   (data_wdata),
-      .status_wcmd  (status_wcmd),
-      .status_wdata (status_wdata),
-      .cpl_wcmd     (cpl_wcmd),
-      .cpl_wdata    (cpl_wdata),
-      .wrdone       (wrdone),
-      .failed       (jobstat.failed)
+      .clk            (clk),
+      .rst            (rst),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .data_wcmd      (data_wcmd),
+      .data_wdata     (data_wdata),
+      .status_wcmd    (status_wcmd),
+      .status_wdata   (status_wdata),
+      .cpl_wcmd       (cpl_wcmd),
+      .cpl_wdata      (cpl_wdata),
+      .data_prom_valid(prom_valid),
+      .data_prom_bytes(prom_bytes),
+      .wrdone         (wrdone),
+      .failed         (jobstat.failed)
   );
 endmodule

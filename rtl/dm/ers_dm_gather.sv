@@ -82,7 +82,7 @@ module ers_dm_gather #(
       if (rec_fire && keep) acc_q <= merged;
       if (emit) begin
         out.data   <= keep ? merged : acc_q;
-        out.nbytes <= OB_W'((32'(cnt_q) + 32'(keep)) * REC_BYTES);
+        out.nbytes <= OB_W'((32'(cnt_q) + 32'(keep)) << $clog2(REC_BYTES));
         out.last   <= rec.ctx.last_cw;
       end
     end

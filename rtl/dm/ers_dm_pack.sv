@@ -1,13 +1,17 @@
 // ers_dm_pack: byte packer of the data channel.
-// Stage 1 drops the lanes with lane_vld = 0 (all lanes of a discarded codeword) and packs the
-// remaining symbols LSB first into a bit string, 8 bits per symbol in GF(2^8) and 10 bits in
-// GF(2^10) (field of the codeword's profile); the valid lanes of a beat are contiguous (front
-// pad lanes first, punctured or unused lanes last). Stage 2 adds the codeword's bits left over
-// from its previous beat and passes on the whole bytes; the codeword's last beat is rounded up
-// to a byte with zero bits, so the next codeword starts on a byte boundary. Stage 3 packs the
-// bytes of a job densely into bus beats and ends the job's byte stream with last (the final
-// beat may be partial, and is empty when the whole job was discarded).
-// Handshakes: in_ready depends on the stages' registers only. Latency: three cycles from the
+// Stage 1 drops the lanes with lane_vld = 0 and packs the remaining symbols LSB first into a bit
+// string, 8 bits per symbol in GF(2^8) and 10 in GF(2^10) (field of the codeword's profile); the
+// valid lanes of a beat are contiguous (front pad lanes first, punctured or unused lanes last).
+// A codeword is discarded whole, as its first beat says (discard can rise later within a cut
+// codeword; its bytes are then still written, the write engine clears them for the failed job),
+// so every codeword gives cw_bytes of its profile or none. Stage 2 adds the codeword's bits left
+// from its previous beat and passes on whole bytes; the last beat is rounded up to a byte with
+// zero bits. Stage 3 packs the job's bytes densely into bus beats and ends the job's byte stream
+// with last (the final beat may be partial, and is empty when no byte is left for it).
+// Promise: with the first beat of a codeword that is not discarded, prom_valid / prom_bytes
+// announce its cw_bytes to the write engine; they all follow without waiting for the AXI write
+// side (the codeword's source is already delivering it).
+// Handshakes: in_ready is a register (skid buffer after stage 1). Latency: three cycles from the
 // input beat to the first output beat that holds its bytes. Throughput: one input beat per
 // cycle while a beat carries at most DW/8 bytes; up to DW/8 output bytes per cycle.
 module ers_dm_pack #(
@@ -22,14 +26,17 @@ module ers_dm_pack #(
     output logic in_ready,
     input logic [P-1:0][ers_pkg::SYM_W-1:0] in_sym,
     input logic [P-1:0] in_lane_vld,
+    input logic in_sof,
     input logic in_eof,
     input logic [ers_pkg::PROF_W-1:0] in_prof,
     input logic in_discard,  // no bytes from this codeword
     input logic in_last_cw,  // last codeword of the job
     // profile table (field per profile)
     ers_prof_if.user prof,
-    // dense byte stream of the data channel
-    ers_wrdata_if.src out
+    // dense byte stream of the data channel, and the bytes promised ahead of it
+    ers_wrdata_if.src out,
+    output logic prom_valid,
+    output logic [ers_pkg::CWB_W-1:0] prom_bytes
 );
   import ers_pkg::*;
 
@@ -61,24 +68,21 @@ module ers_dm_pack #(
   logic a_valid;
   logic b_valid;
   logic a_take;
+  logic a_ready;
   logic b_take;
-  logic a_free;
   logic in_fire;
   logic [F_W-1:0] f_q;  // bytes held in the accumulator
   logic endp_q;  // the job's bytes are all in the accumulator
 
-  assign b_take   = b_valid && (f_q <= F_W'(BW - 1)) && !endp_q;
-  assign a_take   = a_valid && (!b_valid || b_take);
-  assign a_free   = !a_valid || a_take;
-  assign in_ready = a_free;
-  assign in_fire  = in_valid && a_free;
+  assign b_take  = b_valid && (f_q <= F_W'(BW - 1)) && !endp_q;
+  assign a_ready = !b_valid || b_take;
+  assign a_take  = a_valid && a_ready;
+  assign in_fire = in_valid && in_ready;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      a_valid <= 1'b0;
       b_valid <= 1'b0;
     end else begin
-      a_valid <= in_fire || (a_valid && !a_take);
       b_valid <= a_take || (b_valid && !b_take);
     end
   end
@@ -89,13 +93,23 @@ module ers_dm_pack #(
   logic [LANE_W-1:0] lead;  // front lanes without a symbol
   logic [P-1:0][SYM_W-1:0] shifted;
   logic gf10;
+  logic discard;  // the codeword is discarded (taken from its first beat)
+  logic disc_q;
+  logic [CWB_W-1:0] cw_bytes;
   logic [CK_W-1:0] chunk;
+  logic [NB_W-1:0] nbits;
   logic [CK_W-1:0] a_chunk;
   logic [NB_W-1:0] a_nbits;
   logic a_eof;
   logic a_jend;  // ends the job's last codeword
 
-  assign lv = in_discard ? '0 : in_lane_vld;
+  assign discard = in_sof ? in_discard : disc_q;
+  assign lv      = discard ? '0 : in_lane_vld;
+
+  always_ff @(posedge clk) begin
+    if (rst) disc_q <= 1'b0;
+    else if (in_fire && in_sof) disc_q <= in_discard;
+  end
 
   always_comb begin
     nvalid = '0;
@@ -110,9 +124,13 @@ module ers_dm_pack #(
   end
 
   always_comb begin
-    gf10 = 1'b0;
+    gf10     = 1'b0;
+    cw_bytes = '0;
     for (int p = 0; p < N_PROFILES; p++) begin
-      if (in_prof == PROF_W'(p)) gf10 = (prof.cfg[p].field == FIELD_GF10);
+      if (in_prof == PROF_W'(p)) begin
+        gf10     = (prof.cfg[p].field == FIELD_GF10);
+        cw_bytes = prof.cw_bytes[p];
+      end
     end
   end
 
@@ -135,14 +153,24 @@ module ers_dm_pack #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_fire) begin
-      a_chunk <= chunk;
-      a_nbits <= gf10 ? NB_W'(nvalid) * NB_W'(SYM_W) : NB_W'(nvalid) * NB_W'(8);
-      a_eof   <= in_eof;
-      a_jend  <= in_eof && in_last_cw;
-    end
-  end
+  // nvalid x 10 or x 8 as shifts and one add.
+  assign nbits = gf10 ? ((NB_W'(nvalid) << 3) + (NB_W'(nvalid) << 1)) : (NB_W'(nvalid) << 3);
+
+  ers_skid #(
+      .W(CK_W + NB_W + 2)
+  ) u_s1 (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  ({chunk, nbits, in_eof, in_eof && in_last_cw}),
+      .out_valid(a_valid),
+      .out_ready(a_ready),
+      .out_data ({a_chunk, a_nbits, a_eof, a_jend})
+  );
+
+  assign prom_valid = in_fire && in_sof && !in_discard;
+  assign prom_bytes = cw_bytes;
 
   // ---------------------------------------------------------------- stage 2: whole bytes
   logic [2:0] r_q;  // bits of the codeword left over from its previous beat

@@ -7,8 +7,9 @@
 // descriptor stream, at any time) are interleaved round robin, one per cycle at most, each
 // needing a free slot and room under the stream's cap. A command of a failed job is cut: no
 // more bursts, one dummy entry closes it (data consumers see their last beat, QM its rddone).
-// Latency: a command at the FIFO head gives its first AR two cycles later. Throughput: one AR
-// per cycle; R every cycle (the slots bound the outstanding reads to MAX_RD).
+// Latency: a command at the FIFO head gives its first AR two cycles later (AR leaves through a
+// skid buffer). Throughput: one AR per cycle; R every cycle (the slots bound the outstanding
+// reads to MAX_RD).
 module ers_dm_rd #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_RD = 16,  // reads outstanding = reorder-buffer slots
@@ -180,11 +181,9 @@ module ers_dm_rd #(
   logic [N_S-1:0] sreq;
   logic [N_S-1:0] sgrant;
   logic [STREAM_W-1:0] sg;
-  logic ar_free;
+  logic ar_ready;  // the AR skid buffer has room (a register)
   logic sgo;
   logic s_cut;
-
-  assign ar_free = !m_axi_arvalid || m_axi_arready;
 
   always_comb begin
     for (int s = 0; s < N_S; s++) begin
@@ -193,7 +192,7 @@ module ers_dm_rd #(
       is_data = (s != int'(RS_DESC));
       in_job = !is_data || (ord_valid && (g_slot[s] == cur_slot));
       g_cut[s] = is_data && failed[g_slot[s]];
-      sreq[s] = g_valid[s] && in_job && !list_full[s] && ar_free
+      sreq[s] = g_valid[s] && in_job && !list_full[s] && ar_ready
                 && (g_cut[s] || (free_any && !dummy_pend[s]));
     end
   end
@@ -219,22 +218,19 @@ module ers_dm_rd #(
   assign s_cut  = g_cut[sg];
   assign g_take = sgrant;
 
-  // AR register: loaded with the granted burst, held until ARREADY.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      m_axi_arvalid <= 1'b0;
-    end else if (ar_free) begin
-      m_axi_arvalid <= sgo && !s_cut;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_free && sgo && !s_cut) begin
-      m_axi_arid   <= AXI_ID_W'(sg);
-      m_axi_araddr <= {g_addr[sg], {BEAT_LG{1'b0}}};
-      m_axi_arlen  <= 8'(g_blen[sg] - 5'd1);
-    end
-  end
+  // AR through a skid buffer: ARREADY reaches no scheduling logic.
+  ers_skid #(
+      .W(AXI_ID_W + ADDR_W + 8)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (sgo && !s_cut),
+      .in_ready (ar_ready),
+      .in_data  ({AXI_ID_W'(sg), g_addr[sg], {BEAT_LG{1'b0}}, 8'(g_blen[sg] - 5'd1)}),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data ({m_axi_arid, m_axi_araddr, m_axi_arlen})
+  );
 
   // ---------------------------------------------------------------- reorder buffer
   ers_dm_rob #(

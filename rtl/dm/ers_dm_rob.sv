@@ -48,14 +48,15 @@ module ers_dm_rob #(
 );
   import ers_pkg::*;
 
-  // Slot caps per stream. A stream that the consumer waits for holds no entry; the others hold
-  // at most their caps, which leave a free slot: COPY0 + 2 * OTHER < MAX_RD (the descriptor
-  // stream is drained by its consumer independently of the data streams). COPY0 is the large
-  // one because single-stream jobs (encode, hard decode) read copy 0 only.
+  // Slot caps per stream. A data stream that the consumer waits for holds no entry; the other
+  // data streams hold at most their caps, which leave it a free slot: COPY0 + 2 * OTHER < MAX_RD
+  // (the other data streams of a job are copy 0 and two of bitmap, copy 1, copy 2). The
+  // descriptor stream is drained by its consumer whatever the data streams do, so its slots
+  // always come back. COPY0 is the large cap because single-stream jobs (encode, hard decode)
+  // read copy 0 only: 11 of 16 slots, 176 beats in flight.
+  localparam int CAP_OTHER = (MAX_RD >= 8) ? 2 : 1;
   localparam int CAP_DESC = (MAX_RD >= 8) ? 2 : 1;
-  localparam int CAP_COPY0 = (MAX_RD - CAP_DESC) / 2;
-  localparam int CAP_OTHER_RAW = (MAX_RD - CAP_COPY0 - CAP_DESC - 1) / 2;
-  localparam int CAP_OTHER = (CAP_OTHER_RAW < 1) ? 1 : CAP_OTHER_RAW;
+  localparam int CAP_COPY0 = MAX_RD - 1 - 2 * CAP_OTHER;
   localparam int CAP_W = $clog2(MAX_RD + 1);
   localparam int BEATS = AXI_MAX_BURST;
   localparam int RAM_W = DW + 2;

@@ -1,14 +1,15 @@
 // ers_dm_wr: AXI4 write engine of the data mover: three channels (data, status records,
 // completion entries; AWID = channel), AW arbiter, W engine and write-response tracking.
-// Each channel realigns its byte stream into its burst buffer (ers_dm_wr_chan). The AW
-// arbiter takes one buffered burst per cycle, round robin over the channels at burst
-// granularity, within MAX_WR outstanding; the W engine reads the bursts' beats in AW order,
-// one per cycle, and a burst's first W beat waits for its own AW handshake. A failed job's
-// buffered bursts are dropped (skipped in the buffer, no AW), a burst already past its AW goes
-// out with WSTRB = 0, and its command still gets its wrdone. Completion entries never drop.
-// Latency: a buffered burst is in the AW register two cycles after its last beat entered the
-// channel; its first W beat is valid two cycles after that if W was idle and the AW was taken.
-// Throughput: one W beat per cycle, bursts back to back.
+// Each channel (ers_dm_wr_chan) realigns its byte stream into its burst buffer and queues a
+// burst once all its beats are guaranteed (written, or promised by the byte packer on the data
+// channel). The AW arbiter takes one queued burst per cycle, round robin over the channels,
+// within MAX_WR outstanding; the W engine reads the bursts' beats in AW order, one per cycle as
+// they are written, and a burst's first W beat waits for its own AW handshake. A burst of a job
+// that has failed goes out with WSTRB = 0; every command gets its wrdone (a cut command through
+// its marker). Completion entries are never cut.
+// Latency: a queued burst is in the AW register two cycles later; a beat written into an empty
+// burst buffer is on W two cycles after the write (three through the buffer's read port).
+// Throughput: one W beat per cycle, bursts back to back; one AW per cycle.
 module ers_dm_wr #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_WR = 8,  // writes outstanding
@@ -41,6 +42,9 @@ module ers_dm_wr #(
            ers_wrdata_if.dst                         status_wdata,
            ers_wrcmd_if.dst                          cpl_wcmd,
            ers_wrdata_if.dst                         cpl_wdata,
+    // bytes promised on the data channel by the byte packer
+    input  logic                                     data_prom_valid,
+    input  logic             [   ers_pkg::CWB_W-1:0] data_prom_bytes,
     // command completions
            ers_wrdone_if.src                         wrdone,
     // failed job slots (queue manager)
@@ -51,7 +55,8 @@ module ers_dm_wr #(
   localparam int OST_W = $clog2(MAX_WR + 1);
   localparam int WQ_DEPTH = MAX_WR + 2;
   localparam int WQ_CW = $clog2(WQ_DEPTH + 1);
-  localparam int WQ_W = WCHAN_W + 5 + JOB_W + 1;
+  localparam int WQ_W = WCHAN_W + 5 + JOB_W;
+  localparam int AW_W = AXI_ID_W + ADDR_W + 8;
   localparam int WF_DEPTH = 3;  // W output FIFO: covers the buffer read latency
   localparam int WF_CW = $clog2(WF_DEPTH + 1);
   localparam logic [N_C-1:0] KILL_MASK = 3'b011;  // data and status channels
@@ -72,21 +77,27 @@ module ers_dm_wr #(
   logic [N_C-1:0] bq_cmd_last;
   logic [N_C-1:0] bq_marker;
   logic [N_C-1:0] rd_beat;
-  logic [N_C-1:0] skip;
-  logic [4:0] skip_blen;
+  logic [N_C-1:0] rd_avail;
+  logic [N_C-1:0] wr_now;
+  logic [DW+BW-1:0] wr_word[N_C];
   logic [DW+BW-1:0] buf_data[N_C];
 
+  // Data: two bursts of buffer, bursts from half length once guaranteed (promises).
   ers_dm_wr_chan #(
       .DW       (DW),
       .BUF_DEPTH(2 * AXI_MAX_BURST),
       .MAX_BURST(AXI_MAX_BURST),
-      .KILL     (KILL_MASK[WC_DATA])
+      .MIN_BURST(AXI_MAX_BURST / 2),
+      .KILL     (KILL_MASK[WC_DATA]),
+      .PROMISE  (1'b1)
   ) u_data (
       .clk        (clk),
       .rst        (rst),
       .cmd        (data_wcmd),
       .stream     (data_wdata),
       .failed     (failed),
+      .prom_valid (data_prom_valid),
+      .prom_bytes (data_prom_bytes),
       .bq_valid   (bq_valid[WC_DATA]),
       .bq_ready   (bq_ready[WC_DATA]),
       .bq_addr    (bq_addr[WC_DATA]),
@@ -95,22 +106,28 @@ module ers_dm_wr #(
       .bq_cmd_last(bq_cmd_last[WC_DATA]),
       .bq_marker  (bq_marker[WC_DATA]),
       .rd_beat    (rd_beat[WC_DATA]),
-      .skip       (skip[WC_DATA]),
-      .skip_blen  (skip_blen),
+      .rd_avail   (rd_avail[WC_DATA]),
+      .wr_now     (wr_now[WC_DATA]),
+      .wr_word    (wr_word[WC_DATA]),
       .rd_data    (buf_data[WC_DATA])
   );
 
+  // Status records: full bursts from the buffer (records arrive far slower than W drains).
   ers_dm_wr_chan #(
       .DW       (DW),
       .BUF_DEPTH(AXI_MAX_BURST),
       .MAX_BURST(AXI_MAX_BURST),
-      .KILL     (KILL_MASK[WC_STATUS])
+      .MIN_BURST(AXI_MAX_BURST),
+      .KILL     (KILL_MASK[WC_STATUS]),
+      .PROMISE  (1'b0)
   ) u_status (
       .clk        (clk),
       .rst        (rst),
       .cmd        (status_wcmd),
       .stream     (status_wdata),
       .failed     (failed),
+      .prom_valid (1'b0),
+      .prom_bytes ('0),
       .bq_valid   (bq_valid[WC_STATUS]),
       .bq_ready   (bq_ready[WC_STATUS]),
       .bq_addr    (bq_addr[WC_STATUS]),
@@ -119,8 +136,9 @@ module ers_dm_wr #(
       .bq_cmd_last(bq_cmd_last[WC_STATUS]),
       .bq_marker  (bq_marker[WC_STATUS]),
       .rd_beat    (rd_beat[WC_STATUS]),
-      .skip       (skip[WC_STATUS]),
-      .skip_blen  (skip_blen),
+      .rd_avail   (rd_avail[WC_STATUS]),
+      .wr_now     (wr_now[WC_STATUS]),
+      .wr_word    (wr_word[WC_STATUS]),
       .rd_data    (buf_data[WC_STATUS])
   );
 
@@ -129,13 +147,17 @@ module ers_dm_wr #(
       .DW       (DW),
       .BUF_DEPTH(4),
       .MAX_BURST(4),
-      .KILL     (KILL_MASK[WC_CPL])
+      .MIN_BURST(4),
+      .KILL     (KILL_MASK[WC_CPL]),
+      .PROMISE  (1'b0)
   ) u_cpl (
       .clk        (clk),
       .rst        (rst),
       .cmd        (cpl_wcmd),
       .stream     (cpl_wdata),
       .failed     (failed),
+      .prom_valid (1'b0),
+      .prom_bytes ('0),
       .bq_valid   (bq_valid[WC_CPL]),
       .bq_ready   (bq_ready[WC_CPL]),
       .bq_addr    (bq_addr[WC_CPL]),
@@ -144,36 +166,31 @@ module ers_dm_wr #(
       .bq_cmd_last(bq_cmd_last[WC_CPL]),
       .bq_marker  (bq_marker[WC_CPL]),
       .rd_beat    (rd_beat[WC_CPL]),
-      .skip       (skip[WC_CPL]),
-      .skip_blen  (skip_blen),
+      .rd_avail   (rd_avail[WC_CPL]),
+      .wr_now     (wr_now[WC_CPL]),
+      .wr_word    (wr_word[WC_CPL]),
       .rd_data    (buf_data[WC_CPL])
   );
 
   // ---------------------------------------------------------------- AW arbiter
-  logic [N_C-1:0] drop;  // the burst is not issued: marker, or a failed job's burst
-  logic [N_C-1:0] need_trk;
-  logic [N_C-1:0] need_wq;
+  // A burst needs a tracker entry, an AW skid entry, a W order list entry and room under the
+  // outstanding limit; a marker needs only its tracker entry. All these come from registers.
   logic [N_C-1:0] areq;
   logic [N_C-1:0] agrant;
   logic [WCHAN_W-1:0] ag;
   logic ago;
-  logic aw_free;
-  logic aw_load;
-  logic [OST_W-1:0] outst_q;  // AW loaded and B not yet received
+  logic aw_push;
+  logic aw_in_ready;
+  logic [OST_W-1:0] outst_q;  // AW queued and B not yet received
   logic [N_C-1:0] trk_space;
   logic wq_space;
-  logic wq_push;
   logic b_fire;
-
-  assign aw_free = !m_axi_awvalid || m_axi_awready;
+  logic aw_fire;
 
   always_comb begin
     for (int c = 0; c < N_C; c++) begin
-      drop[c] = bq_marker[c] || (KILL_MASK[c] && failed[bq_slot[c]]);
-      need_trk[c] = !drop[c] || bq_cmd_last[c];
-      need_wq[c] = !bq_marker[c];
-      areq[c] = bq_valid[c] && (!need_trk[c] || trk_space[c]) && (!need_wq[c] || wq_space)
-                && (drop[c] || (aw_free && (outst_q < OST_W'(MAX_WR))));
+      areq[c] = bq_valid[c] && trk_space[c]
+                && (bq_marker[c] || (aw_in_ready && wq_space && (outst_q < OST_W'(MAX_WR))));
     end
   end
 
@@ -196,30 +213,28 @@ module ers_dm_wr #(
 
   assign ago      = (agrant != '0);
   assign bq_ready = agrant;
-  assign aw_load  = ago && !drop[ag];
-  assign wq_push  = ago && need_wq[ag];
+  assign aw_push  = ago && !bq_marker[ag];
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      m_axi_awvalid <= 1'b0;
-    end else if (aw_free) begin
-      m_axi_awvalid <= aw_load;
-    end
-  end
+  // AW through a skid buffer: AWREADY reaches no arbitration logic.
+  ers_skid #(
+      .W(AW_W)
+  ) u_aw_skid (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (aw_push),
+      .in_ready (aw_in_ready),
+      .in_data  ({AXI_ID_W'(ag), bq_addr[ag], 8'(bq_blen[ag] - 5'd1)}),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data ({m_axi_awid, m_axi_awaddr, m_axi_awlen})
+  );
 
-  always_ff @(posedge clk) begin
-    if (aw_load) begin
-      m_axi_awid   <= AXI_ID_W'(ag);
-      m_axi_awaddr <= bq_addr[ag];
-      m_axi_awlen  <= 8'(bq_blen[ag] - 5'd1);
-    end
-  end
-
-  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign b_fire  = m_axi_bvalid && m_axi_bready;
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
 
   always_ff @(posedge clk) begin
     if (rst) outst_q <= '0;
-    else outst_q <= outst_q + OST_W'(aw_load) - OST_W'(b_fire);
+    else outst_q <= outst_q + OST_W'(aw_push) - OST_W'(b_fire);
   end
 
   // ---------------------------------------------------------------- response tracking
@@ -228,9 +243,9 @@ module ers_dm_wr #(
   ) u_resp (
       .clk          (clk),
       .rst          (rst),
-      .push         (ago && need_trk[ag]),
+      .push         (ago),
       .push_chan    (ag),
-      .push_needs_b (!drop[ag]),
+      .push_needs_b (!bq_marker[ag]),
       .push_cmd_last(bq_cmd_last[ag]),
       .push_slot    (bq_slot[ag]),
       .trk_space    (trk_space),
@@ -249,7 +264,6 @@ module ers_dm_wr #(
   logic [WCHAN_W-1:0] h_chan;
   logic [4:0] h_blen;
   logic [JOB_W-1:0] h_slot;
-  logic h_skip;
 
   ers_fifo #(
       .W    (WQ_W),
@@ -257,20 +271,22 @@ module ers_dm_wr #(
   ) u_wq (
       .clk     (clk),
       .rst     (rst),
-      .wr_valid(wq_push),
+      .wr_valid(aw_push),
       .wr_ready(wq_space),
-      .wr_data ({ag, bq_blen[ag], bq_slot[ag], drop[ag]}),
+      .wr_data ({ag, bq_blen[ag], bq_slot[ag]}),
       .rd_valid(wq_valid),
       .rd_ready(wq_pop),
       .rd_data (wq_data),
       .count   (wq_count_unused)
   );
 
-  assign {h_chan, h_blen, h_slot, h_skip} = wq_data;
+  assign {h_chan, h_blen, h_slot} = wq_data;
 
   // ---------------------------------------------------------------- W engine
-  // The head of the W order list is read straight away when no burst is under way; a burst
-  // in progress reads one beat per cycle, and the next head is loaded with its last beat.
+  // With no burst under way the head of the W order list is read straight away; a burst in
+  // progress reads one beat per cycle as its channel has one, and the next head is loaded with
+  // its last beat. A channel whose buffer is empty hands over the beat it writes in this cycle
+  // (bypass), one cycle ahead of the buffer's read port.
   logic cur_valid_q;
   logic [WCHAN_W-1:0] cur_chan_q;
   logic [4:0] cur_left_q;  // beats of the burst not yet read from the buffer
@@ -293,6 +309,9 @@ module ers_dm_wr #(
   logic w_mid_q;  // a W burst is under way
   logic [OST_W-1:0] aw_open_q;  // AW handshakes minus W bursts started
   logic w_start;
+  logic byp;  // the beat comes from the channel's write in this cycle
+  logic p_byp;
+  logic [DW+BW-1:0] p_word;
   logic [DW+BW-1:0] p_buf;
 
   assign use_head  = !cur_valid_q;
@@ -300,15 +319,14 @@ module ers_dm_wr #(
   assign r_left    = use_head ? h_blen : cur_left_q;
   assign r_slot    = use_head ? h_slot : cur_slot_q;
   assign credit_ok = ((WF_CW + 1)'(wf_count) + (WF_CW + 1)'(p_valid) < (WF_CW + 1)'(WF_DEPTH));
-  assign rd_go     = credit_ok && (use_head ? (wq_valid && !h_skip) : 1'b1);
+  assign byp       = !rd_avail[r_chan] && wr_now[r_chan];
+  assign rd_go     = credit_ok && (!use_head || wq_valid) && (rd_avail[r_chan] || byp);
   assign rd_last   = rd_go && (r_left == 5'd1);
-  assign wq_pop    = wq_valid && (use_head ? (h_skip || rd_go) : rd_last);
-  assign skip_blen = h_blen;
+  assign wq_pop    = use_head ? rd_go : (rd_last && wq_valid);
 
   always_comb begin
     for (int c = 0; c < N_C; c++) begin
       rd_beat[c] = rd_go && (r_chan == WCHAN_W'(c));
-      skip[c]    = wq_pop && h_skip && (h_chan == WCHAN_W'(c));
     end
   end
 
@@ -318,12 +336,12 @@ module ers_dm_wr #(
     end else if (use_head) begin
       cur_valid_q <= rd_go && !rd_last;
     end else if (rd_last) begin
-      cur_valid_q <= wq_pop && !h_skip;
+      cur_valid_q <= wq_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (use_head ? rd_go : (rd_last && wq_pop)) begin
+    if (use_head ? rd_go : (rd_last && wq_valid)) begin
       cur_chan_q <= h_chan;
       cur_left_q <= use_head ? h_blen - 5'd1 : h_blen;
       cur_slot_q <= h_slot;
@@ -337,16 +355,21 @@ module ers_dm_wr #(
     else p_valid <= rd_go;
   end
 
-  // WSTRB is cleared for a burst of a job that failed after its AW.
+  // WSTRB is cleared for a burst of a job that has failed.
   always_ff @(posedge clk) begin
     if (rd_go) begin
       p_chan <= r_chan;
       p_last <= (r_left == 5'd1);
       p_kill <= KILL_MASK[r_chan] && failed[r_slot];
+      p_byp  <= byp;
     end
   end
 
-  assign p_buf = buf_data[p_chan];
+  always_ff @(posedge clk) begin
+    if (rd_go && byp) p_word <= wr_word[r_chan];
+  end
+
+  assign p_buf = p_byp ? p_word : buf_data[p_chan];
 
   ers_fifo #(
       .W    (DW + BW + 1),
@@ -364,7 +387,6 @@ module ers_dm_wr #(
   );
 
   // W follows its AW: a burst starts only when more AWs were accepted than W bursts started.
-
   assign m_axi_wvalid = wf_valid && (w_mid_q || (aw_open_q != '0));
   assign wf_pop       = m_axi_wvalid && m_axi_wready;
   assign w_start      = wf_pop && !w_mid_q;
@@ -375,7 +397,7 @@ module ers_dm_wr #(
       aw_open_q <= '0;
     end else begin
       if (wf_pop) w_mid_q <= !m_axi_wlast;
-      aw_open_q <= aw_open_q + OST_W'(m_axi_awvalid && m_axi_awready) - OST_W'(w_start);
+      aw_open_q <= aw_open_q + OST_W'(aw_fire) - OST_W'(w_start);
     end
   end
 endmodule

@@ -1,52 +1,70 @@
-// ers_dm_wr_chan: one channel of the write engine: command FIFO, byte realigner, burst buffer.
-// The channel's dense byte stream (full beats but the last of a command) is rotated to the
-// destination's byte offset and written, one bus beat per cycle with its WSTRB, into a burst
-// buffer (1R1W RAM of BUF_DEPTH beats). Bursts are cut from the command as the AXI engine will
-// issue them (at most MAX_BURST beats, no 4 KB crossing); a burst is offered to the AW arbiter
-// only once all its beats are buffered, so W never waits for this channel after its AW.
-// Failed job (KILL channels only): the incomplete burst is taken back from the buffer, the
-// rest of the command's bytes are drained up to the stream's last beat, and a marker closes
-// the command (the arbiter drops the command's buffered bursts and still reports its wrdone).
-// A stream may close a command with an empty last beat after its final bytes: it is drained.
-// Latency: a command starts one cycle after it reaches the FIFO head; a byte beat is in the
-// buffer one cycle after its handshake. Throughput: one beat per cycle while space remains.
+// ers_dm_wr_chan: one channel of the write engine: command FIFO, byte realigner, burst buffer
+// and burst issuer.
+// Writer: the dense byte stream (full beats but the last of a command) is rotated to the
+// destination's byte offset and written with its WSTRB into a burst buffer (1R1W RAM of
+// BUF_DEPTH beats), one beat per input beat; a closing beat holds the bytes past the last input
+// beat; an empty beat that closes the stream after the command's bytes is taken without a write.
+// Issuer: cuts bursts (at most MAX_BURST beats, no 4 KB crossing) and queues each for the AW
+// arbiter once all its beats are guaranteed: written, or (PROMISE) covered by bytes that the
+// producer has promised, which reach the channel without waiting for the AXI write side. A burst
+// below the limit goes once MIN_BURST beats are guaranteed, or at the end of the command. So W
+// never waits for data that depend on W, and AW may run ahead of the data.
+// Failed job (KILL): no more bursts; issued beats not yet written are written as zero beats,
+// written beats beyond the issued ones are taken back, the rest of the stream is drained, and a
+// marker closes the command when its last burst was not issued.
+// Latency: a command starts one cycle after it reaches the FIFO head; a beat is in the buffer
+// one cycle after its handshake (and offered to the W engine in that cycle when the buffer is
+// empty); a burst is queued two cycles after its beats are guaranteed.
+// Throughput: one beat per cycle; one idle cycle between commands. Handshakes: valid/ready.
 module ers_dm_wr_chan #(
     parameter int DW = 128,  // AXI data width
     parameter int BUF_DEPTH = 32,  // burst buffer beats, a power of two, >= MAX_BURST
     parameter int MAX_BURST = 16,  // longest burst of this channel
-    parameter bit KILL = 1'b1,  // commands of failed jobs are dropped
+    parameter int MIN_BURST = 8,  // shortest burst issued before the end of a command
+    parameter bit KILL = 1'b1,  // commands of failed jobs are cut
+    parameter bit PROMISE = 1'b0,  // the producer promises bytes ahead of the stream
     localparam int BW = DW / 8,
     localparam int BUF_AW = $clog2(BUF_DEPTH),
     localparam int PW = BUF_AW + 1
 ) (
-    input logic clk,
-    input logic rst,
+    input  logic                                   clk,
+    input  logic                                   rst,
     // write commands and their byte stream
-    ers_wrcmd_if.dst cmd,
-    ers_wrdata_if.dst stream,
+           ers_wrcmd_if.dst                        cmd,
+           ers_wrdata_if.dst                       stream,
     // failed job slots (queue manager)
-    input logic [ers_pkg::N_JOBS-1:0] failed,
-    // buffered bursts, to the AW arbiter
-    output logic bq_valid,
-    input logic bq_ready,
-    output logic [ers_pkg::ADDR_W-1:0] bq_addr,
-    output logic [4:0] bq_blen,
-    output logic [ers_pkg::JOB_W-1:0] bq_slot,
-    output logic bq_cmd_last,  // last burst of its command
-    output logic bq_marker,  // no data: closes a dropped command
-    // buffer read side (W engine): one beat per rd_beat, or skip a dropped burst
-    input logic rd_beat,
-    input logic skip,
-    input logic [4:0] skip_blen,
-    output logic [DW+BW-1:0] rd_data  // {WSTRB, WDATA}, one cycle after rd_beat
+    input  logic             [ers_pkg::N_JOBS-1:0] failed,
+    // promised stream bytes (PROMISE only; in stream order, ahead of the bytes themselves)
+    input  logic                                   prom_valid,
+    input  logic             [ ers_pkg::CWB_W-1:0] prom_bytes,
+    // queued bursts, to the AW arbiter
+    output logic                                   bq_valid,
+    input  logic                                   bq_ready,
+    output logic             [ers_pkg::ADDR_W-1:0] bq_addr,
+    output logic             [                4:0] bq_blen,
+    output logic             [ ers_pkg::JOB_W-1:0] bq_slot,
+    output logic                                   bq_cmd_last,  // last burst of its command
+    output logic                                   bq_marker,    // no data: closes a cut command
+    // buffer read side (W engine): one beat per rd_beat while rd_avail, or the beat being
+    // written (wr_now, wr_word) when the buffer is empty
+    input  logic                                   rd_beat,
+    output logic                                   rd_avail,
+    output logic                                   wr_now,
+    output logic             [          DW+BW-1:0] wr_word,
+    output logic             [          DW+BW-1:0] rd_data       // {WSTRB, WDATA}, next cycle
 );
   import ers_pkg::*;
 
   localparam int BEAT_LG = $clog2(BW);
   localparam int REM_W = LEN_W - BEAT_LG + 1;
   localparam int PB_W = 12 - BEAT_LG;
+  localparam int UA_W = ADDR_W - 12;
   localparam int CMD_W = ADDR_W + LEN_W + JOB_W;
   localparam int BQ_W = ADDR_W + 5 + JOB_W + 2;
+  localparam int PEND_W = CWB_W + 3;  // promised bytes not yet taken: about one codeword
+  localparam int LAG_W = 12;  // issued minus written beats, two's complement
+  localparam int LAG_LIMIT = 1 << (LAG_W - 2);
+  localparam int MIN_B = (MIN_BURST < MAX_BURST) ? MIN_BURST : MAX_BURST;
 
   if ((8 << BEAT_LG) != DW || DW < 32) begin : g_bad_param0
     $fatal(1, "ers_dm_wr_chan: DW must be a power of two of at least 32");
@@ -54,27 +72,31 @@ module ers_dm_wr_chan #(
   if ((1 << BUF_AW) != BUF_DEPTH || BUF_DEPTH < MAX_BURST) begin : g_bad_param1
     $fatal(1, "ers_dm_wr_chan: BUF_DEPTH must be a power of two of at least MAX_BURST");
   end
-  if (stream.DW != DW) begin : g_bad_param2
+  if (MAX_BURST < 1 || MAX_BURST > AXI_MAX_BURST || MIN_BURST < 1) begin : g_bad_param2
+    $fatal(1, "ers_dm_wr_chan: MAX_BURST must be 1..16 and MIN_BURST at least 1");
+  end
+  if (stream.DW != DW) begin : g_bad_param3
     $fatal(1, "ers_dm_wr_chan: byte stream must be DW wide");
   end
 
   typedef enum logic [1:0] {
-    ST_IDLE,   // waiting for a command
-    ST_RUN,    // realigning the command's bytes into the buffer
-    ST_DRAIN,  // discarding the command's remaining stream beats up to its last
-    ST_MARK    // failed job: queuing the marker that closes the command
+    ST_IDLE,  // no command
+    ST_RUN,   // writing and issuing the command
+    ST_KILL,  // failed job: zero beats for the issued bursts, stream drained
+    ST_MARK   // failed job: queuing the marker that closes the command
   } st_e;
 
-  st_e st_q;
+  st_e               st_q;
+  st_e               st_n;
 
   // ---------------------------------------------------------------- command FIFO
-  logic c_valid;
-  logic c_pop;
-  logic [CMD_W-1:0] c_data;
+  logic              c_valid;
+  logic              c_pop;
+  logic [ CMD_W-1:0] c_data;
   logic [ADDR_W-1:0] c_addr;
-  logic [LEN_W-1:0] c_len;
-  logic [JOB_W-1:0] c_slot;
-  logic [1:0] c_count_unused;
+  logic [ LEN_W-1:0] c_len;
+  logic [ JOB_W-1:0] c_slot;
+  logic [       1:0] c_count_unused;
 
   ers_fifo #(
       .W    (CMD_W),
@@ -92,87 +114,73 @@ module ers_dm_wr_chan #(
   );
 
   assign {c_addr, c_len, c_slot} = c_data;
-  assign c_pop = (st_q == ST_IDLE) && c_valid;
 
   // ---------------------------------------------------------------- command state
-  logic [BEAT_LG-1:0] off_q;  // destination byte offset in the first beat
-  logic [JOB_W-1:0] slot_q;
-  logic [ADDR_W-BEAT_LG-1:0] addr_q;  // start of the current burst, in beats
-  logic [REM_W-1:0] rem_q;  // beats of the command from the current burst on
-  logic [4:0] bcnt_q;  // beats of the current burst written
-  logic first_q;  // next beat is the command's first
-  logic in_done_q;  // the stream's last beat of the command was taken
-  logic [DW-1:0] prev_q;  // previous input beat, rotated
-  logic [BW-1:0] prev_mask_q;  // its delivered bytes, rotated
-  logic [PW-1:0] wp_q;
-  logic [PW-1:0] bwp_q;  // write pointer at the start of the current burst
-  logic [PW-1:0] rp_q;
-  logic [PW-1:0] count;  // beats in the buffer
-  logic [PW-1:0] skip_pw;
+  logic        [BEAT_LG-1:0] off_q;  // destination byte offset in the first beat
+  logic        [  JOB_W-1:0] slot_q;
+  logic        [  REM_W-1:0] wleft_q;  // output beats still to write
+  logic        [  REM_W-1:0] ileft_q;  // output beats still to issue
+  logic        [  LEN_W-1:0] bl_q;  // stream bytes of the command still to come
+  logic                      in_done_q;  // the stream's last beat of the command is taken
+  logic        [ PEND_W-1:0] pend_q;  // promised stream bytes not yet taken
+  logic signed [  LAG_W-1:0] lag_q;  // beats issued minus beats written
+  logic        [     PW-1:0] wp_q;
+  logic        [     PW-1:0] rp_q;
+  logic        [     PW-1:0] count;  // beats in the buffer
+  logic        [  REM_W-1:0] load_beats;  // output beats of the command
+  logic        [BEAT_LG-1:0] load_lo_unused;  // low bits of the sum: not needed
+  logic        [    LEN_W:0] load_off;  // byte offset in the first beat, widened
+  logic                      kill_now;
+  logic                      run;
+  logic                      src_done;  // no more bytes of the command will come
+  logic                      cmd_end;
+  logic                      kill_enter;
 
-  logic [4:0] blen;
-  logic [PB_W-1:0] next_page_beat;
-  logic page_carry;
-  logic [REM_W-1:0] load_beats;  // beats of the command
-  logic [BEAT_LG-1:0] load_lo_unused;  // low bits of the sum: not needed
-  logic [LEN_W:0] load_off;  // byte offset in the first beat, widened
-
-  ers_dm_burst #(
-      .BEAT_LG  (BEAT_LG),
-      .MAX_BURST(MAX_BURST),
-      .REM_W    (REM_W)
-  ) u_burst (
-      .page_beat     (addr_q[PB_W-1:0]),
-      .rem           (rem_q),
-      .blen          (blen),
-      .next_page_beat(next_page_beat),
-      .page_carry    (page_carry)
-  );
-
-  assign load_off = {{(LEN_W + 1 - BEAT_LG) {1'b0}}, c_addr[BEAT_LG-1:0]};
+  assign load_off                     = {{(LEN_W + 1 - BEAT_LG) {1'b0}}, c_addr[BEAT_LG-1:0]};
   assign {load_beats, load_lo_unused} = load_off + {1'b0, c_len} + (LEN_W + 1)'(BW - 1);
 
-  // ---------------------------------------------------------------- beat datapath
-  logic bq_space;
-  logic can_write;
-  logic kill_now;
-  logic go;  // an output beat is written
-  logic consume;  // with go: an input beat is taken
-  logic tail_open;  // the command's bytes are written, its stream's last beat is still to come
-  logic mark_q;  // DRAIN was entered by a kill
-  logic burst_end;
-  logic last_burst;
+  assign count                        = wp_q - rp_q;
+  assign rd_avail                     = (count != '0);
+  assign kill_now                     = KILL && failed[slot_q];
+  assign run                          = (st_q == ST_RUN) && !kill_now;
+  assign src_done                     = in_done_q || (bl_q == '0);
+
+  // ---------------------------------------------------------------- writer
+  logic          can_write;
+  logic          w_need;
+  logic          wr_in;  // writes a beat that takes an input beat
+  logic          wr_close;  // writes a closing beat (no input bytes)
+  logic          wr_kill;  // writes a zero beat of an issued burst
+  logic          go;
+  logic          consume;
   logic [DW-1:0] rot;
-  logic [BW-1:0] in_mask;  // delivered bytes of the input beat (all but on its last beat)
+  logic [BW-1:0] in_mask;  // delivered bytes of the input beat
   logic [BW-1:0] rot_mask;
-  logic [BW-1:0] lo_lanes;  // lanes below the offset: from the previous input beat
+  logic [BW-1:0] lo_lanes;  // lanes below the offset: from the previous beat
+  logic [BW-1:0] cur_mask;
   logic [BW-1:0] strb;
   logic [DW-1:0] beat;
+  logic [DW-1:0] prev_q;  // previous input beat, rotated
+  logic [BW-1:0] prev_mask_q;  // its bytes still to be written
+  logic          bq_space;
 
-  // Skipped bursts are at most BUF_DEPTH beats long: their length fits the pointer width.
-  if (PW >= 5) begin : g_skip_wide
-    assign skip_pw = PW'(skip_blen);
-  end else begin : g_skip_narrow
-    logic [4:PW] skip_hi_unused;
-    assign skip_pw        = skip_blen[PW-1:0];
-    assign skip_hi_unused = skip_blen[4:PW];
-  end
+  assign can_write = (count != PW'(BUF_DEPTH));
+  assign w_need    = (wleft_q != '0);
+  assign wr_in     = run && w_need && can_write && !src_done && stream.valid;
+  assign wr_close  = run && w_need && can_write && src_done;
+  assign wr_kill   = (st_q == ST_KILL) && (lag_q > 0) && can_write;
+  assign go        = wr_in || wr_close || wr_kill;
+  assign wr_now    = go;
+  assign wr_word   = {strb, beat};
 
-  assign count      = wp_q - rp_q;
-  assign can_write  = (count != PW'(BUF_DEPTH)) && bq_space;
-  assign kill_now   = KILL && failed[slot_q];
-  assign burst_end  = (bcnt_q == blen - 5'd1);
-  assign last_burst = (rem_q == REM_W'(blen));
-
-  assign go         = (st_q == ST_RUN) && !kill_now && can_write && (in_done_q || stream.valid);
-  assign consume    = go && !in_done_q;
-  assign tail_open  = !in_done_q && !(consume && stream.last);
-
+  // Input beats are taken with a write while bytes of the command remain, and drained after.
   always_comb begin
     stream.ready = 1'b0;
-    if (st_q == ST_RUN) stream.ready = !kill_now && can_write && !in_done_q;
-    if (st_q == ST_DRAIN) stream.ready = 1'b1;
+    if (run && !in_done_q) stream.ready = src_done || !w_need || can_write;
+    if (st_q == ST_KILL && !in_done_q) stream.ready = 1'b1;
   end
+
+  assign consume = stream.valid && stream.ready;
 
   // Byte rotation left by the offset: input byte i goes to lane (i + off) mod BW.
   function automatic logic [DW-1:0] rotl_bytes(input logic [DW-1:0] d, input logic [BEAT_LG-1:0] n);
@@ -199,18 +207,19 @@ module ers_dm_wr_chan #(
     return b;
   endfunction
 
-  // WSTRB follows the bytes delivered: a flush beat (after the stream's last beat) holds only
-  // the previous beat's upper bytes, the command's first beat nothing below the offset.
   always_comb begin
     for (int i = 0; i < BW; i++) begin
       lo_lanes[i] = (BEAT_LG'(i) < off_q);
-      in_mask[i]  = !stream.last || ((BEAT_LG + 1)'(i) < stream.nbytes);
+      in_mask[i]  = ((BEAT_LG + 1)'(i) < stream.nbytes);
     end
   end
 
-  assign rot = in_done_q ? '0 : rotl_bytes(stream.data, off_q);
-  assign rot_mask = in_done_q ? '0 : rotl_lanes(in_mask, off_q);
-  assign strb = (lo_lanes & (first_q ? '0 : prev_mask_q)) | (~lo_lanes & rot_mask);
+  // A beat holds the previous input beat's bytes below the offset and this input beat's bytes
+  // from the offset up; WSTRB covers exactly the delivered bytes.
+  assign rot = rotl_bytes(stream.data, off_q);
+  assign rot_mask = rotl_lanes(in_mask, off_q);
+  assign cur_mask = wr_in ? rot_mask : '0;
+  assign strb = wr_kill ? '0 : ((lo_lanes & prev_mask_q) | (~lo_lanes & cur_mask));
   assign beat = ((prev_q & lanes_to_bits(
       lo_lanes
   )) | (rot & ~lanes_to_bits(
@@ -219,73 +228,195 @@ module ers_dm_wr_chan #(
       strb
   );
 
-  // ---------------------------------------------------------------- state machine
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      st_q <= ST_IDLE;
-    end else begin
-      case (st_q)
-        ST_IDLE:  if (c_valid) st_q <= ST_RUN;
-        ST_RUN: begin
-          if (kill_now) st_q <= in_done_q ? ST_MARK : ST_DRAIN;
-          else if (go && burst_end && last_burst) st_q <= tail_open ? ST_DRAIN : ST_IDLE;
-        end
-        ST_DRAIN: if (stream.valid && stream.last) st_q <= mark_q ? ST_MARK : ST_IDLE;
-        default:  if (bq_space) st_q <= ST_IDLE;
-      endcase
-    end
-  end
-
-  // DRAIN after a kill ends with a marker; DRAIN after the command's last beat (the stream may
-  // close a command with an empty last beat) only takes that beat.
-  always_ff @(posedge clk) begin
-    if (st_q == ST_RUN) mark_q <= kill_now;
-  end
-
-  // Buffer pointers; a kill takes the incomplete burst back (its beats were never offered).
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      wp_q <= '0;
-      rp_q <= '0;
-    end else begin
-      if (st_q == ST_RUN && kill_now) wp_q <= bwp_q;
-      else if (go) wp_q <= wp_q + PW'(1);
-      rp_q <= rp_q + PW'(rd_beat) + (skip ? skip_pw : '0);
-    end
-  end
-
-  // Command registers: loaded at the start, advanced per beat and per burst.
   always_ff @(posedge clk) begin
     if (c_pop) begin
-      off_q     <= c_addr[BEAT_LG-1:0];
-      slot_q    <= c_slot;
-      addr_q    <= c_addr[ADDR_W-1:BEAT_LG];
-      rem_q     <= load_beats;
-      bcnt_q    <= '0;
-      first_q   <= 1'b1;
-      in_done_q <= 1'b0;
-      bwp_q     <= wp_q;
+      prev_mask_q <= '0;
+    end else if (wr_in) begin
+      prev_q      <= rot;
+      prev_mask_q <= rot_mask;
+    end else if (wr_close) begin
+      prev_mask_q <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------- issuer
+  logic        [               4:0] full;  // length of the next burst without data limit
+  logic        [          PB_W-1:0] nb_unused;  // the issuer adds the chosen length itself
+  logic                             nc_unused;
+  logic                             covered;  // every remaining beat is guaranteed
+  logic signed [           LAG_W:0] g_avail;  // guaranteed beats not yet issued
+  logic                             enough_full;
+  logic                             enough_part;
+  logic                             decide;
+  logic        [               4:0] dec_blen;
+  logic                             dec_last;
+  logic                             iss_pend_q;  // a decided burst is queued in this cycle
+  logic        [               4:0] iss_blen_q;
+  logic                             iss_last_q;
+  logic        [ADDR_W-BEAT_LG-1:0] addr_q;  // start of the next burst, in beats
+  logic        [            PB_W:0] page_sum;
+  logic                             mark_push;
+  logic                             bq_push;
+
+  ers_dm_burst #(
+      .BEAT_LG  (BEAT_LG),
+      .MAX_BURST(MAX_BURST),
+      .REM_W    (REM_W)
+  ) u_burst (
+      .page_beat     (addr_q[PB_W-1:0]),
+      .rem           (ileft_q),
+      .blen          (full),
+      .next_page_beat(nb_unused),
+      .page_carry    (nc_unused)
+  );
+
+  // Output beat j is written when input beat j is taken (or, the closing beat, once the
+  // command's bytes are in); every input beat but the last is full, so floor(pend / BW)
+  // promised bytes guarantee as many beats beyond the written ones.
+  logic signed [LAG_W:0] full_s;
+  logic signed [LAG_W:0] min_s;
+  logic signed [LAG_W:0] lag_s;
+  logic signed [LAG_W:0] lag_limit_s;
+
+  assign full_s      = $signed({{(LAG_W - 4) {1'b0}}, full});
+  assign min_s       = (LAG_W + 1)'(MIN_B);
+  assign lag_s       = (LAG_W + 1)'(lag_q);
+  assign lag_limit_s = (LAG_W + 1)'(LAG_LIMIT);
+
+  if (PROMISE) begin : g_prom
+    logic signed [LAG_W:0] prom_beats_s;
+    assign prom_beats_s = $signed(
+        {{(LAG_W + 1 + BEAT_LG - PEND_W) {1'b0}}, pend_q[PEND_W-1:BEAT_LG]}
+    );
+    assign covered = src_done || ((bl_q[LEN_W-1:PEND_W] == '0) && (pend_q >= bl_q[PEND_W-1:0]));
+    assign g_avail = prom_beats_s - lag_s;
+  end else begin : g_noprom
+    assign covered = src_done;
+    assign g_avail = -lag_s;
+  end
+
+  assign enough_full = covered || (g_avail >= full_s);
+  assign enough_part = (g_avail >= min_s);
+  assign decide      = run && !iss_pend_q && (ileft_q != '0) && bq_space && (lag_s < lag_limit_s)
+                       && (enough_full || enough_part);
+  assign dec_blen = enough_full ? full : g_avail[4:0];
+  assign dec_last = enough_full && (ileft_q == REM_W'(full));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      iss_pend_q <= 1'b0;
     end else begin
-      if (go) begin
-        first_q <= 1'b0;
-        bcnt_q  <= burst_end ? 5'd0 : bcnt_q + 5'd1;
-        if (burst_end) begin
-          addr_q[PB_W-1:0] <= next_page_beat;
-          if (page_carry) begin
-            addr_q[ADDR_W-BEAT_LG-1:PB_W] <= addr_q[ADDR_W-BEAT_LG-1:PB_W] + (ADDR_W - 12)'(1);
-          end
-          rem_q <= rem_q - REM_W'(blen);
-          bwp_q <= wp_q + PW'(1);
-        end
-      end
-      if (stream.valid && stream.ready && stream.last) in_done_q <= 1'b1;
+      iss_pend_q <= decide;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (consume) begin
-      prev_q      <= rot;
-      prev_mask_q <= rot_mask;
+    if (rst) begin
+      iss_blen_q <= '0;
+      iss_last_q <= 1'b0;
+    end else if (decide) begin
+      iss_blen_q <= dec_blen;
+      iss_last_q <= dec_last;
+    end
+  end
+
+  // The burst never crosses the page: the page-local sum carries exactly at the boundary.
+  assign page_sum = {1'b0, addr_q[PB_W-1:0]} + (PB_W + 1)'(iss_blen_q);
+
+  always_ff @(posedge clk) begin
+    if (c_pop) begin
+      addr_q <= c_addr[ADDR_W-1:BEAT_LG];
+    end else if (iss_pend_q) begin
+      addr_q[PB_W-1:0] <= page_sum[PB_W-1:0];
+      if (page_sum[PB_W]) addr_q[ADDR_W-BEAT_LG-1:PB_W] <= addr_q[ADDR_W-BEAT_LG-1:PB_W] + UA_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------- state machine
+  assign cmd_end    = (st_q == ST_RUN) && !w_need && in_done_q && (ileft_q == '0) && !iss_pend_q;
+  assign kill_enter = (st_q == ST_RUN) && !cmd_end && kill_now && !iss_pend_q;
+  assign c_pop      = c_valid && ((st_q == ST_IDLE) || cmd_end);
+  assign mark_push  = (st_q == ST_MARK) && bq_space;
+
+  always_comb begin
+    st_n = st_q;
+    case (st_q)
+      ST_IDLE: if (c_valid) st_n = ST_RUN;
+      ST_RUN: begin
+        if (cmd_end) st_n = c_valid ? ST_RUN : ST_IDLE;
+        else if (kill_enter) st_n = ST_KILL;
+      end
+      ST_KILL: begin
+        if (lag_q == '0 && in_done_q) st_n = (ileft_q != '0) ? ST_MARK : ST_IDLE;
+      end
+      default: if (bq_space) st_n = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) st_q <= ST_IDLE;
+    else st_q <= st_n;
+  end
+
+  // ---------------------------------------------------------------- counters
+  logic [LEN_W:0] bl_sub;
+  logic [PEND_W-1:0] pend_add;
+  logic [PEND_W-1:0] pend_sub;
+
+  assign bl_sub   = {1'b0, bl_q} - (LEN_W + 1)'(stream.nbytes);
+  assign pend_add = prom_valid ? PEND_W'(prom_bytes) : '0;
+  assign pend_sub = consume ? PEND_W'(stream.nbytes) : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wleft_q   <= '0;
+      ileft_q   <= '0;
+      bl_q      <= '0;
+      in_done_q <= 1'b0;
+      slot_q    <= '0;
+      off_q     <= '0;
+    end else if (c_pop) begin
+      wleft_q   <= load_beats;
+      ileft_q   <= load_beats;
+      bl_q      <= c_len;
+      in_done_q <= 1'b0;
+      slot_q    <= c_slot;
+      off_q     <= c_addr[BEAT_LG-1:0];
+    end else begin
+      if (wr_in || wr_close) wleft_q <= wleft_q - REM_W'(1);
+      if (iss_pend_q) ileft_q <= ileft_q - REM_W'(iss_blen_q);
+      if (consume) bl_q <= bl_sub[LEN_W] ? '0 : bl_sub[LEN_W-1:0];
+      if (consume && stream.last) in_done_q <= 1'b1;
+    end
+  end
+
+  // Promised bytes: raised by the producer's promises, lowered by every byte taken.
+  if (PROMISE) begin : g_pend
+    always_ff @(posedge clk) begin
+      if (rst) pend_q <= '0;
+      else pend_q <= pend_q + pend_add - pend_sub;
+    end
+  end else begin : g_no_pend
+    logic prom_unused;
+    assign pend_q = '0;
+    assign prom_unused = prom_valid ^ (^prom_bytes) ^ (^pend_add) ^ (^pend_sub) ^ (^pend_q);
+  end
+
+  // Buffer pointers and the issue lag; a kill takes back the beats written beyond the issued.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wp_q  <= '0;
+      rp_q  <= '0;
+      lag_q <= '0;
+    end else begin
+      if (kill_enter && lag_q < 0) begin
+        wp_q  <= wp_q + PW'(lag_q);
+        lag_q <= '0;
+      end else begin
+        wp_q  <= wp_q + PW'(go);
+        lag_q <= lag_q + LAG_W'(iss_pend_q ? iss_blen_q : 5'd0) - LAG_W'(go);
+      end
+      rp_q <= rp_q + PW'(rd_beat);
     end
   end
 
@@ -304,13 +435,10 @@ module ers_dm_wr_chan #(
   );
 
   // ---------------------------------------------------------------- burst queue
-  logic bq_push;
-  logic bq_push_marker;
   logic [BQ_W-1:0] bq_rdata;
-  logic [1:0] bq_count_unused;
+  logic [     1:0] bq_count_unused;
 
-  assign bq_push_marker = (st_q == ST_MARK) && bq_space;
-  assign bq_push        = (go && burst_end) || bq_push_marker;
+  assign bq_push = iss_pend_q || mark_push;
 
   ers_fifo #(
       .W    (BQ_W),
@@ -321,7 +449,12 @@ module ers_dm_wr_chan #(
       .wr_valid(bq_push),
       .wr_ready(bq_space),
       .wr_data({
-        addr_q, {BEAT_LG{1'b0}}, blen, slot_q, last_burst || bq_push_marker, bq_push_marker
+        addr_q,
+        {BEAT_LG{1'b0}},
+        mark_push ? 5'd0 : iss_blen_q,
+        slot_q,
+        mark_push || iss_last_q,
+        mark_push
       }),
       .rd_valid(bq_valid),
       .rd_ready(bq_ready),

@@ -1,0 +1,250 @@
+Data mover (ers_dm)
+===================
+
+Function
+--------
+
+``ers_dm`` is the engine's AXI4 manager. Its read engine serves the queue manager's read
+commands, one command stream each for the descriptor fetch, the erasure bitmap and copies 0 to 2.
+It splits the commands into bursts, reorders the R data per stream and delivers each stream in
+order to its consumer. Its write engine writes three byte streams to memory: codeword data, status
+records and completion entries. It places the bytes at any destination alignment, tracks the B
+responses and reports each command's completion. Two blocks feed the data and status streams:
+the in-order output merge with the byte packer, and the status-record gatherer.
+
+Structure
+---------
+
+=================  ===========================================================================
+block              function
+=================  ===========================================================================
+ers_dm_rd          read engine: command FIFOs, data-command order list, burst scheduler, AR
+ers_dm_rd_gen      burst generator of one read stream
+ers_dm_burst       next burst length: 16 beats, 4 KB page and command limits
+ers_dm_rob         reorder buffer: slot allocation, per-stream lists, R fill, read-out, rddone
+ers_dm_rd_list     in-order list of one stream's reorder-buffer entries
+ers_dm_merge       in-order merge of the encoder and decoder streams by job order
+ers_dm_pack        byte packer of the data channel, byte promise
+ers_dm_gather      status-record gatherer of the status channel
+ers_dm_wr          write engine: three channels, AW arbiter, W engine
+ers_dm_wr_chan     one write channel: command FIFO, realigner, burst buffer, burst issuer
+ers_dm_wr_resp     B tracking per channel, wrdone per command
+=================  ===========================================================================
+
+Read engine
+-----------
+
+Commands. ``rdcmd`` (stream, job slot, byte address, byte length) is queued per stream (two
+commands besides the one in the stream's burst generator). ``rdcmd.ready`` is high while every
+queue has room. The data-stream commands are also listed in arrival order, which is dispatch
+order. The head of that list names the current job: only the data streams' commands of the
+current job are scheduled, and the descriptor stream is scheduled at any time. A job's commands
+therefore interleave, which keeps the copies of a combine job together, and the next job starts
+once every burst of the current job is issued.
+
+Bursts. A command covers the bus-aligned range from its address rounded down to
+``addr + len``. ``ers_dm_rd_gen`` presents one burst at a time: at most 16 beats, never across
+a 4 KB page, never beyond the command. The next burst follows in the cycle it is taken.
+
+Scheduling. One burst a cycle is granted round robin among the streams whose burst is ready, of
+the current job (or the descriptor stream), whose list is below its cap, with a free
+reorder-buffer slot and room in the AR skid buffer. The grant allocates the lowest free slot and
+pushes the entry on the stream's list. The burst leaves on AR with ``ARID`` = stream number,
+``ARSIZE`` = bus width and ``ARBURST`` = INCR. AR goes through a skid buffer, so ``ARREADY``
+reaches no scheduling logic.
+
+Reorder buffer. One ``ers_ram_1r1w`` of ``AXI_MAX_RD`` slots x 16 beats of ``AXI_DW + 2`` bits,
+data and RRESP (256 x 130 bits at the enterprise set, 64 x 34 at boot). Every outstanding read
+holds a slot, so ``RREADY`` is high after reset. AXI returns the bursts of one ID in order, so an
+R beat with ``RID`` = s fills the oldest unfilled entry of stream s. Each stream's list keeps
+three pointers into one circular array: push (scheduler), fill (R channel) and read (consumer).
+Read-out takes at most one RAM read a cycle, round robin over the streams that have a filled
+beat and room in their three-entry output FIFO. A slot is freed by the read of its last beat.
+The RRESP of each beat travels with it to the consumer.
+
+Slot caps and freedom from deadlock. The consumers take their streams in lockstep: the packer
+of a combine job needs a beat of each copy, and a decode job with a bitmap needs both streams.
+A stream the consumer waits for may therefore hold no entry, while the other streams hold
+entries that cannot be consumed yet. Each stream has a cap, copy 0 ``AXI_MAX_RD - 1 - 2*OTHER``,
+bitmap and copies 1 and 2 ``OTHER`` each (``OTHER`` = 2 from 8 slots, else 1), and the
+descriptor stream 2 (1 below 8 slots). A job uses copy 0 and at most two of the other data
+streams besides any stream that waits. The caps of the streams that hold entries then add up to
+at most ``AXI_MAX_RD - 1``, so a slot is free for the waiting stream. The descriptor stream's
+consumer takes its data independently of the data streams, so descriptor slots always come back.
+Copy 0 has the large cap because encode and hard-decode jobs read copy 0 only: 11 slots of 16
+(176 beats) at the enterprise set. At boot every stream gets 1 slot of 4.
+
+Failed jobs. While ``jobstat.failed`` is high for a job slot, a data command of that slot
+issues no further bursts. Its remaining part is closed by a dummy entry that holds no slot: it
+fills without R and reads out as one beat with ``last`` = 1, RRESP = SLVERR and zero data. The
+stream issues no burst behind an unfilled dummy. Descriptor commands are never cut. The beats of
+the bursts already issued are delivered.
+
+Completion. ``rddone`` pulses one cycle after a command's last R beat, or after its dummy fills,
+with the worst RRESP of the command's beats (DECERR > SLVERR > EXOKAY > OKAY). A dummy fills
+only in a cycle in which no real command completes, so at most one ``rddone`` is due per cycle.
+
+Output merge and byte packer
+----------------------------
+
+Merge. ``order`` (one ``job_t`` per job in dispatch order, from the symbol packer) fills a
+four-entry FIFO of the jobs' kinds. An encode job's codewords are taken from ``enc_in``, a
+decode or combine job's from ``dec_in``, up to the ``eof`` beat with ``ctx.last_cw``. One cycle
+later ``out_done`` pulses for the job's slot. The selected beat goes straight to the packer's
+first stage; the merge's ready signals come from the packer's skid buffer (a register) and the
+job select.
+
+Packer, three stages:
+
+1. Lanes to bits. The lanes with ``lane_vld`` = 1 are contiguous in a beat (front pad first,
+   punctured and unused lanes last). They are shifted down to lane 0 by the number of leading
+   invalid lanes (``log2(P)`` mux levels) and packed LSB first, 8 bits a symbol in GF(2^8) and 10
+   in GF(2^10), by the field of the codeword's profile. A skid buffer registers the chunk and its
+   bit count, so ``in_ready`` is a register.
+2. Whole bytes. The chunk is shifted past the 0 to 7 bits left from the codeword's previous beat,
+   and the whole bytes go on. At ``eof`` the last byte is completed with zero bits, so each
+   codeword starts on a byte boundary.
+3. Bus beats. A byte accumulator (``DW/8 - 1 + ceil(P*10/8)+1`` bytes) appends the new bytes
+   after the held ones (a ``log2(DW/8)``-level byte shift). It emits full beats, then the job's
+   last beat with ``last``; that beat may be partial, or empty when no byte is left for it.
+
+Discard. A codeword is discarded whole, as its first beat says. All its lanes are dropped, so it
+gives no byte. ``discard`` can rise inside a codeword that the symbol packer cuts short (a failed
+job); that codeword's bytes are still passed on, and the write engine clears the failed job's
+strobes. Every codeword therefore gives exactly ``cw_bytes`` of its profile
+(``ceil((n-p)*m/8)``), or none.
+
+Promise. With the first beat of a codeword that is not discarded, ``prom_valid`` and
+``prom_bytes`` = ``cw_bytes`` tell the data write channel that these bytes will follow. They do
+not depend on the AXI write side: the codeword's source is already delivering it (the buffer's
+release of a codeword runs to its end once started, and the encoder needs only read data).
+
+Status-record gatherer
+----------------------
+
+Each record of a codeword that is not discarded becomes 8 bytes (``status_rec_t``, reserved
+fields zero), on the status channel's byte stream. At ``AXI_DW`` >= 64 ``DW/64`` records fill a
+beat. A beat is emitted when full or at the record of the job's last codeword, which ends the
+job's stream with ``last``. That final beat holds the records gathered so far, and is empty when
+no record is held. At 32 bits a record takes two beats. The records form the array at
+``dst + roundup16(count x cw_bytes)`` (the queue manager's status command), 16-byte aligned,
+so the beats are full bus beats. One record every two cycles at 64 bits and above, every three
+at 32 bits, is far above one per codeword.
+
+Write engine
+------------
+
+========  ============  ===========  ===============  =========  ===============
+channel   AWID          buffer       burst from       promise    cut on failure
+========  ============  ===========  ===============  =========  ===============
+data      0             32 beats     8 beats          packer     yes
+status    1             16 beats     16 beats         no         yes
+cpl       2             4 beats      4 beats          no         no
+========  ============  ===========  ===============  =========  ===============
+
+Writer (per channel). A command (slot, byte address, byte length) is taken from a two-entry
+FIFO. Its output beats number ``ceil((off + len) / DW*8)``, ``off`` being the destination's byte
+offset in the first beat. Each input beat (all full but the last) is rotated left by ``off``
+bytes and written into the burst buffer (``ers_ram_1r1w``) together with the previous beat's
+bytes below ``off``. WSTRB covers exactly the bytes delivered, so the first and last beats of an
+unaligned command carry partial strobes. After the command's last byte, a closing beat holds the
+bytes past the last input beat. An empty beat that closes the stream after the command's bytes
+(the packer's, when no byte was left) is taken without a write. If the stream ends short (a
+failed job), the remaining beats are written with zero strobes. One beat is written a cycle, and
+there is one idle cycle between commands.
+
+Issuer (per channel). The command's output beats are cut into bursts of at most ``MAX_BURST``
+beats that never cross 4 KB. A burst is queued for AW only when all its beats are guaranteed,
+that is written into the buffer or, on the data channel, covered by promised bytes. Every input
+beat but the last is full, so ``floor(pend / DW*8)`` promised and not yet taken bytes guarantee as
+many beats beyond the written ones. Once the promised bytes reach the end of the command, all its
+beats are guaranteed. A burst goes when its full length is guaranteed, when at least the
+channel's minimum is guaranteed (8 beats on data; status and completion wait for the full
+length), or at the end of the command. The decision is registered and the burst is queued one
+cycle later: one burst every two cycles per channel. A signed count ``lag`` of issued minus
+written beats gives the guaranteed beats not yet issued: promised beats minus lag on the data
+channel, minus lag on the others.
+
+Freedom from deadlock. The W engine serves bursts in AW order and waits inside a burst for its
+beats. Data beats depend on the codeword buffer, which starts a release only with room for its
+status record, and the records leave through the status channel on W. A data burst whose beats
+depended on a later release could therefore wait behind itself. Here every queued burst's beats
+are written or promised. Promised bytes come from codewords whose release (or encoding) is under
+way, so they reach the channel without waiting for W, and a burst being filled is the oldest of
+its channel in the buffer, so there is room for its beats. Status and completion bursts are fully
+written before they are queued.
+
+AW arbiter. One queued burst a cycle, round robin over the channels. A burst needs room under
+``AXI_MAX_WR`` outstanding (counted from arbitration to B), a tracker entry, a W order list entry
+and room in the AW skid buffer; ``AWREADY`` reaches no arbitration logic. A marker (below) needs
+only its tracker entry and issues nothing on AXI.
+
+W engine. It reads the bursts' beats in AW order, one a cycle, as their channel's buffer holds
+them, and loads the next burst with the current burst's last beat (bursts back to back). It feeds
+a three-entry output FIFO that drives ``W`` and covers the RAM read latency. A burst's first beat
+waits for its own AW handshake. WSTRB is cleared for a burst of a failed job (data and status
+channels).
+
+B tracking. Per channel, a FIFO holds every arbitrated burst or marker in order, and a FIFO holds
+the B responses (``BID`` = channel; the B responses of one ID come in order). ``BREADY`` is high
+after reset. One entry completes a cycle, round robin over the channels. The last burst of a
+command pulses ``wrdone`` with the worst BRESP of its bursts, in command order per channel.
+
+Failed jobs. While ``jobstat.failed`` is high for the command's slot (data and status channels),
+the channel issues no further burst. Issued beats not yet written are written as zero beats, and
+beats written beyond the issued ones are taken back from the buffer. The stream is drained up to
+its last beat. If the command's last burst was not issued, a marker closes the command in the
+tracker, and ``wrdone`` follows the B responses of its issued bursts. Completion commands are
+never cut: the queue manager writes a failed job's completion after clearing its failed state.
+
+Pipeline, latency and throughput
+--------------------------------
+
+By construction (cycles; a figure counts from the cycle of the named handshake):
+
+* R handshake to the consumer's beat: 3 (RAM write, RAM read, output FIFO).
+* Read command at its FIFO head to its first AR: 2.
+* Merge input beat (``enc_in`` or ``dec_in``) to the W handshake of its first byte, with the
+  command and the AW ready: 6 (packer 3, buffer write, buffer read, W FIFO). The burst of an
+  RS(255,239) codeword is queued from the promise of its first beat, so AW is not on this path.
+* Rates: one AR, one R, one AW and one W beat per cycle; GF(2^8) output 16 bytes per cycle at
+  P = 16 (GF(2^10): ``DW/8`` bytes per cycle out of ``P*10/8`` per beat).
+
+No testbench of the data mover alone is part of the project: the unit is tested at the top
+level, where the throughput and latency targets are measured.
+
+Resources
+---------
+
+RAMs (all ``ers_ram_1r1w``): the reorder buffer (above); the data channel's burst buffer
+32 x (``AXI_DW + AXI_DW/8``), the status channel's 16 x, the completion channel's 4 x. The output
+FIFOs (five x three beats), the burst lists, the trackers and the command FIFOs are flops.
+
+Checkers
+--------
+
+``dv/sva/ers_dm_chk.sv``, bound into every ``ers_dm`` by ``ers_dm_bind.sv``:
+
+* Reads outstanding within ``AXI_MAX_RD``, each covered by an allocated slot. A slot is allocated
+  only when free and released only when allocated. No list entry goes beyond its cap. Every R
+  beat finds an unfilled burst entry of its stream (never a dummy), and RLAST falls on the entry's
+  last beat. Every RID is a stream. A dummy fills without an R beat. RREADY stays high.
+* Writes outstanding within ``AXI_MAX_WR`` and agreeing with the engine's count. No W burst
+  starts before its AW. The burst buffers never over- or underflow. The data channel never takes
+  a byte that was not promised, and the promised count never overflows. Each channel's issue
+  lag stays in its range. The internal byte streams carry full beats but the last.
+* The merge inputs' valid lanes are contiguous. Every internal valid/ready stream passes
+  ``ers_chk_vr``, and every arbiter passes ``ers_chk_onehot``.
+
+Known limitations
+-----------------
+
+* The W path from the codeword buffer's first row to its first W handshake takes 6 cycles.
+  The architecture's decode latency budget allows 3 for output packing and the write engine.
+* A data command whose stream ends short (the failed job's codewords were discarded before its
+  failure is known) writes its remaining beats with zero strobes until ``jobstat.failed`` rises.
+* The read engine delivers every beat of a command whose RRESP is an error. It cuts the command
+  only once ``jobstat.failed`` is set, and the queue manager sets it from ``rddone``, at the end
+  of the command.
+* Boot (4 slots) allows one burst per read stream, so a single stream's read rate depends on
+  the memory latency.
