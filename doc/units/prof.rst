@@ -11,11 +11,11 @@ lock (use counts of jobs in flight).
 
 Shipped profiles
   Profile 0 is GF(2^8) ``n = 255``, profile 1 GF(2^10) ``n = 528``, both ``fcr = 0``, ``p = 0``,
-  with ``n-k = 16`` where ``T_MAX`` allows it (enterprise: RS(255,239), RS(528,514)) and
-  ``n-k = 2*T_MAX`` otherwise (boot: RS(255,247), RS(528,520)). They reset to
-  ``PS_COMPUTING`` and are computed by the same engines as a commit, lowest index first; every
-  other profile resets to zero fields and ``PS_INVALID``. A profile is never ``PS_VALID`` with
-  constants of other fields.
+  with the reference documents' ``n-k`` (16 and 14) where ``T_MAX`` allows it (enterprise:
+  RS(255,239), RS(528,514)) and ``n-k = 2*T_MAX`` otherwise (boot: RS(255,247),
+  RS(528,520)). They reset to ``PS_COMPUTING`` and are computed by the same engines as a
+  commit, lowest index first; every other profile resets to zero fields and ``PS_INVALID``. A
+  profile is never ``PS_VALID`` with constants of other fields.
 
 Registers
 ---------
@@ -33,8 +33,10 @@ offset  name    behaviour
 0x10    PUNCT   RW, bits 5:0. Same.
 0x14    COMMIT  WO, reads 0. Writing bit 0 = 1 checks ``n <= 2^m-1``, ``2 <= n-k <= 2*T_MAX``,
                 ``p < n-k``, ``k >= 1``. Pass: ``PS_COMPUTING``, then ``PS_VALID`` when every
-                constant is written. Fail: the profile stays ``PS_INVALID``, the write
-                answers SLVERR (``err``) and ``err_bad`` pulses.
+                constant is written. Fail: the profile stays ``PS_INVALID``, the write is
+                answered OKAY (it is not refused) and ``err_bad`` pulses
+                (ERR_CAUSE.PROF_BAD). ``k >= 1`` is the unit's addition to the register
+                map's checks: a code without message symbols has no encode or decode job.
 0x18    STATE   RO: 1:0 state, 8 locked (use count > 0), 23:16 use count. A write is
                 ignored (answered OKAY) unless the profile is locked or computing.
 ======  ======  ============================================================================
@@ -89,8 +91,10 @@ Engines
   exponent bits, two multiplies per bit (``acc*acc``, then ``acc*b`` or ``acc*1`` by the
   exponent's top bit, the exponent register shifting left); a series multiplies by a constant
   factor once per element and writes each element. Inverse powers use ``alpha^-1`` of the field
-  as the base, so no inversion is needed. The engine starts the generator engine as soon as
-  ``alpha^fcr`` is known and finishes when both are done: about 300 cycles per profile.
+  as the base, so no inversion is needed. The engine starts the generator engine in the cycle
+  after ``alpha^fcr`` is known (from its register, so the generator's first-root constant
+  multiplier does not follow the engine's multiplier) and finishes when both are done: about
+  300 cycles per profile.
 
 ``ers_prof_gen`` (generator engine, four variable multipliers)
   The ``2*T_MAX+1`` coefficients circulate, lowest degree leading, in a ring of as many
@@ -103,8 +107,15 @@ Engines
   RS(255,239) at ``T_MAX = 16``.
 
 Each stage of both engines holds one variable GF multiply and at most an XOR and a select.
-Measured after reset: both shipped profiles valid after 603 cycles (enterprise) and 507 cycles
-(boot).
+Measured in a unit-level simulation (Verilator; the harness is not part of the repository): both
+shipped profiles valid 604 cycles after reset (enterprise) and 508 cycles (boot); at
+``T_MAX = 16`` one commit takes 292 cycles where the constant engine sets the pace (``n-k`` from
+2 to 24 measured) and 317 cycles for ``n-k = 32``, where the generator engine does; 244 cycles
+at ``T_MAX = 4``; two commits back to back 620 cycles. The same harness compared every
+constant of the shipped profiles and of shortened, punctured profiles with ``fcr`` up to 1023 in
+both fields against values computed in Python with galois from the formulas above, and used them
+as the datapath does (input scales, Chien start offsets, Forney factors with the high-order
+evaluator) to recover the error values of a codeword with errors and erasures.
 
 Hazards
 -------
@@ -128,7 +139,7 @@ ring registers). Scratch synthesis of the enterprise configuration: about 9,600 
 Verification
 ------------
 
-The bound checker ``ers_prof_chk`` checks the bus answer (one-cycle ``ack``, error pulses only
-with an erroring ``ack``), the lock (no release below zero, no overflow, acquire of a valid
-profile only, a profile in use is valid) and that a valid profile's fields and constants do not
-change.
+The bound checker ``ers_prof_chk`` checks the bus answer (one-cycle ``ack``; ``err_locked``
+only with an erroring ``ack``, ``err_bad`` only with an ``ack`` without error), the lock (no
+release below zero, no overflow, acquire of a valid profile only, a profile in use is valid) and
+that a valid profile's fields and every one of its constants do not change.

@@ -106,16 +106,17 @@ idle output cycle when the input keeps up.
 Errors
 ------
 
-``discard`` of a codeword is set when ``jobstat.failed[slot]`` is high, after any beat of the
-job with an error response (RRESP not OKAY), and after a cut read; it stays set for the rest of
-the job. A cut read is a stream whose last beat has come (the read engine closes a command cut
-short by a failure with one dummy beat, ``last = 1``, SLVERR) while the current beat still
-needs data from it: the codeword in progress is completed with dummy beats (the lane framing of
-the profile, zero symbols, punctured lanes still erasures), marked ``discard`` and ``last_cw``,
-and the job ends after its other streams are drained. If the cut falls on a codeword boundary
-one whole dummy codeword is sent. ``discard`` and ``last_cw`` can therefore rise within a
-codeword (never fall); a consumer takes them from the ``eof`` beat. Every other context field
-is constant over a codeword.
+``discard`` of a codeword is set when ``jobstat.failed[slot]`` is high, from the cycle in which a
+beat of the job with an error response (RRESP not OKAY) is taken (for a beat stored ahead of the
+job's start, from the job's first cycle), and after a cut read; it stays set for the rest of the
+job, so a codeword of one beat that leaves in that cycle carries it too. A cut read is a stream
+whose last beat has come (the read engine closes a command cut short by a failure with one dummy
+beat, ``last = 1``, SLVERR) while the current beat still needs data from it: the codeword in
+progress is completed with dummy beats (the lane framing of the profile, zero symbols, punctured
+lanes still erasures), marked ``discard`` and ``last_cw``, and the job ends after its other streams
+are drained. If the cut falls on a codeword boundary one whole dummy codeword is sent. ``discard``
+and ``last_cw`` can therefore rise within a codeword (never fall); a consumer takes them from the
+``eof`` beat. Every other context field is constant over a codeword.
 
 Pipeline, latency, throughput
 -----------------------------
@@ -131,15 +132,25 @@ input rate                                      one bus beat per cycle and strea
 idle cycles between jobs                        0 (next job's beats prefetched)
 ==============================================  ===============================================
 
-Measured at the unit level in simulation (Verilator, no stalls; the unit harness is not part of
-the repository): RS(255,239) at ``P = 16``,
-64 codewords: 1024 output beats in 1024 cycles, 1021 input beats taken in those cycles (the
-framing's 256 lanes per 255 bytes make the output the limit; the input waits one cycle per
-sixteen codewords); the first codeword's last beat leaves 2 cycles after its last input beat,
-later ones up to 2 cycles more because they queue in the ring behind the output. RS(528,514) in
-GF(2^10): 1321 input beats in 1321 cycles (input limited, 660 bytes per 33-beat codeword),
-latency 2 cycles for every codeword. Three-copy RS(255,239) with the copies' streams each
-delivering a beat a cycle: 256 output beats in 256 cycles.
+Measured at the unit level in simulation (Verilator, sources offering a beat every cycle,
+sinks always ready; the unit harness is not part of the repository), ``P = 16``, from the first
+to the last output beat:
+
+* RS(255,239) decode, one job of 64 codewords: 1024 output beats in 1024 cycles, 1021 input
+  beats (the framing's 256 lanes per 255 bytes make the output the limit);
+* RS(255,239) encode, 64 codewords: 960 beats in 960 cycles;
+* RS(528,514) in GF(2^10), 64 codewords: 2112 output beats in 2640 cycles, the 2640 input beats
+  (660 bytes per 33-beat codeword: input limited, 16 bytes per cycle);
+* three-copy RS(255,239), 64 codewords: 1024 output beats in 1024 cycles;
+* 32 one-codeword RS(255,239) decode jobs back to back at random source alignments: 512 output
+  beats in 535 cycles, which is the 536 input beats (16 or 17 per job): input limited, no idle
+  cycle between jobs.
+
+The same harness compares every output beat with the framing, gearbox, bitmap merge and vote
+computed from the memory formats in Python (random profiles of both fields with shortening,
+puncturing and one-beat codewords, random alignment of every stream, 70% source and sink duty,
+SLVERR beats and cut reads) in both shipped parameter sets. The latency figures above are from
+an earlier run of the harness and were not measured again.
 
 Timing: the read-out path is a register (``base``, ring slots) through a 4:1 slot select, a
 16:1 byte rotate, a 4:1 bit select, the field select and the lane mask into the output

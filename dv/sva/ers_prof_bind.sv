@@ -20,9 +20,17 @@ bind ers_prof ers_prof_chk #(
     .state(state_q),
     .cfg(cfg_q),
     .nk(nk_q),
+    .pad(pad_q),
+    .beats(beats_q),
+    .enc_beats(enc_beats_q),
     .cw_bytes(cw_bytes_q),
+    .msg_bytes(msg_bytes_q),
+    .bmp_bytes(bmp_bytes_q),
     .syn_scale0(syn_scale0_q),
+    .syn_step(syn_step_q),
+    .pos_top(pos_top_q),
     .chien_off(chien_off_q),
     .forney0(forney0_q),
+    .forney_step(forney_step_q),
     .gen(gen_q)
 );

@@ -22,6 +22,12 @@ bind ers_rc ers_rc_chk #(
     }),
     .rd_first({bmp_rd.first, copy2_rd.first, copy1_rd.first, copy0_rd.first}),
     .rd_last({bmp_rd.last, copy2_rd.last, copy1_rd.last, copy0_rd.last}),
+    .rd_slot({bmp_rd.slot, copy2_rd.slot, copy1_rd.slot, copy0_rd.slot}),
+    .rd_ahead({
+      u_bmp_ring.ahead, g_copy[2].u_ring.ahead, g_copy[1].u_ring.ahead, g_copy[0].u_ring.ahead
+    }),
+    .cur_slot(u_ctrl.c_slot),
+    .next_slot(u_ctrl.jb_slot_q),
     .dec_valid(dec_out.valid),
     .dec_ready(dec_out.ready),
     .dec_beat({dec_out.sym, dec_out.era, dec_out.lane_vld, dec_out.sof, dec_out.eof}),

@@ -1,11 +1,12 @@
 // ers_rc_chk: checker bound into ers_rc.
 // Every valid/ready interface of the unit through ers_chk_vr (job, order, the four read
-// streams, dec_out, enc_out). Read streams: `first` only on the beat after a `last`. Order: the
-// announced job is the one last taken. Output streams: never both valid; codeword framing (sof
-// after eof, eof after exactly the profile's beats: (n+z)/P decode, ceil(k/P) encode); context
-// constant within a codeword except discard and last_cw, which may only rise; pad lanes only on
-// a codeword's first beat, zero symbols and no erasure on lanes that are not valid. The profile
-// of a running job is valid.
+// streams, dec_out, enc_out). Read streams: `first` only on the beat after a `last`; a beat's
+// slot is the one of the job it is taken for (the running job, or the prepared one while the
+// ring holds beats ahead). Order: the announced job is the one last taken. Output streams:
+// never both valid; codeword framing (sof after eof, eof after exactly the profile's beats:
+// (n+z)/P decode, ceil(k/P) encode); context constant within a codeword except discard and
+// last_cw, which may only rise; pad lanes only on a codeword's first beat, zero symbols and no
+// erasure on lanes that are not valid. The profile of a running job is valid.
 module ers_rc_chk #(
     parameter int P = 16,
     parameter int AXI_DW = 128,
@@ -26,6 +27,10 @@ module ers_rc_chk #(
     input logic [3:0][AXI_DW+ers_pkg::JOB_W+3:0] rd_payload,  // data, resp, first, last, slot
     input logic [3:0] rd_first,
     input logic [3:0] rd_last,
+    input logic [3:0][ers_pkg::JOB_W-1:0] rd_slot,
+    input logic [3:0] rd_ahead,  // ring holds beats of the prepared job
+    input logic [ers_pkg::JOB_W-1:0] cur_slot,  // slot of the running job
+    input logic [ers_pkg::JOB_W-1:0] next_slot,  // slot of the prepared job
     // output streams
     input logic dec_valid,
     input logic dec_ready,
@@ -90,6 +95,11 @@ module ers_rc_chk #(
     assert property (@(posedge clk) disable iff (rst)
         rd_valid[i] && rd_ready[i] |-> rd_first[i] == after_last_q)
     else $error("rc: read stream %0d: first does not follow a last beat", i);
+
+    a_slot :
+    assert property (@(posedge clk) disable iff (rst)
+        rd_valid[i] && rd_ready[i] |-> rd_slot[i] == (rd_ahead[i] ? next_slot : cur_slot))
+    else $error("rc: read stream %0d: beat of another job slot", i);
   end
 
   // Order announces the job taken last.

@@ -6,8 +6,9 @@
 // shipped profiles reset to PS_COMPUTING and are computed by the same engines after reset.
 // Lock: use counts raised by acq_valid and lowered by rel_valid (both in one cycle allowed); a
 // write to a profile with a nonzero use count, in PS_COMPUTING, or acquired in the same cycle is
-// refused (err, err_locked pulse). A failed commit answers err and pulses err_bad. A write to
-// STATE (read-only) of an unlocked profile is ignored and answered without error.
+// refused (err, err_locked pulse). A failed commit leaves the profile PS_INVALID, is answered
+// without error and pulses err_bad. A write to STATE (read-only) of an unlocked profile is
+// ignored and answered without error.
 // Latency: a register access is answered two cycles after req rises (the first cycle decodes
 // the address and checks the fields); a commit takes about 300 cycles (P = 16, T_MAX = 16) to
 // PS_VALID when the engines are free.
@@ -35,8 +36,10 @@ module ers_prof #(
   localparam int GIW = $clog2(L);
   localparam int USE_W = 8;
   localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
-  // Shipped codes: t = 8 where T_MAX allows it (RS(255,239), RS(528,514)), else t = T_MAX.
-  localparam int SHIP_NK = (2 * T_MAX < 16) ? 2 * T_MAX : 16;
+  // Shipped codes: the reference documents' RS(255,239) and RS(528,514) where T_MAX allows them
+  // (n-k = 16 and 14), else n-k = 2*T_MAX (boot: RS(255,247), RS(528,520)).
+  localparam int SHIP_NK0 = (2 * T_MAX < 16) ? 2 * T_MAX : 16;
+  localparam int SHIP_NK1 = (2 * T_MAX < 14) ? 2 * T_MAX : 14;
 
   if (N_PROFILES < 2 || N_PROFILES > (1 << PROF_W)) begin : g_bad_param0
     $fatal(1, "ers_prof: N_PROFILES must be from 2 to %0d", 1 << PROF_W);
@@ -51,11 +54,11 @@ module ers_prof #(
     if (p == 0) begin
       c.field = FIELD_GF8;
       c.n = N_W'(255);
-      c.k = N_W'(255 - SHIP_NK);
+      c.k = N_W'(255 - SHIP_NK0);
     end else if (p == 1) begin
       c.field = FIELD_GF10;
       c.n = N_W'(528);
-      c.k = N_W'(528 - SHIP_NK);
+      c.k = N_W'(528 - SHIP_NK1);
     end
     return c;
   endfunction
@@ -148,7 +151,7 @@ module ers_prof #(
     end else begin
       bus_ph_q <= bus.req && !bus_ph_q && !ack_q;
       ack_q <= acc_now;
-      err_q <= refuse_map || refuse_lock || (wr_commit && !chk_q);
+      err_q <= refuse_map || refuse_lock;
       err_locked <= refuse_lock;
       err_bad <= wr_commit && !chk_q;
     end

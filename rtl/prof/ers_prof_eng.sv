@@ -10,7 +10,8 @@
 // Latency: 3 cycles of integer steps, 13 operations of 23 cycles (power) or up to 2*T_MAX+1
 // cycles (series): about 300 cycles at P = 16, T_MAX = 16.
 // Handshake: start is a one-cycle pulse while busy is low; busy is high from the next cycle
-// until every constant is written and the generator engine is idle. int_wr pulses once with
+// until every constant is written and the generator engine is idle. gen_start pulses in the
+// cycle after alpha^fcr is computed, with a_fcr from its register. int_wr pulses once with
 // the integer outputs valid; each wr_* strobe writes wr_data at wr_idx of one table.
 module ers_prof_eng #(
     parameter int P = 16,
@@ -285,8 +286,16 @@ module ers_prof_eng #(
     end
   end
 
-  assign gen_start = op_done && (op_q == EO_A);
-  assign a_fcr = prod;
+  // The generator engine starts one cycle after alpha^fcr is known, from its register: the
+  // generator's first-root multiplier then does not follow this engine's multiplier.
+  logic gen_start_q;
+  always_ff @(posedge clk) begin
+    if (rst) gen_start_q <= 1'b0;
+    else gen_start_q <= op_done && (op_q == EO_A);
+  end
+
+  assign gen_start = gen_start_q;
+  assign a_fcr = a_q;
 
   // ---------------------------------------------------------------- table writes
   logic run_wr;

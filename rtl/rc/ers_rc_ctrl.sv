@@ -429,7 +429,9 @@ module ers_rc_ctrl #(
   assign bt_ctx.slot = c_slot;
   assign bt_ctx.cw_idx = cw_idx_q;
   assign bt_ctx.prof = c_prof;
-  assign bt_ctx.discard = bad_q || failed[c_slot] || dummy_eff;
+  // The error of a beat taken in this cycle (or, for beats stored ahead of the job, reported in
+  // its first cycle) is not in bad_q yet: a one-beat codeword leaving now must carry it.
+  assign bt_ctx.discard = bad_q || failed[c_slot] || dummy_eff || (|(ring_err & c_used));
   assign bt_ctx.last_cw = last_eff;
   assign fld = c_fld;
 endmodule
