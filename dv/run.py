@@ -9,6 +9,10 @@ A testbench is a folder with a bench.py that defines BENCHES, a list of dicts:
   module      Python test module in the bench folder
   seed        fixed seed (optional, default 1)
   timeout_s   wall-clock limit of the run (optional, default 600); exceeding it fails the bench
+  build       build folder shared with other benches of the same sources (optional, default
+              the name): such benches run one after another on one build, each with its own
+              results file and log
+  build_args  extra Verilator arguments of the bench (optional), after the common ones
 Tests named in dv/known_failures.txt are reported as known failures (listed in the known-issues
 list of the documentation); they count as failed in the summary but do not fail the run.
 """
@@ -19,6 +23,7 @@ import importlib.util
 import os
 import subprocess
 import sys
+import threading
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
@@ -60,18 +65,25 @@ def source_args(sources):
     return args, files
 
 
+def bench_files(bench, build_root):
+    """Build folder, results file and log of a bench."""
+    name = bench["name"]
+    build_dir = build_root / "sim" / bench.get("build", name)
+    if bench.get("build", name) == name:
+        return build_dir, build_dir / "results.xml", build_dir / "run.log"
+    return build_dir, build_dir / f"results_{name}.xml", build_dir / f"run_{name}.log"
+
+
 def build_and_test(bench, build_root):
     """Build and run one bench in this process (the child of run_bench)."""
-    name = bench["name"]
-    build_dir = build_root / "sim" / name
-    log = build_dir / "run.log"
+    build_dir, xml, log = bench_files(bench, build_root)
     build_dir.mkdir(parents=True, exist_ok=True)
     args, files = source_args(bench["sources"])
     runner = get_runner("verilator")
     runner.build(
         sources=files,
         hdl_toplevel=bench["toplevel"],
-        build_args=SIM_ARGS + args,
+        build_args=SIM_ARGS + bench.get("build_args", []) + args,
         parameters=bench.get("parameters", {}),
         build_dir=build_dir,
         log_file=build_dir / "build.log",
@@ -85,7 +97,7 @@ def build_and_test(bench, build_root):
         seed=bench.get("seed", 1),
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.get('seed', 1)}"],
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(bench["dir"])])},
-        results_xml=str(build_dir / "results.xml"),
+        results_xml=str(xml),
         log_file=log,
     )
 
@@ -94,8 +106,7 @@ def run_bench(bench, build_root):
     """Build and run one bench in a child process under its wall-clock limit; return a list of
     (test name, passed, message). A build error, crash or time-out fails the bench."""
     name = bench["name"]
-    build_dir = build_root / "sim" / name
-    xml = build_dir / "results.xml"
+    _, xml, _ = bench_files(bench, build_root)
     if xml.exists():
         xml.unlink()
     cmd = [sys.executable, __file__, "--build", str(build_root), "--child", name]
@@ -150,14 +161,24 @@ def main():
         print("no testbench selected")
         print("0 passed, 1 failed")
         return 1
+    groups = {}
+    for b in benches:
+        groups.setdefault(b.get("build", b["name"]), []).append(b)
     results = []
+    lock = threading.Lock()
+
+    def run_group(group):
+        """Benches of one build folder, one after another (the first one builds)."""
+        for b in group:
+            for name, ok, msg in run_bench(b, build_root):
+                with lock:
+                    results.append((name, ok, msg))
+                    state = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")
+                    print(f"{state:13} {name} {msg}".rstrip(), flush=True)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.j) as pool:
-        futures = {pool.submit(run_bench, b, build_root): b for b in benches}
-        for fut in concurrent.futures.as_completed(futures):
-            for name, ok, msg in fut.result():
-                results.append((name, ok, msg))
-                state = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")
-                print(f"{state:13} {name} {msg}".rstrip(), flush=True)
+        for fut in [pool.submit(run_group, g) for g in groups.values()]:
+            fut.result()
     passed = sum(1 for _, ok, _ in results if ok)
     failed = [n for n, ok, _ in results if not ok]
     unexpected = [n for n in failed if n not in known]

@@ -1,0 +1,182 @@
+Register map
+============
+
+The engine's registers are 32 bits wide on the AXI4-Lite subordinate port (``reg_clk``), in a
+64 KB byte-address space. The offsets and fields are the constants of
+``rtl/common/ers_reg_pkg.sv``; ``sw/ers_regs.h`` carries the same values for software and the
+test environment (a test compares the two). Every register lives in the core clock domain; an
+access crosses once through the register block (see the register block's chapter).
+
+Access rules
+------------
+
+* Accesses are single 32-bit transfers. Byte strobes select the bytes written; a write with
+  AWADDR bits 1:0 not zero (a byte or half-word store as a processor issues it) writes the
+  strobed bytes of the addressed register; address bits 1:0 are ignored.
+* Access types: **RO** read-only, writes are ignored and answered OKAY; **RW** read/write, bits
+  outside the listed fields read as zero and ignore writes; **W1C** status bits set by events
+  and cleared by writing 1 (writing 0 changes nothing; an event in the same cycle as the clear
+  wins); **WO** write-only, reads as zero; **doorbell** RW whose write starts work.
+* An address outside every listed register answers SLVERR (read and write) and changes nothing;
+  so does an access to a unit's range that the unit refuses (a write to a locked profile).
+* Reset values hold after both resets; status registers then follow the engine's state.
+
+Address ranges
+--------------
+
+===============  =================  ==========================================================
+range            owner              contents
+===============  =================  ==========================================================
+0x0000-0x0FFF    ers_regs           global registers
+0x1000-0x1FFF    ers_qm             queue ``q`` at ``0x1000 + q x 0x40``, ``q < N_QUEUES``
+0x2000-0x2FFF    ers_prof           profile ``p`` at ``0x2000 + p x 0x20``, ``p < N_PROFILES``
+0x3000-0x3FFF    ers_dbg            monitor registers (counters, trace control, injection,
+                                    halt)
+0x4000-0x7FFF    -                  unmapped: SLVERR
+0x8000-0xFFFF    ers_dbg            debug window: trace RAM, halt snapshot, profile constants
+===============  =================  ==========================================================
+
+Queue registers past the last queue, profile registers past the last profile and the unused
+offsets inside a queue (0x3C) or profile (0x1C) block answer SLVERR. Until the monitor unit is
+built its two ranges answer SLVERR.
+
+Global registers
+----------------
+
+=======  ===============  ======  ===============  ===========================================
+offset   name             access  reset            fields
+=======  ===============  ======  ===============  ===========================================
+0x0000   ID               RO      0x45525331       "ERS1"
+0x0004   VERSION          RO      0x00010000       major 31:16, minor 15:0
+0x0008   CONFIG0          RO      parameters       see below
+0x000C   CONFIG1          RO      parameters       see below
+0x0010   CTRL             RW      0x0              0 ENABLE: the engine dispatches jobs
+0x0014   STATUS           RO      0x1              0 IDLE: no job in flight, nothing
+                                                   outstanding on AXI; 1 HALTED: a
+                                                   halt-on-failure stop is in effect
+0x0020   IRQ_STATUS       W1C     0x0              0 ERROR: an ERR_CAUSE bit was set;
+                                                   1 HALT: the pipeline halted
+0x0024   IRQ_ENABLE       RW      0x0              0 ERROR, 1 HALT
+0x0028   ERR_CAUSE        W1C     0x0              0 PROF_LOCKED: a write to a locked or
+                                                   computing profile was refused;
+                                                   1 PROF_BAD: a profile commit found invalid
+                                                   fields; 2 JOB: a job completed with an error
+                                                   status; 3 TRACE_DROP: a trace event was
+                                                   dropped
+0x0030   CQ_IRQ_STATUS    W1C     0x0              bit q: queue q raised its completion
+                                                   interrupt (subject to coalescing)
+0x0034   CQ_IRQ_ENABLE    RW      0x0              bit q: enable of queue q's interrupt
+0x0038   SCRATCH          RW      0x0              31:0 free for software
+=======  ===============  ======  ===============  ===========================================
+
+Other offsets of the global range answer SLVERR.
+
+CONFIG0 and CONFIG1 report the build parameters:
+
+========  =======  ======================================  ===============  =========
+register  bits     field                                   enterprise       boot
+========  =======  ======================================  ===============  =========
+CONFIG0   7:0      ``P`` symbols per cycle                 16               4
+CONFIG0   15:8     ``T_MAX``                               16               4
+CONFIG0   19:16    ``N_QUEUES``                            8                2
+CONFIG0   23:20    ``N_SOLVERS``                           2                1
+CONFIG0   27:24    ``N_SLOTS``                             4                2
+CONFIG0   31:28    ``N_PROFILES``                          8                2
+CONFIG1   7:0      AXI data bytes (``AXI_DW``/8)            16               4
+CONFIG1   15:8     ``AXI_MAX_RD``                          16               4
+CONFIG1   23:16    ``AXI_MAX_WR``                          8                4
+CONFIG1   31:24    log2 ``TRACE_DEPTH``                    10               4
+========  =======  ======================================  ===============  =========
+
+That is CONFIG0 = 0x84281010 and CONFIG1 = 0x0A081010 in the enterprise configuration,
+CONFIG0 = 0x22120404 and CONFIG1 = 0x04040404 in boot. The CONFIG field positions are not in
+``ers_reg_pkg.sv``; this table and ``sw/ers_regs.h`` (``ERS_CONFIG*``) define them.
+
+Interrupt outputs (``reg_clk`` domain, levels): ``irq_error`` = IRQ_STATUS.ERROR AND
+IRQ_ENABLE.ERROR, ``irq_halt`` = IRQ_STATUS.HALT AND IRQ_ENABLE.HALT, ``irq_cq[q]`` =
+CQ_IRQ_STATUS[q] AND CQ_IRQ_ENABLE[q]. An ERR_CAUSE bit and IRQ_STATUS.ERROR are set by the same
+event and cleared independently.
+
+Queue registers
+---------------
+
+Queue ``q`` at ``0x1000 + q x 0x40``:
+
+======  ===========  ========  =====  ======================================================
+offset  name         access    reset  fields
+======  ===========  ========  =====  ======================================================
+0x00    SQ_BASE_LO   RW        0x0    31:5 SQ ring base address bits 31:5 (4:0 read as zero:
+                                      32-byte aligned)
+0x04    SQ_BASE_HI   RW        0x0    31:0 SQ ring base address bits 63:32
+0x08    SQ_SIZE      RW        0x0    15:0 SQ entries, 2..65535
+0x0C    SQ_TAIL      doorbell  0x0    15:0 index of the next entry software will write
+0x10    SQ_HEAD      RO        0x0    15:0 index of the next descriptor the engine fetches;
+                                      every entry before it has been accepted
+0x14    CQ_BASE_LO   RW        0x0    31:4 CQ ring base address bits 31:4 (3:0 read as zero)
+0x18    CQ_BASE_HI   RW        0x0    31:0 CQ ring base address bits 63:32
+0x1C    CQ_SIZE      RW        0x0    15:0 CQ entries, 2..65535
+0x20    CQ_HEAD      doorbell  0x0    15:0 index of the next entry software will read
+0x24    CQ_TAIL      RO        0x0    15:0 index of the next entry the engine writes
+0x28    CTRL         RW        0x0    0 ENABLE: fetch and dispatch from this queue;
+                                      1 ABORT: write 1 to abort the queue (self-clearing,
+                                      reads 0)
+0x2C    STATUS       RO / W1C  0x0    0 ACTIVE (RO); 1 ABORT_DONE (W1C): every accepted job
+                                      of an aborted queue has completed
+0x30    WEIGHT       RW        0x1    7:0 weighted round-robin weight
+0x34    ADDR_EXT     RW        0x0    23:0 address bits 63:40 of every descriptor address
+0x38    COAL         RW        0x0    7:0 completion count, 31:16 timeout in core cycles
+                                      (interrupt coalescing)
+======  ===========  ========  =====  ======================================================
+
+Rings: the SQ holds ``SQ_SIZE`` 32-byte descriptors at ``SQ base + index x 32`` and is full when
+``(tail + 1) mod SQ_SIZE = head``; the CQ holds 16-byte completion entries at
+``CQ base + index x 16``. Software zeroes the CQ before enabling the queue; the engine writes
+entries with the phase bit 1 on the first pass over the ring and inverts it on every wrap, and
+dispatches a job only when its completion has room (jobs in flight + CQ occupancy < CQ size).
+The completion entry's ``sq_head`` field tells software which SQ entries it may reuse. The
+descriptor, completion entry and status record layouts are in the "Memory formats" chapter.
+
+Profile registers
+-----------------
+
+Profile ``p`` at ``0x2000 + p x 0x20``:
+
+======  ======  ======  ===================================================================
+offset  name    access  fields
+======  ======  ======  ===================================================================
+0x00    FIELD   RW      0: 0 GF(2^8), 1 GF(2^10)
+0x04    N       RW      9:0 codeword length n
+0x08    K       RW      9:0 message length k
+0x0C    FCR     RW      9:0 first consecutive root
+0x10    PUNCT   RW      5:0 punctured parity symbols p
+0x14    COMMIT  WO      0: write 1 to check the fields and compute the generator and constants
+0x18    STATE   RO      1:0 state (0 INVALID, 1 COMPUTING, 2 VALID); 8 LOCKED (in use by a
+                        job in flight); 23:16 use count (jobs in flight)
+======  ======  ======  ===================================================================
+
+Reset values: the shipped profiles read their codes and reach VALID after the post-reset
+computation (STATE reads COMPUTING until then); every other profile reads zero and INVALID.
+
+============  ===========================  ===========================
+profile       enterprise                   boot
+============  ===========================  ===========================
+0             GF(2^8), n 255, k 239        GF(2^8), n 255, k 247
+1             GF(2^10), n 528, k 514       GF(2^10), n 528, k 520
+2..7          zero, INVALID                (not present: SLVERR)
+============  ===========================  ===========================
+
+All shipped profiles have FCR 0 and PUNCT 0. A commit whose fields do not make a code of the
+architecture chapter (``n <= 2^m-1``, ``2 <= n-k <= 2*T_MAX``, ``p < n-k``) leaves the profile
+INVALID and sets ERR_CAUSE.PROF_BAD. While a profile is COMPUTING or LOCKED, writes to its
+registers are refused with SLVERR and set ERR_CAUSE.PROF_LOCKED; dispatch of a job using a
+COMPUTING profile waits.
+
+Monitor range and debug window
+------------------------------
+
+``0x3000-0x3FFF`` holds the debug and performance monitor's registers (counters with
+snapshot-and-clear, histogram, trace control and stop-on-uncorrectable trigger, error-injection
+masks, halt arming and resume); ``0x8000-0xFFFF`` is the debug window that reads core-domain
+state (trace RAM, the halt snapshot of syndromes, locator and evaluator, profile constants).
+Their register layout belongs to the monitor unit's chapter; until the unit is built both
+ranges answer SLVERR.

@@ -1,0 +1,137 @@
+"""Scoreboard: keeps the expected image of the whole test memory (random background, what the
+software wrote, what the model says the engine must write) and compares, per completed job,
+every destination byte, every status record and the completion entry; at the end of the test it
+compares the whole memory, so a missing, extra or misplaced write anywhere is caught."""
+
+from model.top_model import Completion, StatusRecord, unpack_symbols
+
+
+class ScoreboardError(AssertionError):
+    pass
+
+
+class Scoreboard:
+    def __init__(self, mem, memmap, log):
+        self.mem = mem
+        self.memmap = memmap
+        self.log = log
+        self.expected = bytearray(mem.mem)
+        self.jobs_checked = 0
+        self.codewords_checked = 0
+        self.completions = []  # (queue, tag) in the order seen
+
+    # -------------------------------------------------------------- expectations
+    def host_write(self, addr, data):
+        """Software writes host memory (descriptors, source data, zeroed rings)."""
+        self.mem.write(addr, data)
+        a = self._a(addr)
+        self.expected[a:a + len(data)] = data
+
+    def _a(self, addr):
+        """Bus address to test-memory offset (the memory decodes the low bits only)."""
+        return addr % self.mem.size
+
+    def expect_job(self, job):
+        d = job.desc
+        if job.dst_bytes:
+            a = self._a(d.dst)
+            self.expected[a:a + len(job.dst_bytes)] = job.dst_bytes
+        if job.records:
+            rec = job.record_bytes()
+            a = self._a(job.rec_addr)
+            self.expected[a:a + len(rec)] = rec
+
+    def resync(self):
+        """After a reset in the middle of traffic the interrupted jobs' outputs are undefined:
+        take the memory as it is as the new expected image."""
+        self.expected = bytearray(self.mem.mem)
+
+    # -------------------------------------------------------------- checks
+    def check_completion(self, qm, job, raw):
+        cpl = Completion.unpack(raw)
+        errs = []
+        exp = {"tag": job.tag, "status": job.status, "queue": qm.q, "phase": qm.phase,
+               "n_cw": job.n_cw, "n_sym": job.n_sym, "n_unc": job.n_unc, "resp": 0,
+               "stream": 0, "wrside": 0, "reserved": 0}
+        for name, val in exp.items():
+            if getattr(cpl, name) != val:
+                errs.append(f"{name} = {getattr(cpl, name)}, expected {val}")
+        if not qm.sq_head_ok(job, cpl.sq_head):
+            errs.append(f"sq_head = {cpl.sq_head} outside [{(job.sq_index + 1) % qm.sq_size}, "
+                        f"{qm.sq_tail}] (descriptor at index {job.sq_index})")
+        addr = self._a(qm.cq_entry_addr())
+        self.completions.append((qm.q, cpl.tag))
+        if errs:
+            self._fail(f"queue {qm.q} completion at CQ index {qm.cq_head} (0x{addr:x}) for job "
+                       f"tag 0x{job.tag:04x}: " + "; ".join(errs))
+        self.expected[addr:addr + len(raw)] = raw
+        self.check_job_memory(job)
+        self.jobs_checked += 1
+        return cpl
+
+    def check_job_memory(self, job):
+        d = job.desc
+        p = job.prof
+        cwb = p.cw_bytes
+        errs = []
+        for c in range(d.count if job.dst_bytes else 0):
+            lo = self._a(d.dst + c * cwb)
+            got = self.mem.read(lo, cwb)
+            want = job.dst_bytes[c * cwb:(c + 1) * cwb]
+            self.codewords_checked += 1
+            if got != want:
+                errs.append(self._cw_diff(job, c, got, want))
+        if job.records:
+            for c, rec in enumerate(job.records):
+                a = self._a(job.rec_addr + 8 * c)
+                got = StatusRecord.unpack(self.mem.read(a, 8))
+                if got != rec:
+                    errs.append(f"record {c} at 0x{a:x}: got {got}, expected {rec}")
+        if errs:
+            shown = errs[:8] + ([f"... {len(errs) - 8} more"] if len(errs) > 8 else [])
+            self._fail(f"job tag 0x{job.tag:04x} (queue {job.queue}, {p.name()}, "
+                       f"{d.count} codewords, src 0x{d.src0:x}, dst 0x{d.dst:x}):\n  "
+                       + "\n  ".join(shown))
+
+    def _cw_diff(self, job, c, got, want):
+        p = job.prof
+        gs = unpack_symbols(got, p.stored, p.m)
+        ws = unpack_symbols(want, p.stored, p.m)
+        bad = [s for s in range(p.stored) if s >= len(gs) or s >= len(ws) or gs[s] != ws[s]]
+        res = job.results[c] if job.results else None
+        inj = getattr(job, "injected", None)
+        inj_txt = f", injected errors at symbols {sorted(inj[c])}" if inj else ""
+        dec = (f", model: {'correctable' if res.ok else 'uncorrectable reason %d' % res.reason}"
+               if res else "")
+        sample = ", ".join(f"s{s}: got 0x{gs[s]:x} want 0x{ws[s]:x}" for s in bad[:6]
+                           if s < len(gs) and s < len(ws))
+        part = ""
+        if job.codewords:
+            n_par = sum(1 for s in bad if s >= p.k)
+            part = (f" ({len(bad) - n_par} message, {n_par} parity; symbols {p.k}.."
+                    f"{p.stored - 1} are parity)")
+        return (f"codeword {c}: {len(bad)} symbols differ{part} (first {sample}){inj_txt}{dec}")
+
+    def check_all_memory(self):
+        """Whole-memory compare against the expected image."""
+        got = self.mem.mem
+        if got == self.expected:
+            return
+        diffs = []
+        i = 0
+        n = len(got)
+        while i < n and len(diffs) < 12:
+            if got[i] != self.expected[i]:
+                j = i
+                while j < n and got[j] != self.expected[j]:
+                    j += 1
+                diffs.append(f"0x{i:x}..0x{j - 1:x} ({j - i} bytes, "
+                             f"{self.memmap.name_of(i)})")
+                i = j
+            else:
+                i += 1
+        self._fail("memory differs from the expected image: " + "; ".join(diffs))
+
+    def _fail(self, msg):
+        self.log.error(msg)
+        raise ScoreboardError(msg)

@@ -1,0 +1,719 @@
+"""Transaction-level reference model of the Etna-RS engine, written from the specification.
+
+What it models:
+  * the memory formats: descriptor, completion entry and status record (bit positions read from
+    rtl/common/ers_pkg.sv), symbol packing of codewords and erasure bitmaps;
+  * the codes: profiles, systematic encoding and errors-and-erasures decoding with the decision
+    rules of the specification's "Decode pipeline" section (erasure overflow, degree failure,
+    root count in the valid positions); every result is cross-checked against reedsolo and
+    galois.ReedSolomon, so an error in this model stops the test instead of passing a design;
+  * the queues: submission and completion rings, phase bits, per-queue completion order,
+    completion entry contents, and the weighted round-robin share among backlogged queues.
+
+The model never looks at the design: the test environment feeds it the jobs it submits and
+compares what the design wrote in memory with what the model predicts.
+"""
+
+import re
+import sys
+from dataclasses import dataclass, field as dc_field
+from pathlib import Path
+
+import numpy as np
+
+
+def _import_galois():
+    """galois compiles its functions with numba, which cannot take the asserts that cocotb's
+    pytest hook rewrites in every module imported after it is installed: import galois with
+    the hook set aside."""
+    hooks = [h for h in sys.meta_path if type(h).__name__ == "AssertionRewritingHook"]
+    for hook in hooks:
+        sys.meta_path.remove(hook)
+    try:
+        import galois
+    finally:
+        sys.meta_path[:0] = hooks
+    return galois
+
+
+galois = _import_galois()
+
+_RS_INT_ARRAY = []
+
+
+def _reedsolo():
+    """reedsolo with its array constructor set to the integer-list one: the library switches one
+    global constructor (bytes for GF(2^8), lists above) at every table set-up, so a GF(2^8)
+    codec created after a GF(2^10) one would break the latter. Lists serve both fields."""
+    import reedsolo
+    if not _RS_INT_ARRAY:
+        reedsolo.init_tables(prim=GF_POLY[10], c_exp=10)
+        _RS_INT_ARRAY.append(reedsolo._bytearray)
+    reedsolo._bytearray = _RS_INT_ARRAY[0]
+    return reedsolo
+
+ROOT = Path(__file__).resolve().parents[2]
+PKG = ROOT / "rtl" / "common" / "ers_pkg.sv"
+REG_PKG = ROOT / "rtl" / "common" / "ers_reg_pkg.sv"
+
+
+# ------------------------------------------------------------------------------------------
+# SystemVerilog package constants
+# ------------------------------------------------------------------------------------------
+_SV_NUM = re.compile(r"^(?:(\d+)?'([sS]?)([dhbDHB]))?([0-9a-fA-F_]+)$")
+
+
+def sv_number(text):
+    """Value of a SystemVerilog integer literal (285, 11'd285, 16'h0000, 'h40, 32'h4552_5331)."""
+    text = text.strip()
+    m = _SV_NUM.match(text)
+    if not m:
+        raise ValueError(f"not a literal: {text}")
+    base = {"d": 10, "h": 16, "b": 2}[(m.group(3) or "d").lower()]
+    return int(m.group(4).replace("_", ""), base)
+
+
+def read_sv_constants(path):
+    """localparam NAME = literal; and enum members NAME = literal of a package file."""
+    consts = {}
+    text = Path(path).read_text()
+    text = re.sub(r"//.*", "", text)
+    for m in re.finditer(r"localparam\s+(?:[\w:\[\]\s-]+?\s)?(\w+)\s*=\s*([^;]+);", text):
+        try:
+            consts[m.group(1)] = sv_number(m.group(2))
+        except ValueError:
+            pass
+    for block in re.finditer(r"typedef\s+enum[^{]*\{([^}]*)\}", text):
+        for m in re.finditer(r"(\w+)\s*=\s*([0-9']+[dhbDHB]?[0-9a-fA-F_]*)", block.group(1)):
+            consts[m.group(1)] = sv_number(m.group(2))
+    return consts
+
+
+PKGC = read_sv_constants(PKG)
+GF_POLY = {8: PKGC["GF8_POLY"], 10: PKGC["GF10_POLY"]}
+
+OP_ENCODE = PKGC["OP_ENCODE"]
+OP_DECODE = PKGC["OP_DECODE"]
+OP_COMBINE = PKGC["OP_COMBINE"]
+CPL_OK = PKGC["CPL_OK"]
+UNC_NONE = PKGC["UNC_NONE"]
+UNC_ERASURE_OVF = PKGC["UNC_ERASURE_OVF"]
+UNC_DEGREE_FAIL = PKGC["UNC_DEGREE_FAIL"]
+UNC_ROOT_COUNT = PKGC["UNC_ROOT_COUNT"]
+UNC_DISCARDED = PKGC["UNC_DISCARDED"]
+
+
+class ModelError(Exception):
+    """The reference implementations disagree: the test cannot tell what is right."""
+
+
+# ------------------------------------------------------------------------------------------
+# bit fields of little-endian structures
+# ------------------------------------------------------------------------------------------
+def get_bits(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def put_bits(value, lsb, width, field):
+    if field < 0 or field >= (1 << width):
+        raise ValueError(f"field value {field} does not fit {width} bits")
+    return value | (field << lsb)
+
+
+def roundup16(x):
+    return (x + 15) & ~15
+
+
+@dataclass
+class Descriptor:
+    opcode: int
+    prof: int
+    count: int
+    tag: int
+    src0: int = 0
+    src1: int = 0
+    src2: int = 0
+    bmp: int = 0
+    dst: int = 0
+    copies: int = 0
+    bitmap: bool = False
+    irq: bool = False
+
+    def pack(self):
+        a = PKGC
+        v = 0
+        v = put_bits(v, a["DESC_OPCODE_LSB"], 4, self.opcode)
+        v = put_bits(v, a["DESC_COPIES_LSB"], 2, self.copies)
+        v = put_bits(v, a["DESC_FLAG_BITMAP"], 1, int(self.bitmap))
+        v = put_bits(v, a["DESC_FLAG_IRQ"], 1, int(self.irq))
+        v = put_bits(v, a["DESC_PROF_LSB"], 3, self.prof)
+        v = put_bits(v, a["DESC_COUNT_LSB"], 16, self.count)
+        v = put_bits(v, a["DESC_TAG_LSB"], 16, self.tag)
+        mask = (1 << a["DESC_ADDR_W"]) - 1
+        for name, addr in (("SRC0", self.src0), ("SRC1", self.src1), ("SRC2", self.src2),
+                           ("BMP", self.bmp), ("DST", self.dst)):
+            v = put_bits(v, a[f"DESC_{name}_LSB"], a["DESC_ADDR_W"], addr & mask)
+        return v.to_bytes(a["DESC_BYTES"], "little")
+
+
+@dataclass
+class Completion:
+    tag: int
+    status: int
+    queue: int
+    sq_head: int
+    n_cw: int
+    n_sym: int
+    n_unc: int
+    resp: int
+    stream: int
+    wrside: int
+    phase: int
+    reserved: int  # every bit outside the named fields
+
+    FIELDS = (("tag", "CPL_TAG_LSB", 16), ("status", "CPL_STATUS_LSB", 8),
+              ("queue", "CPL_QUEUE_LSB", 3), ("sq_head", "CPL_SQHEAD_LSB", 16),
+              ("n_cw", "CPL_NCW_LSB", 16), ("n_sym", "CPL_NSYM_LSB", 32),
+              ("n_unc", "CPL_NUNC_LSB", 16), ("resp", "CPL_RESP_LSB", 2),
+              ("stream", "CPL_STREAM_LSB", 3), ("wrside", "CPL_WRSIDE", 1),
+              ("phase", "CPL_PHASE", 1))
+
+    @classmethod
+    def unpack(cls, raw):
+        v = int.from_bytes(bytes(raw), "little")
+        vals = {}
+        used = 0
+        for name, lsb_name, width in cls.FIELDS:
+            lsb = PKGC[lsb_name]
+            vals[name] = get_bits(v, lsb, width)
+            used |= ((1 << width) - 1) << lsb
+        vals["reserved"] = v & ~used & ((1 << 128) - 1)
+        return cls(**vals)
+
+    def pack(self):
+        v = 0
+        for name, lsb_name, width in self.FIELDS:
+            v = put_bits(v, PKGC[lsb_name], width, getattr(self, name))
+        return (v | self.reserved).to_bytes(PKGC["CPL_BYTES"], "little")
+
+
+@dataclass
+class StatusRecord:
+    cw_idx: int
+    n_errors: int
+    n_erasures: int
+    uncorrectable: int
+    reason: int
+    reserved: int = 0
+
+    @classmethod
+    def unpack(cls, raw):
+        v = int.from_bytes(bytes(raw), "little")
+        return cls(cw_idx=get_bits(v, 0, 16), n_errors=get_bits(v, 16, 8),
+                   n_erasures=get_bits(v, 24, 8), uncorrectable=get_bits(v, 32, 1),
+                   reason=get_bits(v, 33, 3), reserved=get_bits(v, 36, 28))
+
+    def pack(self):
+        v = self.cw_idx | (self.n_errors << 16) | (self.n_erasures << 24)
+        v |= (self.uncorrectable << 32) | (self.reason << 33) | (self.reserved << 36)
+        return v.to_bytes(PKGC["REC_BYTES"], "little")
+
+
+# ------------------------------------------------------------------------------------------
+# symbol packing
+# ------------------------------------------------------------------------------------------
+def pack_symbols(syms, m):
+    """Dense LSB-first packing: symbol s in bits m*s..m*s+m-1; the last byte zero-filled."""
+    if m == 8:
+        return bytes(syms)
+    v = 0
+    for s, x in enumerate(syms):
+        v |= (x & ((1 << m) - 1)) << (m * s)
+    return v.to_bytes((len(syms) * m + 7) // 8, "little")
+
+
+def unpack_symbols(data, count, m):
+    if m == 8:
+        return list(data[:count])
+    v = int.from_bytes(bytes(data), "little")
+    return [(v >> (m * s)) & ((1 << m) - 1) for s in range(count)]
+
+
+def pack_bitmap(flags):
+    """One bit per transmitted symbol, LSB first, on a byte boundary."""
+    out = bytearray((len(flags) + 7) // 8)
+    for s, f in enumerate(flags):
+        if f:
+            out[s // 8] |= 1 << (s % 8)
+    return bytes(out)
+
+
+def unpack_bitmap(data, count):
+    return [bool(data[s // 8] >> (s % 8) & 1) for s in range(count)]
+
+
+# ------------------------------------------------------------------------------------------
+# Galois fields and codes
+# ------------------------------------------------------------------------------------------
+class GF:
+    """GF(2^m) with alpha = 2 and the package polynomial; log / antilog tables."""
+
+    _cache = {}
+
+    def __new__(cls, m):
+        if m not in cls._cache:
+            obj = super().__new__(cls)
+            obj._init(m)
+            cls._cache[m] = obj
+        return cls._cache[m]
+
+    def _init(self, m):
+        self.m = m
+        self.poly = GF_POLY[m]
+        self.order = (1 << m) - 1
+        self.exp = [0] * (2 * self.order)
+        self.log = [0] * (self.order + 1)
+        x = 1
+        for i in range(self.order):
+            self.exp[i] = x
+            self.log[x] = i
+            x <<= 1
+            if x >> m:
+                x ^= self.poly
+        if x != 1 or len(set(self.exp[:self.order])) != self.order:
+            raise ModelError(f"polynomial {self.poly} is not primitive")
+        for i in range(self.order, 2 * self.order):
+            self.exp[i] = self.exp[i - self.order]
+
+    def mul(self, a, b):
+        if a == 0 or b == 0:
+            return 0
+        return self.exp[self.log[a] + self.log[b]]
+
+    def inv(self, a):
+        if a == 0:
+            raise ZeroDivisionError
+        return self.exp[(self.order - self.log[a]) % self.order]
+
+    def apow(self, e):
+        return self.exp[e % self.order]
+
+    def poly_eval(self, p, x):
+        """p[j] = coefficient of x^j."""
+        acc = 0
+        for c in reversed(p):
+            acc = self.mul(acc, x) ^ c
+        return acc
+
+    def poly_mul(self, a, b):
+        out = [0] * (len(a) + len(b) - 1)
+        for i, x in enumerate(a):
+            if x:
+                for j, y in enumerate(b):
+                    out[i + j] ^= self.mul(x, y)
+        return out
+
+
+def poly_degree(p):
+    d = len(p) - 1
+    while d > 0 and p[d] == 0:
+        d -= 1
+    return d
+
+
+@dataclass(frozen=True)
+class Profile:
+    field: int  # 0 GF(2^8), 1 GF(2^10)
+    n: int
+    k: int
+    fcr: int = 0
+    punct: int = 0
+
+    @property
+    def m(self):
+        return 10 if self.field else 8
+
+    @property
+    def nk(self):
+        return self.n - self.k
+
+    @property
+    def t(self):
+        return self.nk // 2
+
+    @property
+    def stored(self):
+        return self.n - self.punct
+
+    @property
+    def cw_bytes(self):
+        return (self.stored * self.m + 7) // 8
+
+    @property
+    def msg_bytes(self):
+        return (self.k * self.m + 7) // 8
+
+    @property
+    def bmp_bytes(self):
+        return (self.stored + 7) // 8
+
+    def name(self):
+        p = f", p={self.punct}" if self.punct else ""
+        return f"RS({self.n},{self.k}) GF(2^{self.m}) fcr={self.fcr}{p}"
+
+
+def profile_commit_ok(prof, t_max):
+    """The commit check of the profile unit's chapter: n <= 2^m-1, 2 <= n-k <= 2*T_MAX,
+    p < n-k, k >= 1. A failing commit leaves the profile INVALID and sets ERR_CAUSE.PROF_BAD."""
+    return (prof.n <= (1 << prof.m) - 1 and 2 <= prof.n - prof.k <= 2 * t_max
+            and prof.punct < prof.n - prof.k and prof.k >= 1)
+
+
+SHIPPED_PROFILES = {
+    "enterprise": [Profile(0, 255, 239), Profile(1, 528, 514)],
+    "boot": [Profile(0, 255, 247), Profile(1, 528, 520)],
+}
+
+
+@dataclass
+class DecodeResult:
+    out: list  # n-p stored symbols written to the destination
+    ok: bool
+    reason: int
+    n_err: int
+    n_era: int
+    changed: int = 0  # stored symbols that differ from the received ones
+
+
+class RsCode:
+    """One profile's code: encoding and the specified decision, cross-checked against reedsolo
+    and galois.ReedSolomon."""
+
+    _cache = {}
+
+    def __new__(cls, prof):
+        if prof not in cls._cache:
+            obj = super().__new__(cls)
+            obj._init(prof)
+            cls._cache[prof] = obj
+        return cls._cache[prof]
+
+    def _init(self, prof):
+        self.prof = prof
+        self.gf = GF(prof.m)
+        if not (prof.n <= self.gf.order and 2 <= prof.nk and prof.punct < prof.nk):
+            raise ModelError(f"invalid profile {prof}")
+        g = [1]
+        for j in range(prof.nk):
+            g = self.gf.poly_mul(g, [self.gf.apow(prof.fcr + j), 1])
+        self.gen = g  # gen[j] = coefficient of x^j, gen[nk] = 1
+        self._rs = None
+        self._gl = None
+
+    # -------------------------------------------------------------- reference libraries
+    def reedsolo(self):
+        if self._rs is None:
+            p = self.prof
+            self._rs = _reedsolo().RSCodec(nsym=p.nk, nsize=self.gf.order, fcr=p.fcr,
+                                           prim=self.gf.poly, c_exp=p.m)
+        _reedsolo()
+        return self._rs
+
+    def galois(self):
+        if self._gl is None:
+            p = self.prof
+            field = galois.GF(2 ** p.m, irreducible_poly=self.gf.poly)
+            self._gl = (field, galois.ReedSolomon(self.gf.order, self.gf.order - p.nk,
+                                                  field=field, alpha=field(2), c=p.fcr))
+        return self._gl
+
+    # -------------------------------------------------------------- encoding
+    def encode(self, msg, check=True):
+        """k message symbols -> n-symbol codeword (transmission order, message first)."""
+        p = self.prof
+        if len(msg) != p.k:
+            raise ValueError("message length")
+        # m(x) x^(n-k) mod g(x) by long division, highest degree first.
+        rem = [0] * p.nk
+        for sym in msg:
+            fb = sym ^ rem[-1]
+            rem = [0] + rem[:-1]
+            if fb:
+                for j in range(p.nk):
+                    rem[j] ^= self.gf.mul(fb, self.gen[j])
+        cw = list(msg) + rem[::-1]
+        if check:
+            rs = self.reedsolo().encode(list(msg))
+            if list(rs) != cw:
+                raise ModelError(f"{p.name()}: encoding differs from reedsolo")
+            field, gl = self.galois()
+            if [int(x) for x in gl.encode(field(msg))] != cw:
+                raise ModelError(f"{p.name()}: encoding differs from galois")
+        return cw
+
+    def transmitted(self, cw):
+        """The stored symbols of a codeword: punctured parity (the last p symbols) dropped."""
+        return list(cw[:self.prof.stored])
+
+    # -------------------------------------------------------------- decoding
+    def decode(self, stored, erasures=None, check=True):
+        """Decision and output for n-p received symbols (transmission order) and their erasure
+        flags. Punctured positions are erasures of value 0."""
+        p = self.prof
+        gf = self.gf
+        era_flags = list(erasures) if erasures else [False] * p.stored
+        if len(stored) != p.stored or len(era_flags) != p.stored:
+            raise ValueError("received length")
+        # r[i]: coefficient of x^i; transmission index s holds position n-1-s.
+        r = [0] * p.n
+        era_pos = []
+        for s, x in enumerate(stored):
+            i = p.n - 1 - s
+            r[i] = x
+            if era_flags[s]:
+                era_pos.append(i)
+        era_pos += list(range(p.punct))
+        e = len(era_pos)
+        res = self._decide(r, era_pos)
+        if res is None:
+            out = list(stored)
+            reason = self._last_reason
+            result = DecodeResult(out, False, reason, 0, e)
+        else:
+            corrected, n_err = res
+            out = [corrected[p.n - 1 - s] for s in range(p.stored)]
+            result = DecodeResult(out, True, UNC_NONE, n_err, e,
+                                  sum(1 for a, b in zip(out, stored) if a != b))
+        if check:
+            self._cross_check(stored, era_flags, result)
+        return result
+
+    def _decide(self, r, era_pos):
+        p = self.prof
+        gf = self.gf
+        nk = p.nk
+        e = len(era_pos)
+        if e > nk:
+            self._last_reason = UNC_ERASURE_OVF
+            return None
+        synd = [gf.poly_eval(r, gf.apow(p.fcr + j)) for j in range(nk)]
+        gamma = [1]
+        for i in era_pos:
+            gamma = gf.poly_mul(gamma, [1, gf.apow(i)])
+        # Berlekamp-Massey seeded with the erasure locator (errors and erasures).
+        lam = gamma[:] + [0] * (nk + 1 - len(gamma))
+        bpoly = lam[:]
+        big_l = e
+        for rr in range(e, nk):
+            delta = 0
+            for j in range(0, rr + 1):
+                if j < len(lam) and lam[j]:
+                    delta ^= gf.mul(lam[j], synd[rr - j])
+            xb = [0] + bpoly[:-1]
+            if delta == 0:
+                bpoly = xb
+                continue
+            new = [a ^ gf.mul(delta, b) for a, b in zip(lam, xb)]
+            if 2 * big_l <= rr + e:
+                dinv = gf.inv(delta)
+                bpoly = [gf.mul(a, dinv) for a in lam]
+                big_l = rr + 1 + e - big_l
+            else:
+                bpoly = xb
+            lam = new
+        deg = poly_degree(lam)
+        if deg != big_l or 2 * big_l - e > nk:
+            self._last_reason = UNC_DEGREE_FAIL
+            return None
+        roots = [i for i in range(p.n) if gf.poly_eval(lam, gf.apow(-i)) == 0]
+        if len(roots) != deg:
+            self._last_reason = UNC_ROOT_COUNT
+            return None
+        omega = gf.poly_mul(synd, lam)[:nk]
+        dlam = [lam[j] if j % 2 == 1 else 0 for j in range(1, len(lam))]  # formal derivative
+        corrected = list(r)
+        era_set = set(era_pos)
+        n_err = 0
+        for i in roots:
+            xinv = gf.apow(-i)
+            num = gf.mul(gf.apow(i * (1 - p.fcr)), gf.poly_eval(omega, xinv))
+            den = gf.poly_eval(dlam, xinv)
+            if den == 0:
+                raise ModelError("Forney denominator zero at a simple root")
+            corrected[i] ^= gf.mul(num, gf.inv(den))
+            if i not in era_set:
+                n_err += 1
+        for j in range(nk):
+            if gf.poly_eval(corrected, gf.apow(p.fcr + j)) != 0:
+                raise ModelError("corrected word is not a codeword")
+        return corrected, n_err
+
+    def _cross_check(self, stored, era_flags, result):
+        """reedsolo and galois must agree with the decision and the output."""
+        reedsolo = _reedsolo()
+        p = self.prof
+        full = list(stored) + [0] * p.punct
+        era_idx = [s for s, f in enumerate(era_flags) if f] + list(range(p.stored, p.n))
+        try:
+            _, rs_cw, _ = self.reedsolo().decode(list(full), erase_pos=era_idx or None)
+            rs_cw = list(rs_cw)
+        except (reedsolo.ReedSolomonError, ValueError, IndexError, ZeroDivisionError):
+            rs_cw = None
+        field, gl = self.galois()
+        era = np.zeros(p.n, dtype=bool)
+        era[era_idx] = True
+        try:
+            gl_cw, nerr = gl.decode(field(full), erasures=era if era_idx else None,
+                                    output="codeword", errors=True)
+            gl_cw = [int(x) for x in gl_cw] if nerr >= 0 else None
+        except (ValueError, np.linalg.LinAlgError):
+            gl_cw = None
+        for name, cw in (("reedsolo", rs_cw), ("galois", gl_cw)):
+            if result.ok:
+                if cw is None:
+                    raise ModelError(f"{p.name()}: model corrects, {name} does not")
+                if cw[:p.stored] != result.out:
+                    raise ModelError(f"{p.name()}: {name} corrects differently")
+            elif cw is not None and self._within_radius(full, era_idx, cw):
+                # A library may "succeed" with a word outside the decoding radius (a root in
+                # the shortened region, or 2v+e > n-k); only a codeword within the radius
+                # proves the model wrong.
+                raise ModelError(f"{p.name()}: model fails, {name} corrects within radius")
+
+    def _within_radius(self, full, era_idx, cw):
+        """cw is a codeword within the errors-and-erasures radius of the received word."""
+        p = self.prof
+        gf = self.gf
+        poly = [cw[p.n - 1 - i] for i in range(p.n)]
+        if any(gf.poly_eval(poly, gf.apow(p.fcr + j)) for j in range(p.nk)):
+            return False
+        era = set(era_idx)
+        v = sum(1 for s in range(p.n) if s not in era and full[s] != cw[s])
+        return 2 * v + len(era) <= p.nk
+
+
+# ------------------------------------------------------------------------------------------
+# jobs and queues
+# ------------------------------------------------------------------------------------------
+@dataclass
+class JobExpect:
+    """What one job must leave behind."""
+    queue: int
+    tag: int
+    desc: Descriptor
+    prof: Profile
+    status: int = CPL_OK
+    dst_bytes: bytes = b""  # count x cw_bytes at desc.dst
+    records: list = dc_field(default_factory=list)  # StatusRecord per codeword (decode jobs)
+    n_sym: int = 0
+    n_unc: int = 0
+    sq_index: int = 0  # ring index of the descriptor
+    results: list = dc_field(default_factory=list)  # DecodeResult per codeword
+    codewords: list = dc_field(default_factory=list)  # stored symbols per codeword (encode)
+
+    @property
+    def n_cw(self):
+        """Codewords processed: all of them, none when the descriptor check failed."""
+        return self.desc.count if self.status == CPL_OK else 0
+
+    @property
+    def rec_addr(self):
+        return self.desc.dst + roundup16(self.desc.count * self.prof.cw_bytes)
+
+    def record_bytes(self):
+        return b"".join(r.pack() for r in self.records)
+
+
+def expect_decode_job(queue, tag, desc, prof, received, erasures=None):
+    """received: list of n-p symbol lists per codeword; erasures: list of flag lists."""
+    code = RsCode(prof)
+    job = JobExpect(queue=queue, tag=tag, desc=desc, prof=prof)
+    out = bytearray()
+    for c, rx in enumerate(received):
+        era = erasures[c] if erasures else None
+        res = code.decode(rx, era)
+        job.results.append(res)
+        out += pack_symbols(res.out, prof.m)
+        rec = StatusRecord(cw_idx=c, n_errors=res.n_err if res.ok else 0,
+                           n_erasures=res.n_era, uncorrectable=int(not res.ok),
+                           reason=res.reason)
+        job.records.append(rec)
+        if res.ok:
+            job.n_sym += res.n_err + res.n_era
+        else:
+            job.n_unc += 1
+    job.dst_bytes = bytes(out)
+    return job
+
+
+def expect_encode_job(queue, tag, desc, prof, messages):
+    """messages: list of k-symbol lists per codeword. The engine writes each codeword's stored
+    symbols (message, then the n-k-p unpunctured parity symbols) contiguously at the
+    destination; encode jobs have no status records. RsCode.encode compares every codeword
+    with reedsolo and galois.ReedSolomon."""
+    code = RsCode(prof)
+    job = JobExpect(queue=queue, tag=tag, desc=desc, prof=prof)
+    job.codewords = [code.transmitted(code.encode(msg)) for msg in messages]
+    job.dst_bytes = b"".join(pack_symbols(cw, prof.m) for cw in job.codewords)
+    return job
+
+
+def expect_completion(job, phase):
+    return Completion(tag=job.tag, status=job.status, queue=job.queue, sq_head=0,
+                      n_cw=job.n_cw, n_sym=job.n_sym,
+                      n_unc=job.n_unc, resp=0, stream=0, wrside=0, phase=phase, reserved=0)
+
+
+class QueueModel:
+    """Software view of one queue: rings, phase, jobs in flight in submission order."""
+
+    def __init__(self, q, sq_base, sq_size, cq_base, cq_size):
+        self.q = q
+        self.sq_base = sq_base
+        self.sq_size = sq_size
+        self.cq_base = cq_base
+        self.cq_size = cq_size
+        self.sq_tail = 0
+        self.sq_head = 0  # last head reported by a completion
+        self.cq_head = 0
+        self.phase = 1
+        self.pending = []  # JobExpect in submission order, not yet completed
+        self.completed = []
+
+    def sq_free(self):
+        return (self.sq_head - self.sq_tail - 1) % self.sq_size
+
+    def cq_entry_addr(self):
+        return self.cq_base + self.cq_head * PKGC["CPL_BYTES"]
+
+    def desc_addr(self, index):
+        return self.sq_base + index * PKGC["DESC_BYTES"]
+
+    def push(self, job):
+        if self.sq_free() == 0:
+            raise RuntimeError("submission ring full")
+        job.sq_index = self.sq_tail
+        self.sq_tail = (self.sq_tail + 1) % self.sq_size
+        self.pending.append(job)
+        return job.sq_index
+
+    def pop(self):
+        """The next completion in submission order; advances head and phase."""
+        job = self.pending.pop(0)
+        self.completed.append(job)
+        self.cq_head = (self.cq_head + 1) % self.cq_size
+        if self.cq_head == 0:
+            self.phase ^= 1
+        return job
+
+    def sq_head_ok(self, job, sq_head):
+        """The reported SQ head has passed the job's descriptor and not the tail."""
+        after = (job.sq_index + 1) % self.sq_size
+        return (sq_head - after) % self.sq_size <= (self.sq_tail - after) % self.sq_size
+
+
+def wrr_share(weights, backlogged):
+    """Expected fraction of dispatches per queue when the queues in `backlogged` always have
+    work: proportional to the weights (a weight register of 0 counts as 1 is not assumed)."""
+    total = sum(weights[q] for q in backlogged)
+    return {q: (weights[q] / total if total else 0.0) for q in backlogged}

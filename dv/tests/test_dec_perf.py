@@ -1,0 +1,93 @@
+"""Performance of RS(255,239) hard decoding (enterprise, no backpressure), as the
+specification's targets table measures it:
+  * decode input bytes per cycle: 64 x 255 B / cycles from the job's first to last data R
+    handshake (target >= 14);
+  * AXI read busy: R handshakes / the same cycles (target >= 85%);
+  * latency: last data R handshake of a codeword to the W handshake carrying its first byte,
+    every codeword of the 64 and an isolated codeword (target <= 48 cycles).
+The figures are printed and written to perf_dec.json in the simulation's build folder; a
+missed target is reported (for the known-issues list), it does not fail the test; wrong data
+always fails."""
+
+import json
+
+import pyuvm
+
+from env.base_test import ErsBaseTest
+from env.config import DECODE_UNITS, require_units, results_dir
+from env.stimulus import decode_job
+from model.top_model import PKGC
+
+TARGET_BPC = 14.0
+TARGET_BUSY = 0.85
+TARGET_LAT = 48
+
+
+def job_figures(env, job):
+    mon = env.monitor
+    cwb = job.prof.cw_bytes
+    data_id = PKGC["RS_COPY0"]
+    lo, hi = job.src, job.src + job.desc.count * cwb
+    beats = [b for b in mon.r if b.id == data_id and b.lo < hi and b.hi > lo]
+    first, last = beats[0].cycle, beats[-1].cycle
+    cycles = last - first + 1
+    busy = sum(1 for b in mon.r if first <= b.cycle <= last) / cycles
+    lat = []
+    for c in range(job.desc.count):
+        rb = mon.r_beat_with(job.src + (c + 1) * cwb - 1, data_id)
+        wb = mon.w_beat_with(job.dst + c * cwb, PKGC["WC_DATA"])
+        lat.append(wb.cycle - rb.cycle)
+    return {"bytes_per_cycle": job.desc.count * cwb / cycles, "read_busy": busy,
+            "cycles": cycles, "latency": lat, "rready_low_cycles": mon.rready_low}
+
+
+@pyuvm.test()
+class DecPerfTest(ErsBaseTest):
+    budget_cycles = 1_000_000
+
+    async def body(self):
+        require_units(*DECODE_UNITS)
+        env = self.env
+        rng = env.rng
+        await self.bring_up()
+        prof = env.profiles[0]
+        if (prof.n, prof.k) != (255, 239):
+            raise AssertionError("the performance targets are specified for RS(255,239)")
+        big = decode_job(env, 0, 0x400, 0, [rng.randint(0, 8) for _ in range(64)], 0, 0)
+        await env.drv.submit(0, [big])
+        await env.drv.run_until_done([0], interval=100)
+        fig = job_figures(env, big)
+        await env.clk.core_cycles(500)
+        one = decode_job(env, 0, 0x401, 0, [rng.randint(0, 8)], 0, 0)
+        await env.drv.submit(0, [one])
+        await env.drv.run_until_done([0], interval=50)
+        iso = job_figures(env, one)
+        await self.finish()
+        res = {
+            "decode_input_bytes_per_cycle": round(fig["bytes_per_cycle"], 3),
+            "axi_read_busy": round(fig["read_busy"], 4),
+            "window_cycles": fig["cycles"],
+            "latency_max_64": max(fig["latency"]),
+            "latency_min_64": min(fig["latency"]),
+            "latency_isolated": iso["latency"][0],
+            "latency_all_64": fig["latency"],
+            "rready_low_cycles": fig["rready_low_cycles"],
+        }
+        misses = []
+        if res["decode_input_bytes_per_cycle"] < TARGET_BPC:
+            misses.append(f"decode input {res['decode_input_bytes_per_cycle']} B/cycle < "
+                          f"{TARGET_BPC}")
+        if res["axi_read_busy"] < TARGET_BUSY:
+            misses.append(f"AXI read busy {res['axi_read_busy']:.1%} < {TARGET_BUSY:.0%}")
+        if max(res["latency_max_64"], res["latency_isolated"]) > TARGET_LAT:
+            misses.append(f"latency {res['latency_max_64']} (64-codeword job worst), "
+                          f"{res['latency_isolated']} (isolated) > {TARGET_LAT} cycles")
+        res["targets_missed"] = misses
+        for key, val in res.items():
+            if key != "latency_all_64":
+                env.logger.info(f"PERF {key}: {val}")
+        env.logger.info(f"PERF latency per codeword: {res['latency_all_64']}")
+        for miss in misses:
+            env.logger.warning(f"PERF TARGET MISSED: {miss}")
+        with open(results_dir() / "perf_dec.json", "w") as fh:
+            json.dump(res, fh, indent=1)

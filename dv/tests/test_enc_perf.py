@@ -1,0 +1,67 @@
+"""Encode throughput of RS(255,239) (enterprise, no backpressure), as the specification's
+targets table measures it: codeword bytes written / cycles from the job's first to its last
+data W handshake, over a 64-codeword job (target >= 15 B/cycle). Also reported: the cycles
+from the first data R to the first data W handshake, and the W beats with a partial strobe.
+The figures are printed and written to perf_enc.json in the simulation's build folder; a
+missed target is reported (for the known-issues list), it does not fail the test; wrong data
+always fails."""
+
+import json
+
+import pyuvm
+
+from env.base_test import ErsBaseTest
+from env.config import ENCODE_UNITS, require_units, results_dir
+from env.stimulus import encode_job
+from model.top_model import PKGC
+
+TARGET_BPC = 15.0
+COUNT = 64
+
+
+def w_figures(env, job):
+    mon = env.monitor
+    nb = env.params["AXI_DW"] // 8
+    lo, hi = job.dst, job.dst + job.desc.count * job.prof.cw_bytes
+    wbeats = [b for b in mon.w if b.id == PKGC["WC_DATA"] and b.lo < hi and b.hi > lo]
+    rbeats = [b for b in mon.r if b.id == PKGC["RS_COPY0"]
+              and b.lo < job.src + job.desc.count * job.prof.msg_bytes and b.hi > job.src]
+    if not wbeats or not rbeats:
+        raise AssertionError(f"job 0x{job.tag:04x}: no data R or W beats seen")
+    first, last = wbeats[0].cycle, wbeats[-1].cycle
+    cycles = last - first + 1
+    partial = sum(1 for b in wbeats if b.strb != (1 << nb) - 1)
+    return {"bytes_per_cycle": job.desc.count * job.prof.cw_bytes / cycles,
+            "w_window_cycles": cycles, "w_beats": len(wbeats), "w_partial_beats": partial,
+            "first_r_to_first_w": first - rbeats[0].cycle}
+
+
+@pyuvm.test()
+class EncPerfTest(ErsBaseTest):
+    budget_cycles = 600_000
+
+    async def body(self):
+        require_units(*ENCODE_UNITS)
+        env = self.env
+        await self.bring_up()
+        prof = env.profiles[0]
+        if (prof.n, prof.k) != (255, 239) or env.params["P"] != 16:
+            raise AssertionError("the encode target is specified for RS(255,239) at the "
+                                 "enterprise configuration")
+        job = encode_job(env, 0, 0x800, 0, COUNT, 0, 0)
+        await env.drv.submit(0, [job])
+        await env.drv.run_until_done([0], interval=100)
+        fig = w_figures(env, job)
+        await self.finish()
+        res = {"encode_bytes_per_cycle": round(fig["bytes_per_cycle"], 3)}
+        res.update({k: v for k, v in fig.items() if k != "bytes_per_cycle"})
+        misses = []
+        if res["encode_bytes_per_cycle"] < TARGET_BPC:
+            misses.append(f"encode {res['encode_bytes_per_cycle']} B/cycle < {TARGET_BPC}")
+        res["targets_missed"] = misses
+        for key, val in res.items():
+            env.logger.info(f"PERF {key}: {val}")
+        for miss in misses:
+            env.logger.warning(f"PERF TARGET MISSED: {miss}")
+        with open(results_dir() / "perf_enc.json", "w") as fh:
+            json.dump(res, fh, indent=1)

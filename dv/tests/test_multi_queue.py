@@ -1,0 +1,71 @@
+"""Every queue at once with different weights: each queue gets a number of single-codeword
+decode jobs proportional to its weight, all submitted while the engine is disabled, then the
+engine is enabled. Every job completes once, in submission order within its queue, with every
+byte checked; while every queue still has work, the dispatch order (the order of the jobs'
+first data reads) gives each queue its weighted round-robin share within one round."""
+
+import pyuvm
+
+from env.base_test import ErsBaseTest
+from env.config import DECODE_UNITS, require_units
+from env.stimulus import decode_job
+from model.top_model import PKGC, wrr_share
+
+ROUNDS = 5
+
+
+@pyuvm.test()
+class MultiQueueTest(ErsBaseTest):
+    budget_cycles = 3_000_000
+
+    async def body(self):
+        require_units(*DECODE_UNITS)
+        env = self.env
+        nq = env.params["N_QUEUES"]
+        weights = [1 + (q * 3) % 4 for q in range(nq)] if nq > 2 else [1, 3]
+        ring = 1 << (ROUNDS * max(weights)).bit_length()
+        await self.bring_up(queues=range(nq), sq_size=ring, cq_size=ring, weights=weights)
+        await env.drv.enable(False)
+        t = env.profiles[0].t
+        jobs = {}
+        for q in range(nq):
+            jobs[q] = [decode_job(env, q, (q << 8) | i, 0, [env.rng.randint(0, t)])
+                       for i in range(ROUNDS * weights[q])]
+            await env.drv.submit(q, jobs[q])
+        await env.drv.enable(True)
+        await self.finish()
+        # Dispatch order from the first copy-0 read of each job.
+        owner = {}
+        for q, lst in jobs.items():
+            for j in lst:
+                owner[j.src] = q
+        nb = env.params["AXI_DW"] // 8
+        order = []
+        seen = set()
+        for b in env.monitor.ar:
+            if b.id != PKGC["RS_COPY0"]:
+                continue
+            for src, q in owner.items():
+                if src not in seen and (src // nb) * nb == (b.addr // nb) * nb:
+                    seen.add(src)
+                    order.append(q)
+                    break
+        total = {q: len(lst) for q, lst in jobs.items()}
+        count = {q: 0 for q in range(nq)}
+        window = 0
+        for q in order:
+            count[q] += 1
+            window += 1
+            if count[q] == total[q]:
+                break
+        share = wrr_share(weights, range(nq))
+        env.logger.info(f"weights {weights}; dispatches in the saturated window of {window}: "
+                        f"{count}")
+        off = {q: count[q] - share[q] * window for q in range(nq)}
+        bad = {q: round(v, 1) for q, v in off.items() if abs(v) > weights[q] + 1}
+        if len(order) != sum(total.values()):
+            raise AssertionError(f"{len(order)} jobs seen reading data, {sum(total.values())} "
+                                 f"submitted")
+        if bad:
+            raise AssertionError(f"WRR share off by more than one round: {bad} (weights "
+                                 f"{weights}, window {window}, counts {count})")

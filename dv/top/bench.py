@@ -1,0 +1,95 @@
+"""Top-level testbench of ers_top: pyuvm on cocotb with Verilator, in both shipped
+configurations, with the AXI4 and AXI4-Lite protocol checkers bound to its ports, the
+register-bus checker and the valid/ready checker bound into every interface instance
+(ers_if_bind.sv), and, for every unit in rtl/ers.f, the unit's own checker and bind file
+(dv/sva/ers_<unit>_chk.sv, ers_<unit>_bind.sv) when they exist. The test modules are in
+dv/tests, one test per file.
+
+Each configuration is built once and runs as two or three benches on that build (the "build"
+key of dv/run.py): <cfg>_regs (register tests only, run first), <cfg>_traffic (jobs through the
+engine) and, in the enterprise configuration, <cfg>_perf (the targets table's throughput and
+latency figures). "--only top_boot" runs every bench of the boot build; "--only
+top_boot_regs" only its register tests.
+"""
+
+import re
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def _units():
+    units = []
+    for line in (ROOT / "rtl" / "ers.f").read_text().splitlines():
+        m = re.match(r"\s*(\w+)/ers_\w+\.sv", line.split("//")[0])
+        if m and m.group(1) != "common" and m.group(1) not in units:
+            units.append(m.group(1))
+    return units
+
+
+SVA = [
+    "dv/sva/ers_chk_vr.sv",
+    "dv/sva/ers_chk_fifo.sv",
+    "dv/sva/ers_chk_onehot.sv",
+    "dv/sva/ers_chk_regbus.sv",
+    "dv/sva/ers_chk_axi4.sv",
+    "dv/sva/ers_chk_axil.sv",
+    "dv/sva/ers_top_bind.sv",
+    "dv/sva/ers_if_bind.sv",
+]
+for _u in _units():
+    for _f in (f"dv/sva/ers_{_u}_chk.sv", f"dv/sva/ers_{_u}_bind.sv"):
+        if (ROOT / _f).exists():
+            SVA.append(_f)
+
+REG_TESTS = [
+    "tests.test_regs_global",
+    "tests.test_regs_strobes",
+    "tests.test_regs_clock_ratio",
+    "tests.test_regs_queue",
+    "tests.test_regs_profile",
+    "tests.test_regs_irq_events",
+    "tests.test_regs_irq_crossing",
+]
+TRAFFIC_TESTS = [
+    "tests.test_desc_checks",
+    "tests.test_enc_single",
+    "tests.test_enc_jobs",
+    "tests.test_enc_dec_mix",
+    "tests.test_dec_single",
+    "tests.test_dec_jobs",
+    "tests.test_gf10_jobs",
+    "tests.test_multi_queue",
+    "tests.test_irq_cq",
+    "tests.test_reset_traffic",
+]
+PERF_TESTS = [
+    "tests.test_enc_perf",
+    "tests.test_dec_perf",
+]
+
+
+def _benches(cfg, seed, perf):
+    base = {"toplevel": "ers_top", "sources": [f"rtl/cfg/{cfg}.f"] + SVA, "seed": seed,
+            "build": f"top_{cfg}"}
+    out = [dict(base, name=f"top_{cfg}_regs", module=REG_TESTS, timeout_s=900),
+           dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS, timeout_s=1500)]
+    if perf:
+        out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=900))
+    return out
+
+
+BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + [
+    {
+        # Checks that need no simulation of the engine (register header against the packages,
+        # the C driver's build and formats, the reference model against reedsolo and galois).
+        # cocotb needs an HDL top level; a common cell carries them.
+        "name": "top_static",
+        "toplevel": "ers_sync2",
+        "sources": ["rtl/common/ers_sync2.sv"],
+        "module": ["tests.test_static_regmap", "tests.test_static_sw_driver",
+                   "tests.test_static_model"],
+        "seed": 13,
+        "timeout_s": 600,
+    },
+]

@@ -1,0 +1,199 @@
+// tb_csee: unit harness of ers_csee with flat ports for the cocotb bench.
+// Instantiates the interfaces, the profile-table driver and the unit, and checks the three
+// valid/ready interfaces with ers_chk_vr. par_* report the parameters to the bench.
+module tb_csee
+  import ers_pkg::*;
+#(
+    parameter  int P          = 16,
+    parameter  int T_MAX      = 16,
+    parameter  int N_SOLVERS  = 2,
+    parameter  int N_PROFILES = 8,
+    localparam int CFG_W      = $bits(prof_cfg_t),
+    localparam int CTX_W      = $bits(cw_ctx_t),
+    localparam int NC         = 2 * T_MAX + 1
+) (
+    input  logic                           clk,
+    input  logic                           rst,
+    // bench parameters
+    output logic [                    7:0] par_p,
+    output logic [                    7:0] par_t_max,
+    output logic [                    7:0] par_n_solvers,
+    output logic [                    7:0] par_n_profiles,
+    // profile table (see tb_prof_table)
+    input  logic [       N_PROFILES*2-1:0] prof_state,
+    input  logic [   N_PROFILES*CFG_W-1:0] prof_cfg,
+    input  logic [   N_PROFILES*CNT_W-1:0] prof_nk,
+    input  logic [       N_PROFILES*5-1:0] prof_pad,
+    input  logic [  N_PROFILES*BEAT_W-1:0] prof_beats,
+    input  logic [  N_PROFILES*BEAT_W-1:0] prof_enc_beats,
+    input  logic [   N_PROFILES*CWB_W-1:0] prof_cw_bytes,
+    input  logic [   N_PROFILES*CWB_W-1:0] prof_msg_bytes,
+    input  logic [       N_PROFILES*8-1:0] prof_bmp_bytes,
+    input  logic [ N_PROFILES*P*SYM_W-1:0] prof_syn_scale0,
+    input  logic [   N_PROFILES*SYM_W-1:0] prof_syn_step,
+    input  logic [   N_PROFILES*SYM_W-1:0] prof_pos_top,
+    input  logic [N_PROFILES*NC*SYM_W-1:0] prof_chien_off,
+    input  logic [ N_PROFILES*P*SYM_W-1:0] prof_forney0,
+    input  logic [   N_PROFILES*SYM_W-1:0] prof_forney_step,
+    input  logic [N_PROFILES*NC*SYM_W-1:0] prof_gen,
+    // solver result in (ers_loc_if)
+    input  logic                           in_valid,
+    output logic                           in_ready,
+    input  logic [           NC*SYM_W-1:0] in_lambda,
+    input  logic [      2*T_MAX*SYM_W-1:0] in_omega,
+    input  logic [              CNT_W-1:0] in_lam_deg,
+    input  logic [              CNT_W-1:0] in_n_era,
+    input  logic                           in_fail,
+    input  logic                           in_overflow,
+    input  logic [              CTX_W-1:0] in_ctx,
+    // errata rows out (ers_errata_if)
+    output logic                           errata_valid,
+    input  logic                           errata_ready,
+    output logic [             BEAT_W-1:0] errata_row,
+    output logic [            P*SYM_W-1:0] errata_val,
+    output logic                           errata_last,
+    output logic [              CTX_W-1:0] errata_ctx,
+    // decision out (ers_dec_if)
+    output logic                           dec_valid,
+    input  logic                           dec_ready,
+    output logic                           dec_ok,
+    output logic [                    2:0] dec_reason,
+    output logic [              CNT_W-1:0] dec_n_err,
+    output logic [              CNT_W-1:0] dec_n_era,
+    output logic [              CTX_W-1:0] dec_ctx
+);
+  assign par_p          = 8'(P);
+  assign par_t_max      = 8'(T_MAX);
+  assign par_n_solvers  = 8'(N_SOLVERS);
+  assign par_n_profiles = 8'(N_PROFILES);
+
+  // The unit and the checkers are held in reset from time zero until the bench's first reset
+  // (the random initial state before it is never checked); after that dut_rst follows rst.
+  logic chk_off = 1'b1;
+  logic dut_rst;
+  always @(posedge clk) if (rst) chk_off <= 1'b0;
+  assign dut_rst = rst | chk_off;
+
+  ers_prof_if #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) prof_if (
+      .clk(clk),
+      .rst(dut_rst)
+  );
+  ers_loc_if #(
+      .T_MAX(T_MAX)
+  ) in_if (
+      .clk(clk),
+      .rst(dut_rst)
+  );
+  ers_errata_if #(
+      .P(P)
+  ) errata_if (
+      .clk(clk),
+      .rst(dut_rst)
+  );
+  ers_dec_if dec_if (
+      .clk(clk),
+      .rst(dut_rst)
+  );
+
+  assign prof_if.acq_valid = 1'b0;
+  assign prof_if.acq_prof  = '0;
+  assign prof_if.rel_valid = 1'b0;
+  assign prof_if.rel_prof  = '0;
+
+  tb_prof_table #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_prof (
+      .state      (prof_state),
+      .cfg        (prof_cfg),
+      .nk         (prof_nk),
+      .pad        (prof_pad),
+      .beats      (prof_beats),
+      .enc_beats  (prof_enc_beats),
+      .cw_bytes   (prof_cw_bytes),
+      .msg_bytes  (prof_msg_bytes),
+      .bmp_bytes  (prof_bmp_bytes),
+      .syn_scale0 (prof_syn_scale0),
+      .syn_step   (prof_syn_step),
+      .pos_top    (prof_pos_top),
+      .chien_off  (prof_chien_off),
+      .forney0    (prof_forney0),
+      .forney_step(prof_forney_step),
+      .gen        (prof_gen),
+      .prof       (prof_if.prof)
+  );
+
+  assign in_if.valid     = in_valid;
+  assign in_if.lambda    = in_lambda;
+  assign in_if.omega     = in_omega;
+  assign in_if.lam_deg   = in_lam_deg;
+  assign in_if.n_era     = in_n_era;
+  assign in_if.fail      = in_fail;
+  assign in_if.overflow  = in_overflow;
+  assign in_if.ctx       = in_ctx;
+  assign in_ready        = in_if.ready;
+
+  assign errata_valid    = errata_if.valid;
+  assign errata_row      = errata_if.row;
+  assign errata_val      = errata_if.val;
+  assign errata_last     = errata_if.last;
+  assign errata_ctx      = errata_if.ctx;
+  assign errata_if.ready = errata_ready;
+
+  assign dec_valid       = dec_if.valid;
+  assign dec_ok          = dec_if.ok;
+  assign dec_reason      = dec_if.reason;
+  assign dec_n_err       = dec_if.n_err;
+  assign dec_n_era       = dec_if.n_era;
+  assign dec_ctx         = dec_if.ctx;
+  assign dec_if.ready    = dec_ready;
+
+  ers_csee #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_dut (
+      .clk   (clk),
+      .rst   (dut_rst),
+      .in    (in_if.dst),
+      .prof  (prof_if.user),
+      .errata(errata_if.src),
+      .dec   (dec_if.src)
+  );
+
+  ers_chk_vr #(
+      .W   (NC * SYM_W + 2 * T_MAX * SYM_W + 2 * CNT_W + 2 + CTX_W),
+      .NAME("csee.in")
+  ) u_chk_in (
+      .clk    (clk),
+      .rst    (dut_rst),
+      .valid  (in_valid),
+      .ready  (in_ready),
+      .payload({in_lambda, in_omega, in_lam_deg, in_n_era, in_fail, in_overflow, in_ctx})
+  );
+  ers_chk_vr #(
+      .W   (BEAT_W + P * SYM_W + 1 + CTX_W),
+      .NAME("csee.errata")
+  ) u_chk_errata (
+      .clk    (clk),
+      .rst    (dut_rst),
+      .valid  (errata_valid),
+      .ready  (errata_ready),
+      .payload({errata_row, errata_val, errata_last, errata_ctx})
+  );
+  ers_chk_vr #(
+      .W   (1 + 3 + 2 * CNT_W + CTX_W),
+      .NAME("csee.dec")
+  ) u_chk_dec (
+      .clk    (clk),
+      .rst    (dut_rst),
+      .valid  (dec_valid),
+      .ready  (dec_ready),
+      .payload({dec_ok, dec_reason, dec_n_err, dec_n_era, dec_ctx})
+  );
+endmodule

@@ -1,0 +1,16 @@
+"""Unit bench of ers_era (erasure unit) in the enterprise and boot parameter sets."""
+
+from pathlib import Path
+
+from unit.lib.sources import BOOT, ENTERPRISE, ROOT, unit_sources
+
+HERE = Path(__file__).resolve().parent
+TESTS = ["test_era_random", "test_era_edges", "test_era_full_rate", "test_era_reset"]
+SOURCES = unit_sources("era", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb_era.sv"])
+
+BENCHES = [
+    {"name": "unit_era_enterprise", "toplevel": "tb_era", "sources": SOURCES,
+     "parameters": ENTERPRISE, "module": TESTS, "seed": 21, "timeout_s": 900},
+    {"name": "unit_era_boot", "toplevel": "tb_era", "sources": SOURCES,
+     "parameters": BOOT, "module": TESTS, "seed": 22, "timeout_s": 900},
+]

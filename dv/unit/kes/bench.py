@@ -1,0 +1,17 @@
+"""Unit bench of ers_kes_bank (key-equation solver bank) in the enterprise and boot sets."""
+
+from pathlib import Path
+
+from unit.lib.sources import BOOT, ENTERPRISE, ROOT, unit_sources
+
+HERE = Path(__file__).resolve().parent
+TESTS = ["test_kes_random", "test_kes_capacity", "test_kes_edges", "test_kes_full_rate",
+         "test_kes_reset"]
+SOURCES = unit_sources("kes", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb_kes.sv"])
+
+BENCHES = [
+    {"name": "unit_kes_enterprise", "toplevel": "tb_kes", "sources": SOURCES,
+     "parameters": ENTERPRISE, "module": TESTS, "seed": 31, "timeout_s": 900},
+    {"name": "unit_kes_boot", "toplevel": "tb_kes", "sources": SOURCES,
+     "parameters": BOOT, "module": TESTS, "seed": 32, "timeout_s": 900},
+]

@@ -1,0 +1,38 @@
+"""ers_kes_bank: directed cases on every profile: no errata (zero syndromes: lambda a
+constant, omega zero, lam_deg 0); one error; erasures only (e = n-k, v = 0); errata at the
+first and last positions; overflow between decodable codewords; a word with as many errors as
+symbols can hold (far beyond capacity)."""
+
+import pyuvm
+
+from kes_base_test import KesBaseTest
+from model.rs_model import make_case, profile_sets
+
+
+@pyuvm.test()
+class KesEdgesTest(KesBaseTest):
+    async def body(self):
+        rng = self.rng
+        for set_name, rows in profile_sets(self.params.config).items():
+            self.prof.load(rows)
+            await self.engine.cycles(2)
+            for pi in self.prof.valid_indices():
+                prof = rows[pi]
+                free = prof.nk - prof.punct
+                self.send_case(make_case(prof, rng, 0, 0), pi, desc="no errors")
+                if free >= 2:
+                    self.send_case(make_case(prof, rng, 1, 0), pi, desc="one error")
+                self.send_case(make_case(prof, rng, 0, free), pi, desc="erasures only, e = n-k")
+                self.send_overflow(prof, pi)
+                if free >= 4:
+                    self.send_case(make_case(prof, rng, 1, era_pos=[0],
+                                             err_pos=[prof.n - 1]), pi,
+                                   desc="error at n-1, erasure at 0")
+                    self.send_case(make_case(prof, rng, 1, era_pos=[prof.n - 1],
+                                             err_pos=[prof.punct]), pi,
+                                   desc="erasure at n-1, error at the lowest unpunctured")
+                self.send_case(make_case(prof, rng, prof.n - prof.punct, 0, check_decode=False),
+                               pi, desc="every symbol in error")
+            await self.drain()
+        self.report_notes()
+        self.logger.info(f"checked {self.sb.matched} codewords")

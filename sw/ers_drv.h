@@ -1,0 +1,123 @@
+/*
+ * ers_drv.h: a small driver of the Etna-RS engine: identification, profile set-up, queue
+ * set-up, submission and completion polling, and the packing of the memory formats.
+ *
+ * Register access goes through two callbacks (32-bit read and write at a byte offset of the
+ * AXI4-Lite window), so the driver runs on a memory-mapped system or against a model. Ring
+ * memory is plain host memory that the engine reaches over its AXI4 port at the ring's bus
+ * address; the caller allocates it (SQ 32-byte aligned, CQ 16-byte aligned).
+ */
+#ifndef ERS_DRV_H
+#define ERS_DRV_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "ers_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef uint32_t (*ers_rd32_fn)(void *ctx, uint32_t offset);
+typedef void (*ers_wr32_fn)(void *ctx, uint32_t offset, uint32_t value);
+
+struct ers_dev {
+  void *ctx;
+  ers_rd32_fn rd32;
+  ers_wr32_fn wr32;
+  /* filled by ers_init from CONFIG0 / CONFIG1 */
+  unsigned p;
+  unsigned t_max;
+  unsigned n_queues;
+  unsigned n_profiles;
+  unsigned axi_bytes;
+};
+
+struct ers_ring {
+  volatile uint8_t *sq; /* sq_size x 32 bytes */
+  uint64_t sq_bus;      /* bus address of sq */
+  uint16_t sq_size;
+  uint16_t sq_tail;
+  uint16_t sq_head; /* last SQ head reported by a completion */
+  volatile uint8_t *cq; /* cq_size x 16 bytes */
+  uint64_t cq_bus;
+  uint16_t cq_size;
+  uint16_t cq_head;
+  uint8_t phase;     /* phase of the current pass over the CQ: 1 on the first */
+  uint32_t addr_ext; /* bus address bits 63:40 of every buffer of this queue */
+};
+
+struct ers_desc {
+  uint8_t opcode; /* ERS_OP_* */
+  uint8_t copies; /* combine-and-decode: 2 or 3 */
+  uint8_t bitmap; /* erasure bitmap present */
+  uint8_t irq;    /* interrupt on completion */
+  uint8_t prof;
+  uint16_t count;
+  uint16_t tag;
+  uint64_t src[3]; /* bits 39:0 used */
+  uint64_t bmp;
+  uint64_t dst;
+};
+
+struct ers_cpl {
+  uint16_t tag;
+  uint8_t status; /* ERS_CPL_* */
+  uint8_t queue;
+  uint16_t sq_head;
+  uint16_t n_codewords;
+  uint32_t n_symbols;
+  uint16_t n_uncorrectable;
+  uint8_t resp;
+  uint8_t stream;
+  uint8_t write_side;
+  uint8_t phase;
+};
+
+struct ers_rec {
+  uint16_t cw_idx;
+  uint8_t n_errors;
+  uint8_t n_erasures;
+  uint8_t uncorrectable;
+  uint8_t reason; /* ERS_UNC_* */
+};
+
+struct ers_profile {
+  uint8_t field; /* ERS_FIELD_GF8 or ERS_FIELD_GF10 */
+  uint16_t n;
+  uint16_t k;
+  uint16_t fcr;
+  uint8_t punct;
+};
+
+enum {
+  ERS_OK = 0,
+  ERS_ERR_NODEV = -1,   /* ID or VERSION wrong */
+  ERS_ERR_TIMEOUT = -2, /* a profile stayed COMPUTING */
+  ERS_ERR_INVAL = -3,   /* argument out of range or profile refused */
+  ERS_ERR_FULL = -4     /* submission ring full */
+};
+
+int ers_init(struct ers_dev *dev, unsigned max_polls);
+int ers_profile_set(struct ers_dev *dev, unsigned p, const struct ers_profile *prof,
+                    unsigned max_polls);
+int ers_profile_wait(struct ers_dev *dev, unsigned p, unsigned max_polls);
+int ers_queue_setup(struct ers_dev *dev, unsigned q, struct ers_ring *ring, uint8_t weight,
+                    uint32_t coal);
+void ers_enable(struct ers_dev *dev, int on);
+int ers_submit(struct ers_dev *dev, unsigned q, struct ers_ring *ring,
+               const struct ers_desc *desc);
+int ers_poll(struct ers_dev *dev, unsigned q, struct ers_ring *ring, struct ers_cpl *out,
+             unsigned max);
+
+void ers_desc_pack(const struct ers_desc *desc, uint8_t out[ERS_DESC_BYTES]);
+void ers_cpl_unpack(const volatile uint8_t in[ERS_CPL_BYTES], struct ers_cpl *cpl);
+void ers_rec_unpack(const uint8_t in[ERS_REC_BYTES], struct ers_rec *rec);
+size_t ers_rec_offset(const struct ers_profile *prof, unsigned count);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* ERS_DRV_H */
