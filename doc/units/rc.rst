@@ -143,14 +143,17 @@ to the last output beat:
   (660 bytes per 33-beat codeword: input limited, 16 bytes per cycle);
 * three-copy RS(255,239), 64 codewords: 1024 output beats in 1024 cycles;
 * 32 one-codeword RS(255,239) decode jobs back to back at random source alignments: 512 output
-  beats in 535 cycles, which is the 536 input beats (16 or 17 per job): input limited, no idle
+  beats in 535 cycles, set by the 536 input beats (16 or 17 per job): input limited, no idle
   cycle between jobs.
 
 The same harness compares every output beat with the framing, gearbox, bitmap merge and vote
 computed from the memory formats in Python (random profiles of both fields with shortening,
 puncturing and one-beat codewords, random alignment of every stream, 70% source and sink duty,
-SLVERR beats and cut reads) in both shipped parameter sets. The latency figures above are from
-an earlier run of the harness and were not measured again.
+SLVERR beats and cut reads) in both shipped parameter sets. Latency from the handshake of a
+codeword's last input beat to its ``eof`` beat in the runs above (``P = 16``): 2 cycles on the
+single-copy path where the input sets the pace (RS(528,514), one-codeword jobs), 2 to 4 cycles
+where the output does and beats queue behind it (RS(255,239) decode and encode), 3 to 4 cycles
+for three copies.
 
 Timing: the read-out path is a register (``base``, ring slots) through a 4:1 slot select, a
 16:1 byte rotate, a 4:1 bit select, the field select and the lane mask into the output

@@ -72,10 +72,12 @@ PERF_TESTS = [
 def _benches(cfg, seed, perf):
     base = {"toplevel": "ers_top", "sources": [f"rtl/cfg/{cfg}.f"] + SVA, "seed": seed,
             "build": f"top_{cfg}"}
-    out = [dict(base, name=f"top_{cfg}_regs", module=REG_TESTS, timeout_s=900),
-           dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS, timeout_s=1500)]
+    # Wall-clock limits: the first bench of a build includes the Verilator build of ers_top
+    # (about six minutes for enterprise on a loaded two-core machine).
+    out = [dict(base, name=f"top_{cfg}_regs", module=REG_TESTS, timeout_s=1800),
+           dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS, timeout_s=2400)]
     if perf:
-        out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=900))
+        out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=1200))
     return out
 
 
