@@ -19,7 +19,7 @@ Missed targets
 --------------
 
 * RS(255,239) latency from a codeword's last data R handshake to the W handshake carrying its
-  first byte (target at most 48 cycles): 52 cycles for an isolated codeword and 72 for the worst
+  first byte (target at most 48 cycles): 53 cycles for an isolated codeword and 74 for the worst
   codeword of a 64-codeword job (``make test``, bench ``top_enterprise_perf``, test
   ``DecPerfTest``). Isolated: the packer's last beat reaches the syndrome input at +5 (budget
   3), the solver bank takes n-k+2 = 18 cycles (budget 16) and the output path from the buffer

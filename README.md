@@ -38,7 +38,7 @@ shipped GF(2^8) and GF(2^10) profiles from one queue and from several, with rand
 latency and backpressure, unaligned addresses, descriptor-check failures and reset under
 traffic; every destination byte, status record and completion entry is checked against the
 reference model (itself checked against reedsolo and galois). Erasure bitmaps, punctured codes,
-three-read combining, AXI error responses and queue abort are built in the RTL but not yet
+three-read combining, AXI error responses and queue abort are written in the RTL but not yet
 tested at the top level. `doc/known-issues.rst` lists every unbuilt feature, failing test and
 missed target.
 
@@ -47,8 +47,8 @@ Measured by `make test` (bench `top_enterprise_perf`), enterprise, RS(255,239):
 | figure | measured | requirement |
 |---|---|---|
 | decode input, 64 codewords, at most 8 errors each | 16.0 B/cycle, AXI read busy 100% | at least 14 B/cycle, 85% |
-| encode, 64 codewords | 15.95 B/cycle | at least 15 B/cycle |
-| last R to first W of a codeword, isolated / worst of 64 | 52 / 72 cycles | at most 48 (missed) |
+| encode, 64 codewords | 15.94 B/cycle | at least 15 B/cycle |
+| last R to first W of a codeword, isolated / worst of 64 | 53 / 74 cycles | at most 48 (missed) |
 
 Not measured yet: RS(528,514) decode rate, three-read combine rate, any clock frequency (no
 synthesis or layout target exists yet).
