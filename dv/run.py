@@ -21,6 +21,7 @@ import argparse
 import concurrent.futures
 import importlib.util
 import os
+import signal
 import subprocess
 import sys
 import threading
@@ -110,13 +111,18 @@ def run_bench(bench, build_root):
     if xml.exists():
         xml.unlink()
     cmd = [sys.executable, __file__, "--build", str(build_root), "--child", name]
+    # The child runs in a session of its own, so that a time-out ends the build or the
+    # simulator it started too, not only the child.
+    proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                            start_new_session=True)
     try:
-        proc = subprocess.run(cmd, capture_output=True, text=True,
-                              timeout=bench.get("timeout_s", 600))
+        out, err = proc.communicate(timeout=bench.get("timeout_s", 600))
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return [(name, False, "wall-clock time-out")]
     if proc.returncode != 0 and not xml.exists():
-        tail = (proc.stdout + proc.stderr).strip().splitlines()[-3:]
+        tail = (out + err).strip().splitlines()[-3:]
         return [(name, False, "bench did not run: " + " | ".join(tail))]
     return parse_results(name, xml)
 
