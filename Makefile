@@ -8,7 +8,7 @@ TOP := ers_top
 JOBS ?= 2
 SV_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: all lint test elab format venv clean
+.PHONY: all lint test elab formal format venv clean
 
 all: lint test elab
 
@@ -33,6 +33,25 @@ elab:
 	  echo "elab: $$c"; \
 	  yosys -q -l $(BUILD)/elab_$$c.log -c syn/elab.tcl -- $$c $(TOP); \
 	done
+
+# SymbiYosys proofs of the common control cells (dv/formal/*.sby; each task must end in PASS),
+# then the same properties as concurrent SVA in Verilator under random stimulus (tb_fv).
+FV_RTL := $(addprefix rtl/common/,ers_fifo.sv ers_skid.sv ers_rr_arb.sv ers_wrr_arb.sv)
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for s in dv/formal/*.sby; do \
+	  n=$$(basename $$s .sby); echo "formal: $$n"; \
+	  (cd dv/formal && sby -f --prefix $(abspath $(BUILD))/formal/$$n $$n.sby) \
+	    > $(BUILD)/formal/$$n.log 2>&1 \
+	    || { grep -h DONE $(BUILD)/formal/$$n.log; echo "formal: $$n not proved"; exit 1; }; \
+	  grep -h DONE $(BUILD)/formal/$$n.log; \
+	done
+	@echo "formal: the same properties in Verilator"
+	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_fv \
+	  -Mdir $(BUILD)/formal/sim $(FV_RTL) $(sort $(wildcard dv/formal/*.sv)) > $(BUILD)/formal/sim.log 2>&1
+	@$(BUILD)/formal/sim/Vtb_fv | tee $(BUILD)/formal/sim_run.log | grep -q "^tb_fv: [0-9]* cycles" \
+	  || { tail -5 $(BUILD)/formal/sim_run.log; echo "formal: simulation of the properties failed"; exit 1; }
+	@echo "formal: all proofs passed, properties hold in simulation"
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/requirements.txt
