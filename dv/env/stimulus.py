@@ -67,3 +67,158 @@ def encode_job(env, q, tag, prof_idx, count, src_misalign=None, dst_misalign=Non
     job.src = src
     job.dst = dst
     return job
+
+
+# ------------------------------------------------------------------------------------------
+# errors and erasures, combine-and-decode
+# ------------------------------------------------------------------------------------------
+from model.top_model import (OP_COMBINE, Profile, expect_combine_job,  # noqa: E402
+                             pack_bitmap)
+
+
+def errata(rng, prof, v, e, erase_correct=0, keep=()):
+    """A codeword's errata: v errors (value changed, not flagged) and e bitmap erasures
+    (flagged; all but `erase_correct` of them also changed), at distinct random stored
+    positions outside `keep`. Returns (changed positions, flagged positions)."""
+    keep = set(keep)
+    free = [s for s in range(prof.stored) if s not in keep]
+    pos = rng.sample(free, v + e)
+    flagged = sorted(pos[v:])
+    changed = sorted(pos[:v] + flagged[erase_correct:])
+    return changed, flagged
+
+
+def decode_job_era(env, q, tag, prof_idx, cases, src_misalign=None, dst_misalign=None,
+                   bmp_misalign=None, bitmap=True):
+    """A decode job with an erasure bitmap: cases[c] = (changed, flagged) stored positions of
+    codeword c; changed is a list (each symbol gets a random non-zero error value) or a dict
+    {stored position: XOR value}."""
+    rng = env.rng
+    prof = env.profiles[prof_idx]
+    code = RsCode(prof)
+    received, flags = [], []
+    for changed, flagged in cases:
+        msg = [rng.randrange(1 << prof.m) for _ in range(prof.k)]
+        tx = code.transmitted(code.encode(msg))
+        if isinstance(changed, dict):
+            received.append([x ^ changed.get(s, 0) for s, x in enumerate(tx)])
+        else:
+            received.append(corrupt(rng, tx, changed, prof.m))
+        fl = [False] * prof.stored
+        for s in flagged:
+            fl[s] = True
+        flags.append(fl)
+    count = len(cases)
+    cwb = prof.cw_bytes
+    src = env.memmap.data(count * cwb, f"job 0x{tag:04x} src", src_misalign)
+    dst = env.memmap.data(roundup16(count * cwb) + 8 * count, f"job 0x{tag:04x} dst+records",
+                          dst_misalign)
+    env.sb.host_write(src, b"".join(pack_symbols(rx, prof.m) for rx in received))
+    ext = env.addr_ext.get(q, 0) << 40
+    desc = Descriptor(OP_DECODE, prof_idx, count, tag, src0=src | ext, dst=dst | ext)
+    if bitmap:
+        bmp = env.memmap.data(count * prof.bmp_bytes, f"job 0x{tag:04x} bitmap", bmp_misalign)
+        env.sb.host_write(bmp, b"".join(pack_bitmap(fl) for fl in flags))
+        desc.bitmap = True
+        desc.bmp = bmp | ext
+    job = expect_decode_job(q, tag, desc, prof, received, flags if bitmap else None)
+    job.injected = [sorted(set(ch) | set(fl)) for ch, fl in cases]
+    job.src, job.dst = src, dst
+    return job
+
+
+def combine_job(env, q, tag, prof_idx, copies, bitmaps=None, misalign=(None, None, None),
+                dst_misalign=None, bmp_misalign=None):
+    """A combine-and-decode job: copies[c] = list of 2 or 3 dicts {stored position: XOR value}
+    (each copy's changes from codeword c as transmitted; the same number of copies in every
+    codeword); bitmaps[c] = flagged stored positions of codeword c, or bitmaps None (no
+    bitmap). misalign: the byte offset of each copy's buffer (None: random)."""
+    rng = env.rng
+    prof = env.profiles[prof_idx]
+    code = RsCode(prof)
+    n_copies = len(copies[0])
+    if any(len(c) != n_copies for c in copies) or n_copies not in (2, 3):
+        raise ValueError("2 or 3 copies in every codeword")
+    count = len(copies)
+    per_cw, flags = [], []
+    for c in range(count):
+        msg = [rng.randrange(1 << prof.m) for _ in range(prof.k)]
+        tx = code.transmitted(code.encode(msg))
+        cps = []
+        for change in copies[c]:
+            rx = list(tx)
+            for s, x in change.items():
+                rx[s] ^= x
+            cps.append(rx)
+        per_cw.append(cps)
+        if bitmaps is not None:
+            fl = [False] * prof.stored
+            for s in bitmaps[c]:
+                fl[s] = True
+            flags.append(fl)
+    cwb = prof.cw_bytes
+    ext = env.addr_ext.get(q, 0) << 40
+    srcs = []
+    for i in range(n_copies):
+        a = env.memmap.data(count * cwb, f"job 0x{tag:04x} copy {i}", misalign[i])
+        env.sb.host_write(a, b"".join(pack_symbols(cps[i], prof.m) for cps in per_cw))
+        srcs.append(a)
+    dst = env.memmap.data(roundup16(count * cwb) + 8 * count, f"job 0x{tag:04x} dst+records",
+                          dst_misalign)
+    desc = Descriptor(OP_COMBINE, prof_idx, count, tag, src0=srcs[0] | ext,
+                      src1=srcs[1] | ext, src2=(srcs[2] | ext) if n_copies == 3 else 0,
+                      dst=dst | ext, copies=n_copies)
+    if bitmaps is not None:
+        bmp = env.memmap.data(count * prof.bmp_bytes, f"job 0x{tag:04x} bitmap", bmp_misalign)
+        env.sb.host_write(bmp, b"".join(pack_bitmap(fl) for fl in flags))
+        desc.bitmap = True
+        desc.bmp = bmp | ext
+    job = expect_combine_job(q, tag, desc, prof, per_cw, flags if bitmaps is not None else None)
+    job.injected = [sorted({s for ch in cps for s in ch}) for cps in copies]
+    job.src, job.srcs, job.dst = srcs[0], srcs, dst
+    return job
+
+
+def full_code_word(prof, support, rng):
+    """A codeword of the full-length code of the profile (n = 2^m-1, the same n-k and first
+    consecutive root) that is non-zero exactly at `support`, n-k+1 positions (degrees): one
+    support position gets a random non-zero value and the other n-k are filled in by
+    erasure-only decoding in the model (checked against reedsolo and galois). Returns {degree:
+    value}."""
+    full = Profile(prof.field, (1 << prof.m) - 1, (1 << prof.m) - 1 - prof.nk, prof.fcr)
+    if len(set(support)) != prof.nk + 1:
+        raise ValueError("support of n-k+1 positions")
+    big_n = full.n
+    first, rest = support[0], support[1:]
+    word = [0] * big_n
+    word[big_n - 1 - first] = rng.randrange(1, 1 << prof.m)
+    flags = [False] * big_n
+    for i in rest:
+        flags[big_n - 1 - i] = True
+    res = RsCode(full).decode(word, flags)
+    if not res.ok:
+        raise RuntimeError("erasure-only decoding of n-k erasures failed in the model")
+    out = {big_n - 1 - s: x for s, x in enumerate(res.out) if x}
+    if sorted(out) != sorted(support):
+        raise RuntimeError("the full-length word is not of minimum weight")
+    return out
+
+
+def near_miss(prof, rng, region):
+    """Received-word changes (a dict {stored position: XOR value} for decode_job_era) of a
+    codeword c such that c is outside the decoding radius and a codeword w of the full-length
+    code is within it, w differing from c at every punctured position and at one position of
+    `region` ("shortened": a degree in [n, 2^m-1), so the locator has a root outside the
+    shortened length and the codeword is uncorrectable; "punctured": only the punctured and
+    stored positions, so the decoder corrects to w)."""
+    p, nk, n = prof.punct, prof.nk, prof.n
+    punct = list(range(p))
+    if region == "shortened":
+        extra = [rng.randrange(n, (1 << prof.m) - 1)]
+    else:
+        extra = []
+    stored = rng.sample(range(p, n), nk + 1 - p - len(extra))
+    w = full_code_word(prof, extra + punct + stored, rng)
+    # Changes on a set A of the stored support: c is 2|A|+p > n-k away, w within the radius.
+    a = (nk + 3 - p) // 2  # ceil((n-k-p+2)/2)
+    return {n - 1 - i: w[i] for i in stored[:a]}

@@ -717,3 +717,48 @@ def wrr_share(weights, backlogged):
     work: proportional to the weights (a weight register of 0 counts as 1 is not assumed)."""
     total = sum(weights[q] for q in backlogged)
     return {q: (weights[q] / total if total else 0.0) for q in backlogged}
+
+
+# ------------------------------------------------------------------------------------------
+# combine-and-decode
+# ------------------------------------------------------------------------------------------
+def vote_copies(copies):
+    """The combiner's per-symbol vote over 2 or 3 received copies (lists of n-p stored symbols),
+    as the read combiner's chapter specifies: with three copies the majority symbol where two
+    agree, and where no two agree an erasure carrying copy 0's symbol; with two copies a
+    disagreement is an erasure carrying copy 0's symbol. Returns (symbols, erasure flags)."""
+    if len(copies) not in (2, 3) or len({len(c) for c in copies}) != 1:
+        raise ValueError("2 or 3 copies of one length")
+    out, era = [], []
+    for syms in zip(*copies):
+        a = syms[0]
+        if len(syms) == 2:
+            out.append(a)
+            era.append(syms[1] != a)
+        elif a in syms[1:]:
+            out.append(a)
+            era.append(False)
+        elif syms[1] == syms[2]:
+            out.append(syms[1])
+            era.append(False)
+        else:
+            out.append(a)
+            era.append(True)
+    return out, era
+
+
+def expect_combine_job(queue, tag, desc, prof, copies, bitmaps=None):
+    """copies: per codeword, the list of 2 or 3 received copies; bitmaps: per codeword the
+    bitmap's erasure flags (or None). The voted word, with the disagreement erasures OR the
+    bitmap, is decoded as a decode job's codeword (punctured parity adds its erasures)."""
+    voted, flags = [], []
+    for c, cps in enumerate(copies):
+        syms, era = vote_copies(cps)
+        if bitmaps:
+            era = [a or b for a, b in zip(era, bitmaps[c])]
+        voted.append(syms)
+        flags.append(era)
+    job = expect_decode_job(queue, tag, desc, prof, voted, flags)
+    job.voted = voted
+    job.flags = flags
+    return job

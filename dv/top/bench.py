@@ -68,6 +68,15 @@ PERF_TESTS = [
     "tests.test_dec_perf",
 ]
 
+# Errors and erasures, puncturing, combine-and-decode, GF(2^10), paired solvers and random
+# profiles: the <cfg>_decode bench on each build; their decode targets in <cfg>_perf.
+DECODE_TESTS = [
+    "tests.test_dec_erasures",
+]
+DEC_PERF_TESTS = [
+]
+PERF_TESTS = PERF_TESTS + DEC_PERF_TESTS
+
 
 def _benches(cfg, seed, perf):
     base = {"toplevel": "ers_top", "sources": [f"rtl/cfg/{cfg}.f"] + SVA, "seed": seed,
@@ -95,3 +104,8 @@ BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + [
         "timeout_s": 600,
     },
 ]
+
+# The <cfg>_decode benches, after the other benches of their build.
+BENCHES += [dict(b, name=b["name"].replace("_traffic", "_decode"), module=DECODE_TESTS,
+                 timeout_s=3000)
+            for b in list(BENCHES) if b["name"].endswith("_traffic")]
