@@ -72,6 +72,7 @@ PERF_TESTS = [
 # profiles: the <cfg>_decode bench on each build; their decode targets in <cfg>_perf.
 DECODE_TESTS = [
     "tests.test_dec_erasures",
+    "tests.test_dec_puncture",
 ]
 DEC_PERF_TESTS = [
 ]
