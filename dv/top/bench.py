@@ -73,6 +73,7 @@ PERF_TESTS = [
 DECODE_TESTS = [
     "tests.test_dec_erasures",
     "tests.test_dec_puncture",
+    "tests.test_dec_combine",
 ]
 DEC_PERF_TESTS = [
 ]
