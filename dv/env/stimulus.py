@@ -222,3 +222,45 @@ def near_miss(prof, rng, region):
     # Changes on a set A of the stored support: c is 2|A|+p > n-k away, w within the radius.
     a = (nk + 3 - p) // 2  # ceil((n-k-p+2)/2)
     return {n - 1 - i: w[i] for i in stored[:a]}
+
+
+def three_copies(rng, prof, one_wrong, two_agree, all_differ, zero_right=0):
+    """Changes of three copies: `one_wrong` positions wrong in one copy (outvoted),
+    `two_agree` positions with the same wrong value in two copies, `all_differ` positions
+    where no two copies agree (copy 0 right at the first `zero_right` of them)."""
+    m = prof.m
+    pos = rng.sample(range(prof.stored), one_wrong + two_agree + all_differ)
+    cps = [{}, {}, {}]
+    for s in pos[:one_wrong]:
+        cps[rng.randrange(3)][s] = rng.randrange(1, 1 << m)
+    for s in pos[one_wrong:one_wrong + two_agree]:
+        x = rng.randrange(1, 1 << m)
+        for c in rng.sample(range(3), 2):
+            cps[c][s] = x
+    for i, s in enumerate(pos[one_wrong + two_agree:]):
+        vals = rng.sample(range(1, 1 << m), 3)
+        if i < zero_right:
+            vals[0] = 0
+        for c in range(3):
+            if vals[c]:
+                cps[c][s] = vals[c]
+    return cps
+
+
+def two_copies(rng, prof, differ, both_wrong):
+    """Changes of two copies: `differ` positions where they disagree (either one wrong, or
+    both with different values), `both_wrong` positions with the same wrong value in both."""
+    m = prof.m
+    pos = rng.sample(range(prof.stored), differ + both_wrong)
+    cps = [{}, {}]
+    for s in pos[:differ]:
+        kind = rng.randrange(3)
+        x, y = rng.sample(range(1, 1 << m), 2)
+        if kind != 1:
+            cps[0][s] = x
+        if kind != 0:
+            cps[1][s] = y
+    for s in pos[differ:]:
+        x = rng.randrange(1, 1 << m)
+        cps[0][s] = cps[1][s] = x
+    return cps

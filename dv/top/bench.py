@@ -74,6 +74,8 @@ DECODE_TESTS = [
     "tests.test_dec_erasures",
     "tests.test_dec_puncture",
     "tests.test_dec_combine",
+    "tests.test_gf10_profiles",
+    "tests.test_dec_paired_solvers",
 ]
 DEC_PERF_TESTS = [
 ]
