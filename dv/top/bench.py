@@ -76,8 +76,11 @@ DECODE_TESTS = [
     "tests.test_dec_combine",
     "tests.test_gf10_profiles",
     "tests.test_dec_paired_solvers",
+    "tests.test_random_profiles",
 ]
 DEC_PERF_TESTS = [
+    "tests.test_dec_perf_gf10",
+    "tests.test_combine_perf",
 ]
 PERF_TESTS = PERF_TESTS + DEC_PERF_TESTS
 
