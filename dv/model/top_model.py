@@ -624,6 +624,11 @@ class JobExpect:
         return b"".join(r.pack() for r in self.records)
 
 
+# The erasure count of a codeword saturates at 2^CNT_W-1 = 63 (the erasure unit's chapter:
+# the count runs on past n-k, saturating, for the overflow decision and the record).
+ERA_COUNT_MAX = (1 << PKGC["CNT_W"]) - 1
+
+
 def expect_decode_job(queue, tag, desc, prof, received, erasures=None):
     """received: list of n-p symbol lists per codeword; erasures: list of flag lists."""
     code = RsCode(prof)
@@ -635,7 +640,8 @@ def expect_decode_job(queue, tag, desc, prof, received, erasures=None):
         job.results.append(res)
         out += pack_symbols(res.out, prof.m)
         rec = StatusRecord(cw_idx=c, n_errors=res.n_err if res.ok else 0,
-                           n_erasures=res.n_era, uncorrectable=int(not res.ok),
+                           n_erasures=min(res.n_era, ERA_COUNT_MAX),
+                           uncorrectable=int(not res.ok),
                            reason=res.reason)
         job.records.append(rec)
         if res.ok:

@@ -2,8 +2,8 @@
 enterprise RS(255,239) and RS(528,514)), every codeword's result from the model: random e
 erasures with random v errors (2v+e <= n-k), 2v+e exactly n-k and n-k+1, erasures at the first
 and the last transmitted symbol, erasures flagged on symbols that are correct, e = n-k, and
-erasure overflow (e > n-k, up to 60: the codeword written unmodified, reason 1 in its
-record). Bitmaps and data at random and odd byte offsets, random memory latency and
+erasure overflow (e > n-k: the codeword written unmodified, reason 1 in its record;
+e = 100 and every symbol erased, where the record's erasure count saturates at 63). Bitmaps and data at random and odd byte offsets, random memory latency and
 backpressure."""
 
 import pyuvm
@@ -33,6 +33,8 @@ def erasure_cases(rng, prof):
     cases.append(errata(rng, prof, 0, nk, erase_correct=0))
     cases.append(errata(rng, prof, 1, nk + 1))  # overflow
     cases.append(errata(rng, prof, 0, rng.randint(nk + 2, min(60, prof.stored))))
+    cases.append(errata(rng, prof, 2, 100, erase_correct=10))  # past the count's range
+    cases.append(errata(rng, prof, 0, prof.stored))  # every symbol erased
     return cases
 
 
