@@ -6,14 +6,16 @@ alone, with errors, with errors and bitmap erasures at exactly 2v+e = n-k and n-
 erasures up to e = n-k and one more (overflow); a received word within the radius of a
 codeword that differs from the sent one in the punctured positions (the decoder corrects to
 it) and one whose nearest full-length codeword differs in the shortened region (a locator root
-outside the shortened length: uncorrectable). Expected codewords, corrections and records from
-the model."""
+outside the shortened length: uncorrectable); combine-and-decode of three copies (with a
+bitmap) and two copies on both profiles, the disagreements adding to the punctured erasures.
+Expected codewords, corrections and records from the model."""
 
 import pyuvm
 
 from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, ENCODE_UNITS, require_units
-from env.stimulus import decode_job, decode_job_era, encode_job, errata, near_miss
+from env.stimulus import (combine_job, decode_job, decode_job_era, encode_job, errata, near_miss,
+                          three_copies, two_copies)
 from model.top_model import Profile
 
 PROFILES = {
@@ -64,6 +66,14 @@ class DecPunctureTest(ErsBaseTest):
                      decode_job_era(env, 0, tag + 1, idx, cases, 1, 6, 5),
                      decode_job(env, 0, tag + 2, idx, [0, (prof.nk - prof.punct) // 2,
                                                       (prof.nk - prof.punct) // 2 + 1], 0, 3)]
+            room = prof.nk - prof.punct
+            jobs.append(combine_job(env, 0, tag + 3, idx,
+                                    [three_copies(rng, prof, 12, 1, room - 3),
+                                     three_copies(rng, prof, 6, room // 2, 0)],
+                                    [rng.sample(range(prof.stored), 1), []], (2, 9, 0), 7, 4))
+            jobs.append(combine_job(env, 0, tag + 4, idx,
+                                    [two_copies(rng, prof, room, 0),
+                                     two_copies(rng, prof, room - 1, 1)], None, (0, 13, None)))
             tag += 0x10
         for j in jobs:
             if j.results:
