@@ -3,8 +3,9 @@ enterprise RS(255,239) and RS(528,514)), every codeword's result from the model:
 erasures with random v errors (2v+e <= n-k), 2v+e exactly n-k and n-k+1, erasures at the first
 and the last transmitted symbol, erasures flagged on symbols that are correct, e = n-k, and
 erasure overflow (e > n-k: the codeword written unmodified, reason 1 in its record;
-e = 100 and every symbol erased, where the record's erasure count saturates at 63). Bitmaps and data at random and odd byte offsets, random memory latency and
-backpressure."""
+e = 100 and every symbol erased, where the record's erasure count saturates at 63); a job of
+32 codewords with random e (0..n-k+2) and v (up to one past the radius). Bitmaps and data at
+random and odd byte offsets, random memory latency and backpressure."""
 
 import pyuvm
 
@@ -56,6 +57,12 @@ class DecErasuresTest(ErsBaseTest):
                 decode_job_era(env, 0, 0xE01, 0, cases[half:], 5, 11, 3),
                 decode_job_era(env, 0, 0xE02, 0, [errata(rng, p0, 1, p0.nk - 2)], None, None,
                                None)]
+        rand = []
+        for _ in range(32):  # random e and v, a few past the radius
+            e = rng.randint(0, p0.nk + 2)
+            rand.append(errata(rng, p0, rng.randint(0, max(0, p0.nk + 1 - e) // 2), e,
+                               erase_correct=rng.randint(0, e // 4)))
+        jobs.append(decode_job_era(env, 0, 0xE04, 0, rand))
         p1 = env.profiles[1]
         g10 = [errata(rng, p1, 1, p1.nk - 2, keep=(0,)), errata(rng, p1, 0, p1.nk),
                errata(rng, p1, 1, p1.nk - 1), errata(rng, p1, 0, p1.nk + 1)]
