@@ -3,11 +3,13 @@ RS(528,514), boot RS(528,520)) decoding with an erasure bitmap, and two random G
 profiles with odd n-k, shortened (n < 1023) and punctured (p >= 1), random first consecutive
 root, written through the profile registers (enterprise profiles 4 and 5; boot profile 0
 rewritten, then profile 1 once its jobs are done), each with encode jobs and decode jobs
-(errors, bitmap erasures and punctured parity up to 2v+e = n-k, one past it, overflow). Every
-job's bytes and records from the model, checked against reedsolo and galois.ReedSolomon."""
+(errors, bitmap erasures and punctured parity up to 2v+e = n-k, one past it, overflow), with
+read bursts returned out of order between IDs. Every job's bytes and records from the model,
+checked against reedsolo and galois.ReedSolomon."""
 
 import pyuvm
 
+from env.axi_reorder import ReorderReads
 from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, ENCODE_UNITS, require_units
 from env.stimulus import decode_job_era, encode_job, errata
@@ -41,8 +43,9 @@ class Gf10ProfilesTest(ErsBaseTest):
         require_units(*sorted(set(DECODE_UNITS + ENCODE_UNITS)))
         env = self.env
         rng = env.rng
+        ReorderReads(env.mem, env.dut.core_clk, env.clk.core_ps, env.seed ^ 0x0DE)
         await self.bring_up()
-        env.mem.set_stalls(prob=0.1, max_run=4)
+        env.mem.set_stalls(prob=0.1, max_run=4, channels=("r", "w", "aw", "b"))
         t_max = env.params["T_MAX"]
         boot = env.params["N_PROFILES"] < 6
         # Short codes in boot (4 symbols a cycle) and enterprise alike: the simulation time

@@ -4,10 +4,12 @@ punctured parity count p (0..n-k-1), with the edges k = 1, n-k = 2 and n = 2^m-1
 p = n-k-1 among them. Enterprise: six profiles in profiles 2..7 at once; boot: three rounds
 of two profiles rewritten into profiles 0 and 1. On each: an encode job of two codewords and a
 decode job of four codewords with an erasure bitmap (random errors and erasures within the
-radius, one codeword at 2v+e = n-k and one past it). Every job from the model."""
+radius, one codeword at 2v+e = n-k and one past it). Read bursts return out of order between
+IDs (bitmap and data streams). Every job from the model."""
 
 import pyuvm
 
+from env.axi_reorder import ReorderReads
 from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, ENCODE_UNITS, require_units
 from env.stimulus import decode_job_era, encode_job, errata
@@ -53,8 +55,9 @@ class RandomProfilesTest(ErsBaseTest):
         require_units(*sorted(set(DECODE_UNITS + ENCODE_UNITS)))
         env = self.env
         rng = env.rng
+        ReorderReads(env.mem, env.dut.core_clk, env.clk.core_ps, env.seed ^ 0x0DE)
         await self.bring_up()
-        env.mem.set_stalls(prob=0.1, max_run=4)
+        env.mem.set_stalls(prob=0.1, max_run=4, channels=("r", "w", "aw", "b"))
         t_max = env.params["T_MAX"]
         kinds = ["k1", "nk2", "nmax", None, None, None]
         profs = [random_profile(rng, t_max, k) for k in kinds]
