@@ -84,12 +84,22 @@ bits      field            meaning
 63:48     n_codewords      codewords processed
 95:64     n_symbols        symbols corrected (errors and erasures of correctable codewords)
 111:96    n_uncorrectable  uncorrectable codewords
-113:112   resp             AXI response of the failing transfer (error status only)
-116:114   stream           read stream of the failing transfer: 0 descriptor, 1 bitmap,
-                           2-4 copy 0-2
-117       write            the failing transfer was a write
+113:112   resp             AXI response of the failing transfer, 2 SLVERR or 3 DECERR
+                           (read error and write error status only, else 0)
+116:114   stream           read error: read stream of the failing transfer, 0 descriptor,
+                           1 bitmap, 2-4 copy 0-2; write error: write channel, 0 codeword
+                           data, 1 status records (else 0)
+117       write            the failing transfer was a write (write error status)
 127       phase            phase bit
 ========  ===============  ==========================================================
 
 Uncorrectable codewords do not make a job fail: the job completes with status OK and counts
 them.
+
+For every status other than OK the counts (``n_codewords``, ``n_symbols``, ``n_uncorrectable``)
+are zero, and the job's destination holds undefined data. The first error of a job names it: a
+job whose read or write failed before its queue was aborted completes with the error, one
+aborted first completes as aborted (``resp``, ``stream`` and ``write`` zero). A failed
+descriptor fetch completes with status 5, stream 0 and tag 0 (its tag could not be read). A
+completion entry's own write error cannot be reported in that entry: it puts the queue in its
+CQ error state (queue manager chapter, "Errors and abort").

@@ -48,10 +48,13 @@ offset ``0x3C`` or not 32-bit aligned answers ``err``. Byte strobes apply to eve
   write is ignored.
 * ``Q_CTRL``: bit 0 enable; writing bit 1 starts an abort and clears the enable (a write with
   both bits set aborts). The abort bit is self-clearing and reads 0; the abort's end shows in
-  ``Q_STATUS``. An abort write while the queue is still aborting starts nothing new.
+  ``Q_STATUS``. An abort write while the queue is still aborting starts nothing new. While
+  ``Q_STATUS.CQ_ERROR`` is set the enable is held clear: a write of bit 0 is answered OKAY and
+  not taken.
 * ``Q_STATUS``: bit 0 active, the queue holds accepted work (a descriptor prefetched or being
-  fetched, a job in flight or a completion entry not yet landed); bit 1 abort done, cleared by
-  writing 1 (under its byte strobe); a set wins over a clear in one cycle.
+  fetched, a job in flight or a completion entry not yet landed); bit 1 abort done; bit 2
+  CQ error (see "Errors and abort"). Bits 1 and 2 are cleared by writing 1 (under byte strobe
+  0); a set wins over a clear in one cycle.
 * ``WEIGHT`` (reset 1; 0 counts as 1), ``ADDR_EXT`` (bits 63:40 of the five descriptor
   addresses, sampled at the dispatch grant), ``COAL`` (bits 7:0 count, 31:16 timeout).
 
@@ -95,8 +98,9 @@ D0          ``ers_wrr_arb`` over the eligible queues; the grant pops the queue's
             prefetch entry (RAM read), takes the lowest free slot, reserves the next CQ
             entry (index and phase kept in the slot)
 D1          the RAM read data, valid in D1, are captured into the D2 register
-D2          checks; a profile in ``PS_COMPUTING`` holds D2; result to the job table; a
-            passing job raises ``prof_lock.acq`` and writes its command header
+D2          checks; a job whose profile is in ``PS_COMPUTING`` is returned (below);
+            otherwise the result goes to the job table, and a passing job raises
+            ``prof_lock.acq`` and writes its command header
 D3, D4      ``count x cw_bytes`` and ``count x msg_bytes`` (encode) or ``count x
             bmp_bytes`` (bitmap): two 8 x 11 partial products, then their sum
 D5          ``roundup16(count x cw_bytes)``
@@ -114,8 +118,19 @@ the registered eligibility always reflects the previous grant: one dispatch ever
 (one-codeword jobs need one per 16). The weighted round-robin gives a queue up to ``WEIGHT``
 consecutive grants while it stays eligible. D1 is the capture stage of the dispatch path: the
 checks start from a flop next to them, not from the RAM macro's output and its clock-to-output
-delay. A job held in D2 by a computing profile holds the whole dispatcher: no queue dispatches until
-the profile is valid (or the queue is aborted).
+delay.
+
+Profile wait. A job whose profile is in ``PS_COMPUTING`` at D2 (and that passes the checks
+before the profile check) is returned in that cycle: the prefetch entry goes back to the head
+of its queue (its read pointer steps back, its count up), the slot is freed, and the queue's
+reservation pointer and phase are restored (no grant came between, since D0 waits for D1 and
+D2). The queue is then left out of the eligibility (registered) until the profile leaves
+``PS_COMPUTING``; the next cycle D0 may grant another queue, so a computing profile costs its
+own queue only, and the dispatcher three cycles. An aborting queue is eligible regardless (its
+job completes as aborted without looking at the profile). The popped entry counts as held for
+the refill arithmetic while it is in D1 or D2 (``pop_pend``), so a refill never reuses the entry
+a return puts back. Jobs of the same queue stay in submission order: none is dispatched past
+the returned one.
 
 Checks, in priority order: failed fetch (``CPL_READ_ERROR``, stream ``RS_DESC``, the fetch's
 response, tag 0), queue aborting or slot marked aborted (``CPL_ABORTED``), opcode not encode,
@@ -187,8 +202,9 @@ advances the CQ tail of the oldest entry's queue. Then, if the descriptor asked 
 (descriptor bit 7; a failed fetch counts as asking), the entry counts toward the queue's
 coalescing: ``cq_event[q]`` pulses when ``max(COUNT, 1)`` entries are pending or, with fewer,
 ``TIMEOUT`` cycles after the first pending one landed (``TIMEOUT = 0``: at once). ``err_job``
-pulses when an entry with an error status lands, or when an entry's own write had an error
-response (it still counts as written).
+pulses when an entry with an error status lands, when an entry's own write had an error
+response (it still counts as written, and its queue enters the CQ error state), and when a
+queue's abort is done.
 
 The entry (``CPL_*`` positions of ``ers_pkg``): tag, status, queue, SQ head after the
 descriptor's acceptance, codewords processed, symbols corrected, uncorrectable codewords,
@@ -199,36 +215,62 @@ first pass over the ring.
 Errors and abort
 ----------------
 
-Built:
-
 * Per slot, the job table keeps the failed and aborted flags, the first error (status,
   response, stream or channel, write flag) and the read and write commands outstanding; every
   command of a job gets its completion whatever happens to the job, so a slot is freed only
-  when none is outstanding.
+  when none is outstanding. A job's completion entry is therefore written only after every
+  B response of its data and status writes and the end of every read it issued.
 * ``rddone`` with SLVERR or DECERR marks the slot failed (``jobstat.failed``) and, if its
   status is still OK, records ``CPL_READ_ERROR`` with the response and the stream; ``wrdone``
   likewise records ``CPL_WRITE_ERROR`` with the channel and the write flag. The first error or
-  abort of a job wins; read before write before abort in one cycle.
-* Failed descriptor fetches and commands cut short, as above.
-* Queue abort: the abort stops fetching at once (commands already taken are completed and
-  their descriptors accepted); every busy slot of the queue that is not finished is marked
-  failed and aborted and completes as ``CPL_ABORTED`` when its outstanding commands, its
-  ``out_done`` and its last record have come, that is after its traffic has drained and its
-  codewords have left the pipeline; prefetched descriptors of the queue are dispatched as jobs
-  without traffic and complete as ``CPL_ABORTED``; jobs already finished keep their status.
-  When nothing accepted is left of the queue (no prefetched or in-flight descriptor, every
-  reserved CQ entry landed) abort done is set and the abort bit clears. Descriptors not yet
-  fetched stay in the ring; the queue stays disabled until software enables it again.
+  abort of a job wins; read before write before abort in one cycle. The read engine does not
+  wait for ``rddone``: it stops the job's bursts from the cycle after the first data beat with
+  an error response, and the write engine from the cycle after a data or status burst's B
+response with an error (data mover chapter), so an error in mid-command cuts the job at once.
+* Failed descriptor fetches and commands cut short, as above: the descriptor is accepted and
+  completes as ``CPL_READ_ERROR``, stream ``RS_DESC``, tag 0; the queue keeps running.
+* Once a job has passed its checks all its commands are issued, even if it fails or is aborted
+  meanwhile; the data mover turns those of a failed slot into no traffic (no burst is issued,
+  a dummy entry or a marker closes the command). No command is withdrawn.
+
+Queue abort. Writing ``Q_CTRL.ABORT`` stops the queue's fetch at once (commands already taken
+complete and their descriptors are accepted) and its dispatch at the next grant; other queues
+are not touched. Every busy slot of the queue that is not finished is marked failed and
+aborted in the cycle after the write, and the data path cuts it short: the read engine issues
+none of its remaining bursts and drains the outstanding ones into the reorder buffer, the symbol
+packer completes a codeword in progress with dummy beats and marks the job's codewords
+``discard``, codewords already past the packer are released without a data write (the write
+engine issues no further burst for a failed slot; bursts whose AW is sent complete with
+``WSTRB = 0`` where their data are gone), and the solver rotation and the buffer's in-order
+release are untouched because every codeword still passes every stage. Such a job completes as
+``CPL_ABORTED`` when its outstanding commands, ``out_done`` and its last record have come.
+Prefetched descriptors of the queue are dispatched as jobs without traffic and complete as
+``CPL_ABORTED``; jobs already finished keep their status. When nothing accepted is left of the
+queue (no prefetched or in-flight descriptor, every reserved CQ entry landed) abort done is set,
+the abort bit clears and ``err_job`` pulses (ERR_CAUSE.JOB and the error interrupt). Descriptors
+not yet fetched stay in the ring; the queue stays disabled until software enables it again, and
+then runs normally from the SQ head.
+
+CQ full during an abort. No completion is dropped or overwritten: each aborted job writes its
+entry in its CQ slot. Jobs in flight hold their CQ reservation from the grant, so their entries
+are written whatever the CQ occupancy. A prefetched descriptor (at most ``PF_DEPTH`` = 4 per
+queue) is dispatched only with a CQ credit, so with a full CQ the abort waits: ``ACTIVE`` stays
+set and ``ABORT_DONE`` clear until software has consumed enough entries (``CQ_HEAD``) for the
+remaining ones. Software that aborts a queue must keep consuming its CQ; at most ``N_JOBS +
+PF_DEPTH`` entries follow the abort write. The ring registers stay refused until the abort is
+done.
+
+Completion entry write error. A completion entry whose own write answers SLVERR or DECERR
+still counts as written (the CQ tail advances, so the ring's indices stay consistent with the
+reservations), but the entry may be missing in memory. The queue then enters the CQ error
+state: ``Q_STATUS.CQ_ERROR`` is set, ``Q_CTRL.ENABLE`` is cleared and held clear (no fetch, no
+dispatch; jobs already dispatched complete and their entries are written), and ``err_job``
+pulses (ERR_CAUSE.JOB, error interrupt). Software reads ``CQ_TAIL`` to find the entries that
+landed, and clears ``CQ_ERROR`` (W1C) before it enables the queue again; to give up on the
+queue it aborts it or disables it and reconfigures the rings once ``ACTIVE`` is clear.
 
 Not built, or limited:
 
-* An abort needs CQ space for the completions it produces (software must keep consuming), and
-  it does not cut the wait of a job that already has traffic: such a job completes when the
-  data mover and the datapath have drained it.
-* A job that fails or is aborted after its checks still has all its commands issued; the data
-  mover turns them into no traffic (``jobstat.failed``). No command is withdrawn.
-* A completion entry whose own write answers SLVERR or DECERR counts as written: the CQ tail
-  advances and ``err_job`` pulses, but the entry may be missing in memory. Nothing retries it.
 * The cut-short path of the descriptor arrival (``last`` before the expected beat) is kept for
   robustness; the data mover delivers every beat of a command, so it is not expected to run.
 * Coalescing state (pending count, timer) is cleared only by a ``CQ_SIZE`` write; disabling a
@@ -252,6 +294,8 @@ dispatch pipeline               valid bits D1-D7, D2 may hold
 read command sequencer          current slot and the mask of its commands still to go
 completion writer               valid bits C1, C2, the C3 output valids
 queue abort (per queue)         idle, aborting, done (sticky until cleared)
+CQ error (per queue)            clear, set (sticky until cleared; holds the enable clear)
+profile wait (per queue)        none, waiting for one profile to leave ``PS_COMPUTING``
 job slot (per slot)             free, allocated, characterised, finished; taken frees it
 ==============================  ==============================================================
 
@@ -275,7 +319,8 @@ Latency and throughput
 * Last completion event of a job to its entry's write command: 5 cycles.
 * Entry's ``wrdone`` to CQ tail and ``cq_event``: 2 cycles.
 * One dispatch every three cycles, one entry written every two cycles (128 bits), one read
-  command per cycle.
+  command per cycle. A job returned for a computing profile costs the dispatcher three cycles;
+  its queue waits, the others do not.
 
 The table limits the jobs in flight to four; a one-codeword job holds its slot from the grant
 to the take of its entry, so a short job's rate is four per slot lifetime.
@@ -320,4 +365,7 @@ occupancy below the ring size (counted in the checker from allocations and landi
 entries held plus in flight within the buffer; every descriptor fetch command 1 to ``PF_DEPTH``
 descriptors long, within the ring (no wrap) and within one 4 KB page; descriptor data and
 completion landings only with an outstanding command; the lock raised only for a valid profile;
-``failed`` only on busy slots; ``eng_idle`` only with no busy slot.
+``failed`` only on busy slots; ``eng_idle`` only with no busy slot; a returned dispatch frees
+only the slot allocated for it (busy, not characterised, not taken, no allocation in the same
+cycle), the credit count takes the return back, and a queue waiting for a computing profile is
+never granted unless it is aborting.

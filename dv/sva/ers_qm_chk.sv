@@ -2,11 +2,12 @@
 // Checks, outside reset: completion events (rddone, wrdone, out_done, status records) only for
 // busy slots and never past the counts the slot expects; the order mask names only busy slots
 // of the same queue; a completion entry is taken only for the oldest unwritten job of its
-// queue (by an allocation sequence kept here); per queue, reserved and unconsumed CQ entries
-// stay below the ring size (counted here from allocations and landings, independently of the
-// design's pointers); prefetch entries held and in flight never exceed the buffer; a descriptor
-// fetch command of 1 to PF_DEPTH descriptors that crosses neither the ring wrap nor a 4 KB
-// boundary; descriptor data and completion landings only with a matching outstanding command;
+// queue (by an allocation sequence kept here); a dispatch returned for a computing profile
+// frees only a freshly allocated slot, and its queue is not granted while it waits; per queue,
+// reserved and unconsumed CQ entries stay below the ring size (counted here from allocations,
+// returns and landings, independently of the design's pointers); prefetch entries held and in
+// flight never exceed the buffer; a descriptor fetch command of 1 to PF_DEPTH descriptors
+// that crosses neither the ring wrap nor a 4 KB boundary; descriptor data and completion landings only with a matching outstanding command;
 // the profile lock raised only for a valid profile; failed only on busy slots; eng_idle only
 // with no busy slot.
 module ers_qm_chk
@@ -41,6 +42,11 @@ module ers_qm_chk
     input logic                                       alloc_valid,
     input logic        [     JOB_W-1:0]               alloc_slot,
     input logic        [   QUEUE_W-1:0]               alloc_queue,
+    input logic                                       cancel_valid,
+    input logic        [     JOB_W-1:0]               cancel_slot,
+    input logic        [   QUEUE_W-1:0]               cancel_queue,
+    input logic        [  N_QUEUES-1:0]               prof_wait,     // queue waits for a profile
+    input logic        [  N_QUEUES-1:0]               q_aborting,
     input logic                                       cpl_take,
     input logic        [     JOB_W-1:0]               cpl_slot,
     // completion ring state and landings
@@ -57,12 +63,12 @@ module ers_qm_chk
     input logic                                       desc_beat,
     input logic                                       fq_valid,
     input logic                                       desc_last,
-    input logic                                       desc_final,   // expected last beat
+    input logic                                       desc_final,    // expected last beat
     input logic                                       fcmd_take,
     input logic        [    ADDR_W-1:0]               fcmd_addr,
     input logic        [     LEN_W-1:0]               fcmd_len,
-    input logic        [    RING_W-1:0]               fcmd_idx,     // ring index of its first
-    input logic        [    RING_W-1:0]               fcmd_size,    // ring size of its queue
+    input logic        [    RING_W-1:0]               fcmd_idx,      // ring index of its first
+    input logic        [    RING_W-1:0]               fcmd_size,     // ring size of its queue
     // profile lock
     input logic                                       acq_valid,
     input logic        [    PROF_W-1:0]               acq_prof,
@@ -101,7 +107,8 @@ module ers_qm_chk
     end else begin
       for (int q = 0; q < N_QUEUES; q++) begin
         outstanding[q] <= outstanding[q] + OUT_W'(alloc_valid && alloc_queue == QUEUE_W'(q)) -
-            OUT_W'(land_v && land_q == QUEUE_W'(q));
+            OUT_W'(land_v && land_q == QUEUE_W'(q)) -
+            OUT_W'(cancel_valid && cancel_queue == QUEUE_W'(q));
       end
     end
   end
@@ -161,6 +168,21 @@ module ers_qm_chk
     assert property (@(posedge clk) disable iff (rst) failed[s] |-> busy[s])
     else $error("ers_qm: slot %0d failed while free", s);
   end
+
+  a_cancel_new :
+  assert property (@(posedge clk) disable iff (rst)
+      cancel_valid |-> busy[cancel_slot] && !info_vld[cancel_slot] &&
+      !(cpl_take && cpl_slot == cancel_slot))
+  else $error("ers_qm: dispatch returned a slot that is not freshly allocated");
+
+  a_cancel_no_alloc :
+  assert property (@(posedge clk) disable iff (rst) cancel_valid |-> !alloc_valid)
+  else $error("ers_qm: allocation while a dispatch is returned");
+
+  a_prof_wait_grant :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_valid |-> !prof_wait[alloc_queue] || q_aborting[alloc_queue])
+  else $error("ers_qm: queue %0d granted while it waits for a computing profile", alloc_queue);
 
   a_take_busy :
   assert property (@(posedge clk) disable iff (rst) cpl_take |-> busy[cpl_slot])

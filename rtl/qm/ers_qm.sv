@@ -89,6 +89,9 @@ module ers_qm
   logic                                   fetch_busy;
   logic                                   issue_busy;
   logic                                   cpl_busy;
+  logic      [N_QUEUES-1:0]               cq_wr_err;  // a completion entry's write failed
+  logic      [N_QUEUES-1:0]               abort_event;  // an abort has completed
+  logic                                   cpl_err_job;
 
   // ---------------------------------------------------------------- fetch to dispatch
   logic                                   fcmd_valid;
@@ -98,6 +101,9 @@ module ers_qm
   logic                                   pop_valid;
   logic      [ QUEUE_W-1:0]               pop_q;
   pf_entry_t                              pop_entry;
+  logic      [N_QUEUES-1:0]               pop_pend;
+  logic                                   unpop_valid;
+  logic      [ QUEUE_W-1:0]               unpop_q;
 
   // ---------------------------------------------------------------- dispatch to table, issue
   logic      [  N_JOBS-1:0]               slot_busy;
@@ -107,6 +113,8 @@ module ers_qm
   logic      [ QUEUE_W-1:0]               alloc_queue;
   logic      [  RING_W-1:0]               alloc_cq_idx;
   logic                                   alloc_phase;
+  logic                                   cancel_valid;
+  logic      [   JOB_W-1:0]               cancel_slot;
   logic                                   info_valid;
   logic      [   JOB_W-1:0]               info_slot;
   jt_info_t                               info;
@@ -170,6 +178,8 @@ module ers_qm
       .q_enable    (q_enable),
       .q_aborting  (q_aborting),
       .abort_start (abort_start),
+      .abort_event (abort_event),
+      .cq_wr_err   (cq_wr_err),
       .weight      (weight),
       .addr_ext    (addr_ext),
       .coal_count  (coal_count),
@@ -198,7 +208,10 @@ module ers_qm
       .fetch_busy (fetch_busy),
       .pop_valid  (pop_valid),
       .pop_q      (pop_q),
-      .pop_entry  (pop_entry)
+      .pop_entry  (pop_entry),
+      .pop_pend   (pop_pend),
+      .unpop_valid(unpop_valid),
+      .unpop_q    (unpop_q)
   );
 
   ers_qm_disp #(
@@ -220,6 +233,9 @@ module ers_qm
       .pop_valid   (pop_valid),
       .pop_q       (pop_q),
       .pop_entry   (pop_entry),
+      .pop_pend    (pop_pend),
+      .unpop_valid (unpop_valid),
+      .unpop_q     (unpop_q),
       .slot_busy   (slot_busy),
       .slot_aborted(slot_aborted),
       .alloc_valid (alloc_valid),
@@ -227,6 +243,8 @@ module ers_qm
       .alloc_queue (alloc_queue),
       .alloc_cq_idx(alloc_cq_idx),
       .alloc_phase (alloc_phase),
+      .cancel_valid(cancel_valid),
+      .cancel_slot (cancel_slot),
       .info_valid  (info_valid),
       .info_slot   (info_slot),
       .info        (info),
@@ -277,6 +295,8 @@ module ers_qm
       .alloc_queue (alloc_queue),
       .alloc_cq_idx(alloc_cq_idx),
       .alloc_phase (alloc_phase),
+      .cancel_valid(cancel_valid),
+      .cancel_slot (cancel_slot),
       .info_valid  (info_valid),
       .info_slot   (info_slot),
       .info        (info),
@@ -316,8 +336,19 @@ module ers_qm
       .wrdone      (wrdone),
       .cq_tail     (cq_tail),
       .cq_event    (cq_event),
-      .err_job     (err_job),
+      .err_job     (cpl_err_job),
+      .cq_wr_err   (cq_wr_err),
       .cpl_busy    (cpl_busy)
   );
+
+  // The error interrupt's job cause: an entry with an error status or whose own write
+  // failed landed, or a queue abort completed (its last entry landed).
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_job <= 1'b0;
+    end else begin
+      err_job <= cpl_err_job || (abort_event != '0);
+    end
+  end
 
 endmodule

@@ -6,7 +6,8 @@
 // advances and, if the descriptor asked for an interrupt, it counts toward the queue's
 // coalescing: cq_event pulses when COUNT entries (0 counts as 1) are pending or TIMEOUT cycles
 // after the first pending one (TIMEOUT 0: at once). err_job pulses for an entry with an error
-// status or whose own write failed.
+// status or whose own write failed; cq_wr_err pulses for the queue of an entry whose own write
+// failed.
 // Latency: take to command valid three cycles; one entry every two cycles at AXI_DW = 128.
 // Handshakes: valid/ready on cpl_wcmd and cpl_wdata from registers; wrdone monitored.
 module ers_qm_cpl
@@ -37,6 +38,7 @@ module ers_qm_cpl
     output logic             [N_QUEUES-1:0][RING_W-1:0] cq_tail,
     output logic             [N_QUEUES-1:0]             cq_event,
     output logic                                        err_job,
+    output logic             [N_QUEUES-1:0]             cq_wr_err,     // entry's write failed
     output logic                                        cpl_busy
 );
   localparam int CPL_BEATS = CPL_W / AXI_DW;
@@ -269,6 +271,18 @@ module ers_qm_cpl
       err_job <= 1'b0;
     end else begin
       err_job <= ld_v && (ld_err || ld_resp_err);
+    end
+  end
+
+  // A completion entry whose own write answered SLVERR or DECERR puts its queue in the CQ
+  // error state (queue registers): the entry may be missing from the ring.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cq_wr_err <= '0;
+    end else begin
+      for (int q = 0; q < N_QUEUES; q++) begin
+        cq_wr_err[q] <= ld_v && ld_resp_err && (ld_q == QUEUE_W'(q));
+      end
     end
   end
 

@@ -6,13 +6,16 @@
 //     cycles, and no path from the checks back into the grant.
 // D1: capture stage: the popped descriptor (RAM read data) is registered, so the checks start
 //     from a flop and not from the RAM macro's output.
-// D2: descriptor checks (fetch error, abort, opcode, count, copies, profile). A profile being
-//     computed holds D2. The result goes to the job table; a passing job raises its profile
-//     lock in the same cycle and writes its command header to the issuer.
+// D2: descriptor checks (fetch error, abort, opcode, count, copies, profile). A job whose
+//     profile is being computed is returned: the descriptor goes back to the head of its
+//     queue, the slot and the CQ reservation are released, and the queue is not eligible
+//     until the profile leaves PS_COMPUTING, so the other queues keep dispatching. Otherwise
+//     the result goes to the job table; a passing job raises its profile lock in the same
+//     cycle and writes its command header to the issuer.
 // D3-D4: lengths count x codeword bytes and count x message or bitmap bytes (pipelined).
 // D5-D7: status record address dst + roundup16(count x codeword bytes), in two adder stages;
 //     D7 writes the lengths and starts the job's command issue.
-// Latency: grant to issue start seven cycles. Handshakes: none outward (pulses); D2 may stall.
+// Latency: grant to issue start seven cycles. Handshakes: none outward (pulses).
 module ers_qm_disp
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -37,6 +40,9 @@ module ers_qm_disp
     output logic                                         pop_valid,
     output logic            [ QUEUE_W-1:0]               pop_q,
     input  pf_entry_t                                    pop_entry,
+    output logic            [N_QUEUES-1:0]               pop_pend,      // popped, in D1 or D2
+    output logic                                         unpop_valid,   // D2 returns the entry
+    output logic            [ QUEUE_W-1:0]               unpop_q,
     // job table: slot state, allocation at D0, check result at D2
     input  logic            [  N_JOBS-1:0]               slot_busy,
     input  logic            [  N_JOBS-1:0]               slot_aborted,
@@ -45,6 +51,8 @@ module ers_qm_disp
     output logic            [ QUEUE_W-1:0]               alloc_queue,
     output logic            [  RING_W-1:0]               alloc_cq_idx,
     output logic                                         alloc_phase,
+    output logic                                         cancel_valid,  // D2 releases the slot
+    output logic            [   JOB_W-1:0]               cancel_slot,
     output logic                                         info_valid,
     output logic            [   JOB_W-1:0]               info_slot,
     output jt_info_t                                     info,
@@ -81,12 +89,18 @@ module ers_qm_disp
   logic        [   JOB_W-1:0]             free_slot;
   logic        [N_QUEUES-1:0][RING_W-1:0] resv_next;  // resv_ptr + 1 around the ring
   logic        [N_QUEUES-1:0]             resv_phase;
+  logic        [N_QUEUES-1:0]             pw_valid;  // queue waits for a computing profile
+  logic        [N_QUEUES-1:0][PROF_W-1:0] pw_prof;
+  logic        [N_QUEUES-1:0]             pw_set;
+  logic        [N_QUEUES-1:0]             pw_busy;  // its profile is still computing
 
   // ---------------------------------------------------------------- D1 state
   logic                                   d1_v;
   logic        [   JOB_W-1:0]             d1_slot;
   logic        [ QUEUE_W-1:0]             d1_q;
   logic        [        23:0]             d1_ext;
+  logic        [  RING_W-1:0]             d1_cq_idx;
+  logic                                   d1_phase;
 
   // ---------------------------------------------------------------- D2 state and checks
   pf_entry_t                              d2_entry;
@@ -94,7 +108,10 @@ module ers_qm_disp
   logic        [   JOB_W-1:0]             d2_slot;
   logic        [ QUEUE_W-1:0]             d2_q;
   logic        [        23:0]             d2_ext;
+  logic        [  RING_W-1:0]             d2_cq_idx;
+  logic                                   d2_phase;
   logic                                   d2_wait;
+  logic                                   d2_ret;  // the job is returned to its queue
   logic                                   d2_fire;
   logic                                   d2_pass;
   logic        [         3:0]             dsc_op;
@@ -173,7 +190,8 @@ module ers_qm_disp
     end else begin
       for (int q = 0; q < N_QUEUES; q++) begin
         elig[q] <= (pf_count[q] != '0) && (cq_size[q] > RING_W'(1)) &&
-            (resv_next[q] != cq_head[q]) && (q_run[q] || q_aborting[q]);
+            (resv_next[q] != cq_head[q]) && (q_run[q] || q_aborting[q]) &&
+            (!(pw_valid[q] || pw_set[q]) || q_aborting[q]);
       end
     end
   end
@@ -227,6 +245,11 @@ module ers_qm_disp
           resv_ptr[q]   <= '0;
           resv_next[q]  <= RING_W'(1);
           resv_phase[q] <= 1'b1;
+        end else if (d2_ret && d2_q == QUEUE_W'(q)) begin
+          // Undo the grant's reservation: no other grant came between (D1, D2 were busy).
+          resv_ptr[q]   <= d2_cq_idx;
+          resv_next[q]  <= resv_ptr[q];
+          resv_phase[q] <= d2_phase;
         end else if (d0_go && gq == QUEUE_W'(q)) begin
           resv_ptr[q]  <= resv_next[q];
           resv_next[q] <= ring_next(resv_next[q], cq_size[q]);
@@ -243,7 +266,7 @@ module ers_qm_disp
     end else begin
       d1_v <= d0_go;
       if (d1_v) d2_v <= 1'b1;
-      else if (d2_fire) d2_v <= 1'b0;
+      else if (d2_fire || d2_ret) d2_v <= 1'b0;
     end
   end
 
@@ -252,16 +275,20 @@ module ers_qm_disp
       d1_slot <= free_slot;
       d1_q    <= gq;
       d1_ext  <= addr_ext[gq];
+      d1_cq_idx <= resv_ptr[gq];
+      d1_phase <= q_bit(8'(resv_phase), gq);
     end
   end
 
   // D1 always moves on: D2 was empty when D1 was granted.
   always_ff @(posedge clk) begin
     if (d1_v) begin
-      d2_entry <= pop_entry;
-      d2_slot  <= d1_slot;
-      d2_q     <= d1_q;
-      d2_ext   <= d1_ext;
+      d2_entry  <= pop_entry;
+      d2_slot   <= d1_slot;
+      d2_q      <= d1_q;
+      d2_ext    <= d1_ext;
+      d2_cq_idx <= d1_cq_idx;
+      d2_phase  <= d1_phase;
     end
   end
 
@@ -317,6 +344,45 @@ module ers_qm_disp
   end
 
   assign d2_fire = d2_v && !d2_wait;
+  assign d2_ret = d2_v && d2_wait;
+  assign unpop_valid = d2_ret;
+  assign unpop_q = d2_q;
+  assign cancel_valid = d2_ret;
+  assign cancel_slot = d2_slot;
+
+  always_comb begin
+    for (int q = 0; q < N_QUEUES; q++) begin
+      pop_pend[q] = (d1_v && d1_q == QUEUE_W'(q)) || (d2_v && d2_q == QUEUE_W'(q));
+    end
+  end
+
+  // ---------------------------------------------------------------- profile wait per queue
+  // A returned job's queue stays out of arbitration while the profile computes (unless the
+  // queue is aborted: an aborted job does not look at its profile). The wait ends the cycle
+  // after the profile leaves PS_COMPUTING; a new commit in between only returns it again.
+  always_comb begin
+    for (int q = 0; q < N_QUEUES; q++) begin
+      pw_set[q]  = d2_ret && (d2_q == QUEUE_W'(q));
+      pw_busy[q] = 1'b0;
+      for (int p = 0; p < N_PROFILES; p++) begin
+        if (pw_prof[q] == PROF_W'(p) && prof.state[p] == PS_COMPUTING) pw_busy[q] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pw_valid <= '0;
+    end else begin
+      pw_valid <= pw_set | (pw_valid & pw_busy);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < N_QUEUES; q++) begin
+      if (pw_set[q]) pw_prof[q] <= dsc_prof;
+    end
+  end
   assign d2_pass = d2_fire && (d2_status == CPL_OK);
   assign copies_eff = is_cmb ? dsc_copies : 2'd1;
   assign bmp_eff = dsc_bmp && !is_enc;

@@ -8,7 +8,9 @@
 // Command generation: select (round robin) -> ring arithmetic -> limits -> burst length ->
 // offer, one command every five cycles, with up to FQ_DEPTH commands outstanding.
 // Pop: the dispatcher pops a queue's oldest entry; it is on pop_entry in the next cycle and
-// stays there until the next pop.
+// stays there until the next pop. Until the dispatcher has used it (pop_pend) the entry is
+// still counted as held for the refill, so an unpop (a job returned for a computing profile)
+// puts it back at the head of its queue intact.
 module ers_qm_fetch
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -39,7 +41,10 @@ module ers_qm_fetch
     // pop by the dispatcher
     input  logic                                          pop_valid,
     input  logic             [ QUEUE_W-1:0]               pop_q,
-    output pf_entry_t                                     pop_entry
+    output pf_entry_t                                     pop_entry,
+    input  logic             [N_QUEUES-1:0]               pop_pend,
+    input  logic                                          unpop_valid,
+    input  logic             [ QUEUE_W-1:0]               unpop_q
 );
   localparam int DESC_BEATS = DESC_W / AXI_DW;
   localparam int BT_W = (DESC_BEATS > 1) ? $clog2(DESC_BEATS) : 1;
@@ -74,6 +79,7 @@ module ers_qm_fetch
   logic [N_QUEUES-1:0] fetch_req;
   logic [N_QUEUES-1:0] q_got;  // an entry of the queue is written
   logic [N_QUEUES-1:0] q_popped;  // the dispatcher pops the queue
+  logic [N_QUEUES-1:0] q_unpop;  // the dispatcher returns the queue's popped entry
   logic [N_QUEUES-1:0] q_sent;  // a command of the queue is taken
 
   // ---------------------------------------------------------------- command generation
@@ -141,7 +147,8 @@ module ers_qm_fetch
     end else begin
       for (int q = 0; q < N_QUEUES; q++) begin
         fetch_req[q] <= fetch_en[q] && (fptr[q] != sq_tail[q]) &&
-            ({1'b0, pf_count[q]} + {1'b0, pf_inflight[q]} <= (PF_CNT_W + 1)'(PF_DEPTH - FETCH_MIN));
+            ({1'b0, pf_count[q]} + {1'b0, pf_inflight[q]} + (PF_CNT_W + 1)'(pop_pend[q]) <=
+             (PF_CNT_W + 1)'(PF_DEPTH - FETCH_MIN));
       end
     end
   end
@@ -201,7 +208,9 @@ module ers_qm_fetch
       f_wrap <= sq_size[f_q] - fptr[f_q];
       f_alo <= {1'b0, sq_base[f_q][31:0]} + {{(33 - RING_W - DESC_SHIFT) {1'b0}}, fptr[f_q],
                                             {DESC_SHIFT{1'b0}}};
-      f_space <= PF_CNT_W'(PF_DEPTH) - pf_count[f_q] - pf_inflight[f_q];
+      f_space <= PF_CNT_W'(PF_DEPTH) - pf_count[f_q] - pf_inflight[f_q] - PF_CNT_W'(q_bit(
+          8'(pop_pend), f_q
+      ));
     end
     if (fs == FS_SAT) begin
       f_avail_s <= sat_pf(f_diff[RING_W-1:0] + (f_diff[RING_W] ? sq_size[f_q] : '0));
@@ -299,6 +308,7 @@ module ers_qm_fetch
     for (int q = 0; q < N_QUEUES; q++) begin
       q_got[q] = ent_wr && (a_q == QUEUE_W'(q));
       q_popped[q] = pop_valid && (pop_q == QUEUE_W'(q));
+      q_unpop[q] = unpop_valid && (unpop_q == QUEUE_W'(q));
       q_sent[q] = take && (f_q == QUEUE_W'(q));
     end
   end
@@ -326,6 +336,7 @@ module ers_qm_fetch
             pf_wr[q]   <= pf_wr[q] + PF_PTR_W'(1);
           end
           if (q_popped[q]) pf_rd[q] <= pf_rd[q] + PF_PTR_W'(1);
+          else if (q_unpop[q]) pf_rd[q] <= pf_rd[q] - PF_PTR_W'(1);
         end
       end
     end
@@ -339,7 +350,8 @@ module ers_qm_fetch
       pf_inflight <= '0;
     end else begin
       for (int q = 0; q < N_QUEUES; q++) begin
-        pf_count[q] <= pf_count[q] + PF_CNT_W'(q_got[q]) - PF_CNT_W'(q_popped[q]);
+        pf_count[q] <= pf_count[q] + PF_CNT_W'(q_got[q]) + PF_CNT_W'(q_unpop[q]) -
+            PF_CNT_W'(q_popped[q]);
         pf_inflight[q] <= pf_inflight[q] + (q_sent[q] ? f_n : '0) - PF_CNT_W'(q_got[q]);
       end
     end

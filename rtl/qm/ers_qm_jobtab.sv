@@ -24,6 +24,9 @@ module ers_qm_jobtab
     input  logic              [ QUEUE_W-1:0] alloc_queue,
     input  logic              [  RING_W-1:0] alloc_cq_idx,
     input  logic                             alloc_phase,
+    // allocation undone at the dispatch check (job returned for a computing profile)
+    input  logic                             cancel_valid,
+    input  logic              [   JOB_W-1:0] cancel_slot,
     // dispatch check result
     input  logic                             info_valid,
     input  logic              [   JOB_W-1:0] info_slot,
@@ -109,6 +112,7 @@ module ers_qm_jobtab
   logic [N_JOBS-1:0] s_alloc;
   logic [N_JOBS-1:0] s_info;
   logic [N_JOBS-1:0] s_take;
+  logic [N_JOBS-1:0] s_cancel;
   logic [N_JOBS-1:0] s_od;
   logic [N_JOBS-1:0] s_rd;
   logic [N_JOBS-1:0] s_wr;
@@ -165,6 +169,7 @@ module ers_qm_jobtab
       s_alloc[s] = alloc_valid && (alloc_slot == JOB_W'(s));
       s_info[s] = info_valid && (info_slot == JOB_W'(s));
       s_take[s] = cpl_take && (cpl_slot == JOB_W'(s));
+      s_cancel[s] = cancel_valid && (cancel_slot == JOB_W'(s));
       s_od[s] = ev_od_v && (ev_od_slot == JOB_W'(s));
       s_rd[s] = ev_rd_v && (ev_rd_slot == JOB_W'(s));
       s_wr[s] = ev_wr_v && (ev_wr_slot == JOB_W'(s));
@@ -193,7 +198,9 @@ module ers_qm_jobtab
           acquired[s] <= 1'b0;
           wait_mask[s] <= same_q & ~s_take;
         end else begin
-          if (s_take[s]) busy[s] <= 1'b0;
+          // A cancelled slot was allocated two cycles before and has no info yet: no other
+          // slot's order mask names it (no allocation came between).
+          if (s_take[s] || s_cancel[s]) busy[s] <= 1'b0;
           if (s_info[s]) begin
             info_vld[s] <= 1'b1;
             acquired[s] <= info.traffic;
@@ -246,7 +253,7 @@ module ers_qm_jobtab
       aborted <= '0;
     end else begin
       for (int s = 0; s < N_JOBS; s++) begin
-        if (s_alloc[s] || s_take[s]) begin
+        if (s_alloc[s] || s_take[s] || s_cancel[s]) begin
           failed[s]  <= 1'b0;
           aborted[s] <= 1'b0;
         end else begin

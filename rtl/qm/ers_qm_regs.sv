@@ -1,7 +1,7 @@
 // ers_qm_regs: queue registers of the queue manager (RANGE_QUEUE + q*QUEUE_STRIDE).
 // Holds the software-written ring configuration, doorbells, queue control, weight, address
 // extension and coalescing settings; reads back the engine-owned SQ head and CQ tail; runs the
-// abort request / abort done state. Ring base and size writes are refused (err) while the
+// abort request / abort done state and the CQ error state. Ring base and size writes are refused (err) while the
 // queue is enabled or holds accepted work, and a size below 2 is refused; a size write clears
 // that ring's pointers. A doorbell value outside a configured ring (size 2 or more) is refused.
 // Unmapped offsets answer err.
@@ -35,6 +35,8 @@ module ers_qm_regs
     output logic              [N_QUEUES-1:0]             q_enable,
     output logic              [N_QUEUES-1:0]             q_aborting,   // abort requested, not done
     output logic              [N_QUEUES-1:0]             abort_start,  // first cycle of an abort
+    output logic              [N_QUEUES-1:0]             abort_event,  // an abort has completed
+    input  logic              [N_QUEUES-1:0]             cq_wr_err,    // an entry's write failed
     output logic              [N_QUEUES-1:0][       7:0] weight,
     output logic              [N_QUEUES-1:0][      23:0] addr_ext,
     output logic              [N_QUEUES-1:0][       7:0] coal_count,
@@ -59,6 +61,7 @@ module ers_qm_regs
   logic                wr;  // accepted write
   logic [N_QUEUES-1:0] wq;  // queue of the accepted write, one-hot
   logic [N_QUEUES-1:0] abort_done;
+  logic [N_QUEUES-1:0] cq_error;  // sticky: a completion entry's write failed
   logic [  RING_W-1:0] sel_sq_size;
   logic [  RING_W-1:0] sel_cq_size;
 
@@ -81,20 +84,21 @@ module ers_qm_regs
     case (o)
       Q_SQ_BASE_LO: v = {sq_base[q][31:DESC_SHIFT], {DESC_SHIFT{1'b0}}};
       Q_SQ_BASE_HI: v = sq_base[q][63:32];
-      Q_SQ_SIZE:    v = {16'h0, sq_size[q]};
-      Q_SQ_TAIL:    v = {16'h0, sq_tail[q]};
-      Q_SQ_HEAD:    v = {16'h0, sq_head[q]};
+      Q_SQ_SIZE: v = {16'h0, sq_size[q]};
+      Q_SQ_TAIL: v = {16'h0, sq_tail[q]};
+      Q_SQ_HEAD: v = {16'h0, sq_head[q]};
       Q_CQ_BASE_LO: v = {cq_base[q][31:CPL_SHIFT], {CPL_SHIFT{1'b0}}};
       Q_CQ_BASE_HI: v = cq_base[q][63:32];
-      Q_CQ_SIZE:    v = {16'h0, cq_size[q]};
-      Q_CQ_HEAD:    v = {16'h0, cq_head[q]};
-      Q_CQ_TAIL:    v = {16'h0, cq_tail[q]};
-      Q_CTRL:       v = {31'h0, q_bit(8'(q_enable), q)};  // abort reads 0
-      Q_STATUS:     v = {30'h0, q_bit(8'(abort_done), q), !q_bit(8'(q_quiet), q)};
-      Q_WEIGHT:     v = {24'h0, weight[q]};
-      Q_ADDR_EXT:   v = {8'h0, addr_ext[q]};
-      Q_COAL:       v = {coal_timeout[q], 8'h0, coal_count[q]};
-      default:      v = '0;
+      Q_CQ_SIZE: v = {16'h0, cq_size[q]};
+      Q_CQ_HEAD: v = {16'h0, cq_head[q]};
+      Q_CQ_TAIL: v = {16'h0, cq_tail[q]};
+      Q_CTRL: v = {31'h0, q_bit(8'(q_enable), q)};  // abort reads 0
+      Q_STATUS:
+      v = {29'h0, q_bit(8'(cq_error), q), q_bit(8'(abort_done), q), !q_bit(8'(q_quiet), q)};
+      Q_WEIGHT: v = {24'h0, weight[q]};
+      Q_ADDR_EXT: v = {8'h0, addr_ext[q]};
+      Q_COAL: v = {coal_timeout[q], 8'h0, coal_count[q]};
+      default: v = '0;
     endcase
     return v;
   endfunction
@@ -167,10 +171,12 @@ module ers_qm_regs
     logic wr_ctrl_abort;  // abort requested by this write
     logic wr_done_clr;  // abort done cleared by this write (W1C, raw data under the strobe)
     logic abort_end;  // the queue's abort has drained
+    logic wr_cqerr_clr;  // CQ error cleared by this write (W1C)
     assign wr_q = wr && wq[q];
     assign wr_ctrl_abort = wr_q && (off == Q_CTRL) && wval[QCTRL_ABORT] && !q_aborting[q];
     assign wr_done_clr = wr_q && (off == Q_STATUS) && bus.wstrb[0] && bus.wdata[QSTATUS_ABORT_DONE];
     assign abort_end = q_aborting[q] && !abort_start[q] && q_quiet[q];
+    assign wr_cqerr_clr = wr_q && (off == Q_STATUS) && bus.wstrb[0] && bus.wdata[QSTATUS_CQ_ERROR];
 
     // Ring configuration and doorbells. A size write clears the ring's software pointer here
     // and, through the reset pulse, the engine's pointers.
@@ -217,10 +223,22 @@ module ers_qm_regs
         q_aborting[q] <= 1'b0;
         abort_start[q] <= 1'b0;
         abort_done[q] <= 1'b0;
+        abort_event[q] <= 1'b0;
+        cq_error[q] <= 1'b0;
       end else begin
         abort_start[q] <= wr_ctrl_abort;
-        if (wr_q && (off == Q_CTRL)) begin
+        abort_event[q] <= abort_end;
+        // The CQ error state clears the enable and holds it clear until software clears the
+        // state; the error wins over an enable write in the same cycle.
+        if (cq_wr_err[q] || cq_error[q]) begin
+          q_enable[q] <= 1'b0;
+        end else if (wr_q && (off == Q_CTRL)) begin
           q_enable[q] <= wval[QCTRL_ENABLE] && !wval[QCTRL_ABORT];
+        end
+        if (cq_wr_err[q]) begin
+          cq_error[q] <= 1'b1;
+        end else if (wr_cqerr_clr) begin
+          cq_error[q] <= 1'b0;
         end
         if (wr_ctrl_abort) begin
           q_aborting[q] <= 1'b1;
