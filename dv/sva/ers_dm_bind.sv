@@ -22,6 +22,8 @@ bind ers_dm ers_dm_chk #(
     .free_q(u_rd.u_rob.free_q),
     .alloc_valid(u_rd.u_rob.alloc_valid),
     .alloc_dummy(u_rd.u_rob.alloc_dummy),
+    .alloc_jslot(u_rd.u_rob.alloc_jslot),
+    .err_fail(u_rd.err_fail),
     .alloc_stream(u_rd.u_rob.alloc_stream),
     .alloc_mask(u_rd.u_rob.free_low),
     .release_mask(u_rd.u_rob.release_mask),

@@ -7,7 +7,8 @@
 // buffers never over- or underflow; internal byte streams carry full beats but the last; the
 // data channel never takes a byte that the packer has not promised, and its count of promised
 // bytes never overflows; the issue lag of every channel stays in its range. Merge: the valid
-// lanes of an input beat are contiguous. Every internal valid/ready stream is checked with
+// lanes of an input beat are contiguous. After a data beat with an error response no burst
+// of that job is issued. Every internal valid/ready stream is checked with
 // ers_chk_vr, every arbiter grant with ers_chk_onehot.
 module ers_dm_chk #(
     parameter int AXI_DW = 128,
@@ -40,6 +41,8 @@ module ers_dm_chk #(
     input logic [AXI_MAX_RD-1:0] free_q,
     input logic                  alloc_valid,
     input logic                  alloc_dummy,
+    input logic [           1:0] alloc_jslot,
+    input logic [           3:0] err_fail,          // read engine: slot had a read error beat
     input logic [           2:0] alloc_stream,
     input logic [AXI_MAX_RD-1:0] alloc_mask,
     input logic [AXI_MAX_RD-1:0] release_mask,
@@ -381,4 +384,12 @@ module ers_dm_chk #(
       .req  (cpl_req),
       .grant(cpl_grant)
   );
+  // A read error beat of a data stream cuts its job's remaining bursts: no real burst of a data
+  // stream is allocated for a slot marked by an error beat.
+  a_err_cut :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_valid && !alloc_dummy && alloc_stream != 3'(ers_pkg::RS_DESC) |->
+      !err_fail[alloc_jslot])
+  else $error("ers_dm: burst issued for job slot %0d after its read error", alloc_jslot);
+
 endmodule

@@ -7,6 +7,9 @@
 // descriptor stream, at any time) are interleaved round robin, one per cycle at most, each
 // needing a free slot and room under the stream's cap. A command of a failed job is cut: no
 // more bursts, one dummy entry closes it (data consumers see their last beat, QM its rddone).
+// A job is failed here from the queue manager's jobstat or from the cycle after one of its
+// data beats answered SLVERR or DECERR (kept until the queue manager's failed flag of the slot
+// falls), so a read error cuts the rest of the job without waiting for the command's end.
 // Latency: a command at the FIFO head gives its first AR two cycles later (AR leaves through a
 // skid buffer). Throughput: one AR per cycle; R every cycle (the slots bound the outstanding
 // reads to MAX_RD).
@@ -109,6 +112,11 @@ module ers_dm_rd #(
   logic [JOB_W-1:0] g_slot[N_S];
   logic [N_S-1:0] g_take;
   logic [N_S-1:0] g_cut;
+  logic err_beat_valid;
+  logic [JOB_W-1:0] err_beat_slot;
+  logic [N_JOBS-1:0] err_fail;  // slot had a data beat with an error response
+  logic [N_JOBS-1:0] failed_q;  // failed, one cycle late: its fall clears err_fail
+  logic [N_JOBS-1:0] cut_slot;
   logic [N_S-1:0] g_done;
 
   for (genvar s = 0; s < N_S; s++) begin : g_gen
@@ -191,7 +199,7 @@ module ers_dm_rd #(
       logic in_job;
       is_data = (s != int'(RS_DESC));
       in_job = !is_data || (ord_valid && (g_slot[s] == cur_slot));
-      g_cut[s] = is_data && failed[g_slot[s]];
+      g_cut[s] = is_data && cut_slot[g_slot[s]];
       sreq[s] = g_valid[s] && in_job && !list_full[s] && ar_ready
                 && (g_cut[s] || (free_any && !dummy_pend[s]));
     end
@@ -237,29 +245,49 @@ module ers_dm_rd #(
       .DW    (DW),
       .MAX_RD(MAX_RD)
   ) u_rob (
-      .clk          (clk),
-      .rst          (rst),
-      .alloc_valid  (sgo),
-      .alloc_stream (sg),
-      .alloc_blen_m1(4'(g_blen[sg] - 5'd1)),
-      .alloc_first  (g_first[sg]),
-      .alloc_last   (g_last[sg] || s_cut),
-      .alloc_dummy  (s_cut),
-      .alloc_jslot  (g_slot[sg]),
-      .list_full    (list_full),
-      .dummy_pend   (dummy_pend),
-      .free_any     (free_any),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .desc_rd      (desc_rd),
-      .bmp_rd       (bmp_rd),
-      .copy0_rd     (copy0_rd),
-      .copy1_rd     (copy1_rd),
-      .copy2_rd     (copy2_rd),
-      .rddone       (rddone)
+      .clk           (clk),
+      .rst           (rst),
+      .alloc_valid   (sgo),
+      .alloc_stream  (sg),
+      .alloc_blen_m1 (4'(g_blen[sg] - 5'd1)),
+      .alloc_first   (g_first[sg]),
+      .alloc_last    (g_last[sg] || s_cut),
+      .alloc_dummy   (s_cut),
+      .alloc_jslot   (g_slot[sg]),
+      .list_full     (list_full),
+      .dummy_pend    (dummy_pend),
+      .free_any      (free_any),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .desc_rd       (desc_rd),
+      .bmp_rd        (bmp_rd),
+      .copy0_rd      (copy0_rd),
+      .copy1_rd      (copy1_rd),
+      .copy2_rd      (copy2_rd),
+      .rddone        (rddone),
+      .err_beat_valid(err_beat_valid),
+      .err_beat_slot (err_beat_slot)
   );
+
+  // The error's rddone follows the error beat, and the queue manager frees the slot (its failed
+  // flag falls) only after every read of the job has completed, so the flag lives from the
+  // error beat to the fall of failed and never reaches the slot's next job.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_fail <= '0;
+      failed_q <= '0;
+    end else begin
+      failed_q <= failed;
+      for (int j = 0; j < N_JOBS; j++) begin
+        if (err_beat_valid && err_beat_slot == JOB_W'(j)) err_fail[j] <= 1'b1;
+        else if (failed_q[j] && !failed[j]) err_fail[j] <= 1'b0;
+      end
+    end
+  end
+
+  assign cut_slot = failed | err_fail;
 endmodule

@@ -10,7 +10,7 @@
 // Latency: R handshake (RAM write) in cycle 0, RAM read in 1, output FIFO write in 2, beat
 // valid at the consumer in 3. Throughput: R every cycle; one consumer beat per cycle in total.
 // rddone pulses one cycle after a command's last R beat (or its dummy fill), worst RRESP of
-// the command's received beats.
+// the command's received beats; err_beat pulses one cycle after each error beat of a data stream.
 module ers_dm_rob #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_RD = 16,  // burst slots = reads outstanding
@@ -44,7 +44,10 @@ module ers_dm_rob #(
     ers_rddata_if.src copy1_rd,
     ers_rddata_if.src copy2_rd,
     // command completions
-    ers_rddone_if.src rddone
+    ers_rddone_if.src rddone,
+    // an R beat of a data stream answered SLVERR or DECERR (registered pulse, its job slot)
+    output logic err_beat_valid,
+    output logic [ers_pkg::JOB_W-1:0] err_beat_slot
 );
   import ers_pkg::*;
 
@@ -264,6 +267,20 @@ module ers_dm_rob #(
         dpend_q[s] <= dpend_q[s] + CAP_W'(push_s[s] && alloc_dummy) - CAP_W'(dsel[s]);
       end
     end
+  end
+
+  // Error beat of a data stream: the read engine stops the job's bursts at once, without
+  // waiting for the command's rddone (descriptor fetches are never cut).
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_beat_valid <= 1'b0;
+    end else begin
+      err_beat_valid <= r_fire && rid_ok && (rs != STREAM_W'(RS_DESC)) && m_axi_rresp[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) err_beat_slot <= r_jslot;
   end
 
   // rddone: one registered pulse per command.
