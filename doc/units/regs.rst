@@ -17,7 +17,8 @@ Structure
   may wait for both); a read needs ARVALID; when both wait they take turns. The request
   ``{we, addr, wdata, wstrb}`` is registered and crosses through ``ers_cdc_handshake``: the
   data register is held stable while a request toggle crosses a two-flop synchronizer; the
-  response ``{rdata, err}`` returns through a second handshake. ``err`` gives SLVERR.
+  response ``{rdata, err}`` returns through a second handshake. ``err`` gives SLVERR. A
+  core-domain reset during an access answers it SLVERR (hazards below).
 
 ``ers_regs_file`` (core_clk)
   Decodes the address: ``0x0000-0x0FFF`` global (answered the next cycle), ``0x1000`` queue
@@ -38,5 +39,15 @@ Hazards
 
 * Only one access is in flight, so the response crossing is always free when the core side
   answers; the request payload stays stable for the whole crossing.
-* A core-domain reset while an access is in flight loses its response; both resets are
-  expected to be asserted together (see the known-issues list).
+* Core-domain reset. ``core_rst`` enters ``reg_clk`` through a reset synchronizer
+  (``ers_rst_sync``): it is seen one reg cycle after it rises, before any crossing toggle
+  cleared by the reset can arrive (a toggle takes two synchronizer flops and a register), and
+  released two reg cycles after it falls. While it is seen, the reg-side halves of both
+  crossings are held in reset, so both sides restart with their toggles cleared and no stale
+  response can appear. An access that is being sent or waits for its answer when the reset is
+  seen, or that arrives while it lasts, is answered SLVERR (read data zero); a write may or may
+  not have taken effect before the reset, and a register it reached is reset anyway. The port
+  never hangs. The core reset must be held for at least three ``reg_clk`` cycles (the reset
+  synchronizer's input rule); a shorter pulse may be missed by the register clock domain.
+* ``reg_rst`` alone resets the AXI4-Lite side; an access in flight is dropped with it, as the
+  AXI4-Lite manager is reset with the same reset.

@@ -3,6 +3,10 @@
 // writes take turns when both wait. The request {we, addr, wdata, wstrb} crosses to core_clk
 // through ers_cdc_handshake (held stable, toggle through a two-flop synchronizer) and the
 // response {rdata, err} comes back the same way; err gives SLVERR, else OKAY.
+// Core-domain reset: core_rst is taken into reg_clk by a reset synchronizer (one reg cycle to
+// assert, before any toggle the reset changes can cross). While it is seen, the reg-side halves
+// of both crossings are held in reset with the core-side halves, and an access being sent or
+// waiting for its answer, or arriving meanwhile, is answered SLVERR: the port never hangs.
 // Latency: about 3 core cycles forward, the register owner's time, 3 reg cycles back.
 module ers_regs_axil (
     // register clock domain
@@ -64,6 +68,9 @@ module ers_regs_axil (
   logic rsp_cdc_free;
   logic [31:0] rsp_rdata_q;
   logic rsp_err_q;
+  logic core_down;  // core-domain reset seen in reg_clk
+  logic cdc_rst;  // reg-side reset of the crossings
+  logic acc_abort;  // the access in progress is answered SLVERR (core reset)
 
   // Arbitration between a pending write and a pending read.
   always_comb begin
@@ -86,8 +93,8 @@ module ers_regs_axil (
     state_next = state;
     case (state)
       ST_IDLE: if (take_write || take_read) state_next = ST_SEND;
-      ST_SEND: if (req_ready) state_next = ST_WAIT;
-      ST_WAIT: if (rsp_valid) state_next = ST_RESP;
+      ST_SEND: if (core_down || req_ready) state_next = core_down ? ST_RESP : ST_WAIT;
+      ST_WAIT: if (core_down || rsp_valid) state_next = ST_RESP;
       ST_RESP: begin
         if (cur_we ? s_axil_bready : s_axil_rready) state_next = ST_IDLE;
       end
@@ -118,26 +125,43 @@ module ers_regs_axil (
     else if (take_read) req_data <= {1'b0, s_axil_araddr & WORD_MASK, 32'h0, 4'h0};
   end
 
+  // Core reset during the access (or before its answer): no answer will come, SLVERR instead.
+  assign acc_abort = core_down && (state == ST_SEND || state == ST_WAIT);
+
   always_ff @(posedge reg_clk) begin
-    if (rsp_valid) begin
+    if (acc_abort) begin
+      rsp_rdata_q <= '0;
+      rsp_err_q   <= 1'b1;
+    end else if (rsp_valid && state == ST_WAIT) begin
       rsp_rdata_q <= rsp_data[RSP_W-1:1];
       rsp_err_q   <= rsp_data[0];
     end
   end
 
+  // Core-domain reset seen in reg_clk: it rises one reg cycle after core_rst (the crossing
+  // toggles need at least three), and falls two cycles after it, when the core side already
+  // idles with its toggles cleared, like the reg side held here.
+  ers_rst_sync u_core_rst_sync (
+      .clk    (reg_clk),
+      .rst_in (core_rst),
+      .rst_out(core_down)
+  );
+
+  assign cdc_rst = reg_rst || core_down;
+
   assign s_axil_bvalid = (state == ST_RESP) && cur_we;
   assign s_axil_rvalid = (state == ST_RESP) && !cur_we;
-  assign s_axil_bresp  = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-  assign s_axil_rresp  = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-  assign s_axil_rdata  = rsp_rdata_q;
+  assign s_axil_bresp = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign s_axil_rresp = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign s_axil_rdata = rsp_rdata_q;
 
   // Request crossing, reg_clk to core_clk.
   ers_cdc_handshake #(
       .W(REQ_W)
   ) u_req_cdc (
       .src_clk  (reg_clk),
-      .src_rst  (reg_rst),
-      .src_valid(state == ST_SEND),
+      .src_rst  (cdc_rst),
+      .src_valid(state == ST_SEND && !core_down),
       .src_ready(req_ready),
       .src_data (req_data),
       .dst_clk  (core_clk),
@@ -157,7 +181,7 @@ module ers_regs_axil (
       .src_ready(rsp_cdc_free),
       .src_data ({core_rsp_rdata, core_rsp_err}),
       .dst_clk  (reg_clk),
-      .dst_rst  (reg_rst),
+      .dst_rst  (cdc_rst),
       .dst_valid(rsp_valid),
       .dst_data (rsp_data)
   );
