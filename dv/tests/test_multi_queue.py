@@ -2,7 +2,9 @@
 decode jobs proportional to its weight, all submitted while the engine is disabled, then the
 engine is enabled. Every job completes once, in submission order within its queue, with every
 byte checked; while every queue still has work, the dispatch order (the order of the jobs'
-first data reads) gives each queue its weighted round-robin share within one round."""
+first data reads) gives each queue its weighted round-robin share within one round. The window
+starts at the first grant of the last queue to be granted (until then some queues' descriptors
+are still being fetched) and ends at the last grant of the first queue to run out of jobs."""
 
 import pyuvm
 
@@ -11,7 +13,8 @@ from env.config import DECODE_UNITS, require_units
 from env.stimulus import decode_job
 from model.top_model import PKGC, wrr_share
 
-ROUNDS = 5
+ROUNDS = 5  # rounds of jobs per queue; twice as many with two queues, where the start-up
+#             grants (one queue's descriptors fetched before the other's) take most of a round
 
 
 @pyuvm.test()
@@ -23,14 +26,15 @@ class MultiQueueTest(ErsBaseTest):
         env = self.env
         nq = env.params["N_QUEUES"]
         weights = [1 + (q * 3) % 4 for q in range(nq)] if nq > 2 else [1, 3]
-        ring = 1 << (ROUNDS * max(weights)).bit_length()
+        rounds = ROUNDS if nq > 2 else 2 * ROUNDS
+        ring = 1 << (rounds * max(weights)).bit_length()
         await self.bring_up(queues=range(nq), sq_size=ring, cq_size=ring, weights=weights)
         await env.drv.enable(False)
         t = env.profiles[0].t
         jobs = {}
         for q in range(nq):
             jobs[q] = [decode_job(env, q, (q << 8) | i, 0, [env.rng.randint(0, t)])
-                       for i in range(ROUNDS * weights[q])]
+                       for i in range(rounds * weights[q])]
             await env.drv.submit(q, jobs[q])
         await env.drv.enable(True)
         await self.finish()
@@ -51,16 +55,29 @@ class MultiQueueTest(ErsBaseTest):
                     order.append(q)
                     break
         total = {q: len(lst) for q, lst in jobs.items()}
-        count = {q: 0 for q in range(nq)}
-        window = 0
-        for q in order:
-            count[q] += 1
-            window += 1
-            if count[q] == total[q]:
+        # The saturated window runs from the first grant of the last queue to be granted at all
+        # (before it, a queue whose descriptors are still being fetched is not eligible and the
+        # work-conserving arbiter serves the others) to the last grant of the first queue that
+        # runs out of jobs.
+        first = {}
+        for i, q in enumerate(order):
+            first.setdefault(q, i)
+        start = max(first.values()) if len(first) == nq else len(order)
+        end, cum = len(order) - 1, {q: 0 for q in range(nq)}
+        for i, q in enumerate(order):
+            cum[q] += 1
+            if cum[q] == total[q]:
+                end = i
                 break
+        if start > end:
+            raise AssertionError(f"no window with every queue backlogged: dispatch order {order}")
+        count = {q: 0 for q in range(nq)}
+        for q in order[start:end + 1]:
+            count[q] += 1
+        window = end + 1 - start
         share = wrr_share(weights, range(nq))
-        env.logger.info(f"weights {weights}; dispatches in the saturated window of {window}: "
-                        f"{count}")
+        env.logger.info(f"weights {weights}; dispatch order {order}; saturated window "
+                        f"{start}..{end}: {count}")
         off = {q: count[q] - share[q] * window for q in range(nq)}
         bad = {q: round(v, 1) for q, v in off.items() if abs(v) > weights[q] + 1}
         if len(order) != sum(total.values()):
@@ -68,4 +85,5 @@ class MultiQueueTest(ErsBaseTest):
                                  f"submitted")
         if bad:
             raise AssertionError(f"WRR share off by more than one round: {bad} (weights "
-                                 f"{weights}, window {window}, counts {count})")
+                                 f"{weights}, window {start}..{end}, counts {count}, dispatch "
+                                 f"order {order})")
