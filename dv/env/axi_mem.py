@@ -1,6 +1,9 @@
 """Memory of the engine's AXI4 manager port: cocotbext-axi AxiRam over one byte array, with
 random stalls on every channel (AR/AW/W ready, R/B valid gaps that make random read and write
-latency and backpressure) and scheduled SLVERR/DECERR responses for address ranges."""
+latency and backpressure) and SLVERR/DECERR responses injected on chosen bursts: by address
+range, by AXI ID (the read stream or write channel) and burst number, on chosen beats of a read
+burst, or at random with a seed. Every error given is logged, so that a test can tell which job
+and stream it hit."""
 
 import random
 from dataclasses import dataclass
@@ -11,12 +14,48 @@ from cocotbext.axi.constants import AxiResp
 
 @dataclass
 class ErrorRule:
+    """Bursts that answer an error response. A burst matches when its ID is in `ids` (None: any
+    ID) and its bytes overlap [lo, hi); the first `skip` matching bursts pass, the next `count`
+    get `resp` (-1: every matching burst from then on). On the read side `beats` chooses the
+    beats of a matching burst that carry the error (the others answer OKAY): "range" the beats
+    whose bus word overlaps [lo, hi), "all", "first", "last", or a beat index. A write burst
+    gets one BRESP and its data are dropped."""
     side: str  # "r" or "w"
-    lo: int  # byte address range [lo, hi) matched against each beat's bytes
-    hi: int
-    resp: int  # AxiResp.SLVERR or AxiResp.DECERR
-    count: int = 1  # beats that get the error (then the rule is spent); -1: every beat
+    lo: int = 0
+    hi: int = 1 << 64
+    resp: int = int(AxiResp.SLVERR)
+    count: int = 1
+    ids: tuple = None
+    beats: object = "range"
+    skip: int = 0
     hits: int = 0
+
+
+@dataclass
+class RandomErrors:
+    """Each burst of the side whose ID is in `ids` and whose bytes overlap [lo, hi) gets an
+    error with probability `prob`, SLVERR or DECERR at random; on a read burst one random beat
+    carries it."""
+    side: str
+    prob: float
+    rng: random.Random
+    ids: tuple = None
+    lo: int = 0
+    hi: int = 1 << 64
+
+
+@dataclass
+class ErrorGiven:
+    """One error response given: side, AXI ID, burst start address and ARLEN/AWLEN, the beat
+    (reads; -1 for writes), the bus-word address of that beat (reads) or of the burst's first
+    beat (writes), the response."""
+    side: str
+    id: int
+    addr: int
+    len: int
+    beat: int
+    word: int
+    resp: int
 
 
 def pause_pattern(rng, prob, max_run):
@@ -39,28 +78,55 @@ class ErsMemory:
         bus = AxiBus.from_prefix(dut, "m_axi")
         self.ram = AxiRam(bus, dut.core_clk, dut.core_rst_n, reset_active_level=False,
                           mem=self.mem)
+        self.nb = len(dut.m_axi_wdata) // 8
         self.rules = []
-        self.errors_given = []  # (side, address, resp)
-        self._rresp = None
-        self._bresp = None
+        self.random_rules = []
+        self.errors_given = []  # ErrorGiven, in the order given
+        self._rd = None  # read burst being served: [id, addr, len, beat, {beat: resp}]
+        self._wr = None  # write burst being served: [id, addr, len, resp or None]
         rd, wr = self.ram.read_if, self.ram.write_if
         rd._read = self._read
         wr._write = self._write
+        ar_recv = rd.ar_channel.recv
+        aw_recv = wr.aw_channel.recv
         r_send = rd.r_channel.send
         b_send = wr.b_channel.send
 
+        # AxiRam serves one read burst and one write burst at a time, each to its end: the
+        # burst taken by recv is the one whose beats and response are sent next.
+        async def ar_recv_err():
+            ar = await ar_recv()
+            self._rd = self._read_burst(int(ar.arid), int(ar.araddr), int(ar.arlen))
+            return ar
+
+        async def aw_recv_err():
+            aw = await aw_recv()
+            self._wr = self._write_burst(int(aw.awid), int(aw.awaddr), int(aw.awlen))
+            return aw
+
         async def r_send_err(r):
-            if self._rresp is not None:
-                r.rresp = self._rresp
-                self._rresp = None
+            cur = self._rd
+            if cur is not None:
+                resp = cur[4].get(cur[3])
+                if resp is not None:
+                    r.rresp = resp
+                    self.errors_given.append(ErrorGiven(
+                        "r", cur[0], cur[1], cur[2], cur[3],
+                        self._word(cur[1]) + cur[3] * self.nb, resp))
+                cur[3] += 1
             await r_send(r)
 
         async def b_send_err(b):
-            if self._bresp is not None:
-                b.bresp = self._bresp
-                self._bresp = None
+            cur = self._wr
+            if cur is not None and cur[3] is not None:
+                b.bresp = cur[3]
+                self.errors_given.append(ErrorGiven("w", cur[0], cur[1], cur[2], -1,
+                                                    self._word(cur[1]), cur[3]))
+            self._wr = None
             await b_send(b)
 
+        rd.ar_channel.recv = ar_recv_err
+        wr.aw_channel.recv = aw_recv_err
         rd.r_channel.send = r_send_err
         wr.b_channel.send = b_send_err
 
@@ -78,40 +144,112 @@ class ErsMemory:
                 ch.clear_pause_generator()
 
     # -------------------------------------------------------------- errors
-    def add_error(self, side, lo, hi, resp=AxiResp.SLVERR, count=1):
-        rule = ErrorRule(side, lo, hi, int(resp), count)
+    def add_error(self, side, lo=0, hi=1 << 64, resp=AxiResp.SLVERR, count=1, ids=None,
+                  beats="range", skip=0):
+        """Schedule an error response (see ErrorRule); returns the rule (its `hits` count the
+        bursts that got it)."""
+        if side not in ("r", "w"):
+            raise ValueError("side is 'r' or 'w'")
+        if ids is not None and not isinstance(ids, (tuple, list, set)):
+            ids = (ids,)
+        rule = ErrorRule(side, lo, hi, int(resp), count, tuple(ids) if ids else None, beats,
+                         skip)
         self.rules.append(rule)
+        return rule
+
+    def add_random_errors(self, side, prob, seed, ids=None, lo=0, hi=1 << 64):
+        """Random SLVERR/DECERR on random bursts (see RandomErrors), reproducible from seed."""
+        if ids is not None and not isinstance(ids, (tuple, list, set)):
+            ids = (ids,)
+        rule = RandomErrors(side, prob, random.Random(seed), tuple(ids) if ids else None, lo,
+                            hi)
+        self.random_rules.append(rule)
         return rule
 
     def clear_errors(self):
         self.rules.clear()
+        self.random_rules.clear()
 
-    def _match(self, side, address, length):
+    def errors(self, side=None, ids=None, lo=0, hi=1 << 64):
+        """Errors given, filtered by side, ID and the bus word they hit."""
+        return [e for e in self.errors_given
+                if (side is None or e.side == side) and (ids is None or e.id in ids)
+                and lo <= e.word + self.nb - 1 and e.word < hi]
+
+    def _word(self, addr):
+        return (addr % self.size) // self.nb * self.nb
+
+    def _rule_hit(self, side, bid, lo, hi):
+        """The first rule that gives this burst an error (counting its hits), or None."""
         for rule in self.rules:
             if rule.side != side or rule.count == 0:
                 continue
-            if address < rule.hi and address + length > rule.lo:
-                if rule.count > 0:
-                    rule.count -= 1
-                rule.hits += 1
-                self.errors_given.append((side, address, rule.resp))
-                return rule.resp
+            if rule.ids is not None and bid not in rule.ids:
+                continue
+            if not (lo < rule.hi and hi > rule.lo):
+                continue
+            if rule.skip > 0:
+                rule.skip -= 1
+                continue
+            if rule.count > 0:
+                rule.count -= 1
+            rule.hits += 1
+            return rule
         return None
+
+    def _random_hit(self, side, bid, lo, hi):
+        for rr in self.random_rules:
+            if rr.side != side or (rr.ids is not None and bid not in rr.ids):
+                continue
+            if lo < rr.hi and hi > rr.lo and rr.rng.random() < rr.prob:
+                return rr
+        return None
+
+    def _read_burst(self, bid, addr, alen):
+        lo = self._word(addr)
+        hi = lo + (alen + 1) * self.nb
+        errs = {}
+        rule = self._rule_hit("r", bid, lo, hi)
+        if rule is not None:
+            if rule.beats == "all":
+                sel = range(alen + 1)
+            elif rule.beats == "first":
+                sel = [0]
+            elif rule.beats == "last":
+                sel = [alen]
+            elif rule.beats == "range":
+                sel = [b for b in range(alen + 1)
+                       if lo + b * self.nb < rule.hi and lo + (b + 1) * self.nb > rule.lo]
+            else:
+                sel = [min(int(rule.beats), alen)]
+            for b in sel:
+                errs[b] = rule.resp
+        else:
+            rr = self._random_hit("r", bid, lo, hi)
+            if rr is not None:
+                errs[rr.rng.randint(0, alen)] = rr.rng.choice((int(AxiResp.SLVERR),
+                                                               int(AxiResp.DECERR)))
+        return [bid, addr, alen, 0, errs]
+
+    def _write_burst(self, bid, addr, alen):
+        lo = self._word(addr)
+        hi = lo + (alen + 1) * self.nb
+        rule = self._rule_hit("w", bid, lo, hi)
+        resp = rule.resp if rule is not None else None
+        if resp is None:
+            rr = self._random_hit("w", bid, lo, hi)
+            if rr is not None:
+                resp = rr.rng.choice((int(AxiResp.SLVERR), int(AxiResp.DECERR)))
+        return [bid, addr, alen, resp]
 
     async def _read(self, address, length):
         address %= self.size
-        resp = self._match("r", address, length)
-        if resp is not None:
-            self._rresp = resp
         return bytes(self.mem[address:address + length])
 
     async def _write(self, address, data):
+        if self._wr is not None and self._wr[3] is not None:
+            return  # data of a refused write burst are dropped
         address %= self.size
-        resp = self._match("w", address, len(data))
-        if resp is not None:
-            if self._bresp is None or resp > self._bresp:
-                self._bresp = resp
-            return  # data of a refused write is dropped
         self.mem[address:address + len(data)] = data
 
     # -------------------------------------------------------------- software access

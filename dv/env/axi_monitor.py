@@ -4,7 +4,8 @@ Records every handshake with its core_clk cycle number: AR and AW bursts, R beat
 byte range each beat covers, from its burst, in order per ID), W beats (matched to their AW in
 order, with strobes), B responses. Keeps the outstanding counts and the cycles where RVALID was
 high with RREADY low. Used for the performance and latency figures, the address-extension
-check and the end-of-test check that no transaction is left open."""
+check and the end-of-test check that no transaction is left open; the highest number of read and write bursts
+outstanding at once; the AXI4 burst rules (at most 16 beats, no 4 KB crossing) per burst."""
 
 from collections import defaultdict, deque
 from dataclasses import dataclass
@@ -61,6 +62,8 @@ class AxiMonitor:
         self.b_open = defaultdict(int)  # id -> AWs without B
         self.rready_low = 0
         self.protocol_errors = []
+        self.max_rd = 0  # most read bursts outstanding (AR handshake to last R) at once
+        self.max_wr = 0  # most write bursts outstanding (AW handshake to B) at once
 
     def outstanding(self):
         reads = sum(len(q) for q in self.rd_open.values())
@@ -112,6 +115,10 @@ class AxiMonitor:
                     self.protocol_errors.append(f"cycle {c}: B for ID {bid} without AW")
                 else:
                     self.b_open[bid] -= 1
+            # Counted at the end of the cycle: a burst that ends in the cycle another starts
+            # counts once.
+            self.max_rd = max(self.max_rd, sum(len(q) for q in self.rd_open.values()))
+            self.max_wr = max(self.max_wr, sum(self.b_open.values()))
 
     def _r_beat(self, c):
         s = self.s
@@ -149,6 +156,18 @@ class AxiMonitor:
             self.wr_open.popleft()
 
     # -------------------------------------------------------------- queries
+    def burst_rule_errors(self, max_beats=16):
+        """AR and AW bursts longer than max_beats or crossing a 4 KB boundary."""
+        errs = []
+        for kind, lst in (("AR", self.ar), ("AW", self.aw)):
+            for bu in lst:
+                first = (bu.addr // self.nb) * self.nb
+                last = first + bu.len * self.nb
+                if bu.len + 1 > max_beats or first >> 12 != last >> 12:
+                    errs.append(f"{kind} ID {bu.id} cycle {bu.cycle}: 0x{bu.addr:x}, "
+                                f"{bu.len + 1} beats")
+        return errs
+
     def r_beat_with(self, addr, rid=None, after=0):
         """First R beat (of ID rid) covering byte addr, handshaken at or after cycle `after`."""
         for beat in self.r:

@@ -1,9 +1,12 @@
 """Scoreboard: keeps the expected image of the whole test memory (random background, what the
 software wrote, what the model says the engine must write) and compares, per completed job,
 every destination byte, every status record and the completion entry; at the end of the test it
-compares the whole memory, so a missing, extra or misplaced write anywhere is caught."""
+compares the whole memory, so a missing, extra or misplaced write anywhere is caught. A job
+that an AXI error or an abort ends (its allowed outcomes in the model) leaves each byte of its
+output areas either as before or as the model says."""
 
-from model.top_model import Completion, StatusRecord, unpack_symbols
+from model.top_model import (CPL_OK, Completion, StatusRecord, completion_mismatch,
+                             unpack_symbols)
 
 
 class ScoreboardError(AssertionError):
@@ -19,6 +22,8 @@ class Scoreboard:
         self.jobs_checked = 0
         self.codewords_checked = 0
         self.completions = []  # (queue, tag) in the order seen
+        self.either = []  # (offset, bytes before, model bytes) of jobs ended by an error
+        self.predict = None  # optional callable(qm, job) run before a completion is checked
 
     # -------------------------------------------------------------- expectations
     def host_write(self, addr, data):
@@ -33,6 +38,9 @@ class Scoreboard:
 
     def expect_job(self, job):
         d = job.desc
+        job.before = []
+        for lo, data in self._job_areas(job):
+            job.before.append((lo, bytes(self.expected[lo:lo + len(data)]), data))
         if job.dst_bytes:
             a = self._a(d.dst)
             self.expected[a:a + len(job.dst_bytes)] = job.dst_bytes
@@ -41,6 +49,30 @@ class Scoreboard:
             a = self._a(job.rec_addr)
             self.expected[a:a + len(rec)] = rec
 
+    def _job_areas(self, job):
+        out = []
+        if job.dst_bytes:
+            out.append((self._a(job.desc.dst), job.dst_bytes))
+        if job.records:
+            out.append((self._a(job.rec_addr), job.record_bytes()))
+        return out
+
+    def _either_or(self, job):
+        """The job ended with an error: each output byte is the earlier one or the model's."""
+        errs = []
+        for lo, old, new in getattr(job, "before", []):
+            self.expected[lo:lo + len(old)] = old
+            self.either.append((lo, old, new))
+            got = self.mem.read(lo, len(old))
+            bad = [i for i in range(len(old)) if got[i] != old[i] and got[i] != new[i]]
+            if bad:
+                errs.append(f"{len(bad)} bytes at 0x{lo:x}+ neither as before nor as the model "
+                            f"says (first at +0x{bad[0]:x}: 0x{got[bad[0]]:02x}, before "
+                            f"0x{old[bad[0]]:02x}, model 0x{new[bad[0]]:02x})")
+        if errs:
+            self._fail(f"job tag 0x{job.tag:04x} (queue {job.queue}) ended by an error: "
+                       + "; ".join(errs))
+
     def resync(self):
         """After a reset in the middle of traffic the interrupted jobs' outputs are undefined:
         take the memory as it is as the new expected image."""
@@ -48,11 +80,11 @@ class Scoreboard:
 
     # -------------------------------------------------------------- checks
     def check_completion(self, qm, job, raw):
+        if self.predict is not None:
+            self.predict(qm, job)
         cpl = Completion.unpack(raw)
-        errs = []
-        exp = {"tag": job.tag, "status": job.status, "queue": qm.q, "phase": qm.phase,
-               "n_cw": job.n_cw, "n_sym": job.n_sym, "n_unc": job.n_unc, "resp": 0,
-               "stream": 0, "wrside": 0, "reserved": 0}
+        errs, out = completion_mismatch(job, cpl)
+        exp = {"queue": qm.q, "phase": qm.phase, "reserved": 0}
         for name, val in exp.items():
             if getattr(cpl, name) != val:
                 errs.append(f"{name} = {getattr(cpl, name)}, expected {val}")
@@ -61,11 +93,15 @@ class Scoreboard:
                         f"{qm.sq_tail}] (descriptor at index {job.sq_index})")
         addr = self._a(qm.cq_entry_addr())
         self.completions.append((qm.q, cpl.tag))
+        job.cpl = cpl
         if errs:
             self._fail(f"queue {qm.q} completion at CQ index {qm.cq_head} (0x{addr:x}) for job "
                        f"tag 0x{job.tag:04x}: " + "; ".join(errs))
         self.expected[addr:addr + len(raw)] = raw
-        self.check_job_memory(job)
+        if out.status == CPL_OK or out.status == job.status:
+            self.check_job_memory(job)
+        else:
+            self._either_or(job)
         self.jobs_checked += 1
         return cpl
 
@@ -115,15 +151,23 @@ class Scoreboard:
     def check_all_memory(self):
         """Whole-memory compare against the expected image."""
         got = self.mem.mem
-        if got == self.expected:
+        if self.either:
+            exp = bytearray(self.expected)
+            for lo, old, new in self.either:
+                part = got[lo:lo + len(old)]
+                exp[lo:lo + len(old)] = bytes(g if g == n else o
+                                              for g, o, n in zip(part, old, new))
+        else:
+            exp = self.expected
+        if got == exp:
             return
         diffs = []
         i = 0
         n = len(got)
         while i < n and len(diffs) < 12:
-            if got[i] != self.expected[i]:
+            if got[i] != exp[i]:
                 j = i
-                while j < n and got[j] != self.expected[j]:
+                while j < n and got[j] != exp[j]:
                     j += 1
                 diffs.append(f"0x{i:x}..0x{j - 1:x} ({j - i} bytes, "
                              f"{self.memmap.name_of(i)})")

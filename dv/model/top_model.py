@@ -610,6 +610,7 @@ class JobExpect:
     sq_index: int = 0  # ring index of the descriptor
     results: list = dc_field(default_factory=list)  # DecodeResult per codeword
     codewords: list = dc_field(default_factory=list)  # stored symbols per codeword (encode)
+    outcomes: list = None  # Outcome list when an error or abort may end the job (see below)
 
     @property
     def n_cw(self):
@@ -656,6 +657,71 @@ def expect_encode_job(queue, tag, desc, prof, messages):
     job.codewords = [code.transmitted(code.encode(msg)) for msg in messages]
     job.dst_bytes = b"".join(pack_symbols(cw, prof.m) for cw in job.codewords)
     return job
+
+
+@dataclass(frozen=True)
+class Outcome:
+    """A completion the specification allows for a job that an AXI error or a queue abort may
+    end: the status and, for a read or write error only, the AXI response, the stream (the read
+    stream, or the write channel of a write error) and the write flag; tag None is the
+    descriptor's tag (a failed descriptor fetch reports tag 0). A job that ends with an error
+    status moves no data after its failure: each byte of its destination and status records is
+    either the model's value or what the memory held before; its counts are at most the
+    model's (an encode job reports no codeword)."""
+    status: int
+    resp: int = 0
+    stream: int = 0
+    wrside: int = 0
+    tag: int = None
+
+
+CPL_READ_ERROR = PKGC["CPL_READ_ERROR"]
+CPL_WRITE_ERROR = PKGC["CPL_WRITE_ERROR"]
+CPL_ABORTED = PKGC["CPL_ABORTED"]
+
+
+def allowed_outcomes(job):
+    return job.outcomes if job.outcomes is not None else [Outcome(job.status)]
+
+
+def error_outcome(side, axi_id, resp, tag=None):
+    """The outcome of an error response given on a read burst of stream axi_id (ARID is the
+    read stream) or a write burst of channel axi_id (AWID is the write channel)."""
+    if side == "r":
+        return Outcome(CPL_READ_ERROR, resp, axi_id, 0, tag)
+    return Outcome(CPL_WRITE_ERROR, resp, axi_id, 1, tag)
+
+
+def completion_mismatch(job, cpl):
+    """Why the completion entry cpl is not one the job may get (empty list: it is), and the
+    outcome it matched."""
+    errs = []
+    for out in allowed_outcomes(job):
+        tag = job.tag if out.tag is None else out.tag
+        if cpl.status != out.status or cpl.tag != tag:
+            continue
+        detail = (out.resp, out.stream, out.wrside)
+        if (cpl.resp, cpl.stream, cpl.wrside) != detail:
+            continue
+        if out.status == job.status:
+            # The status known in advance (OK, or a descriptor check): exact counts.
+            want = {"n_cw": job.n_cw, "n_sym": job.n_sym, "n_unc": job.n_unc}
+            for name, val in want.items():
+                if getattr(cpl, name) != val:
+                    errs.append(f"{name} = {getattr(cpl, name)}, expected {val}")
+        else:
+            limit = {"n_cw": 0 if job.codewords else job.desc.count, "n_sym": job.n_sym,
+                     "n_unc": job.n_unc}
+            for name, val in limit.items():
+                if getattr(cpl, name) > val:
+                    errs.append(f"{name} = {getattr(cpl, name)} above {val} for a job ended "
+                                f"by status {out.status}")
+        return errs, out
+    shown = ", ".join(f"status {o.status} resp {o.resp} stream {o.stream} write {o.wrside}"
+                      f"{'' if o.tag is None else ' tag %d' % o.tag}"
+                      for o in allowed_outcomes(job))
+    return [f"status {cpl.status} resp {cpl.resp} stream {cpl.stream} write {cpl.wrside} tag "
+            f"0x{cpl.tag:04x}: not an allowed outcome ({shown})"], None
 
 
 def expect_completion(job, phase):

@@ -72,7 +72,7 @@ module ers_syn_chk
     end else if (in_fire) begin
       in_cw    <= !in_eof;
       beat_idx <= in_eof ? '0 : beat_idx + BEAT_W'(1);
-      if (in_sof) cw_ctx <= in_ctx;
+      if (in_fire) cw_ctx <= in_ctx;
     end
   end
 
@@ -112,7 +112,12 @@ module ers_syn_chk
   else $error("ers_syn: sof inside a codeword");
 
   a_ctx_stable :
-  assert property (@(posedge clk) disable iff (!armed) in_fire && in_cw |-> in_ctx == cw_ctx)
+  // discard and last_cw may rise inside a codeword of a failed job (never fall); the
+  // consumer takes them from the eof beat.
+  assert property (@(posedge clk) disable iff (!armed)
+      in_fire && in_cw |-> in_ctx.slot == cw_ctx.slot && in_ctx.cw_idx == cw_ctx.cw_idx &&
+      in_ctx.prof == cw_ctx.prof && (in_ctx.discard || !cw_ctx.discard) &&
+      (in_ctx.last_cw || !cw_ctx.last_cw))
   else $error("ers_syn: context changed inside a codeword");
 
   a_beat_range :

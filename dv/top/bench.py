@@ -63,6 +63,13 @@ TRAFFIC_TESTS = [
     "tests.test_irq_cq",
     "tests.test_reset_traffic",
 ]
+# Queue-manager features, AXI error responses, queue abort, profile rewrite in flight: a bench
+# of their own (<cfg>_errors) on the same build.
+ERROR_TESTS = [
+    "tests.test_err_read",
+    "tests.test_err_write",
+    "tests.test_err_desc",
+]
 PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf",
@@ -78,6 +85,7 @@ def _benches(cfg, seed, perf):
            dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS, timeout_s=2400)]
     if perf:
         out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=1200))
+    out.append(dict(base, name=f"top_{cfg}_errors", module=ERROR_TESTS, timeout_s=3000))
     return out
 
 

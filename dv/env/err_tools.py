@@ -1,0 +1,163 @@
+"""Helpers of the AXI error, abort and queue tests: which job and stream an injected error
+response hit (from the job's buffers and the rings, never from the design), the outcomes the
+specification's error table allows for it, queue abort as software runs it, and the checks
+shared by these tests (one completion per accepted descriptor in order, error cause bits)."""
+
+from env.regmap import R, q_reg
+from model.top_model import (CPL_ABORTED, CPL_OK, PKGC, Outcome, allowed_outcomes,
+                             error_outcome)
+
+RS_DESC = PKGC["RS_DESC"]
+RS_BITMAP = PKGC["RS_BITMAP"]
+RS_COPY = (PKGC["RS_COPY0"], PKGC["RS_COPY1"], PKGC["RS_COPY2"])
+WC_DATA = PKGC["WC_DATA"]
+WC_STATUS = PKGC["WC_STATUS"]
+WC_CPL = PKGC["WC_CPL"]
+
+
+def read_areas(job):
+    """(stream, lo, hi) byte ranges the job reads."""
+    d = job.desc
+    p = job.prof
+    out = []
+    srcs = getattr(job, "srcs", None) or [job.src]
+    length = d.count * (p.msg_bytes if job.codewords else p.cw_bytes)
+    for i, a in enumerate(srcs):
+        out.append((RS_COPY[i], a, a + length))
+    if getattr(job, "bmp", 0):
+        out.append((RS_BITMAP, job.bmp, job.bmp + d.count * p.bmp_bytes))
+    return out
+
+
+def write_areas(job):
+    """(channel, lo, hi) byte ranges the job writes (data, status records)."""
+    d = job.desc
+    out = [(WC_DATA, job.dst, job.dst + d.count * job.prof.cw_bytes)]
+    if job.records:
+        lo = job.dst + (job.rec_addr - d.dst)
+        out.append((WC_STATUS, lo, lo + 8 * d.count))
+    return out
+
+
+def job_of_error(env, err, jobs_by_queue):
+    """The (queue, job) an ErrorGiven hit, or None: a data read or write of a job, or the fetch
+    of its descriptor (stream RS_DESC, the ring entry the beat covers)."""
+    nb = env.mem.nb
+    lo, hi = err.word, err.word + nb
+    if err.side == "w":
+        # A write burst covers several words: its first word and length decide.
+        hi = err.word + (err.len + 1) * nb
+    for q, jobs in jobs_by_queue.items():
+        qm = env.drv.queues[q]
+        for job in jobs:
+            if err.side == "r" and err.id == RS_DESC:
+                a = qm.desc_addr(job.sq_index) % env.mem.size
+                # Tests that inject descriptor errors keep each job in its own ring entry.
+                if a < hi and a + 32 > lo:
+                    return q, job
+                continue
+            areas = read_areas(job) if err.side == "r" else write_areas(job)
+            for sid, a, b in areas:
+                if sid == err.id and a % env.mem.size < hi and b % env.mem.size > lo:
+                    return q, job
+    return None
+
+
+def outcomes_from_errors(errors, aborted=False):
+    """Outcomes of a job whose traffic got the given errors (ErrorGiven list): the first error
+    wins, and which one the engine saw first is a matter of timing, so each is allowed; an
+    abort may win too. A failed descriptor fetch ends the job before anything else."""
+    desc = [e for e in errors if e.side == "r" and e.id == RS_DESC]
+    if desc:
+        return [error_outcome("r", RS_DESC, e.resp, tag=0) for e in desc]
+    outs = [error_outcome(e.side, e.id, e.resp) for e in errors]
+    if not outs:
+        outs = [Outcome(CPL_OK)]
+    if aborted:
+        outs.append(Outcome(CPL_ABORTED))
+    return list(dict.fromkeys(outs))
+
+
+def attach_error_prediction(env, jobs_by_queue):
+    """Before each completion is checked, set the job's allowed outcomes from the errors the
+    memory gave to its traffic (and an abort it was caught in)."""
+    def predict(qm, job):
+        if job.status != CPL_OK:
+            return  # descriptor check failures: the status is known
+        errs = [e for e in env.mem.errors_given
+                if e.id != WC_CPL or e.side == "r"]
+        mine = []
+        for e in errs:
+            hit = job_of_error(env, e, jobs_by_queue)
+            if hit is not None and hit[1] is job:
+                mine.append(e)
+        job.outcomes = outcomes_from_errors(mine, getattr(job, "abort_window", False))
+    env.sb.predict = predict
+
+
+async def abort_queue(env, q, consume=True, max_cycles=400_000):
+    """Write Q_CTRL.ABORT, keep consuming the CQ (an abort needs CQ space) and wait for
+    Q_STATUS.ABORT_DONE; returns the SQ head then (every descriptor before it was accepted)."""
+    regs = env.regs
+    await regs.wr(q_reg(q, R["ERS_Q_CTRL"]), R["ERS_QCTRL_ABORT"])
+    waited = 0
+    while True:
+        st = await regs.rd(q_reg(q, R["ERS_Q_STATUS"]))
+        if st & R["ERS_QSTATUS_ABORT_DONE"]:
+            break
+        if consume:
+            await env.drv.poll(q)
+        await env.clk.core_cycles(100)
+        waited += 100
+        if waited > max_cycles:
+            raise AssertionError(f"queue {q}: no ABORT_DONE {waited} cycles after the abort "
+                                 f"(Q_STATUS 0x{st:x})")
+    if consume:
+        await env.drv.poll(q)
+    return await regs.rd(q_reg(q, R["ERS_Q_SQ_HEAD"]))
+
+
+async def reenable_queue(env, q):
+    """Clear ABORT_DONE and enable the queue again."""
+    await env.regs.wr(q_reg(q, R["ERS_Q_STATUS"]), R["ERS_QSTATUS_ABORT_DONE"])
+    st = await env.regs.rd(q_reg(q, R["ERS_Q_STATUS"]))
+    if st & R["ERS_QSTATUS_ABORT_DONE"]:
+        raise AssertionError(f"queue {q}: ABORT_DONE not cleared by its W1C (0x{st:x})")
+    await env.regs.wr(q_reg(q, R["ERS_Q_CTRL"]), R["ERS_QCTRL_ENABLE"])
+
+
+def mark_abort_window(env, q):
+    """Every job of queue q outstanding now may be ended by the abort."""
+    for job in env.drv.queues[q].pending:
+        job.abort_window = True
+        outs = list(allowed_outcomes(job))
+        if Outcome(CPL_ABORTED) not in outs:
+            outs.append(Outcome(CPL_ABORTED))
+        job.outcomes = outs
+
+
+def check_completed(env, jobs, statuses=None):
+    """Every job completed once (the driver checked the ring order); optionally the status
+    each one reported."""
+    errs = []
+    for job in jobs:
+        cpl = getattr(job, "cpl", None)
+        if cpl is None:
+            errs.append(f"job 0x{job.tag:04x}: no completion")
+        elif statuses is not None and job.tag in statuses and cpl.status != statuses[job.tag]:
+            errs.append(f"job 0x{job.tag:04x}: status {cpl.status}, expected "
+                        f"{statuses[job.tag]}")
+    if errs:
+        raise AssertionError("; ".join(errs))
+
+
+async def check_err_cause(env, bits, when, clear=True):
+    """ERR_CAUSE has the bits and IRQ_STATUS.ERROR is set; both cleared afterwards."""
+    cause = await env.regs.rd(R["ERS_R_ERR_CAUSE"])
+    irq = await env.regs.rd(R["ERS_R_IRQ_STATUS"])
+    if cause & bits != bits or not irq & R["ERS_IRQ_ERROR"]:
+        raise AssertionError(f"{when}: ERR_CAUSE 0x{cause:x}, IRQ_STATUS 0x{irq:x}; cause bits "
+                             f"0x{bits:x} and ERROR expected")
+    if clear:
+        await env.regs.wr(R["ERS_R_ERR_CAUSE"], cause)
+        await env.regs.wr(R["ERS_R_IRQ_STATUS"], R["ERS_IRQ_ERROR"])
