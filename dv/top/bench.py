@@ -69,6 +69,8 @@ ERROR_TESTS = [
     "tests.test_err_read",
     "tests.test_err_write",
     "tests.test_err_desc",
+    "tests.test_err_combine_last",
+    "tests.test_err_mid_burst",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
