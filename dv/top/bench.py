@@ -71,6 +71,7 @@ ERROR_TESTS = [
     "tests.test_err_desc",
     "tests.test_err_combine_last",
     "tests.test_err_mid_burst",
+    "tests.test_err_cpl_write",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
