@@ -72,6 +72,7 @@ ERROR_TESTS = [
     "tests.test_err_combine_last",
     "tests.test_err_mid_burst",
     "tests.test_err_cpl_write",
+    "tests.test_prof_rewrite",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
