@@ -74,8 +74,15 @@ consumer takes its data independently of the data streams, so descriptor slots a
 Copy 0 has the large cap because encode and hard-decode jobs read copy 0 only: 11 slots of 16
 (176 beats) at the enterprise set. At boot every stream gets 1 slot of 4.
 
-Failed jobs. While ``jobstat.failed`` is high for a job slot, a data command of that slot
-issues no further bursts. Its remaining part is closed by a dummy entry that holds no slot: it
+Failed jobs. A job slot counts as failed in the read engine while ``jobstat.failed`` is high
+for it, and from the cycle after an R beat of one of its data streams answers SLVERR or DECERR
+(``err_beat`` from the reorder buffer) until the queue manager's ``failed`` of the slot falls
+(the queue manager sets it from the error's ``rddone`` and clears it when it frees the slot,
+after every read of the job has completed, so the mark never reaches the slot's next job). A
+read error therefore cuts the rest of the job at once, not at the end of the command; the
+bursts already issued still deliver all their beats (AXI), and the symbol packer discards the
+job's codewords from the error beat on and completes the one in progress with dummy beats.
+While failed, a data command of that slot issues no further bursts. Its remaining part is closed by a dummy entry that holds no slot: it
 fills without R and reads out as one beat with ``last`` = 1, RRESP = SLVERR and zero data. The
 stream issues no burst behind an unfilled dummy. Descriptor commands are never cut. The beats of
 the bursts already issued are delivered.
@@ -190,8 +197,11 @@ the B responses (``BID`` = channel; the B responses of one ID come in order). ``
 after reset. One entry completes a cycle, round robin over the channels. The last burst of a
 command pulses ``wrdone`` with the worst BRESP of its bursts, in command order per channel.
 
-Failed jobs. While ``jobstat.failed`` is high for the command's slot (data and status channels),
-the channel issues no further burst. Issued beats not yet written are written as zero beats, and
+Failed jobs. A job slot counts as failed in the write engine while ``jobstat.failed`` is high
+for it, and from the cycle after one of its data or status bursts answered SLVERR or DECERR
+(``err`` of the B tracking, before the command's ``wrdone``) until the queue manager's
+``failed`` of the slot falls; completion entries never mark a slot. While the command's slot is
+failed (data and status channels), the channel issues no further burst. Issued beats not yet written are written as zero beats, and
 beats written beyond the issued ones are taken back from the buffer. The stream is drained up to
 its last beat. If the command's last burst was not issued, a marker closes the command in the
 tracker, and ``wrdone`` follows the B responses of its issued bursts. Completion commands are
@@ -225,6 +235,7 @@ Checkers
 
 ``dv/sva/ers_dm_chk.sv``, bound into every ``ers_dm`` by ``ers_dm_bind.sv``:
 
+* No real burst of a data stream is allocated for a job slot marked by a read error beat.
 * Reads outstanding within ``AXI_MAX_RD``, each covered by an allocated slot. A slot is allocated
   only when free and released only when allocated. No list entry goes beyond its cap. Every R
   beat finds an unfilled burst entry of its stream (never a dummy), and RLAST falls on the entry's
@@ -243,8 +254,5 @@ Known limitations
   The architecture's decode latency budget allows 3 for output packing and the write engine.
 * A data command whose stream ends short (the failed job's codewords were discarded before its
   failure is known) writes its remaining beats with zero strobes until ``jobstat.failed`` rises.
-* The read engine delivers every beat of a command whose RRESP is an error. It cuts the command
-  only once ``jobstat.failed`` is set, and the queue manager sets it from ``rddone``, at the end
-  of the command.
 * Boot (4 slots) allows one burst per read stream, so a single stream's read rate depends on
   the memory latency.

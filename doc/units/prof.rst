@@ -54,6 +54,11 @@ Lock
 both may come in one cycle, for the same or different profiles. The queue manager acquires
 only a valid profile, and checks ``PS_VALID`` in the same cycle as it raises ``acq_valid``: a
 register write in that cycle is refused, so no write can slip between the check and the lock.
+A job whose profile is ``PS_COMPUTING`` at the queue manager's check is returned to its queue,
+which waits until the profile leaves ``PS_COMPUTING``; other queues keep dispatching (queue
+manager chapter, "Profile wait"). Jobs in flight keep their profile locked, so a rewrite of the
+profile is refused (SLVERR, ERR_CAUSE.PROF_LOCKED) until the last of them has completed; the
+same write is then taken and its commit recomputes the constants.
 
 Constants
 ---------

@@ -6,7 +6,10 @@
 // within MAX_WR outstanding; the W engine reads the bursts' beats in AW order, one per cycle as
 // they are written, and a burst's first W beat waits for its own AW handshake. A burst of a job
 // that has failed goes out with WSTRB = 0; every command gets its wrdone (a cut command through
-// its marker). Completion entries are never cut.
+// its marker). Completion entries are never cut. A job counts as failed here from
+// the queue manager's jobstat or from the cycle after one of its data or status bursts answered
+// SLVERR or DECERR (kept until the queue manager's failed flag of the slot falls), so a write
+// error stops the job's further bursts without waiting for the command's wrdone.
 // Latency: a queued burst is in the AW register two cycles later; a beat written into an empty
 // burst buffer is on W two cycles after the write (three through the buffer's read port).
 // Throughput: one W beat per cycle, bursts back to back; one AW per cycle.
@@ -53,6 +56,30 @@ module ers_dm_wr #(
   import ers_pkg::*;
 
   localparam int OST_W = $clog2(MAX_WR + 1);
+
+  logic b_err_valid;
+  logic [JOB_W-1:0] b_err_slot;
+  logic [N_JOBS-1:0] b_err_fail;  // slot had a write burst with an error response
+  logic [N_JOBS-1:0] failed_q;  // failed, one cycle late: its fall clears b_err_fail
+  logic [N_JOBS-1:0] cut_slot;
+
+  // The error's wrdone follows its B response, and the queue manager frees the slot (its failed
+  // flag falls) only after every write of the job has completed, so the mark lives from the
+  // error to the fall of failed and never reaches the slot's next job.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      b_err_fail <= '0;
+      failed_q   <= '0;
+    end else begin
+      failed_q <= failed;
+      for (int j = 0; j < N_JOBS; j++) begin
+        if (b_err_valid && b_err_slot == JOB_W'(j)) b_err_fail[j] <= 1'b1;
+        else if (failed_q[j] && !failed[j]) b_err_fail[j] <= 1'b0;
+      end
+    end
+  end
+
+  assign cut_slot = failed | b_err_fail;
   localparam int WQ_DEPTH = MAX_WR + 2;
   localparam int WQ_CW = $clog2(WQ_DEPTH + 1);
   localparam int WQ_W = WCHAN_W + 5 + JOB_W;
@@ -95,7 +122,7 @@ module ers_dm_wr #(
       .rst        (rst),
       .cmd        (data_wcmd),
       .stream     (data_wdata),
-      .failed     (failed),
+      .failed     (cut_slot),
       .prom_valid (data_prom_valid),
       .prom_bytes (data_prom_bytes),
       .bq_valid   (bq_valid[WC_DATA]),
@@ -125,7 +152,7 @@ module ers_dm_wr #(
       .rst        (rst),
       .cmd        (status_wcmd),
       .stream     (status_wdata),
-      .failed     (failed),
+      .failed     (cut_slot),
       .prom_valid (1'b0),
       .prom_bytes ('0),
       .bq_valid   (bq_valid[WC_STATUS]),
@@ -155,7 +182,7 @@ module ers_dm_wr #(
       .rst        (rst),
       .cmd        (cpl_wcmd),
       .stream     (cpl_wdata),
-      .failed     (failed),
+      .failed     (cut_slot),
       .prom_valid (1'b0),
       .prom_bytes ('0),
       .bq_valid   (bq_valid[WC_CPL]),
@@ -253,7 +280,9 @@ module ers_dm_wr #(
       .m_axi_bready (m_axi_bready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
-      .wrdone       (wrdone)
+      .wrdone       (wrdone),
+      .err_valid    (b_err_valid),
+      .err_slot     (b_err_slot)
   );
 
   // ---------------------------------------------------------------- W order list
@@ -360,7 +389,7 @@ module ers_dm_wr #(
     if (rd_go) begin
       p_chan <= r_chan;
       p_last <= (r_left == 5'd1);
-      p_kill <= KILL_MASK[r_chan] && failed[r_slot];
+      p_kill <= KILL_MASK[r_chan] && cut_slot[r_slot];
       p_byp  <= byp;
     end
   end

@@ -3,7 +3,8 @@
 // burst waits for its B response (BID = channel; AXI returns the B responses of one ID in
 // order), a marker of a dropped command needs none. BREADY is always high: each B finds its
 // response FIFO entry. One tracked entry completes per cycle (round robin over the channels);
-// the last burst of a command pulses wrdone with the worst BRESP of the command's bursts.
+// the last burst of a command pulses wrdone with the worst BRESP of the command's bursts; a
+// data or status burst with an error response also pulses err at once, for its job slot.
 // Latency: wrdone one cycle after the completing entry, at least two after its B handshake.
 module ers_dm_wr_resp #(
     parameter int MAX_WR = 8,  // writes outstanding
@@ -26,7 +27,10 @@ module ers_dm_wr_resp #(
     input logic [ers_pkg::AXI_ID_W-1:0] m_axi_bid,
     input logic [1:0] m_axi_bresp,
     // command completions
-    ers_wrdone_if.src wrdone
+    ers_wrdone_if.src wrdone,
+    // a data or status burst answered SLVERR or DECERR (registered pulse, its job slot)
+    output logic err_valid,
+    output logic [ers_pkg::JOB_W-1:0] err_slot
 );
   import ers_pkg::*;
 
@@ -130,6 +134,20 @@ module ers_dm_wr_resp #(
       if (cgo) acc_q[cg] <= g_cmd_last ? AXI_RESP_OKAY : g_resp;
       wrdone.valid <= cgo && g_cmd_last;
     end
+  end
+
+  // Error of a job's data or status burst, before its command's wrdone: the channels stop the
+  // job's remaining bursts at once. Completion entries are not jobs' traffic.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_valid <= 1'b0;
+    end else begin
+      err_valid <= cgo && g_needs_b && r_data[cg][1] && (cg != WCHAN_W'(WC_CPL));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cgo) err_slot <= g_slot;
   end
 
   always_ff @(posedge clk) begin
