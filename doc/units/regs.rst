@@ -51,3 +51,12 @@ Hazards
   synchronizer's input rule); a shorter pulse may be missed by the register clock domain.
 * ``reg_rst`` alone resets the AXI4-Lite side; an access in flight is dropped with it, as the
   AXI4-Lite manager is reset with the same reset.
+
+Checkers
+--------
+
+``dv/sva/ers_regs_chk.sv``, bound into ``ers_regs_axil`` by ``ers_regs_bind.sv``: every access
+being sent or waiting for its answer is answered within 256 reg cycles (no hang, whatever the
+core domain does); while the core-domain reset is seen no request enters the crossing, and an
+access in flight is answered SLVERR in the next cycle; a response leaves the crossing only
+while an access waits for it. The AXI4-Lite protocol checker is bound at the top level.
