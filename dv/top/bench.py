@@ -73,6 +73,10 @@ ERROR_TESTS = [
     "tests.test_err_mid_burst",
     "tests.test_err_cpl_write",
     "tests.test_prof_rewrite",
+    "tests.test_ring_wrap",
+    "tests.test_doorbell_race",
+    "tests.test_cq_credit",
+    "tests.test_queue_interleave",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
