@@ -73,6 +73,7 @@ ERROR_TESTS = [
     "tests.test_err_mid_burst",
     "tests.test_err_cpl_write",
     "tests.test_prof_rewrite",
+    "tests.test_prof_wait",
     "tests.test_ring_wrap",
     "tests.test_doorbell_race",
     "tests.test_cq_credit",
