@@ -78,6 +78,8 @@ ERROR_TESTS = [
     "tests.test_doorbell_race",
     "tests.test_cq_credit",
     "tests.test_queue_interleave",
+    "tests.test_burst_4k",
+    "tests.test_reads_outstanding",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
