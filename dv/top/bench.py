@@ -74,6 +74,7 @@ ERROR_TESTS = [
     "tests.test_err_cpl_write",
     "tests.test_prof_rewrite",
     "tests.test_prof_wait",
+    "tests.test_reg_core_reset",
     "tests.test_ring_wrap",
     "tests.test_doorbell_race",
     "tests.test_cq_credit",
