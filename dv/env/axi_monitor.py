@@ -156,6 +156,20 @@ class AxiMonitor:
             self.wr_open.popleft()
 
     # -------------------------------------------------------------- queries
+    def b_cycle_of(self):
+        """For each AW burst (in self.aw order), the cycle of its B response (the B responses
+        of one ID come in AW order), or None while outstanding."""
+        by_id = defaultdict(list)
+        for b in self.b:
+            by_id[b.id].append(b.cycle)
+        seen = defaultdict(int)
+        out = []
+        for bu in self.aw:
+            k = seen[bu.id]
+            seen[bu.id] += 1
+            out.append(by_id[bu.id][k] if k < len(by_id[bu.id]) else None)
+        return out
+
     def burst_rule_errors(self, max_beats=16):
         """AR and AW bursts longer than max_beats or crossing a 4 KB boundary."""
         errs = []

@@ -63,16 +63,18 @@ def job_of_error(env, err, jobs_by_queue):
     return None
 
 
-def outcomes_from_errors(errors, aborted=False):
+def outcomes_from_errors(job, errors, aborted=False):
     """Outcomes of a job whose traffic got the given errors (ErrorGiven list): the first error
     wins, and which one the engine saw first is a matter of timing, so each is allowed; an
-    abort may win too. A failed descriptor fetch ends the job before anything else."""
+    abort may win too. A failed descriptor fetch ends the job before anything else (the
+    dispatch checks' priority); a descriptor that fails its checks moves no data."""
     desc = [e for e in errors if e.side == "r" and e.id == RS_DESC]
     if desc:
-        return [error_outcome("r", RS_DESC, e.resp, tag=0) for e in desc]
-    outs = [error_outcome(e.side, e.id, e.resp) for e in errors]
-    if not outs:
-        outs = [Outcome(CPL_OK)]
+        return list(dict.fromkeys(error_outcome("r", RS_DESC, e.resp, tag=0) for e in desc))
+    if job.status != CPL_OK:
+        outs = [Outcome(job.status)]
+    else:
+        outs = [error_outcome(e.side, e.id, e.resp) for e in errors] or [Outcome(CPL_OK)]
     if aborted:
         outs.append(Outcome(CPL_ABORTED))
     return list(dict.fromkeys(outs))
@@ -80,26 +82,26 @@ def outcomes_from_errors(errors, aborted=False):
 
 def attach_error_prediction(env, jobs_by_queue):
     """Before each completion is checked, set the job's allowed outcomes from the errors the
-    memory gave to its traffic (and an abort it was caught in)."""
+    memory gave to its traffic (completion entry writes excluded) and an abort it was caught
+    in."""
     def predict(qm, job):
-        if job.status != CPL_OK:
-            return  # descriptor check failures: the status is known
-        errs = [e for e in env.mem.errors_given
-                if e.id != WC_CPL or e.side == "r"]
         mine = []
-        for e in errs:
+        for e in env.mem.errors_given:
+            if e.side == "w" and e.id == WC_CPL:
+                continue
             hit = job_of_error(env, e, jobs_by_queue)
             if hit is not None and hit[1] is job:
                 mine.append(e)
-        job.outcomes = outcomes_from_errors(mine, getattr(job, "abort_window", False))
+        job.outcomes = outcomes_from_errors(job, mine, getattr(job, "abort_window", False))
     env.sb.predict = predict
 
 
-async def abort_queue(env, q, consume=True, max_cycles=400_000):
-    """Write Q_CTRL.ABORT, keep consuming the CQ (an abort needs CQ space) and wait for
+async def abort_queue(env, q, consume=True, max_cycles=400_000, write=True):
+    """Write Q_CTRL.ABORT (unless already written), keep consuming the CQ (an abort needs CQ space) and wait for
     Q_STATUS.ABORT_DONE; returns the SQ head then (every descriptor before it was accepted)."""
     regs = env.regs
-    await regs.wr(q_reg(q, R["ERS_Q_CTRL"]), R["ERS_QCTRL_ABORT"])
+    if write:
+        await regs.wr(q_reg(q, R["ERS_Q_CTRL"]), R["ERS_QCTRL_ABORT"])
     waited = 0
     while True:
         st = await regs.rd(q_reg(q, R["ERS_Q_STATUS"]))
