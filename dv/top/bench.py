@@ -81,6 +81,9 @@ ERROR_TESTS = [
     "tests.test_queue_interleave",
     "tests.test_burst_4k",
     "tests.test_reads_outstanding",
+    "tests.test_abort_inflight",
+    "tests.test_err_random",
+    "tests.test_desc_check_order",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
