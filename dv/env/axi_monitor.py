@@ -4,8 +4,9 @@ Records every handshake with its core_clk cycle number: AR and AW bursts, R beat
 byte range each beat covers, from its burst, in order per ID), W beats (matched to their AW in
 order, with strobes), B responses. Keeps the outstanding counts and the cycles where RVALID was
 high with RREADY low. Used for the performance and latency figures, the address-extension
-check and the end-of-test check that no transaction is left open; the highest number of read and write bursts
-outstanding at once; the AXI4 burst rules (at most 16 beats, no 4 KB crossing) per burst."""
+check and the end-of-test check that no transaction is left open; the highest number of read
+and write bursts outstanding at once; the AXI4 burst rules (at most 16 beats, no 4 KB crossing)
+per burst."""
 
 from collections import defaultdict, deque
 from dataclasses import dataclass
@@ -63,6 +64,7 @@ class AxiMonitor:
         self.rready_low = 0
         self.protocol_errors = []
         self.max_rd = 0  # most read bursts outstanding (AR handshake to last R) at once
+        self.max_rd_ids = {}  # ARID -> bursts outstanding when max_rd was first reached
         self.max_wr = 0  # most write bursts outstanding (AW handshake to B) at once
 
     def outstanding(self):
@@ -117,7 +119,10 @@ class AxiMonitor:
                     self.b_open[bid] -= 1
             # Counted at the end of the cycle: a burst that ends in the cycle another starts
             # counts once.
-            self.max_rd = max(self.max_rd, sum(len(q) for q in self.rd_open.values()))
+            n_rd = sum(len(q) for q in self.rd_open.values())
+            if n_rd > self.max_rd:
+                self.max_rd = n_rd
+                self.max_rd_ids = {i: len(q) for i, q in self.rd_open.items() if q}
             self.max_wr = max(self.max_wr, sum(self.b_open.values()))
 
     def _r_beat(self, c):

@@ -97,8 +97,9 @@ def attach_error_prediction(env, jobs_by_queue):
 
 
 async def abort_queue(env, q, consume=True, max_cycles=400_000, write=True):
-    """Write Q_CTRL.ABORT (unless already written), keep consuming the CQ (an abort needs CQ space) and wait for
-    Q_STATUS.ABORT_DONE; returns the SQ head then (every descriptor before it was accepted)."""
+    """Write Q_CTRL.ABORT (unless already written), keep consuming the CQ (an abort needs CQ
+    space) and wait for Q_STATUS.ABORT_DONE; returns the SQ head then (every descriptor before
+    it was accepted)."""
     regs = env.regs
     if write:
         await regs.wr(q_reg(q, R["ERS_Q_CTRL"]), R["ERS_QCTRL_ABORT"])

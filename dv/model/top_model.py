@@ -666,8 +666,8 @@ class Outcome:
     stream, or the write channel of a write error) and the write flag; tag None is the
     descriptor's tag (a failed descriptor fetch reports tag 0). A job that ends with an error
     status moves no data after its failure: each byte of its destination and status records is
-    either the model's value or what the memory held before; its counts are at most the
-    model's (an encode job reports no codeword)."""
+    either the model's value or what the memory held before; its counts are zero (the memory
+    formats chapter, completion entry)."""
     status: int
     resp: int = 0
     stream: int = 0
@@ -710,12 +710,11 @@ def completion_mismatch(job, cpl):
                 if getattr(cpl, name) != val:
                     errs.append(f"{name} = {getattr(cpl, name)}, expected {val}")
         else:
-            limit = {"n_cw": 0 if job.codewords else job.desc.count, "n_sym": job.n_sym,
-                     "n_unc": job.n_unc}
-            for name, val in limit.items():
-                if getattr(cpl, name) > val:
-                    errs.append(f"{name} = {getattr(cpl, name)} above {val} for a job ended "
-                                f"by status {out.status}")
+            # Ended by an error or an abort: the counts are zero.
+            for name in ("n_cw", "n_sym", "n_unc"):
+                if getattr(cpl, name):
+                    errs.append(f"{name} = {getattr(cpl, name)} for a job ended by status "
+                                f"{out.status}, expected 0")
         return errs, out
     shown = ", ".join(f"status {o.status} resp {o.resp} stream {o.stream} write {o.wrside}"
                       f"{'' if o.tag is None else ' tag %d' % o.tag}"

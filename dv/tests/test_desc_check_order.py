@@ -4,7 +4,8 @@ job; on the last queue a descriptor with a bad profile index is followed by norm
 check moves no data and completes with its status only when its turn in its queue comes: queue
 0's entries land in submission order (the long job's first), each failed descriptor's after
 every earlier job of its queue (the driver checks each entry against the oldest outstanding
-job of its queue), whatever the other queue does. Every job completes once with correct data; the whole memory is checked at the end."""
+job of its queue), whatever the other queue does. Every job completes once with correct data;
+the whole memory is checked at the end."""
 
 import pyuvm
 

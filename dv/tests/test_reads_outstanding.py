@@ -30,7 +30,9 @@ class ReadsOutstandingTest(ErsBaseTest):
         await self.finish()
         want = env.params["AXI_MAX_RD"]
         got = env.monitor.max_rd
-        env.logger.info(f"most read bursts outstanding: {got} (AXI_MAX_RD {want})")
+        per_id = env.monitor.max_rd_ids
+        env.logger.info(f"most read bursts outstanding: {got} (AXI_MAX_RD {want}), per ARID "
+                        f"{per_id}")
         if got != want:
-            raise AssertionError(f"at most {got} read bursts outstanding seen, expected "
-                                 f"{want}")
+            raise AssertionError(f"at most {got} read bursts outstanding seen (per ARID "
+                                 f"{per_id}), expected {want}")

@@ -3,8 +3,8 @@
 and a write of a core-domain register are started and core_rst_n alone is pulsed while the
 access is crossing (it may have been answered already: any response, but it completes within a
 bounded time); then a read and a write are issued while the core is held in reset, and complete
-with a response other than OKAY. After each, the port answers normally (ID reads its value, SCRATCH keeps a written value)
-and the engine runs a job after software brings it up again."""
+with a response other than OKAY. After each, the port answers normally (ID reads its value,
+SCRATCH keeps a written value) and the engine runs a job after software brings it up again."""
 
 import cocotb
 import pyuvm
