@@ -73,6 +73,17 @@ ERROR_TESTS = [
     "tests.test_err_mid_burst",
     "tests.test_err_cpl_write",
     "tests.test_prof_rewrite",
+    "tests.test_prof_wait",
+    "tests.test_reg_core_reset",
+    "tests.test_ring_wrap",
+    "tests.test_doorbell_race",
+    "tests.test_cq_credit",
+    "tests.test_queue_interleave",
+    "tests.test_burst_4k",
+    "tests.test_reads_outstanding",
+    "tests.test_abort_inflight",
+    "tests.test_err_random",
+    "tests.test_desc_check_order",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
