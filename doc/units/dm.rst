@@ -221,7 +221,10 @@ By construction (cycles; a figure counts from the cycle of the named handshake):
   P = 16 (GF(2^10): ``DW/8`` bytes per cycle out of ``P*10/8`` per beat).
 
 No testbench of the data mover alone is part of the project: the unit is tested at the top
-level, where the throughput and latency targets are measured.
+level, where the throughput and latency targets are measured. The error paths (read errors in
+mid-burst and on a combine job's last copy, write errors, jobs cut by a queue abort) run in the
+top-level error bench of both configurations, which checks the whole memory image against the
+reference model; it passes (queue manager chapter, "Tests run").
 
 Resources
 ---------

@@ -369,3 +369,22 @@ completion landings only with an outstanding command; the lock raised only for a
 only the slot allocated for it (busy, not characterised, not taken, no allocation in the same
 cycle), the credit count takes the return back, and a queue waiting for a computing profile is
 never granted unless it is aborting.
+
+Tests run
+---------
+
+At the top level (``dv/run.py``, Verilator, every bound checker on), in both shipped
+configurations: the register, traffic and performance benches (``top_<cfg>_regs``,
+``top_<cfg>_traffic``, ``top_enterprise_perf``) and the error bench (``top_<cfg>_errors``:
+read, write, descriptor-fetch and completion-entry write errors, SLVERR on the third copy's last
+burst of a combine job, a read error in mid-burst, profile rewrite in flight, profile wait,
+core reset during a register access, ring wrap, doorbell races, CQ credit, queue interleaving,
+4 KB bursts, reads outstanding, abort with traffic in flight, random errors and aborts,
+descriptor-check order). All pass in boot. In enterprise all pass but the reads-outstanding
+test, which sees at most 4 read bursts outstanding where it expects 16: the memory model
+(cocotbext-axi AxiRam) serves one read burst at a time behind a two-entry AR queue and a
+two-beat R queue, so it never lets more than about four be outstanding; the read engine's own
+limit (slot caps) is not reached. The enterprise register bench hit its wall-clock limit on a
+loaded machine (its queue-register test alone took 508 s); its tests were then run on their
+own and pass. The performance figures are unchanged (decode 16.0 input bytes per cycle, AXI
+read busy 100%, encode 15.94 bytes per cycle, latency 53 and 74 cycles).

@@ -60,3 +60,8 @@ being sent or waiting for its answer is answered within 256 reg cycles (no hang,
 core domain does); while the core-domain reset is seen no request enters the crossing, and an
 access in flight is answered SLVERR in the next cycle; a response leaves the crossing only
 while an access waits for it. The AXI4-Lite protocol checker is bound at the top level.
+
+Run at the top level in both configurations: the register bench, and the error bench's test of
+a core-domain reset during a register access in flight (reads and writes caught at several
+points of the crossing, and accesses during the reset: each completes, with SLVERR where the
+reset caught it, and the port answers normally afterwards); both pass.
