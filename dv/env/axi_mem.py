@@ -141,7 +141,9 @@ class ErsMemory:
             if prob and name in channels:
                 ch.set_pause_generator(pause_pattern(random.Random(rng.random()), prob, max_run))
             else:
+                # Removing a generator leaves the channel's pause at its last value.
                 ch.clear_pause_generator()
+                ch.pause = False
 
     # -------------------------------------------------------------- errors
     def add_error(self, side, lo=0, hi=1 << 64, resp=AxiResp.SLVERR, count=1, ids=None,

@@ -96,7 +96,7 @@ def attach_error_prediction(env, jobs_by_queue):
     env.sb.predict = predict
 
 
-async def abort_queue(env, q, consume=True, max_cycles=400_000, write=True):
+async def abort_queue(env, q, consume=True, max_cycles=60_000, write=True):
     """Write Q_CTRL.ABORT (unless already written), keep consuming the CQ (an abort needs CQ
     space) and wait for Q_STATUS.ABORT_DONE; returns the SQ head then (every descriptor before
     it was accepted)."""
@@ -113,8 +113,10 @@ async def abort_queue(env, q, consume=True, max_cycles=400_000, write=True):
         await env.clk.core_cycles(100)
         waited += 100
         if waited > max_cycles:
+            tails = [await regs.rd(q_reg(k, R["ERS_Q_CQ_TAIL"])) for k in env.drv.queues]
             raise AssertionError(f"queue {q}: no ABORT_DONE {waited} cycles after the abort "
-                                 f"(Q_STATUS 0x{st:x})")
+                                 f"(Q_STATUS 0x{st:x}; {env.describe()}; CQ_TAIL of the "
+                                 f"queues {tails})")
     if consume:
         await env.drv.poll(q)
     return await regs.rd(q_reg(q, R["ERS_Q_SQ_HEAD"]))
