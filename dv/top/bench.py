@@ -84,6 +84,7 @@ ERROR_TESTS = [
     "tests.test_abort_inflight",
     "tests.test_err_random",
     "tests.test_desc_check_order",
+    "tests.test_abort_solver",
     "tests.test_abort_cq_full",
 ]
 PERF_TESTS = [
