@@ -82,6 +82,7 @@ ERROR_TESTS = [
     "tests.test_burst_4k",
     "tests.test_reads_outstanding",
     "tests.test_abort_inflight",
+    "tests.test_abort_prefetch",
     "tests.test_err_random",
     "tests.test_desc_check_order",
     "tests.test_abort_solver",
