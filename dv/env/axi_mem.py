@@ -145,6 +145,11 @@ class ErsMemory:
                 ch.clear_pause_generator()
                 ch.pause = False
 
+    def set_read_queue(self, depth):
+        """How many AR requests the memory accepts ahead of the burst it is serving (AxiRam
+        takes two by default, which caps the reads outstanding at about three)."""
+        self.ram.read_if.ar_channel.queue_occupancy_limit = depth
+
     # -------------------------------------------------------------- errors
     def add_error(self, side, lo=0, hi=1 << 64, resp=AxiResp.SLVERR, count=1, ids=None,
                   beats="range", skip=0):

@@ -1,8 +1,8 @@
 """Reads outstanding: a three-copy combine-and-decode job with an erasure bitmap (every read
 stream busy) and a long decode job, with the memory's R channel slowed down (long R valid gaps)
-so that read bursts pile up. The AXI monitor sees AXI_MAX_RD read bursts outstanding at once
-(16 in enterprise, 4 in boot), never more (the bound protocol checker counts too), and both
-jobs complete with correct data and records."""
+and its AR queue deep, so that read bursts pile up. The AXI monitor sees AXI_MAX_RD read bursts
+outstanding at once (16 in enterprise, 4 in boot), never more (the bound protocol checker
+counts too), and both jobs complete with correct data and records."""
 
 import pyuvm
 
@@ -20,6 +20,7 @@ class ReadsOutstandingTest(ErsBaseTest):
         env = self.env
         rng = env.rng
         await self.bring_up()
+        env.mem.set_read_queue(64)  # the memory accepts every AR the engine issues
         env.mem.set_stalls(prob=0.5, max_run=24, channels=("r",))
         t = env.profiles[0].t
         n = 8
