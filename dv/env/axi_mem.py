@@ -141,7 +141,14 @@ class ErsMemory:
             if prob and name in channels:
                 ch.set_pause_generator(pause_pattern(random.Random(rng.random()), prob, max_run))
             else:
+                # Removing a generator leaves the channel's pause at its last value.
                 ch.clear_pause_generator()
+                ch.pause = False
+
+    def set_read_queue(self, depth):
+        """How many AR requests the memory accepts ahead of the burst it is serving (AxiRam
+        takes two by default, which caps the reads outstanding at about three)."""
+        self.ram.read_if.ar_channel.queue_occupancy_limit = depth
 
     # -------------------------------------------------------------- errors
     def add_error(self, side, lo=0, hi=1 << 64, resp=AxiResp.SLVERR, count=1, ids=None,
