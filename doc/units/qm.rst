@@ -379,12 +379,14 @@ configurations: the register, traffic and performance benches (``top_<cfg>_regs`
 read, write, descriptor-fetch and completion-entry write errors, SLVERR on the third copy's last
 burst of a combine job, a read error in mid-burst, profile rewrite in flight, profile wait,
 core reset during a register access, ring wrap, doorbell races, CQ credit, queue interleaving,
-4 KB bursts, reads outstanding, abort with traffic in flight, random errors and aborts,
-descriptor-check order). All pass in boot. In enterprise all pass but the reads-outstanding
-test, which sees at most 4 read bursts outstanding where it expects 16: the memory model
-(cocotbext-axi AxiRam) serves one read burst at a time behind a two-entry AR queue and a
-two-beat R queue, so it never lets more than about four be outstanding; the read engine's own
-limit (slot caps) is not reached. The enterprise register bench hit its wall-clock limit on a
-loaded machine (its queue-register test alone took 508 s); its tests were then run on their
-own and pass. The performance figures are unchanged (decode 16.0 input bytes per cycle, AXI
-read busy 100%, encode 15.94 bytes per cycle, latency 53 and 74 cycles).
+4 KB bursts, reads outstanding, abort with traffic in flight, abort of prefetched jobs, abort
+while a solver holds a codeword, abort with a full CQ, random errors and aborts,
+descriptor-check order). All 21 error tests pass in boot. In enterprise 19 of 21 pass: the
+reads-outstanding test saw 15 read bursts outstanding where it expects 16 (copy 0 at 9, the
+bitmap and copies 1 and 2 at their caps of 2; a slot whose data are filled but not yet consumed
+is not free, so 16 needs every slot unfilled at once), and the abort-in-solver test did not hit
+its timing corner in its eight attempts (the test reports the corner as not reached, not a
+wrong completion). The enterprise register bench hit its wall-clock limit on a loaded machine
+(its queue-register test alone took 508 s); its tests were then run on their own and pass. The
+performance figures are unchanged (decode 16.0 input bytes per cycle, AXI read busy 100%,
+encode 15.94 bytes per cycle, latency 53 and 74 cycles).
