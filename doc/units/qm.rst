@@ -383,8 +383,8 @@ core reset during a register access, ring wrap, doorbell races, CQ credit, queue
 while a solver holds a codeword, abort with a full CQ, random errors and aborts,
 descriptor-check order). All 21 error tests pass in boot. In enterprise 19 of 21 pass: the
 reads-outstanding test saw 15 read bursts outstanding where it expects 16 (copy 0 at 9, the
-bitmap and copies 1 and 2 at their caps of 2; a slot whose data are filled but not yet consumed
-is not free, so 16 needs every slot unfilled at once), and the abort-in-solver test did not hit
+bitmap and copies 1 and 2 at their caps of 2; a slot stays allocated until its data are
+consumed, so 16 needs all sixteen unfilled at once; not analysed further), and the abort-in-solver test did not hit
 its timing corner in its eight attempts (the test reports the corner as not reached, not a
 wrong completion). The enterprise register bench hit its wall-clock limit on a loaded machine
 (its queue-register test alone took 508 s); its tests were then run on their own and pass. The
