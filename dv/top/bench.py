@@ -63,6 +63,31 @@ TRAFFIC_TESTS = [
     "tests.test_irq_cq",
     "tests.test_reset_traffic",
 ]
+# Queue-manager features, AXI error responses, queue abort, profile rewrite in flight: a bench
+# of their own (<cfg>_errors) on the same build.
+ERROR_TESTS = [
+    "tests.test_err_read",
+    "tests.test_err_write",
+    "tests.test_err_desc",
+    "tests.test_err_combine_last",
+    "tests.test_err_mid_burst",
+    "tests.test_err_cpl_write",
+    "tests.test_prof_rewrite",
+    "tests.test_prof_wait",
+    "tests.test_reg_core_reset",
+    "tests.test_ring_wrap",
+    "tests.test_doorbell_race",
+    "tests.test_cq_credit",
+    "tests.test_queue_interleave",
+    "tests.test_burst_4k",
+    "tests.test_reads_outstanding",
+    "tests.test_abort_inflight",
+    "tests.test_abort_prefetch",
+    "tests.test_err_random",
+    "tests.test_desc_check_order",
+    "tests.test_abort_solver",
+    "tests.test_abort_cq_full",
+]
 PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf",
@@ -94,6 +119,7 @@ def _benches(cfg, seed, perf):
            dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS, timeout_s=2400)]
     if perf:
         out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=1200))
+    out.append(dict(base, name=f"top_{cfg}_errors", module=ERROR_TESTS, timeout_s=3000))
     return out
 
 
