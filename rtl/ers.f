@@ -76,8 +76,6 @@ era/ers_era_mod.sv
 era/ers_era_rb.sv
 era/ers_era.sv
 kes/ers_kes_bank.sv
-kes/ers_kes_div.sv
-kes/ers_kes_eval.sv
 kes/ers_kes_pe.sv
 kes/ers_kes.sv
 csee/ers_csee_cmul.sv

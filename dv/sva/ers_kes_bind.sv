@@ -26,27 +26,22 @@ bind ers_kes ers_chk_vr #(
 );
 
 bind ers_kes ers_kes_chk #(
-    .CW(ers_pkg::CNT_W)
+    .CW(ers_pkg::CNT_W),
+    .NL(2 * T_MAX + 1)
 ) u_chk_kes (
     .clk       (clk),
     .rst       (rst),
     .in_ready  (in.ready),
     .fire_in   (fire_in),
     .idle      (st == ST_IDLE),
-    .nk        (nk_q),
-    .n_era     (nera_q),
-    .iters     (iters_q),
     .bm_iter   (bm_iter),
-    .bm_last   (bm_last),
+    .left      (left_q),
     .r_idx     (r_q),
     .bm_len    (bm_len_q),
-    .rd_first  (swap ? m0_swap : m0_keep),
-    .rd_idx    (s_idx_q),
-    .div_left  (u_div.steps_left),
-    .div_wr_idx(u_div.wr_idx),
-    .ev_step   (ev_step),
-    .ev_last   (ev_last),
-    .ev_left   (left_q),
+    .offer     (res_offer),
+    .res_offer (st == ST_RES),
+    .lam_nz    (lam_nz),
+    .errata_len(errata_len_q),
     .res_take  (res_take)
 );
 

@@ -1,10 +1,12 @@
 // ers_kes_chk: control properties of one key-equation solver, bound into every ers_kes.
-// A codeword is only taken while the solver is idle; the plain-syndrome division never
-// outlives its codeword; every syndrome the evaluator reads has been stored; the iteration
-// index stays below the iteration count and the BM length never exceeds it; the evaluator
-// runs between 1 and n-k steps; a solver is idle in the cycle after its result is taken.
+// A codeword is only taken while the solver is idle or in the cycle its offered result is
+// taken (in.ready only then); the iteration counter never runs
+// past the iteration count (n-k)-e and the BM length never exceeds it; the locator part of the array
+// never holds a nonzero coefficient above the errata BM length L+e when the result is
+// offered; a solver is idle in the cycle after its result is taken.
 module ers_kes_chk #(
-    parameter int CW = 6
+    parameter int CW = 6,
+    parameter int NL = 33
 ) (
     input logic          clk,
     input logic          rst,
@@ -12,61 +14,41 @@ module ers_kes_chk #(
     input logic          in_ready,
     input logic          fire_in,
     input logic          idle,
-    // codeword attributes
-    input logic [CW-1:0] nk,
-    input logic [CW-1:0] n_era,
-    input logic [CW-1:0] iters,
-    // iterations
+    // iterations and iterations left
     input logic          bm_iter,
-    input logic          bm_last,
+    input logic [CW-1:0] left,
     input logic [CW-1:0] r_idx,
     input logic [CW-1:0] bm_len,
-    // syndrome reads of the evaluator and the division's write index
-    input logic [CW-1:0] rd_first,
-    input logic [CW-1:0] rd_idx,
-    input logic [CW-1:0] div_left,
-    input logic [CW-1:0] div_wr_idx,
-    // evaluator
-    input logic          ev_step,
-    input logic          ev_last,
-    input logic [CW-1:0] ev_left,
+    // result offered (any, and not an overflow), its flags and length
+    input logic          offer,
+    input logic          res_offer,
+    input logic [NL-1:0] lam_nz,
+    input logic [CW-1:0] errata_len,
     // result taken by the bank's output register
     input logic          res_take
 );
   a_ready_idle :
-  assert property (@(posedge clk) disable iff (rst) in_ready |-> idle)
+  assert property (@(posedge clk) disable iff (rst) in_ready |-> idle || offer)
   else $error("ers_kes: in.ready while the solver is busy");
 
   a_take_idle :
-  assert property (@(posedge clk) disable iff (rst) fire_in |-> idle)
-  else $error("ers_kes: codeword taken while busy");
-
-  a_div_done :
-  assert property (@(posedge clk) disable iff (rst) idle |-> div_left == '0)
-  else $error("ers_kes: syndrome division still running when the solver is idle");
+  assert property (@(posedge clk) disable iff (rst) fire_in |-> idle || res_take)
+  else $error("ers_kes: codeword taken while busy and its result not leaving");
 
   a_iter_range :
-  assert property (@(posedge clk) disable iff (rst) bm_iter |-> r_idx < iters)
+  assert property (@(posedge clk) disable iff (rst) bm_iter |-> left != '0)
   else $error("ers_kes: iteration index past the iteration count");
 
   a_bm_len :
   assert property (@(posedge clk) disable iff (rst) bm_iter |-> bm_len <= r_idx)
   else $error("ers_kes: BM length exceeds the iteration index");
 
-  a_first_stored :
-  assert property (@(posedge clk) disable iff (rst) bm_last && n_era != '0 |->
-      rd_first < div_wr_idx)
-  else $error("ers_kes: evaluator starts on a syndrome not yet stored");
-
-  a_next_stored :
-  assert property (@(posedge clk) disable iff (rst) ev_step && !ev_last |-> rd_idx < div_wr_idx)
-  else $error("ers_kes: evaluator reads a syndrome not yet stored");
-
-  a_ev_len :
-  assert property (@(posedge clk) disable iff (rst) ev_step |-> ev_left != '0 && ev_left <= nk)
-  else $error("ers_kes: evaluator step count out of range");
+  a_no_coef_above_len :
+  assert property (@(posedge clk) disable iff (rst) res_offer |->
+      (lam_nz >> (errata_len + CW'(1))) == '0)
+  else $error("ers_kes: locator coefficient above the BM length");
 
   a_taken_idle :
-  assert property (@(posedge clk) disable iff (rst) res_take |=> idle)
+  assert property (@(posedge clk) disable iff (rst) res_take && !fire_in |=> idle)
   else $error("ers_kes: solver not idle after its result was taken");
 endmodule

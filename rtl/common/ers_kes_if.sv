@@ -1,5 +1,6 @@
 // ers_kes_if: solver input of one codeword, erasure unit to key-equation solver bank.
-// tsyn = S(x)*Gamma(x) mod x^(n-k) (the modified syndromes; equal to S when e = 0), gamma = the
+// tsyn = the errata syndromes: coefficients e..e+(n-k)-1 of the full product S(x)*Gamma(x)
+// (tsyn[i] = coefficient e+i; equal to S when e = 0; zero at and above n-k), gamma = the
 // erasure locator prod(1 - X_j x) over the e erasure positions X_j = alpha^i (gamma[0] = 1),
 // n_era = e. overflow: e > n-k; the solver passes the codeword through as uncorrectable.
 // Handshake: valid/ready, one transfer per codeword, payload stable while valid and not ready.
@@ -13,7 +14,7 @@ interface ers_kes_if #(
 
   logic valid;
   logic ready;
-  logic [2*T_MAX-1:0][SYM_W-1:0] tsyn;  // modified syndromes T_0..T_(n-k-1), zero above
+  logic [2*T_MAX-1:0][SYM_W-1:0] tsyn;  // errata syndromes Q_0..Q_(n-k-1), zero above
   logic [2*T_MAX:0][SYM_W-1:0] gamma;  // erasure locator coefficients, degree n_era
   logic [CNT_W-1:0] n_era;  // erasures (valid when overflow = 0)
   logic overflow;  // more than n-k erasures

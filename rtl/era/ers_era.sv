@@ -1,11 +1,12 @@
 // ers_era: erasure unit. Captures the erasure positions of each codeword from the decode stream,
-// builds the erasure locator Gamma(x) = prod (1 - X_j x) at ROOTS_PER_CYCLE roots per cycle from
-// the first captured root on, and once the syndromes are in forms the modified syndromes
-// T = S*Gamma mod x^(n-k) for the solver; the build of one codeword overlaps the modified-
-// syndrome step of the previous one. Submodules: ers_era_cap (compaction of up to P positions a
-// beat), ers_era_rb (root buffer in flops), ers_era_bld (reader, pair terms, Gamma build and
-// hold register), ers_era_mod (syndrome buffer, modified-syndrome engine, bypass, output).
-// e = 0 forwards S in one cycle (T = S, Gamma = 1); e > n-k sets overflow.
+// builds the erasure locator Gamma(x) = prod (1 - X_j x) (in reversed form) at ROOTS_PER_CYCLE
+// = 2 roots per cycle from the first captured root on, and once the syndromes are in forms the
+// errata syndromes Q = coefficients e..e+(n-k)-1 of S*Gamma for the solver; the build of one
+// codeword overlaps the errata-syndrome step of the previous one. Submodules: ers_era_cap
+// (compaction of up to P positions a beat), ers_era_rb (root buffer in flops), ers_era_bld
+// (reader, pair terms, locator build and hold register), ers_era_mod (syndrome buffer,
+// errata-syndrome engine, bypass, output). e = 0 forwards S in one cycle (Q = S, Gamma = 1);
+// e > n-k sets overflow.
 // Latency, from the last beat's handshake in cycle c with the syndromes at c+2: e = 0: out.valid
 // at c+3 (one cycle after the syndrome handshake). e > 0: at c+5+r+ceil(min(e,n-k)/R), r >= 1
 // the cycle after c+2 in which the codeword's last root pair is read (r = 1 when the reader has
@@ -53,8 +54,8 @@ module ers_era
   if (N_PROFILES < 1 || N_PROFILES > (1 << PROF_W)) begin : g_bad_prof
     $fatal(1, "ers_era: N_PROFILES must lie in 1..%0d", 1 << PROF_W);
   end
-  if (R != 1 && R != 2) begin : g_bad_r
-    $fatal(1, "ers_era: ROOTS_PER_CYCLE must be 1 or 2");
+  if (R != 2) begin : g_bad_r
+    $fatal(1, "ers_era: ROOTS_PER_CYCLE must be 2");
   end
 
   logic     [      P-1:0]            rb_we;

@@ -1,16 +1,19 @@
-// ers_era_bld: erasure locator build of the erasure unit, Gamma(x) = prod (1 - X_j x) at R roots
-// per cycle (R = 1 or 2), starting with the first captured root of a codeword.
-//   Reader: takes R positions per cycle from the root buffer. While the codeword's capture is
+// ers_era_bld: erasure locator build of the erasure unit at two roots per cycle, starting with
+// the first captured root of a codeword. It builds the reversed locator
+// Gamma_rev(x) = x^e Gamma(1/x) = prod (x + X_j) (coefficient m of Gamma_rev is Gamma_(e-m)),
+// the form the modified-syndrome stage reads lowest index first.
+//   Reader: takes two positions per cycle from the root buffer. While the codeword's capture is
 //      running (no summary yet) it takes full groups only; once the summary gives the stored
 //      count it takes the rest and marks the last group, or issues an end-only group if none
 //      is left. Codewords without stored positions never reach this module.
 //   T1: the group's locators. T2: pair terms s1 = Xa + Xb, s2 = Xa*Xb (the one multiplier).
-//   Build: Gamma <- Gamma*(1 + s1 x + s2 x^2), two variable multipliers per coefficient in
-//      parallel and a three-input XOR; a group marked first starts from Gamma = 1.
-// A finished Gamma goes to the hold register (read by the modified-syndrome stage and the
-// output) in the cycle of its last group if the hold register is free or freed in that cycle;
+//   Build: G <- G*(x^2 + s1 x + s2), two variable multipliers per coefficient in parallel and
+//      a three-input XOR; a group marked first starts from G = 1; an end-only group leaves G.
+//      A single last locator (odd count, Xb = 0) multiplies by x(x + Xa): G = x Gamma_rev.
+// A finished G goes to the hold register as Gamma_rev (shifted down by one for an odd count)
+// in the cycle of its last group if the hold register is free or freed in that cycle;
 // otherwise it waits in the build register and the build stalls.
-// Latency: a group read in cycle c is in Gamma at the end of c+2; a codeword's Gamma is in the
+// Latency: a group read in cycle c is in G at the end of c+2; a codeword's Gamma_rev is in the
 // hold register in the cycle after its last group is built.
 // Handshakes: the summary queue head is popped with the codeword's last group; gh_valid/
 // gh_release pass the hold register (released by the modified-syndrome stage with its result).
@@ -42,7 +45,7 @@ module ers_era_bld
     input  logic                              bq_valid,
     output logic                              bq_pop,
     input  era_bld_t                          bq_data,
-    // hold register: coefficients 1..2*T_MAX of Gamma (coefficient 0 is 1)
+    // hold register: coefficients 0..2*T_MAX-1 of Gamma_rev (zero above e, one at e)
     output logic                              gh_valid,
     output logic     [2*T_MAX-1:0][SYM_W-1:0] gh,
     input  logic                              gh_release
@@ -51,8 +54,8 @@ module ers_era_bld
   localparam int N_COEF = 2 * T_MAX;
   localparam int AV_W = $clog2(NRB + 1);
 
-  if (R != 1 && R != 2) begin : g_bad_r
-    $fatal(1, "ers_era_bld: R (roots per cycle) must be 1 or 2");
+  if (R != 2) begin : g_bad_r
+    $fatal(1, "ers_era_bld: R (roots per cycle) must be 2");
   end
 
   // ---------------------------------------------------------------- reader
@@ -126,12 +129,16 @@ module ers_era_bld
   logic   t1_valid;
   logic   t1_first;
   logic   t1_last;
+  logic   t1_empty;  // end-only group: no locator
+  logic   t1_single;  // one locator
   field_e t1_fld;
   sym_t   t1_xa;
   sym_t   t1_xb;
   logic   t2_valid;
   logic   t2_first;
   logic   t2_last;
+  logic   t2_empty;
+  logic   t2_single;
   field_e t2_fld;
   sym_t   t2_s1;
   sym_t   t2_s2;
@@ -145,39 +152,55 @@ module ers_era_bld
     if (issue) begin
       t1_first <= (cons == '0);
       t1_last  <= grp_last;
+      t1_empty <= (take == '0);
+      t1_single <= (int'(take) == 1);
       t1_fld   <= known ? bq_data.fld : rb_wr_fld;
       t1_xa    <= (take != '0) ? rb_rd0 : '0;
-      t1_xb    <= (R == 2 && int'(take) == 2) ? rb_rd1 : '0;
+      t1_xb    <= (int'(take) == 2) ? rb_rd1 : '0;
     end
     if (t2_load) begin
       t2_first <= t1_first;
       t2_last  <= t1_last;
+      t2_empty <= t1_empty;
+      t2_single <= t1_single;
       t2_fld   <= t1_fld;
       t2_s1    <= t1_xa ^ t1_xb;
-      t2_s2    <= (R == 2) ? gf_mul(t1_xa, t1_xb, t1_fld) : '0;
+      t2_s2    <= gf_mul(t1_xa, t1_xb, t1_fld);
     end
   end
 
   // ---------------------------------------------------------------- build and hold registers
-  logic [N_COEF-1:0][SYM_W-1:0] gw;  // Gamma being built, coefficients 1..2*T_MAX
-  logic [N_COEF-1:0][SYM_W-1:0] gw_nxt;
-  logic                         gw_final;  // gw holds a finished Gamma waiting for gh
+  logic [  N_COEF:0][SYM_W-1:0] gw;  // G being built, coefficients 0..2*T_MAX
+  logic [  N_COEF:0][SYM_W-1:0] gw_nxt;
+  logic                         gw_odd;  // gw holds x Gamma_rev (odd count)
+  logic [N_COEF-1:0][SYM_W-1:0] gw_rev;  // Gamma_rev from gw
+  logic [N_COEF-1:0][SYM_W-1:0] gw_nxt_rev;  // Gamma_rev from gw_nxt (last group)
+  logic                         gw_final;  // gw holds a finished G waiting for gh
   logic                         gh_free;
   logic                         gh_xfer;  // gw -> gh
-  logic                         gh_direct;  // finished Gamma straight into gh
+  logic                         gh_direct;  // finished G straight into gh
 
-  // Coefficient m of Gamma*(1 + s1 x + s2 x^2): g_m + s1 g_(m-1) + s2 g_(m-2), g_0 = 1.
+  // Coefficient m of G*(x^2 + s1 x + s2): g_(m-2) + s1 g_(m-1) + s2 g_m; the first group starts
+  // from G = 1 (x^2 + s1 x + s2 itself); an end-only group keeps G.
   always_comb begin
-    for (int m = 1; m <= N_COEF; m++) begin
+    for (int m = 0; m <= N_COEF; m++) begin
       if (t2_first) begin
-        gw_nxt[m-1] = (m == 1) ? t2_s1 : ((m == 2) ? t2_s2 : '0);
-      end else if (m == 1) begin
-        gw_nxt[m-1] = gw[0] ^ t2_s1;
-      end else if (m == 2) begin
-        gw_nxt[m-1] = gw[1] ^ gf_mul(t2_s1, gw[0], t2_fld) ^ t2_s2;
+        gw_nxt[m] = (m == 0) ? t2_s2 : ((m == 1) ? t2_s1 : ((m == 2) ? sym_t'(1) : '0));
+      end else if (t2_empty) begin
+        gw_nxt[m] = gw[m];
       end else begin
-        gw_nxt[m-1] = gw[m-1] ^ gf_mul(t2_s1, gw[m-2], t2_fld) ^ gf_mul(t2_s2, gw[m-3], t2_fld);
+        gw_nxt[m] = gf_mul(t2_s2, gw[m], t2_fld);
+        if (m >= 1) gw_nxt[m] = gw_nxt[m] ^ gf_mul(t2_s1, gw[m-1], t2_fld);
+        if (m >= 2) gw_nxt[m] = gw_nxt[m] ^ gw[m-2];
       end
+    end
+  end
+
+  // Gamma_rev: G itself for an even count, G / x for an odd one (coefficient 0 of G is zero).
+  always_comb begin
+    for (int m = 0; m < N_COEF; m++) begin
+      gw_rev[m]     = gw_odd ? gw[m+1] : gw[m];
+      gw_nxt_rev[m] = t2_single ? gw_nxt[m+1] : gw_nxt[m];
     end
   end
 
@@ -187,9 +210,12 @@ module ers_era_bld
   assign gh_direct = !gw_final && bld_go && t2_last && gh_free;
 
   always_ff @(posedge clk) begin
-    if (bld_go) gw <= gw_nxt;
-    if (gh_xfer) gh <= gw;
-    else if (gh_direct) gh <= gw_nxt;
+    if (bld_go) begin
+      gw     <= gw_nxt;
+      gw_odd <= t2_single;
+    end
+    if (gh_xfer) gh <= gw_rev;
+    else if (gh_direct) gh <= gw_nxt_rev;
   end
 
   always_ff @(posedge clk) begin

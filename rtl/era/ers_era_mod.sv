@@ -1,17 +1,21 @@
-// ers_era_mod: modified syndromes and output register of the erasure unit.
-// T(x) = S(x)*Gamma(x) mod x^(n-k), R coefficients of Gamma per cycle (R = 1 or 2):
-//   first cycle:  T = S + G1 x S + G2 x^2 S, Sh = x^2 S         (operands S and hold register)
-//   later cycles: T = T + Ga x Sh + Gb x^2 Sh, Sh = x^2 Sh      (Ga, Gb prefetched one ahead)
-// ceil(n_root/R) cycles, two variable multipliers per coefficient in parallel and a three-input
-// XOR per cycle; coefficients at and above n-k are cleared at the end. The next codeword
-// starts in the cycle after the last one of the previous, so the stage takes ceil(n_root/R)
-// cycles per codeword. Codewords with no stored position (e = 0, or n-k = 0) bypass the engine:
-// T = S, Gamma = 1, straight from the syndrome input into the output register when nothing
-// older is pending. More than n-k erasures set overflow; T and Gamma then hold the result of
-// the first n-k positions and carry no meaning.
+// ers_era_mod: errata syndromes and output register of the erasure unit.
+// Q = coefficients e..e+(n-k)-1 of S(x)*Gamma(x): Q_i = sum_d Gamma_rev_d S_(i+d), d = 0..e,
+// from the reversed locator Gamma_rev (coefficient d is Gamma_(e-d)), two coefficients a cycle:
+//   first cycle:  Q = Ga S + Gb x^-1 S, Sd = x^-2 S     (operands S and the hold register)
+//   later cycles: Q = Q + Ga Sd + Gb x^-1 Sd, Sd = x^-2 Sd       (Ga, Gb prefetched one ahead)
+// x^-1 shifts down (drops the constant term). For an even e the last cycle also adds
+// Gamma_rev_e x^-e S = x^-2 Sd (Gamma_rev_e = 1, no multiplier). ceil(n_root/2) cycles, two
+// variable multipliers per coefficient in parallel and a four-input XOR; coefficients at and
+// above n-k are cleared at the end. The next codeword starts in the cycle after the last one
+// of the previous, so the stage takes ceil(n_root/2) cycles per codeword. Codewords with no
+// stored position (e = 0, or n-k = 0) bypass the engine: Q = S, Gamma = 1, straight from the
+// syndrome input into the output register when nothing older is pending. More than n-k
+// erasures set overflow; Q and Gamma then hold the result of the first n-k positions and carry
+// no meaning. The output register takes Gamma in the normal order, Gamma_j = Gamma_rev_(e-j),
+// through a symbol shifter from the hold register.
 // Latency: e = 0: syndromes accepted in cycle c are at the output in c+1. Otherwise the
-// syndromes wait in the syndrome buffer; the engine starts when the codeword's Gamma is in the
-// hold register and ends ceil(n_root/R) cycles later; output valid in the next cycle.
+// syndromes wait in the syndrome buffer; the engine starts when the codeword's Gamma_rev is in
+// the hold register and ends ceil(n_root/2) cycles later; output valid in the next cycle.
 // Handshakes: synd.ready is a register (the syndrome buffer is empty). out is valid/ready from
 // the output register. The summary queue head is popped when the codeword's syndromes leave
 // the buffer; gh_release frees the hold register with the engine's result.
@@ -30,7 +34,7 @@ module ers_era_mod
     input  logic                                    mq_valid,
     output logic                                    mq_pop,
     input  era_cw_t                                 mq_data,
-    // Gamma hold register of the locator build
+    // hold register of the locator build: Gamma_rev_0..Gamma_rev_(2t-1)
     input  logic                                    gh_valid,
     input  logic           [2*T_MAX-1:0][SYM_W-1:0] gh,
     output logic                                    gh_release,
@@ -39,8 +43,8 @@ module ers_era_mod
 );
   localparam int N_SYN = 2 * T_MAX;
 
-  if (R != 1 && R != 2) begin : g_bad_r
-    $fatal(1, "ers_era_mod: R (coefficients per cycle) must be 1 or 2");
+  if (R != 2) begin : g_bad_r
+    $fatal(1, "ers_era_mod: R (coefficients per cycle) must be 2");
   end
 
   typedef enum logic [1:0] {
@@ -66,10 +70,11 @@ module ers_era_mod
   logic       [CNT_W-1:0]            mod_nk;
   field_e                            mod_fld;
   logic       [CNT_W-1:0]            mod_nera;
+  logic       [CNT_W-1:0]            mod_nroot;
   logic                              mod_ovf;
   cw_ctx_t                           mod_ctx;
-  logic       [N_SYN-1:0][SYM_W-1:0] tsyn;  // T accumulator
-  logic       [N_SYN-1:0][SYM_W-1:0] shs;  // x^(R*cycle) S
+  logic       [N_SYN-1:0][SYM_W-1:0] tsyn;  // Q accumulator
+  logic       [N_SYN-1:0][SYM_W-1:0] shs;  // x^-(2*cycle) S
   logic       [    R-1:0][SYM_W-1:0] gpre;  // Gamma coefficients of the next cycle
 
   logic                              out_free;
@@ -93,6 +98,10 @@ module ers_era_mod
   logic       [N_SYN-1:0][SYM_W-1:0] tsyn_nxt;
   logic       [N_SYN-1:0][SYM_W-1:0] tsyn_fin;  // cleared at and above n-k
   logic       [N_SYN-1:0][SYM_W-1:0] shs_nxt;
+  logic       [CNT_W-1:0]            nroot_cur;
+  logic                              xtra;  // last cycle of an even count: add x^-2 Sd
+  logic       [  N_SYN:0][SYM_W-1:0] gam_rev;  // hold register, zero-extended to 2t+1
+  logic       [  N_SYN:0][SYM_W-1:0] gam_out;  // Gamma in the normal order
 
   logic                              out_valid;
   logic                              out_load;
@@ -115,14 +124,17 @@ module ers_era_mod
   assign cnt_cur   = mod_idle ? '0 : mod_cnt;
   assign nk_cur    = mod_idle ? mq_data.nk : mod_nk;
   assign fld_cur   = mod_idle ? mq_data.fld : mod_fld;
+  assign nroot_cur = mod_idle ? mq_data.n_root : mod_nroot;
   // The end test comes from a register (run_last) or a compare on the queue head, not from the
   // group counter: fin feeds the release of the hold register and through it the locator
   // build's stall chain.
   assign fin       = ld ? last_ld : (state == MOD_RUN) && run_last;
   assign mod_out   = (fin || (state == MOD_HOLD)) && out_free;
 
+  assign xtra      = fin && !nroot_cur[0];
+
   // Operands: the first cycle reads the syndrome buffer and the hold register directly.
-  assign base      = mod_idle ? sin_synd : tsyn;
+  assign base      = mod_idle ? '0 : tsyn;
   assign sop       = mod_idle ? sin_synd : shs;
   always_comb begin
     for (int r = 0; r < R; r++) gop[r] = mod_idle ? gh[r] : gpre[r];
@@ -137,16 +149,34 @@ module ers_era_mod
     end
   end
 
-  // T_j + Ga Sh_(j-1) + Gb Sh_(j-2); Sh shifted up by R.
+  // Q_j + Ga Sd_j + Gb Sd_(j+1) (+ Sd_(j+2) in the last cycle of an even count); Sd shifted
+  // down by two. Sd is zero at and above 2t (the syndromes of the interface).
   always_comb begin
     for (int j = 0; j < N_SYN; j++) begin
-      tsyn_nxt[j] = base[j];
-      for (int r = 0; r < R; r++) begin
-        if (j >= r + 1) tsyn_nxt[j] = tsyn_nxt[j] ^ gf_mul(gop[r], sop[j-r-1], fld_cur);
-      end
-      shs_nxt[j]  = (j >= R) ? sop[j-R] : '0;
+      tsyn_nxt[j] = base[j] ^ gf_mul(gop[0], sop[j], fld_cur);
+      if (j + 1 < N_SYN) tsyn_nxt[j] = tsyn_nxt[j] ^ gf_mul(gop[1], sop[j+1], fld_cur);
+      if (j + 2 < N_SYN && xtra) tsyn_nxt[j] = tsyn_nxt[j] ^ sop[j+2];
+      shs_nxt[j]  = (j + 2 < N_SYN) ? sop[j+2] : '0;
       tsyn_fin[j] = (CNT_W'(j) < nk_cur) ? tsyn_nxt[j] : '0;
     end
+  end
+
+  // Gamma_j = Gamma_rev_(e-j), e = n_root: the hold register reversed over 2t+1 coefficients,
+  // then shifted down by 2t-e; Gamma_0 = Gamma_rev_e = 1.
+  always_comb begin
+    logic [CNT_W-1:0] sh;
+    gam_rev = '0;
+    gam_rev[N_SYN-1:0] = gh;
+    for (int j = 0; j <= N_SYN; j++) gam_out[j] = gam_rev[N_SYN-j];
+    sh = CNT_W'(N_SYN) - nroot_cur;
+    for (int b = 0; b < CNT_W; b++) begin
+      if (sh[b]) begin
+        for (int j = 0; j <= N_SYN; j++) begin
+          gam_out[j] = (j + (1 << b) <= N_SYN) ? gam_out[j+(1<<b)] : '0;
+        end
+      end
+    end
+    gam_out[0] = sym_t'(1);
   end
 
   // ---------------------------------------------------------------- engine registers
@@ -159,11 +189,12 @@ module ers_era_mod
     end
     if (ld) begin
       mod_ngrp <= ngrp_ld;
-      mod_nk   <= mq_data.nk;
-      mod_fld  <= mq_data.fld;
+      mod_nk <= mq_data.nk;
+      mod_fld <= mq_data.fld;
       mod_nera <= mq_data.n_era;
-      mod_ovf  <= mq_data.overflow;
-      mod_ctx  <= sin_ctx;
+      mod_nroot <= mq_data.n_root;
+      mod_ovf <= mq_data.overflow;
+      mod_ctx <= sin_ctx;
     end
   end
 
@@ -207,7 +238,7 @@ module ers_era_mod
   always_ff @(posedge clk) begin
     if (mod_out) begin
       out.tsyn     <= (state == MOD_HOLD) ? tsyn : tsyn_fin;
-      out.gamma    <= {gh, SYM_W'(1)};
+      out.gamma    <= gam_out;
       out.n_era    <= mod_idle ? mq_data.n_era : mod_nera;
       out.overflow <= mod_idle ? mq_data.overflow : mod_ovf;
       out.ctx      <= mod_idle ? sin_ctx : mod_ctx;

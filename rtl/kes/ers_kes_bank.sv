@@ -89,6 +89,9 @@ module ers_kes_bank #(
 
   logic [N_SOLVERS-1:0] sin_ready;
   logic [N_SOLVERS-1:0] sin_ready_next;
+  logic [N_SOLVERS-1:0] res_sure;  // the solver's result, offered next cycle, is taken then
+  logic [N_SOLVERS-1:0] coll_next;
+  logic out_valid_next;
   logic [N_SOLVERS-1:0] sout_valid;
   logic [N_SOLVERS-1:0] sout_ready;
   logic [N_SOLVERS-1:0][NL-1:0][SYM_W-1:0] sout_lambda;
@@ -117,6 +120,7 @@ module ers_kes_bank #(
         .rst          (rst),
         .in           (sin[g]),
         .prof         (prof),
+        .res_sure     (res_sure[g]),
         .in_ready_next(sin_ready_next[g]),
         .out          (sout[g])
     );
@@ -133,6 +137,13 @@ module ers_kes_bank #(
     assign sout_ovf[g] = sout[g].overflow;
     assign sout_ctx[g] = sout[g].ctx;
   end
+
+  // A result offered in the next cycle is taken in that cycle for sure when its solver is then
+  // the collect solver and the output register is then empty. Next-state logic only: out.ready
+  // reaches the solvers' in.ready registers, never in.ready within the cycle.
+  assign coll_next = res_take ? coll_rot : coll_sel;
+  assign out_valid_next = res_take || (out_valid_q && !out.ready);
+  assign res_sure = out_valid_next ? '0 : coll_next;
 
   // in.ready follows the dispatch solver's in.ready one for one (both registers take the same
   // next value), without a multiplexer behind the flop.

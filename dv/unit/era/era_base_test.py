@@ -2,18 +2,26 @@
 the solver input (out), an in-order scoreboard and latency bookkeeping.
 
 Expected values (ers_kes_if): overflow = e > n-k; when not overflow, n_era = e, gamma = the
-erasure locator prod(1 - X_j x) exactly (gamma[0] = 1, zero above e) and tsyn = S*Gamma mod
-x^(n-k) exactly (zero at and above n-k). On overflow only the flag and the context are
-specified. The syndromes of a codeword are offered no earlier than the syndrome computer can
+erasure locator prod(1 - X_j x) exactly (gamma[0] = 1, zero above e) and tsyn = the
+coefficients e..e+(n-k)-1 of the full product S(x)*Gamma(x) exactly (zero at and above n-k),
+from the model's field arithmetic. On overflow only the flag and the context are specified.
+The syndromes of a codeword are offered no earlier than the syndrome computer can
 deliver them: SYN_LATENCY cycles after the cycle of its last beat, plus synd_delay.
 """
 
-from model.rs_model import SYM_W, frame, make_case, pack_list, unpack_list
+from model.rs_model import SYM_W, frame, make_case, pack_list, pad_list, unpack_list
 from unit.lib.ordered_scoreboard import OrderedScoreboard
 from unit.lib.prof_table import ProfTable
 from unit.lib.unit_test_base import UnitTestBase
 from unit.lib.vr_sink import VrSink
 from unit.lib.vr_source import VrSource
+
+
+def errata_syndromes(prof, synd, gamma, e):
+    """Coefficients e..e+(n-k)-1 of the full product S(x)*Gamma(x) (the solver input)."""
+    prod = prof.gf.poly_mul(list(synd), list(gamma))
+    return pad_list(prod[e:], prof.nk)
+
 
 # Architecture latency budget: erasure pass-through (e = 0) 1 cycle after the syndromes.
 ERA_BUDGET = 1
@@ -101,7 +109,8 @@ class EraBaseTest(UnitTestBase):
         ovf = 1 if e > prof.nk else 0
         self.case_e[ctx] = e
         exp_gamma = None if ovf else list(case.gamma) + [0] * (nc - len(case.gamma))
-        exp_tsyn = None if ovf else list(case.tsyn) + [0] * (t2 - prof.nk)
+        exp_tsyn = None if ovf else errata_syndromes(prof, case.synd, case.gamma, e) + \
+            [0] * (t2 - prof.nk)
         text = (f"{prof.name} profile {prof_idx} ctx {ctx:#x} e={e} era={case.era[:10]} "
                 f"{desc}")
 

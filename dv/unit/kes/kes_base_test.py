@@ -28,20 +28,25 @@ from unit.lib.vr_source import VrSource
 
 
 def kes_budget(nk, e):
-    """The architecture's solver stage: (n-k)-e iterations, one cycle to load and one to hand
-    on the result, from the input handshake to the result valid."""
-    return nk - e + 2
+    """The architecture's latency budget of the solver stage: n-k cycles from the input
+    handshake to the result valid, for every e."""
+    return nk
 
 
 def chapter_latency(nk, e, v):
-    """The solver chapter's latency table (input handshake to the first cycle of out.valid)
-    for e erasures and v errors of a correctable codeword (v None: beyond capacity, the
-    chapter's worst case)."""
-    if e == 0 or e == nk:
-        return nk + 2
-    if v is None:
-        return 2 * nk - e + 1
-    return nk + max(v, 1) + 1
+    """The solver chapter's latency table (input handshake to the first cycle of out.valid),
+    whatever the errors v: e = 0: n-k+1 (the first iteration in the load cycle, n-k-1 more,
+    the result cycle, the output register); e > 0: (n-k)-e+2."""
+    if e == 0:
+        return nk + 1
+    return nk - e + 2
+
+
+def errata_syndromes(prof, synd, gamma, e):
+    """The solver input of the interface: coefficients e..e+(n-k)-1 of Gamma(x)*S(x), e the
+    erasure count, from the model's field arithmetic."""
+    prod = prof.gf.poly_mul(list(synd), list(gamma))
+    return pad_list(prod[e:], prof.nk)
 
 
 class KesBaseTest(UnitTestBase):
@@ -100,7 +105,9 @@ class KesBaseTest(UnitTestBase):
         nk = prof.nk
         e = case.n_era
         ctx = self.next_ctx(prof_idx)
-        item = {"tsyn": pack_list(list(case.tsyn) + [0] * (t2 - nk), SYM_W),
+        gamma = pad_list(list(case.gamma), e + 1)
+        qsyn = errata_syndromes(prof, case.synd, gamma, e)
+        item = {"tsyn": pack_list(qsyn + [0] * (t2 - nk), SYM_W),
                 "gamma": pack_list(list(case.gamma) + [0] * (nc - len(case.gamma)), SYM_W),
                 "n_era": e, "overflow": 0, "ctx": ctx}
         if offer_at is not None:
@@ -229,8 +236,8 @@ class KesBaseTest(UnitTestBase):
                          check_decode=not beyond and rng.random() < 0.25)
 
     def report_latency(self, label):
-        """Per n-k: the range of (latency - n-k-e+2) over the codewords measured, and how many
-        exceed the solver chapter's latency table."""
+        """Per n-k: the range of (latency - n-k) over the codewords measured, and how many
+        exceed the budget and the solver chapter's latency table."""
         if not self.latencies:
             return
         by = {}
@@ -241,13 +248,26 @@ class KesBaseTest(UnitTestBase):
                    if lat > chapter_latency(nk, e, v)]
         rows = ", ".join(f"n-k={nk}: {min(d):+d}..{max(d):+d}" for nk, d in sorted(by.items()))
         text = (f"kes N_SOLVERS={self.params.n_solvers} {label}: input -> result valid minus "
-                f"n-k-e+2: {rows}; {over} of {len(self.latencies)} over n-k-e+2, "
+                f"n-k: {rows}; {over} of {len(self.latencies)} over n-k, "
                 f"{len(over_ch)} over the solver chapter's table")
         if over_ch:
             nk, e, v, lat = over_ch[0]
             text += (f" (first: n-k {nk}, e {e}, v {v}: {lat} cycles, table "
                      f"{chapter_latency(nk, e, v)})")
         self.figure(text)
+        if over_ch:
+            self.engine.error(f"{len(over_ch)} codewords slower than the solver chapter's "
+                              f"latency table")
+
+    def report_latency_per_e(self, label):
+        """Isolated latency per erasure count (input handshake to result valid)."""
+        by = {}
+        for nk, e, v, lat in self.latencies:
+            by.setdefault((nk, e), set()).add(lat)
+        rows = ", ".join(f"n-k={nk} e={e}: {'/'.join(str(x) for x in sorted(lats))}"
+                         for (nk, e), lats in sorted(by.items()))
+        self.figure(f"kes N_SOLVERS={self.params.n_solvers} {label}, latency in cycles per e: "
+                    f"{rows}")
 
     def report_notes(self):
         if self.notes:

@@ -7,7 +7,8 @@ per codeword), in batches of t errors, e = n-k, random errata, and the solver's 
 (e = 1 and modified syndromes zero but the last, so that the Berlekamp-Massey length reaches
 n-k-e: a degree failure). The architecture's sustained rate has every stage take one
 codeword per B cycles with no bubble; for the shipped profiles of the configuration (table
-rows 0 and 1) a codeword not taken in the cycle it is offered fails the test. For the other
+rows 0 and 1), and for a profile with n-k = 2*T_MAX where B * N_SOLVERS >= n-k, a codeword not
+taken in the cycle it is offered fails the test. For the other
 profiles, where the solvers may set the pace, the delays are figures. Values are checked as
 in every test."""
 
@@ -29,17 +30,30 @@ class KesFullRateTest(KesBaseTest):
 
     async def body(self):
         rng = self.rng
+        self.shipped_lat = []
         rows = list(profile_sets(self.params.config).values())[0]
         self.prof.load(rows)
         await self.engine.cycles(2)
         self.src.gate = self._paced
         for pi in self.prof.valid_indices():
             prof = rows[pi]
-            for e in sorted({prof.punct, (prof.punct + prof.nk) // 2, prof.nk}):
-                v = (prof.nk - e) // 2
-                self.send_case(make_case(prof, rng, v, e - prof.punct, check_decode=False), pi)
-                await self.drain()
+            if pi in SHIPPED_ROWS:
+                es = range(prof.punct, prof.nk + 1)
+            else:
+                es = sorted({prof.punct, (prof.punct + prof.nk) // 2, prof.nk})
+            for e in es:
+                for v in sorted({0, (prof.nk - e) // 2}):
+                    self.send_case(make_case(prof, rng, v, e - prof.punct, check_decode=False),
+                                   pi)
+                    await self.drain()
+                    if pi in SHIPPED_ROWS:
+                        self.shipped_lat.append(self.latencies[-1])
         self.report_latency("isolated codewords")
+        saved = self.latencies
+        self.latencies = self.shipped_lat
+        self.report_latency_per_e(f"{rows[SHIPPED_ROWS[0]].name} and {rows[SHIPPED_ROWS[1]].name} "
+                                  f"isolated")
+        self.latencies = saved
         self.latencies.clear()
         for pi in self.prof.valid_indices():
             prof = rows[pi]
@@ -56,7 +70,12 @@ class KesFullRateTest(KesBaseTest):
                 await self.drain()
                 delays = [cycle - item["_offer_at"] for cycle, item in self.src.sent[start:]]
                 late = sum(1 for d in delays if d > 0)
-                shipped = pi in SHIPPED_ROWS
+                # The shipped profiles, and any profile at n-k = 2*T_MAX whose pace B leaves the
+                # solvers n-k cycles each (the specification: one codeword per B cycles at
+                # n-k = 2*T_MAX for every e).
+                shipped = pi in SHIPPED_ROWS or (
+                    prof.nk == 2 * self.params.t_max
+                    and beats * self.params.n_solvers >= prof.nk)
                 self.figure(f"kes N_SOLVERS={self.params.n_solvers} {prof.name} {label}, one "
                             f"codeword every B = {beats} cycles: {late} of {len(delays)} taken "
                             f"late, longest delay {max(delays)} cycles"
