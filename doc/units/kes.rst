@@ -4,26 +4,29 @@ Key-equation solver (ers_kes, ers_kes_bank)
 Function
 --------
 
-The solver turns the modified syndromes of one codeword into its errata locator and its
+The solver turns the errata syndromes of one codeword into its errata locator and its
 high-order errata evaluator. It is an erasure-seeded RiBM systolic array (the reformulated
 inversionless Berlekamp-Massey algorithm of "VLSI Architectures for Forward Error-Control
 Decoders: RS Decoder Architectures", the family of the ePIBMA of "Design and Implementation of
-100 Gbps Reed-Solomon Decoders", section 3.1.3.1) with ``3t+1`` processing elements for
-``t = T_MAX``, one iteration per cycle. For a codeword with erasures two small arrays beside it
-recover the plain syndromes and form the evaluator from them, because the array only sees the
-modified syndromes.
+100 Gbps Reed-Solomon Decoders", section 3.1.3.1), one iteration per cycle, with ``4t+1``
+processing elements for ``t = T_MAX``: the ``3t+1`` cells of the RiBM and ``t`` more on the
+evaluator side. The extra cells are needed because the errata evaluator of a codeword with
+e erasures and v errors has ``v+e`` coefficients, up to ``2t``, while the RiBM's ``3t+1`` cells
+hold a locator of up to ``2t+1`` coefficients and only ``t`` evaluator coefficients. The
+specification's "3t processing elements" is read as the RiBM array for hard decoding; with
+erasures up to ``n-k`` the array is ``t`` cells longer (a specification decision, see
+"Algorithm"). The locator and the evaluator come out of the array after ``(n-k)-e``
+iterations for every e; no other arithmetic follows.
 
 ``ers_kes_bank`` holds ``N_SOLVERS`` solvers (two in the enterprise configuration, one in
 boot), uses them in strict rotation, so results leave in arrival order, and owns the output
 register that all of them write.
 
-Files: ``rtl/kes/ers_kes_bank.sv`` (bank, output register), ``ers_kes.sv`` (one solver: load,
-control, result), ``ers_kes_pe.sv`` (processing element), ``ers_kes_div.sv`` (plain-syndrome
-recovery by systolic polynomial long division: multipliers and XORs, no divide operator),
-``ers_kes_eval.sv`` (evaluator). Checkers: ``dv/sva/ers_kes_chk.sv``, bound with the protocol,
-one-hot and ready checkers by ``dv/sva/ers_kes_bind.sv``. Compile order: ``ers_kes_pe.sv``,
-``ers_kes_div.sv``, ``ers_kes_eval.sv``, ``ers_kes.sv``, ``ers_kes_bank.sv``, after the common
-interfaces.
+Files: ``rtl/kes/ers_kes_bank.sv`` (bank, output register, degree correction),
+``ers_kes.sv`` (one solver: load, control, result), ``ers_kes_pe.sv`` (processing element).
+Checkers: ``dv/sva/ers_kes_chk.sv``, bound with the protocol, one-hot and ready checkers by
+``dv/sva/ers_kes_bind.sv``. Compile order: ``ers_kes_pe.sv``, ``ers_kes.sv``,
+``ers_kes_bank.sv``, after the common interfaces.
 
 Interfaces
 ----------
@@ -31,186 +34,197 @@ Interfaces
 ==========  ===============  ==================================================================
 port        interface        use
 ==========  ===============  ==================================================================
-in          ers_kes_if.dst   ``tsyn`` = T = S*Gamma mod x^(n-k) (zero above n-k-1), ``gamma``
-                             = Gamma (degree e, ``gamma[0] = 1``), ``n_era`` = e, ``overflow``
-                             (e > n-k), ``ctx``; one codeword per transfer
+in          ers_kes_if.dst   ``tsyn`` = Q, the errata syndromes: ``Q_i`` = coefficient ``e+i``
+                             of the full product Gamma(x)S(x), ``i < n-k`` (zero above; Q = S
+                             when e = 0), ``gamma`` = Gamma (degree e, ``gamma[0] = 1``),
+                             ``n_era`` = e, ``overflow`` (e > n-k), ``ctx``; one codeword per
+                             transfer
 prof        ers_prof_if.user ``nk[ctx.prof]`` (n-k, 2..2*T_MAX, odd allowed) and
                              ``cfg[ctx.prof].field``, sampled in the input transfer
 out         ers_loc_if.src   ``lambda`` (errata locator, coefficients 0..2*T_MAX),
                              ``omega`` (``omega[j]`` = coefficient (n-k)+j of lambda(x)*S(x),
-                             S the plain syndromes), one common scale factor; ``lam_deg``,
-                             ``n_era``, ``fail``, ``overflow``, ``ctx``
+                             S the plain syndromes), one common scale factor; ``lam_deg`` (the
+                             degree of ``lambda``), ``n_era``, ``fail``, ``overflow``, ``ctx``
 ==========  ===============  ==================================================================
+
+The output contract is the one the Chien search and evaluator expects (its chapter); it did
+not change with the erasure rework, so that unit is unchanged.
 
 The bank's ``in.ready`` is a register: it takes the next value of the dispatch solver's
 ``in.ready`` register (each solver exports that value as ``in_ready_next``), so it equals the
 dispatch solver's ``in.ready`` in every cycle (asserted) without a multiplexer behind the flop.
 The bank's ``out`` is its output register. ``out.ready`` only reaches next-state logic (the
-output register's enable and the solvers' state), never ``in.ready`` within a cycle.
+output register's enable, the promise below and through it the solvers' ``in.ready``
+registers), never ``in.ready`` within a cycle.
 
-Inside the bank each solver's ``out`` is a result port: ``valid`` is decoded from the solver's
-state register, the payload comes from the array registers, the registered nonzero flags and,
-for e > 0, the evaluator's last step, and all of it holds while ``valid`` is high and ``ready``
-low (checked with the valid/ready checker). ``ready`` is the bank's grant: the solver is the
-collect solver and the output register is free.
+Inside the bank each solver's ``out`` is a result port driven by the solver's last
+iteration: ``valid`` is high in the cycle the last iteration runs, and that cycle is chosen
+so that the bank takes the result in it (``valid`` implies ``ready``, asserted). The bank
+tells a solver one cycle ahead that a result offered in the next cycle will be taken
+(``res_sure``: the solver is then the collect solver and the output register is then empty).
+Beside ``out`` a solver gives ``out_hazard``, ``out_len`` (the final errata BM length L+e) and
+``out_kfail`` (the step-counter failure) for the bank's degree correction.
 
 Algorithm
 ---------
 
 Notation: N = n-k, e erasures, R = N-e iterations, t = T_MAX. Polynomials are lowest degree
-first; cell i of the array holds ``delta_i`` and ``theta_i``.
+first; cell i of the array holds ``delta_i`` and ``theta_i``; cells ``0..2t-1`` are the
+evaluator part, ``2t..4t`` the locator part.
 
 Erasure-seeded initialization:
 
-* ``delta_i(0) = theta_i(0) = T_(i+e)`` for ``i < R`` (the modified syndromes shifted down by
-  e, the Forney syndromes);
-* ``delta_i(0) = theta_i(0) = Gamma_j`` at ``i = t+R+j``, ``j = 0..e`` (locator and scratch
-  parts seeded by Gamma, top coefficient at cell ``t+N <= 3t``); zero elsewhere;
+* ``delta_i(0) = theta_i(0) = Q_i`` for ``i < 2t`` (zero at and above N);
+* ``delta_i(0) = theta_i(0) = Gamma_j`` at ``i = 2t+R+j``, ``j = 0..e`` (top coefficient at cell
+  ``2t+N <= 4t``); zero elsewhere in the locator part;
 * ``gamma(0) = 1``, step counter ``k(0) = 0``, error-part length ``L(0) = 0``.
 
-Iteration ``r = 0..R-1`` (RiBM, ``delta_(3t+1) = 0``):
+Iteration ``r = 0..R-1`` (RiBM, ``delta_(4t+1) = 0``):
 
 * ``delta_i(r+1) = gamma(r) delta_(i+1)(r) + delta_0(r) theta_i(r)``, every cell;
 * if ``delta_0(r) != 0`` and ``k(r) >= 0``: ``theta_i(r+1) = delta_(i+1)(r)``,
   ``gamma(r+1) = delta_0(r)``, ``k(r+1) = -k(r)-1``, ``L(r+1) = r+1-L(r)``;
 * else ``theta(r+1) = theta(r)``, ``gamma`` kept, ``k(r+1) = k(r)+1``.
 
-The array runs the Berlekamp-Massey recursion of the error locator sigma on the R Forney
-syndromes ``T_e..T_(N-1)``, and because the content is linear in the seed it carries
-``Lambda = sigma*Gamma`` (scaled) at the locator part: after R iterations
-``lambda_j = delta_(t+j)``, ``j = 0..2t``. The counter here is ``k = r - 2L`` of the error part
-and starts at 0. The specification's "step counter from -e" is the same counter written for the
-errata length ``L+e`` and the global step ``r+e``: ``(r+e) - 2(L+e)`` starts at ``-e``, and the
-swap test is then "at least ``-e``" (Blahut's ``2L <= r + e``). A counter started at ``-e`` with
-the test ``k >= 0`` is wrong: in a scratch model of the array (not part of the repository) it
-gave a degree failure for 147 of 280 random decodable codewords. The errata BM length is
-``L+e``.
+The content of the array is linear in its seed and shifts down one cell per iteration: after
+r iterations cell i holds coefficient ``i+r`` of ``sigma_r(x) D(x)``, D the seed polynomial and
+``sigma_r`` the error-part locator (degree at most r). The low cells' discrepancies are the
+coefficients ``e..N-1`` of Gamma*S (the Forney syndromes), so the recursion is the
+Berlekamp-Massey recursion of sigma on them, and because of the Gamma seed the locator part
+carries ``Lambda = sigma*Gamma`` (scaled): after R iterations ``lambda_j = delta_(2t+j)``,
+``j = 0..2t``. The evaluator part holds coefficient ``j+R`` of ``sigma(x) Q(x)``, which is
+coefficient ``N+j`` of ``Lambda(x) S(x)`` exactly: the coefficients of Gamma*S below e that Q
+leaves out only reach degrees below ``N`` because ``deg sigma <= R``. So
+``omega_j = delta_j``, ``j = 0..2t-1``, for every codeword, failing ones included. The two parts
+never interfere: the seed of the evaluator part ends below cell N, its products with sigma
+below cell ``N+R <= 2t+R``, and the locator part's content never moves into the evaluator
+cells within R iterations. With ``3t+1`` cells the evaluator part would be only t cells: for
+``v+e > t`` its top coefficients would land on the locator cells (in a scratch model of the
+array, not part of the repository, 263 of 400 random RS(255,223) codewords had a wrong locator
+or evaluator with the locator seed at cell ``t+R``, none with it at ``2t+R``).
 
-What the array produces in its low cells is ``W_j = coefficient N+j of sigma(x) T(x)``. For
-e = 0 (sigma = Lambda, T = S) that is the required evaluator. For e > 0 it is not:
-``Gamma S = T + x^N H`` with H the e coefficients of ``Gamma S`` at degree N and above, which
-depend on the plain syndromes; the required evaluator is ``W + sigma H``. H cannot be formed
-from T and Gamma without the division ``S = T / Gamma`` (N sequential steps), and the array
-cannot hold both Lambda (up to v+e+1 coefficients) and the full evaluator (up to v+e) in
-``3t+1`` cells when e is large. The solver therefore forms the evaluator of an erasure codeword
-outside the array:
+The counter here is ``k = r - 2L`` of the error part and starts at 0. The specification's
+"step counter from -e" is the same counter written for the errata length ``L+e`` and the
+global step ``r+e``: ``(r+e) - 2(L+e)`` starts at ``-e``, and the swap test is then "at least
+``-e``". The errata BM length is ``L+e``.
 
-* ``ers_kes_div`` divides T by Gamma, one quotient symbol per cycle, from the load on:
-  ``rem_i <- rem_(i+1) + rem_0 Gamma_(i+1)``, ``rem_0`` after j steps is ``S_j``, stored.
-* ``ers_kes_eval`` runs Horner over the plain syndromes after the iterations:
-  ``acc_i <- acc_(i+1) + s lambda_(i+1)`` with ``s = S_m0, ..., S_(N-1)``; terms below degree 0
-  fall off, so the result is exactly ``omega[j] = coefficient N+j of lambda(x) S(x)`` whenever
-  ``m0 <= N - deg(lambda)``. The solver uses ``m0 = R - max(L, 1)``, i.e. ``N - m0 = L + e``
-  steps (one more when L = 0), since ``deg(lambda) <= L+e`` for a Berlekamp-Massey locator.
+Special seeds, so that every non-overflow codeword runs at least one iteration and the result
+is always the value the last iteration writes:
 
-The evaluator uses the output locator itself, so omega is exact for every e > 0 codeword,
-failing ones included. For e = 0 the output evaluator is the array's ``delta_0..delta_(t-1)``,
-exact whenever ``L <= t``; with ``L > t`` (only possible for n-k > t, and always a degree
-failure) the two parts of the array overlap and neither lambda nor omega is meaningful.
+* e = 0 (R = N): iteration 0 runs in the load cycle on the input (below); N-1 follow.
+* e = N (R = 0): the seed is loaded one cell up (cell 0 zero, Gamma_2t, for e = 2t, in a
+  register above cell 4t) and one iteration with ``delta_0 = 0`` and ``gamma = 1`` shifts it
+  back; ``lambda = Gamma``, ``omega`` the coefficients ``N..2N-1`` of Gamma*S.
+* Overflow (``overflow`` set or ``n_era > n-k``): a 1 in cell ``2t+1``, one iteration:
+  ``lambda = 1``, ``omega = 0``, degree 0, ``fail = 0``, ``overflow = 1`` (the erasure
+  overflow is its reason); the Chien search treats it as uncorrectable.
+
+Degree and failure
+------------------
+
+``lam_deg`` is the degree of the output locator. ``fail`` is set when the locator's degree
+differs from its BM length ``L+e`` or ``2(L+e) - e = 2L + e > N``; after the R iterations
+``k = R - 2L``, so the second test is the sign of the final ``k``.
+
+The last iteration writes ``lambda_j = gamma A_j + delta_0 B_j`` with ``A_j = delta_(2t+1+j)``,
+``B_j = theta_(2t+j)`` and ``gamma != 0``. The solver keeps nonzero flags of the locator cells'
+``delta`` (registered with every write) and ``theta`` (theta takes ``delta_(i+1)`` on a swap,
+so its flags take the delta flags one cell up) and predicts, from registers only, the leading
+one of ``A or (delta_0 != 0 and B)``. That is the degree exactly unless both terms are nonzero
+at the predicted top (a tie: the sum may cancel). A tie at the top is only possible when
+``2L = R`` before the last iteration with ``delta_0 != 0``: at full capacity (``2v+e = N``) or
+beyond it. Then the solver raises ``out_hazard`` and the bank, in the cycle after it took the
+result, computes degree and failure again from the registered locator (nonzero flags, leading
+one, one-hot test against ``L+e``; no multiplier) before it shows the result. A correctable
+codeword never cancels, but the bank cannot know that without the test, so such codewords take
+one cycle more. The final length and counter for the test (swap or not in the last iteration)
+come from registers and the swap decision (``delta_0`` and ``k``).
 
 Pipeline and latency
 --------------------
 
 Counted from the bank's input handshake cycle (cycle 0) to the first cycle with the bank's
-``out.valid``, the output register being free:
+``out.valid``, the output register being free (measured in the unit bench, isolated
+codewords):
 
-=============================  =====================================================
+=============================  ===============================================================
 codeword                       latency (cycles)
-=============================  =====================================================
-e = 0                          N + 2 (RS(255,239): 18)
-0 < e < N                      N + max(L, 1) + 1, L = errors found; at most
-                               N + floor((N-e)/2) + 1 when correctable, 2N - e + 1
-                               in the worst (failing) case
-e = N                          N + 2
+=============================  ===============================================================
+e = 0                          N (RS(255,239): 16); N+1 with a hazard (2v = N: 8 errors)
+0 < e < N                      R+1 = N-e+1; R+2 with a hazard (2v+e = N)
+e = N                          2
 overflow (e > N)               2
-=============================  =====================================================
+=============================  ===============================================================
 
-Cycle by cycle, e = 0: the array, the counters and the attributes load at the end of cycle 0;
-iteration r runs in cycle r+1; in cycle N+1 the solver offers its result (locator and
-evaluator from the array, degree and failure from the nonzero flags registered by the last
-iteration) and the bank's output register takes it; ``out.valid`` from cycle N+2.
+Cycle by cycle, e = 0: the array, counters and flags load at the end of cycle 0 with the
+values of iteration 0; iterations 1..N-1 run in cycles 1..N-1; in cycle N-1 the values the last
+iteration writes go through the bank's one-hot collect multiplexer into the output register;
+``out.valid`` from cycle N. e > 0: the seed loads at the end of cycle 0 (no multiplier: the
+load has the barrel shifter of Gamma), iterations in cycles 1..R, ``out.valid`` from R+1.
 
-e > 0: the division runs in cycles 1..N-1 beside the iterations (cycles 1..R). In the last
-iteration cycle the first evaluator syndrome ``S_m0`` is read (both candidates for m0 are
-registers; the last iteration's swap picks one) and the accumulator cleared; the N - m0
-evaluator steps follow, one per cycle, the last one offered as the result and taken into the
-output register from the accumulator's next value. e = N (no iteration): one cycle to read
-``S_0``, then N steps.
+The latency decreases with e; it never exceeds the e = 0 figure. Against the architecture's
+budget for RS(255,239) (the solver stage from its load to the Chien start values, n-k = 16
+cycles from the input handshake to the result): met for every codeword below full capacity,
+one cycle over (17) for a codeword whose last iteration has a tie at the locator's top (in the
+bench, the isolated 8-error codewords). Figures from ``unit_kes_enterprise``
+(``KesFullRateTest``, isolated, v = 0 and v = floor((N-e)/2) for every e): RS(255,239): e=0:
+16/17, e=1: 16, e=2: 15/16, e=3: 14, ..., e=14: 3/4, e=15: 2, e=16: 2; RS(528,514): e=0:
+14/15, e=1: 14, ..., e=13: 2, e=14: 2.
 
-Against the architecture's latency budget for RS(255,239) (solver loaded by cycle 6,
-iterations done by cycle 22, Chien start values by cycle 23): a handshake in cycle 5 loads the
-array by cycle 6 and ends the iterations by cycle 22, but ``out.valid`` rises in cycle 23, so
-the start values are ready by cycle 24, one cycle after the budget's line. That cycle is the
-degree and failure test (leading-one detector on the flags of the last iteration), which does
-not fit behind the last iteration's multipliers within one stage.
+The last iteration runs only in a cycle for which the bank has promised the take; otherwise the
+array waits before it (the promise needs the output register empty one cycle ahead, so a result
+whose output register is only freed in a cycle leaves one cycle later than it could).
 
-The unit bench's budget of (n-k)-e+2 cycles is met for e = 0. It cannot be met with the
-plain-syndrome evaluator for large e: with e = N there is no iteration and the evaluator is H,
-the high part of Gamma*S, which needs the N-step division of T by Gamma. The extra cycles are
-the evaluator's L+e steps after the iterations.
-
-Initiation interval: a solver goes idle in the cycle its result is in the output register and
-takes its next codeword from then on, so its interval equals the latency: 18 cycles for
-RS(255,239) hard decoding, at most 32 for RS(255,239) with any e >= 1 (the worst case, L = R
-with e = 1, is 2N-e+1 = 32). With two solvers in rotation an RS(255,239) codeword every 16
-cycles is therefore taken without a bubble for every e, failing codewords included, as long as
-the Chien search takes the results. A solver whose result waits for its turn or for the output
-register holds it and takes no new codeword; with strict rotation that costs no throughput,
-because results leave in dispatch order anyway.
+Initiation interval: a solver takes its next codeword in the cycle its last iteration runs
+(``in.ready`` is high in that cycle when the promise was given), so its interval equals the
+latency minus one: N for e = 0 (the next codeword then loads without the first iteration in the
+load cycle, the multipliers being busy: N iterations after the load), R+1 for e > 0. With two
+solvers in rotation a codeword every B = 16 cycles is taken without a bubble at n-k = 16 and at
+n-k = 2*T_MAX = 32 for every e (measured in ``KesFullRateTest`` for RS(255,239) and
+RS(255,223): batches of t errors, e = n-k, random errata and the worst case e = 1 with the BM
+length reaching n-k-e, no codeword taken late). A solver whose promise does not come holds its
+second-to-last state; with strict rotation that costs no throughput, because results leave in
+dispatch order anyway.
 
 Stage contents (timing at 500 MHz): the iteration is one variable multiplier pair and a
-two-input XOR per cell (the multiplier's own AND and XOR trees); the nonzero flags of the
-locator cells add a 10-input OR behind it. The division and the evaluator are one multiplier and
-one XOR per cell; the evaluator's last step adds the result multiplexer (state, then the bank's
-one-hot collect selection) before the output register. The load cycle is multiplexers only: the
-profile lookup, a 6-bit subtraction (R), the seed offset t+R and two symbol-granular barrel
-shifters (T down by e, Gamma up by t+R). The result cycle is OR trees on registered flags
-(leading-one detector, the flag at the registered length L+e) and the sign of the registered
-step counter, then the bank's selection. None of these paths has been through synthesis or
-static timing yet.
+two-input XOR per cell; the nonzero flags of the locator cells add a 10-input OR behind it into
+flag registers. The last iteration's values go to the bank's output register through the
+one-hot collect AND-OR (two inputs in the enterprise bank) and the register enable, the same
+depth as the cell's own load and enable multiplexers plus that AND-OR; the degree and failure
+predictions are OR trees and one-hot tests on registered flags and the swap decision (a zero
+test of the registered ``delta_0`` and the sign of ``k``). The load cycle of an e = 0 codeword
+is the second multiplier of the evaluator cells (``Q_0 Q_i``, operands selected by the idle
+state register), a two-input XOR and the load multiplexers; for e > 0 it is multiplexers only
+(profile lookup, a 6-bit subtraction, the barrel shifter of Gamma by R). The bank's correction
+cycle is zero tests, a leading-one detector and a one-hot test on its registers. None of these
+paths has been through synthesis or static timing yet.
 
 State
 -----
 
-* Array: ``delta``, ``theta`` per cell (2(3t+1) symbols); ``gamma``; ``k`` (signed, 7 bits);
-  L; L+e; iteration index; the first-syndrome candidate ``m0_keep = R - max(L,1)`` (kept with
-  every swap: ``R - (r+1-L)``).
-* Division: remainder (2t symbols), ``Gamma_1..Gamma_(2t-1)``, the plain syndrome store (2t
-  symbols), step counter, write index.
-* Evaluator: accumulator (2t symbols), current syndrome, read index, steps left.
-* Result: nonzero flags of the locator cells (registered with every iteration); codeword
-  attributes (field, n-k, e, R, context).
-* Bank: output register (locator, evaluator, degree, erasure count, fail, overflow, context,
-  valid), dispatch and collect pointers, ``in.ready``.
-* Control (reset): solver state (``ST_IDLE``, ``ST_BM``, ``ST_BM_DONE``, ``ST_EV_START``,
-  ``ST_EVAL``, ``ST_OVF``), ``in.ready``, counters, the bank's pointers, ``in.ready`` and output
-  valid. Datapath registers have enables and no reset; every one is written in the input
-  transfer or before it is read.
-
-Degree failure
---------------
-
-``lam_deg`` is the degree of the output locator. ``fail`` is set when the locator's degree
-differs from its BM length ``L+e`` (coefficient ``L+e`` zero or a nonzero coefficient above it)
-or ``2(L+e) - e = 2L + e > N``. After the R iterations ``k = R - 2L``, so the second test is the
-sign of ``k``. An overflow codeword (``overflow`` set, or ``n_era > n-k``) skips the iterations:
-it is offered in the cycle after its handshake with ``overflow = 1``, ``lambda = 1``,
-``omega = 0``, ``lam_deg = 0`` and ``fail = 0`` (the erasure overflow is its reason); the Chien
-search treats it as uncorrectable.
+* Array: ``delta``, ``theta`` per cell (2(4t+1) symbols); the register above cell 4t;
+  ``gamma``; ``k`` (signed, 7 bits); L; L+e; iteration index; iterations left.
+* Result: nonzero flags of the locator cells' ``delta`` and ``theta``; codeword attributes
+  (field, e, overflow, context); the promise register.
+* Bank: output register (locator, evaluator, degree, erasure count, fail, overflow, context),
+  its full, shown (``out.valid``) and pending flags and the pending length and counter flag,
+  dispatch and collect pointers, ``in.ready``.
+* Control (reset): solver state (``ST_IDLE``, ``ST_BM``), ``in.ready``, iterations left,
+  promise, counters, the bank's pointers, ``in.ready`` and output flags. Datapath registers
+  have enables and no reset; every one is written in the input transfer or before it is read.
 
 Hazards and ordering
 --------------------
 
-* The evaluator reads ``S_m`` only after the division stored it: ``m0 <= R-1`` and step j of
-  the evaluator reads ``S_(m0+j)`` in cycle ``R+j``, while the division stores ``S_m`` at the
-  end of cycle m. The bound checker asserts it.
-* The division ends in cycle N-1, before the solver can go idle (its last evaluator step is in
-  cycle ``R + N - m0 >= N``); asserted.
-* The array holds while the evaluator runs (its locator cells are the evaluator's operand) and
-  while a finished result waits to be taken; the last evaluator step waits the same way.
-  Nothing else stalls.
+* A new codeword loads in the cycle the previous one's last iteration runs: the load has
+  priority over the iteration in every register, and the bank's output register takes the
+  last iteration's values at the same edge.
+* The e = 0 first iteration uses the evaluator cells' multipliers only while the solver is idle
+  (state register); a codeword taken in a last-iteration cycle loads its plain seed instead.
 * The bank dispatches codeword c to solver ``c mod N_SOLVERS`` and moves results into the
-  output register in the same order; the collect pointer advances when a result moves in.
+  output register in the same order; the collect pointer advances when a result moves in. The
+  promise goes to the solver that is the collect solver in the next cycle, only when the output
+  register is then empty, so at most one solver holds it.
 * n-k and the field are sampled at the input transfer; the profile is locked while the
   codeword is in flight.
 
@@ -219,8 +233,8 @@ Parameters
 
 * ``T_MAX >= 1`` (``2*T_MAX`` must fit ``CNT_W``), ``N_PROFILES`` 1..8, ``N_SOLVERS >= 1``;
   checked at elaboration with ``$fatal``.
-* Array cells ``3*T_MAX+1``; final locator at cells ``T_MAX..3*T_MAX``; low evaluator cells
-  ``0..T_MAX-1``.
+* Array cells ``4*T_MAX+1``; final locator at cells ``2*T_MAX..4*T_MAX``; evaluator cells
+  ``0..2*T_MAX-1``.
 
 Resources
 ---------
@@ -228,42 +242,32 @@ Resources
 ============================  ===================  ==========  ======
 block (per solver)            variable multipliers enterprise  boot
 ============================  ===================  ==========  ======
-RiBM array, 3t+1 cells        2(3t+1)              98          26
-division T / Gamma            2t-1                 31          7
-evaluator                     2t                   32          8
-total                                              161         41
+RiBM array, 4t+1 cells        2(4t+1) - 1          129         33
 ============================  ===================  ==========  ======
 
-The last cell's ``gamma * delta_(3t+1)`` product has a zero operand and folds away. The
-enterprise bank has 322 multipliers for two solvers. Registers: a Yosys elaboration of the
-enterprise bank (two solvers) counts 5,504 flip-flops: about 2,400 per solver (980 in the
-array, about 960 in the division, about 340 in the evaluator, the rest flags, attributes and
-control) and 688 in the shared output register.
+The last cell's ``gamma * delta_(4t+1)`` product has a constant operand (1; its input is the
+register above the array, nonzero only for R = 0, which runs with ``gamma = 1``). The enterprise
+bank has 258 multipliers for two solvers, against 322 for the earlier structure (a 3t+1-cell
+array with a plain-syndrome division and a serial evaluator). No register count has been taken
+from an elaboration of this version.
 
 Verification
 ------------
 
-Run for this unit: Verilator ``-Wall`` lint with the bank and with one solver as top
-(``rtl/ers.f``; enterprise, boot and three-solver parameters) and with ``ers_top`` in both
-shipped configurations, slang on the unit harness (enterprise, boot, three solvers,
-``T_MAX = 1``) and on ``ers_top``: no warning in the solver's files (with the bank as top the
-remaining warnings concern the undriven ports of a top-level interface and other units'
-packages). Verible format check. Yosys elaboration of the bank in the enterprise and boot
-parameter sets (``proc``, no latch, ``check -assert``) on a copy of the unit harness without
-its checkers.
+Run for this unit: Verilator ``-Wall`` lint and slang through ``make lint`` (``ers_top`` in both
+shipped configurations) and Verilator ``-Wall`` with the bank as top: no warning in the
+solver's files. Verible format check.
 
-The unit bench (``dv/unit/kes``, written from the specification, separately from the RTL; benches
-``unit_kes_enterprise`` and ``unit_kes_boot``, fixed seeds, assertions bound): random,
-capacity-edge, directed, full-rate and reset-under-traffic tests, every result checked against
-the model; 5 of 5 tests pass in each configuration. Its figures: isolated latency equal to the
-table above (none over it; for e = 0 equal to the n-k-e+2 budget); the shipped profiles'
-codewords offered every B cycles (RS(255,239) every 16, including the worst case e = 1 with the
-BM length reaching n-k-e) are all taken in the cycle they are offered.
-
-A scratch Python model of the array (not part of the repository) compared the verdict, BM
-length and normalized locator with the model's erasure-seeded Berlekamp-Massey on 3,000 random
-codewords, half of them beyond capacity, with no difference and no locator coefficient above
-``L+e``, and checked that the sign of ``k`` after the iterations equals the test
-``2L+e > n-k``.
+The unit bench (``dv/unit/kes``; benches ``unit_kes_enterprise`` and ``unit_kes_boot``, fixed
+seeds, assertions bound; expected locator and evaluator from the Python model's field
+arithmetic and errata positions, the verdict of beyond-capacity cases from the model's
+erasure-seeded Berlekamp-Massey; the solver input Q is formed by the bench from the model's
+syndromes and erasure locator): random, capacity-edge (2v+e = n-k and n-k+1 for every e),
+directed, every-e (every e from the punctured count to n-k on every profile, a random, an
+at-capacity and a beyond-capacity case each, back to back with random stalls on both sides),
+full-rate and reset-under-traffic tests; 6 of 6 tests pass in each configuration. The
+full-rate test fails a codeword that is slower than the latency table above, and one that is
+not taken in the cycle it is offered at one per B cycles for the shipped profiles and for any
+profile with n-k = 2*T_MAX and B * N_SOLVERS >= n-k.
 
 Not run: synthesis and static timing, formal proofs, coverage.

@@ -38,11 +38,11 @@ bind ers_kes ers_kes_chk #(
     .left      (left_q),
     .r_idx     (r_q),
     .bm_len    (bm_len_q),
-    .offer     (res_offer),
-    .res_offer (st == ST_RES),
-    .lam_nz    (lam_nz),
-    .errata_len(errata_len_q),
-    .res_take  (res_take)
+    .res_offer (res_offer),
+    .out_ready (out.ready),
+    .lam_flags (s_nz),
+    .hazard    (out_hazard),
+    .errata_len(out_len)
 );
 
 bind ers_kes_bank ers_chk_vr #(

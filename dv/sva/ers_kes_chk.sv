@@ -1,9 +1,10 @@
 // ers_kes_chk: control properties of one key-equation solver, bound into every ers_kes.
-// A codeword is only taken while the solver is idle or in the cycle its offered result is
-// taken (in.ready only then); the iteration counter never runs
-// past the iteration count (n-k)-e and the BM length never exceeds it; the locator part of the array
-// never holds a nonzero coefficient above the errata BM length L+e when the result is
-// offered; a solver is idle in the cycle after its result is taken.
+// A codeword is only taken while the solver is idle or in the cycle of its promised last
+// iteration (in.ready only then); a result is only offered when the bank takes it (the
+// promise); the iteration counter never runs past the iteration count and the BM length never
+// exceeds the iteration index; a result without hazard has no nonzero coefficient above its
+// errata BM length L+e; a solver is idle in the cycle after its result left unless a new
+// codeword was taken in that cycle.
 module ers_kes_chk #(
     parameter int CW = 6,
     parameter int NL = 33
@@ -19,36 +20,39 @@ module ers_kes_chk #(
     input logic [CW-1:0] left,
     input logic [CW-1:0] r_idx,
     input logic [CW-1:0] bm_len,
-    // result offered (any, and not an overflow), its flags and length
-    input logic          offer,
+    // result offered, the bank's ready, the predicted flags, hazard and final length
     input logic          res_offer,
-    input logic [NL-1:0] lam_nz,
-    input logic [CW-1:0] errata_len,
-    // result taken by the bank's output register
-    input logic          res_take
+    input logic          out_ready,
+    input logic [NL-1:0] lam_flags,
+    input logic          hazard,
+    input logic [CW-1:0] errata_len
 );
   a_ready_idle :
-  assert property (@(posedge clk) disable iff (rst) in_ready |-> idle || offer)
+  assert property (@(posedge clk) disable iff (rst) in_ready |-> idle || res_offer)
   else $error("ers_kes: in.ready while the solver is busy");
 
   a_take_idle :
-  assert property (@(posedge clk) disable iff (rst) fire_in |-> idle || res_take)
+  assert property (@(posedge clk) disable iff (rst) fire_in |-> idle || res_offer)
   else $error("ers_kes: codeword taken while busy and its result not leaving");
+
+  a_offer_taken :
+  assert property (@(posedge clk) disable iff (rst) res_offer |-> out_ready)
+  else $error("ers_kes: result offered without the bank's promise to take it");
 
   a_iter_range :
   assert property (@(posedge clk) disable iff (rst) bm_iter |-> left != '0)
-  else $error("ers_kes: iteration index past the iteration count");
+  else $error("ers_kes: iteration past the iteration count");
 
   a_bm_len :
   assert property (@(posedge clk) disable iff (rst) bm_iter |-> bm_len <= r_idx)
   else $error("ers_kes: BM length exceeds the iteration index");
 
   a_no_coef_above_len :
-  assert property (@(posedge clk) disable iff (rst) res_offer |->
-      (lam_nz >> (errata_len + CW'(1))) == '0)
+  assert property (@(posedge clk) disable iff (rst) res_offer && !hazard |->
+      (lam_flags >> (errata_len + CW'(1))) == '0)
   else $error("ers_kes: locator coefficient above the BM length");
 
   a_taken_idle :
-  assert property (@(posedge clk) disable iff (rst) res_take && !fire_in |=> idle)
-  else $error("ers_kes: solver not idle after its result was taken");
+  assert property (@(posedge clk) disable iff (rst) res_offer && !fire_in |=> idle)
+  else $error("ers_kes: solver not idle after its result left");
 endmodule

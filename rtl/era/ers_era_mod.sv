@@ -10,9 +10,8 @@
 // of the previous, so the stage takes ceil(n_root/2) cycles per codeword. Codewords with no
 // stored position (e = 0, or n-k = 0) bypass the engine: Q = S, Gamma = 1, straight from the
 // syndrome input into the output register when nothing older is pending. More than n-k
-// erasures set overflow; Q and Gamma then hold the result of the first n-k positions and carry
-// no meaning. The output register takes Gamma in the normal order, Gamma_j = Gamma_rev_(e-j),
-// through a symbol shifter from the hold register.
+// erasures set overflow (Q and Gamma then carry no meaning). The output register takes Gamma
+// in the normal order, Gamma_j = Gamma_rev_(e-j), through a symbol shifter from the hold register.
 // Latency: e = 0: syndromes accepted in cycle c are at the output in c+1. Otherwise the
 // syndromes wait in the syndrome buffer; the engine starts when the codeword's Gamma_rev is in
 // the hold register and ends ceil(n_root/2) cycles later; output valid in the next cycle.

@@ -4,33 +4,39 @@
 // Input: Q = coefficients e..e+(n-k)-1 of Gamma(x)S(x) (cells 0..2t-1) and Gamma (cells
 // 2t+R..2t+n-k, R = (n-k)-e). R iterations; the errata locator lands in cells 2t..4t and the
 // high-order errata evaluator in cells 0..2t-1, for every e. With e = 0 the first iteration
-// runs in the load cycle on the input, with the multipliers of the idle array.
-// Latency, in handshake (cycle 0) to the result offered on out: e = 0: n-k cycles (R-1
-// iterations after the load cycle, then the result cycle); e > 0: R+1; overflow: 1. The
-// bank's output register takes the result at the end of the first cycle it is offered and its
-// turn has come, so out.valid of the bank follows one cycle later.
+// runs in the load cycle on the input, with the multipliers of the idle array. The result is
+// the value the last iteration writes: it goes straight to the bank's output register, with
+// its degree and failure predicted from registered nonzero flags (exact unless both terms of
+// the leading coefficient are nonzero: then hazard is set and the bank corrects them from its
+// registered copy). The last iteration runs only in a cycle in which the bank has promised to
+// take the result (res_sure, one cycle ahead), so a result never waits in the array.
+// Latency, in handshake (cycle 0) to the result offered: e = 0: n-k-1 cycles; e > 0:
+// max(R, 1); overflow: 1; plus any wait for the promise.
 // Handshakes: in valid/ready, one codeword per transfer; in.ready is a register and
-// in_ready_next its next value: high when the solver is idle, and while it offers a result that
-// the bank has promised (res_sure, one cycle ahead) to take in that cycle, so a new codeword
-// loads in the cycle its predecessor's result leaves. out is a result port for the bank's output register:
-// valid is decoded from the state register, the payload comes from the array and the
-// registered flags; all of it holds while valid and not ready.
+// in_ready_next its next value: high when the solver is idle, and in the cycle of a promised
+// last iteration (the next codeword loads while the result leaves). out.valid is only high
+// when out.ready is (the promise).
 module ers_kes #(
     parameter int T_MAX = 16,
     parameter int N_PROFILES = 8
 ) (
-    input  logic            clk,
-    input  logic            rst,
+    input  logic                                 clk,
+    input  logic                                 rst,
     // errata syndromes, erasure locator and erasure count of one codeword
-           ers_kes_if.dst   in,
+           ers_kes_if.dst                        in,
     // profile table: n-k and field of the codeword's profile
-           ers_prof_if.user prof,
-    // the bank takes a result offered in the next cycle in that cycle (no wait possible)
-    input  logic            res_sure,
+           ers_prof_if.user                      prof,
+    // the bank takes a result offered in the next cycle in that cycle
+    input  logic                                 res_sure,
     // value in.ready takes in the next cycle (the bank registers its own copy)
-    output logic            in_ready_next,
+    output logic                                 in_ready_next,
     // errata locator and high-order evaluator, offered to the bank's output register
-           ers_loc_if.src   out
+           ers_loc_if.src                        out,
+    // with out: degree and failure to be corrected by the bank (a tie at the predicted top),
+    // the errata BM length L+e and the step-counter failure (2L+e > n-k) they are tested with
+    output logic                                 out_hazard,
+    output logic            [ers_pkg::CNT_W-1:0] out_len,
+    output logic                                 out_kfail
 );
   import ers_pkg::*;
 
@@ -39,7 +45,9 @@ module ers_kes #(
   localparam int LOC = 2 * T_MAX;  // cell of the final locator's constant term
   localparam int NC = LOC + NL;  // array cells 0..4t
   localparam int K_W = CNT_W + 1;  // signed step counter k = r - 2L of the error part
-  localparam logic [NL-1:0][SYM_W-1:0] UNIT_LAMBDA = (NL * SYM_W)'(1);  // lambda = 1
+  // Overflow seed: 1 in cell 2t+1, so that one iteration (delta_0 = 0, gamma = 1) leaves
+  // lambda = 1 and omega = 0.
+  localparam logic [NC-1:0][SYM_W-1:0] OVF_SEED = (NC * SYM_W)'(1) << ((LOC + 1) * SYM_W);
   localparam logic signed [K_W-1:0] K_ONE = K_W'(1);
 
   if (T_MAX < 1) begin : g_bad_t_max
@@ -52,11 +60,9 @@ module ers_kes #(
     $fatal(1, "ers_kes: N_PROFILES must be 1..2^PROF_W");
   end
 
-  typedef enum logic [1:0] {
-    ST_IDLE = 2'd0,  // waiting for a codeword
-    ST_BM   = 2'd1,  // RiBM iterations
-    ST_RES  = 2'd2,  // array final, result offered
-    ST_OVF  = 2'd3   // erasure overflow: uncorrectable result offered
+  typedef enum logic {
+    ST_IDLE = 1'b0,  // waiting for a codeword
+    ST_BM   = 1'b1   // RiBM iterations; the last one is the result
   } state_e;
 
   // ---------------------------------------------------------------- input decode
@@ -70,15 +76,25 @@ module ers_kes #(
   logic in_ready_q;
   state_e st;
   state_e st_next;
+  logic first_q;  // idle (state register): the multipliers take the input
 
   assign in_nk = prof.nk[in.ctx.prof];
   assign in_fld = prof.cfg[in.ctx.prof].field;
   // More erasures than n-k are an overflow even if the flag were missing.
   assign in_ovf = in.overflow || (in.n_era > in_nk);
   assign in_iters = in_nk - in.n_era;
-  assign in_first = !in.overflow && (in.n_era == '0) && (in_nk != '0);
-  assign in_left = in_first ? in_nk - CNT_W'(1) : in_iters;
-  assign fire_in = in.valid && in_ready_q;
+  // The first iteration in the load cycle needs the multipliers, free only while idle; n-k of
+  // at least 2 leaves at least one iteration after it.
+  assign in_first = !in.overflow && (in.n_era == '0) && (in_nk > CNT_W'(1)) && first_q;
+  // Iterations after the load: at least one, the result being the last iteration's value
+  // (R = 0 and overflow codewords load their seed one cell up and shift it down once).
+  always_comb begin
+    if (in_ovf) in_left = CNT_W'(1);
+    else if (in_first) in_left = in_nk - CNT_W'(1);
+    else if (in_iters == '0) in_left = CNT_W'(1);
+    else in_left = in_iters;
+  end
+  assign fire_in  = in.valid && in_ready_q;
   assign in.ready = in_ready_q;
 
   // ---------------------------------------------------------------- array initialization
@@ -87,6 +103,7 @@ module ers_kes #(
   // never overlap and the evaluator cells only ever see Gamma*S.
   logic [NL-1:0][SYM_W-1:0] gamma_up;
   logic [NC-1:0][SYM_W-1:0] seed;
+  logic [NC-1:0][SYM_W-1:0] seed_ld;  // seed, one cell up for R = 0, or the overflow seed
 
   // Symbol-granular barrel shift of Gamma up by R, one stage per bit of the shift amount.
   always_comb begin
@@ -106,6 +123,20 @@ module ers_kes #(
 
   assign seed = {gamma_up, in.tsyn};
 
+  always_comb begin
+    if (in_ovf) seed_ld = OVF_SEED;
+    else if (in_iters == '0) seed_ld = seed << SYM_W;
+    else seed_ld = seed;
+  end
+
+  // The coefficient shifted out of cell 4t for R = 0 (Gamma_2t when e = n-k = 2t) waits in a
+  // register above the array and enters cell 4t in the one iteration. It is zero otherwise,
+  // and R = 0 runs with gamma = 1, so cell 4t adds it without a multiplier.
+  sym_t top_q;
+  sym_t top_ld;
+
+  assign top_ld = (!in_ovf && in_iters == '0) ? seed[NC-1] : '0;
+
   // ---------------------------------------------------------------- first iteration (e = 0)
   // With e = 0 the seed is Q = S in cells 0..2t-1 and Gamma_0 = 1 in cell 2t+n-k, with
   // gamma = 1 and k = 0, so iteration 0 is
@@ -120,7 +151,6 @@ module ers_kes #(
   logic [NC-1:0][SYM_W-1:0] first_theta;
   logic [NC-1:0][SYM_W-1:0] f_prod;  // Q_0 * Q_i in cells 0..2t-1
   logic first_swap;
-  logic first_q;  // in.ready (a register): the array does not iterate, the multipliers take the input
 
   assign first_swap = (in.tsyn[0] != '0);
 
@@ -145,9 +175,11 @@ module ers_kes #(
   field_e fld_q;
   logic [CNT_W-1:0] nera_q;
   cw_ctx_t ctx_q;
+  logic ovf_q;
 
   always_ff @(posedge clk) begin
     if (fire_in) begin
+      ovf_q  <= in_ovf;
       fld_q  <= in_fld;
       nera_q <= in.n_era;
       ctx_q  <= in.ctx;
@@ -156,52 +188,46 @@ module ers_kes #(
 
   // ---------------------------------------------------------------- state
   logic [CNT_W-1:0] left_q;  // iterations left
-  logic res_offer;  // result on out (decoded from the state register)
-  logic res_take;  // the bank's output register takes it in this cycle
+  logic [CNT_W-1:0] left_next;
+  logic sure_q;  // the bank takes a result offered in this cycle
+  logic res_offer;  // the last iteration runs: its values are the result
   logic bm_iter;
-  logic bm_last;
+  logic bm_at_last;  // the next iteration is the last
 
-  assign first_q   = in_ready_q;
-  assign bm_iter   = (st == ST_BM);
-  assign bm_last   = bm_iter && (left_q == CNT_W'(1));
-  assign res_offer = (st == ST_RES) || (st == ST_OVF);
-  assign res_take  = res_offer && out.ready;
+  assign first_q    = (st == ST_IDLE);
+  assign bm_at_last = (st == ST_BM) && (left_q == CNT_W'(1));
+  // The last iteration waits for the promise, so its values never need to be held.
+  assign bm_iter    = (st == ST_BM) && (!bm_at_last || sure_q);
+  assign res_offer  = bm_at_last && sure_q;
 
-  // A codeword is taken while idle, or while a result is offered that leaves in this cycle
-  // (in.ready is only high then if the bank promised it).
   always_comb begin
     st_next = st;
-    unique case (st)
-      ST_IDLE: ;
-      ST_BM:   if (bm_last) st_next = ST_RES;
-      ST_RES:  if (res_take) st_next = ST_IDLE;
-      ST_OVF:  if (res_take) st_next = ST_IDLE;
-      default: st_next = ST_IDLE;
-    endcase
-    if (fire_in) begin
-      if (in_ovf) st_next = ST_OVF;
-      else if (in_left != '0) st_next = ST_BM;
-      else st_next = ST_RES;
-    end
+    if (res_offer) st_next = ST_IDLE;
+    if (fire_in) st_next = ST_BM;
   end
 
+  always_comb begin
+    left_next = left_q;
+    if (bm_iter) left_next = left_q - CNT_W'(1);
+    if (fire_in) left_next = in_left;
+  end
+
+  // A codeword is taken while idle, or in the cycle of a promised last iteration.
   assign in_ready_next = !rst && ((st_next == ST_IDLE) ||
-                                  (res_sure && (st_next == ST_RES || st_next == ST_OVF)));
+                                  (res_sure && st_next == ST_BM && left_next == CNT_W'(1)));
 
   always_ff @(posedge clk) begin
     if (rst) begin
       st <= ST_IDLE;
       in_ready_q <= 1'b0;
+      left_q <= '0;
+      sure_q <= 1'b0;
     end else begin
       st <= st_next;
       in_ready_q <= in_ready_next;
+      left_q <= left_next;
+      sure_q <= res_sure;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) left_q <= '0;
-    else if (fire_in) left_q <= in_left;
-    else if (bm_iter) left_q <= left_q - CNT_W'(1);
   end
 
   // ---------------------------------------------------------------- RiBM control
@@ -256,7 +282,7 @@ module ers_kes #(
 
   always_ff @(posedge clk) begin
     if (rst) errata_len_q <= '0;
-    else if (fire_in) errata_len_q <= in_first ? CNT_W'(first_swap) : in.n_era;
+    else if (fire_in) errata_len_q <= in_ovf ? '0 : (in_first ? CNT_W'(first_swap) : in.n_era);
     else if (bm_iter && swap) errata_len_q <= nera_q + bm_len_swap;
   end
 
@@ -265,17 +291,25 @@ module ers_kes #(
   logic [NC-1:0][SYM_W-1:0] ld_theta;
   field_e pe_fld;
 
-  assign ld_delta = in_first ? first_delta : seed;
-  assign ld_theta = in_first ? first_theta : seed;
+  assign ld_delta = in_first ? first_delta : seed_ld;
+  assign ld_theta = in_first ? first_theta : seed_ld;
   assign pe_fld   = first_q ? in_fld : fld_q;
+
+  always_ff @(posedge clk) begin
+    if (fire_in) top_q <= top_ld;
+    else if (bm_iter) top_q <= '0;
+  end
 
   for (genvar c = 0; c < NC; c++) begin : g_cell
     sym_t delta_right;
     sym_t f_theta;
+    sym_t cell_gamma;
     if (c + 1 < NC) begin : g_inner
       assign delta_right = delta[c+1];
+      assign cell_gamma  = gamma_q;
     end else begin : g_last
-      assign delta_right = '0;
+      assign delta_right = top_q;
+      assign cell_gamma  = sym_t'(1);
     end
     if (c < NS) begin : g_ev
       assign f_theta = in.tsyn[c];
@@ -291,7 +325,7 @@ module ers_kes #(
         .load_theta (ld_theta[c]),
         .iter       (bm_iter),
         .swap       (swap),
-        .gamma      (gamma_q),
+        .gamma      (cell_gamma),
         .delta0     (delta[0]),
         .delta_right(delta_right),
         .first      (first_q),
@@ -304,23 +338,28 @@ module ers_kes #(
   end
 
   // ---------------------------------------------------------------- result
-  // Degree of the final locator (cells 2t..4t) and the degree failure test: deg != L + e, or
-  // 2(L + e) - e = 2L + e > n-k. The nonzero flags of the locator cells are registered with
-  // the load (from the load values, which need no multiplier in the locator part) and with
-  // every iteration (from the values it writes), so the tests start from flops. The degree is
-  // a leading-one detector in OR trees (coefficient j leads when it is nonzero and every
-  // coefficient above it is zero; each degree bit ORs the leading flags that have it); the
-  // test deg == L + e checks the flag at L + e and no flag above it, without the degree.
-  // A Berlekamp-Massey locator has no coefficient above its length; the second check only
-  // guards that.
-  logic [NL-1:0] lam_nz;
-  logic [NL-1:0] lam_lead;
-  logic [NL-1:0] len_eq;  // coefficient index equal to L + e
-  logic [NL-1:0] len_gt;  // coefficient index above L + e
-  logic [CNT_W-1:0] lam_deg_c;
-  logic deg_at_len;  // coefficient L + e nonzero
-  logic deg_above_len;  // a nonzero coefficient above L + e
-  logic fail_c;
+  // The last iteration writes lambda_j = gamma * A_j + delta_0 * B_j with A_j = delta_(2t+1+j)
+  // and B_j = theta_(2t+j), gamma != 0 (it starts at 1 and only takes a nonzero delta_0). The
+  // nonzero flags of A (the locator cells' delta flags, registered with every write) and of B
+  // (theta flags: theta takes delta_(i+1) on a swap, so its flags take the delta flags one cell
+  // up) give those of lambda exactly wherever at most one term is nonzero. The predicted degree
+  // is the leading one of (A or delta_0 != 0 and B), by OR trees; it is exact unless both terms
+  // are nonzero there (hazard: the sum may cancel), which only happens when 2L = R before the
+  // last iteration. Failure: the degree differs from the final errata length L+e (one-hot
+  // test), or the final step counter is negative (2L+e > n-k). All of it comes from registers.
+  logic [NL-1:1] lam_nz;  // delta of cells 2t+1..4t nonzero
+  logic top_nz;  // the register above cell 4t nonzero
+  logic [NL-1:0] th_nz;  // theta of cells 2t..4t nonzero
+  logic [NL-1:0] a_nz;
+  logic [NL-1:0] s_nz;
+  logic [NL-1:0] tie;
+  logic [NL-1:0] lead;
+  logic [NL-1:0] len_keep_eq;  // index equal to L+e (no swap)
+  logic [NL-1:0] len_swap_eq;  // index equal to e + r+1-L (swap)
+  logic [CNT_W-1:0] len_swap;
+  logic [CNT_W-1:0] deg_pred;
+  logic d0_nz;
+  logic kfail;
 
   // Coefficient indices that have bit b set (constant per bit).
   function automatic logic [NL-1:0] deg_bit_mask(input int b);
@@ -331,44 +370,49 @@ module ers_kes #(
 
   always_ff @(posedge clk) begin
     if (fire_in) begin
-      for (int j = 0; j < NL; j++) lam_nz[j] <= (ld_delta[LOC+j] != '0);
+      for (int j = 0; j < NL; j++) begin
+        if (j > 0) lam_nz[j] <= (ld_delta[LOC+j] != '0);
+        th_nz[j] <= (ld_theta[LOC+j] != '0);
+      end
+      top_nz <= (top_ld != '0);
     end else if (bm_iter) begin
-      for (int j = 0; j < NL; j++) lam_nz[j] <= (delta_next[LOC+j] != '0);
+      for (int j = 1; j < NL; j++) lam_nz[j] <= (delta_next[LOC+j] != '0);
+      top_nz <= 1'b0;
+      if (swap) th_nz <= a_nz;
     end
   end
+
+  assign d0_nz = (delta[0] != '0);
+  assign a_nz = {top_nz, lam_nz};
+  assign s_nz = a_nz | (th_nz & {NL{d0_nz}});
+  assign tie = a_nz & th_nz & {NL{d0_nz}};
+  assign len_swap = nera_q + bm_len_swap;
 
   always_comb begin
     for (int j = 0; j < NL; j++) begin
-      lam_lead[j] = ((lam_nz >> j) == NL'(1));
-      len_eq[j]   = (CNT_W'(j) == errata_len_q);
-      len_gt[j]   = (CNT_W'(j) > errata_len_q);
+      lead[j] = ((s_nz >> j) == NL'(1));
+      len_keep_eq[j] = (CNT_W'(j) == errata_len_q);
+      len_swap_eq[j] = (CNT_W'(j) == len_swap);
     end
-    for (int b = 0; b < CNT_W; b++) begin
-      lam_deg_c[b] = |(lam_lead & deg_bit_mask(b));
-    end
-    deg_at_len = |(lam_nz & len_eq);
-    deg_above_len = |(lam_nz & len_gt);
+    for (int b = 0; b < CNT_W; b++) deg_pred[b] = |(lead & deg_bit_mask(b));
   end
 
-  // After the iterations k = R - 2L, so 2L + e > n-k is the sign of k.
-  assign fail_c = !deg_at_len || deg_above_len || k_q[K_W-1];
+  // A swap makes the final counter -k-1 < 0; otherwise it is k+1.
+  assign kfail = swap || k_inc[K_W-1];
 
-  // The result port: constants for an overflow codeword, else the array and the flags.
+  assign out_hazard = |(lead & tie);
+  assign out_len = swap ? len_swap : errata_len_q;
+  assign out_kfail = kfail;
+
+  // The result port: the values the last iteration writes and the predictions.
   always_comb begin
     out.valid    = res_offer;
     out.n_era    = nera_q;
     out.ctx      = ctx_q;
-    out.lambda   = delta[LOC+NL-1:LOC];
-    out.omega    = delta[NS-1:0];
-    out.lam_deg  = lam_deg_c;
-    out.fail     = fail_c;
-    out.overflow = 1'b0;
-    if (st == ST_OVF) begin
-      out.lambda   = UNIT_LAMBDA;
-      out.omega    = '0;
-      out.lam_deg  = '0;
-      out.fail     = 1'b0;
-      out.overflow = 1'b1;
-    end
+    out.lambda   = delta_next[LOC+NL-1:LOC];
+    out.omega    = delta_next[NS-1:0];
+    out.lam_deg  = deg_pred;
+    out.fail     = kfail || !(|(lead & (swap ? len_swap_eq : len_keep_eq)));
+    out.overflow = ovf_q;
   end
 endmodule

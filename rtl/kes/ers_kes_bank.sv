@@ -3,15 +3,17 @@
 // Codeword c goes to solver c mod N_SOLVERS and its result is taken from the same solver in the
 // same turn, so results leave in arrival order whatever each codeword's n-k or e. Two one-hot
 // rotation pointers: dispatch advances on every in transfer, collect on every result moved
-// into the output register. A solver goes idle, and takes its next codeword, once its result
-// is in the output register; until then it holds its result.
-// Latency: in handshake to out.valid, e = 0: n-k+2 cycles; 0 < e < n-k: n-k+max(L,1)+1
-// (L = errors found); e = n-k: n-k+2; overflow: 2; plus any wait for the output register.
-// Initiation interval: a solver takes a codeword per latency; the bank one per (solver
-// latency / N_SOLVERS) cycles sustained, and up to N_SOLVERS back to back into idle solvers.
+// into the output register. The bank promises a solver one cycle ahead that its result will be
+// taken (res_sure: it is then the collect solver and the output register is then empty); the
+// solver runs its last iteration only then, straight into the output register. A result with
+// a hazard (tie at the predicted locator top) stays hidden one cycle while its degree and
+// failure are recomputed from the registered locator.
+// Latency: in handshake to out.valid, R = (n-k)-e: e = 0: n-k; e > 0: max(R, 1)+1; overflow:
+// 2; one cycle more with a hazard; plus any wait for the output register.
+// Initiation interval: a solver takes its next codeword in the cycle of its last iteration.
 // Handshakes: valid/ready. in.ready is a register: the next value of the dispatch solver's
-// in.ready. out.valid and the payload are the output register; out.ready reaches the solvers'
-// next-state logic only, never in.ready within the cycle.
+// in.ready. out.valid and the payload are registers; out.ready reaches the output register's
+// enable and, through the promise, the solvers' next-state logic only.
 module ers_kes_bank #(
     parameter int T_MAX = 16,
     parameter int N_SOLVERS = 2,
@@ -48,10 +50,12 @@ module ers_kes_bank #(
   logic res_take;  // the collect solver's result moves into the output register
   logic out_free;
   logic in_ready_q;
-  logic out_valid_q;
+  logic out_valid_q;  // the output register holds a result (shown or pending)
+  logic vis_q;  // out.valid: the result is shown
+  logic pend_q;  // the result's degree and failure are being corrected
 
   assign fire_in  = in.valid && in_ready_q;
-  assign out_free = !out_valid_q || out.ready;
+  assign out_free = !out_valid_q || (vis_q && out.ready);
 
   if (N_SOLVERS == 1) begin : g_one
     assign disp_rot = disp_sel;
@@ -101,6 +105,9 @@ module ers_kes_bank #(
   logic [N_SOLVERS-1:0] sout_fail;
   logic [N_SOLVERS-1:0] sout_ovf;
   cw_ctx_t [N_SOLVERS-1:0] sout_ctx;
+  logic [N_SOLVERS-1:0] sout_hazard;
+  logic [N_SOLVERS-1:0][CNT_W-1:0] sout_len;
+  logic [N_SOLVERS-1:0] sout_kfail;
 
   for (genvar g = 0; g < N_SOLVERS; g++) begin : g_solver
     // The payload goes to every solver; only the dispatch solver sees valid.
@@ -122,7 +129,10 @@ module ers_kes_bank #(
         .prof         (prof),
         .res_sure     (res_sure[g]),
         .in_ready_next(sin_ready_next[g]),
-        .out          (sout[g])
+        .out          (sout[g]),
+        .out_hazard   (sout_hazard[g]),
+        .out_len      (sout_len[g]),
+        .out_kfail    (sout_kfail[g])
     );
 
     // Only the collect solver's result is taken, and only into a free output register.
@@ -142,7 +152,7 @@ module ers_kes_bank #(
   // the collect solver and the output register is then empty. Next-state logic only: out.ready
   // reaches the solvers' in.ready registers, never in.ready within the cycle.
   assign coll_next = res_take ? coll_rot : coll_sel;
-  assign out_valid_next = res_take || (out_valid_q && !out.ready);
+  assign out_valid_next = res_take || (out_valid_q && !(vis_q && out.ready));
   assign res_sure = out_valid_next ? '0 : coll_next;
 
   // in.ready follows the dispatch solver's in.ready one for one (both registers take the same
@@ -168,6 +178,9 @@ module ers_kes_bank #(
   logic res_fail;
   logic res_ovf;
   cw_ctx_t res_ctx;
+  logic res_hazard;
+  logic [CNT_W-1:0] res_len;
+  logic res_kfail;
 
   assign res_take = out_free && |(coll_sel & sout_valid);
 
@@ -179,8 +192,14 @@ module ers_kes_bank #(
     res_fail = 1'b0;
     res_ovf = 1'b0;
     res_ctx = '0;
+    res_hazard = 1'b0;
+    res_len = '0;
+    res_kfail = 1'b0;
     for (int g = 0; g < N_SOLVERS; g++) begin
       if (coll_sel[g]) begin
+        res_hazard = res_hazard | sout_hazard[g];
+        res_len = res_len | sout_len[g];
+        res_kfail = res_kfail | sout_kfail[g];
         res_lambda = res_lambda | sout_lambda[g];
         res_omega = res_omega | sout_omega[g];
         res_deg = res_deg | sout_deg[g];
@@ -195,10 +214,19 @@ module ers_kes_bank #(
   always_ff @(posedge clk) begin
     if (rst) begin
       out_valid_q <= 1'b0;
-    end else if (res_take) begin
-      out_valid_q <= 1'b1;
-    end else if (out.ready) begin
-      out_valid_q <= 1'b0;
+      vis_q <= 1'b0;
+      pend_q <= 1'b0;
+    end else begin
+      out_valid_q <= out_valid_next;
+      if (res_take) begin
+        vis_q  <= !res_hazard;
+        pend_q <= res_hazard;
+      end else if (pend_q) begin
+        vis_q  <= 1'b1;
+        pend_q <= 1'b0;
+      end else if (out.ready) begin
+        vis_q <= 1'b0;
+      end
     end
   end
 
@@ -209,8 +237,42 @@ module ers_kes_bank #(
   logic out_fail_q;
   logic out_ovf_q;
   cw_ctx_t out_ctx_q;
+  logic [CNT_W-1:0] pend_len_q;
+  logic pend_kfail_q;
+
+  // Correction of a pending result from the registered locator: its exact degree (leading one
+  // of the coefficient flags) and failure test. Registers, OR trees and one-hot tests only.
+  logic [NL-1:0] fix_nz;
+  logic [NL-1:0] fix_lead;
+  logic [NL-1:0] fix_len_eq;
+  logic [CNT_W-1:0] fix_deg;
+  logic fix_fail;
+
+  function automatic logic [NL-1:0] deg_bit_mask(input int b);
+    logic [NL-1:0] m;
+    for (int j = 0; j < NL; j++) m[j] = ((j >> b) & 1) == 1;
+    return m;
+  endfunction
+
+  always_comb begin
+    for (int j = 0; j < NL; j++) fix_nz[j] = (out_lambda_q[j] != '0);
+    for (int j = 0; j < NL; j++) begin
+      fix_lead[j]   = ((fix_nz >> j) == NL'(1));
+      fix_len_eq[j] = (CNT_W'(j) == pend_len_q);
+    end
+    for (int b = 0; b < CNT_W; b++) fix_deg[b] = |(fix_lead & deg_bit_mask(b));
+    fix_fail = pend_kfail_q || !(|(fix_lead & fix_len_eq));
+  end
 
   always_ff @(posedge clk) begin
+    if (res_take) begin
+      pend_len_q   <= res_len;
+      pend_kfail_q <= res_kfail;
+    end
+    if (pend_q) begin
+      out_deg_q  <= fix_deg;
+      out_fail_q <= fix_fail;
+    end
     if (res_take) begin
       out_lambda_q <= res_lambda;
       out_omega_q  <= res_omega;
@@ -222,7 +284,7 @@ module ers_kes_bank #(
     end
   end
 
-  assign out.valid = out_valid_q;
+  assign out.valid = vis_q;
   assign out.lambda = out_lambda_q;
   assign out.omega = out_omega_q;
   assign out.lam_deg = out_deg_q;

@@ -34,12 +34,15 @@ def kes_budget(nk, e):
 
 
 def chapter_latency(nk, e, v):
-    """The solver chapter's latency table (input handshake to the first cycle of out.valid),
-    whatever the errors v: e = 0: n-k+1 (the first iteration in the load cycle, n-k-1 more,
-    the result cycle, the output register); e > 0: (n-k)-e+2."""
-    if e == 0:
-        return nk + 1
-    return nk - e + 2
+    """The solver chapter's latency table (input handshake to the first cycle of out.valid):
+    e = 0: n-k (the first iteration in the load cycle, n-k-1 more, the last one straight into
+    the output register); e > 0: max((n-k)-e, 1) + 1; one cycle more at most when the degree
+    needs the correction cycle, which the chapter allows only for 2v+e >= n-k (v None: beyond
+    capacity)."""
+    base = nk if e == 0 else max(nk - e, 1) + 1
+    if v is None or 2 * v + e >= nk:
+        return base + 1
+    return base
 
 
 def errata_syndromes(prof, synd, gamma, e):
