@@ -7,15 +7,19 @@ Function
 The erasure unit prepares the solver input of every decode codeword: it captures the positions
 of the erased symbols from the decode stream, builds the erasure locator
 ``Gamma(x) = prod (1 - X_j x)`` over the erasure locators ``X_j = alpha^i``, and forms the
-modified syndromes ``T(x) = S(x) Gamma(x) mod x^(n-k)`` once the syndromes have arrived (the
+errata syndromes ``Q_i`` = coefficient ``e+i`` of the full product ``S(x) Gamma(x)``,
+``i < n-k``, once the syndromes have arrived (the
 erasure decoding of "VLSI Architectures for Forward Error-Control Decoders: RS Decoder
 Architectures", section "Advanced RS Decoders: Soft-Decision Decoders": the decoder's
-initialization is modified by the erasures). With no erasure it forwards ``S`` in one cycle
-(``T = S``, ``Gamma = 1``). More than ``n-k`` erasures is an erasure overflow: ``overflow`` is
+initialization is modified by the erasures). Q holds the Forney syndromes (coefficients
+``e..n-k-1``) and the next ``e`` coefficients of the product, which the solver needs for the
+errata evaluator; with them the solver's array gives locator and evaluator after ``(n-k)-e``
+iterations for every e. With no erasure it forwards ``S`` in one cycle (``Q = S``,
+``Gamma = 1``). More than ``n-k`` erasures is an erasure overflow: ``overflow`` is
 set and the solver passes the codeword through as uncorrectable.
 
 Files: ``rtl/era/ers_era.sv`` (top), ``ers_era_cap.sv`` (capture), ``ers_era_rb.sv`` (root
-buffer), ``ers_era_bld.sv`` (locator build), ``ers_era_mod.sv`` (modified syndromes and output),
+buffer), ``ers_era_bld.sv`` (locator build), ``ers_era_mod.sv`` (errata syndromes and output),
 ``ers_era_pkg.sv`` (the two codeword summaries). Compile order: the package after ``ers_pkg``,
 then the submodules, then ``ers_era.sv``. Checkers: ``dv/sva/ers_era_chk.sv``, bound with the
 protocol checker of the output by ``dv/sva/ers_era_bind.sv``.
@@ -31,7 +35,7 @@ in          ers_sym_if.dst     decode stream: ``era``, ``lane_vld``, ``sof``, ``
 synd        ers_synd_if.dst    syndromes of the codeword, in codeword order
 prof        ers_prof_if.user   ``cfg[ctx.prof].field``, ``nk``, ``pos_top`` (= alpha^(n+z-1)),
                                sampled with each beat
-out         ers_kes_if.src     ``tsyn`` (T, zero at and above n-k), ``gamma`` (degree e,
+out         ers_kes_if.src     ``tsyn`` (Q, zero at and above n-k), ``gamma`` (degree e,
                                ``gamma[0] = 1``), ``n_era`` = e, ``overflow``, ``ctx``
 ==========  =================  ===============================================================
 
@@ -68,7 +72,7 @@ Capture (``ers_era_cap``)
   overflow); the erasure count runs on, saturating at 63, for ``n_era`` and ``overflow``. Each
   kept lane gets its root buffer entry, write pointer plus rank, wrapped at ``NRB`` by a compare
   and subtract. On the last beat the codeword summary (stored count ``min(e, n-k)``, ``e``,
-  ``overflow``, field, ``n-k``) is pushed into the summary queue for the modified-syndrome stage.
+  ``overflow``, field, ``n-k``) is pushed into the summary queue for the errata-syndrome stage.
 * C2: the root buffer is ``P`` banks (entry ``e`` in bank ``e mod P``, row ``e div P``, with
   P a power of two); the up to ``P`` positions of one beat are consecutive entries, so each bank
   takes at most one, selected by a ``P x P`` one-hot match. On the last beat of a codeword with
@@ -86,33 +90,46 @@ Locator build (``ers_era_bld``)
   already taken every entry when the summary arrives, it issues an empty last group.
 * T1: the group's two locators ``Xa``, ``Xb`` (``Xb = 0`` for a single one).
 * T2: ``s1 = Xa + Xb``, ``s2 = Xa Xb`` (one variable multiplier).
-* Build: ``Gamma <- Gamma (1 + s1 x + s2 x^2)``, coefficient ``m`` is
-  ``g_m + s1 g_(m-1) + s2 g_(m-2)``: two variable multipliers and a three-input XOR per
-  coefficient; the first group of a codeword starts from ``Gamma = 1``.
-* Hold register: a finished Gamma moves into it in the cycle of its last group if it is free or
-  freed in that cycle, else it waits in the build register and the build stalls. The hold
-  register is read by the modified-syndrome engine and the output register and released when
-  the engine's result moves to the output register. So the build of codeword N+1 runs while
-  codeword N's modified syndromes are formed.
+* Build: the reversed locator ``Gamma_rev(x) = x^e Gamma(1/x) = prod (x + X_j)`` (coefficient
+  ``m`` is ``Gamma_(e-m)``), the order in which the errata-syndrome engine reads it:
+  ``G <- G (x^2 + s1 x + s2)``, coefficient ``m`` is ``g_(m-2) + s1 g_(m-1) + s2 g_m``: two
+  variable multipliers and a three-input XOR per coefficient (``2*T_MAX+1`` coefficients); the
+  first group of a codeword starts from ``G = 1``, an empty last group leaves G as it is. A
+  single last locator (odd count) multiplies by ``x^2 + Xa x = x (x + Xa)``, so for an odd count
+  ``G = x Gamma_rev``.
+* Hold register: a finished G moves into it as ``Gamma_rev`` (shifted down by one cell for an
+  odd count: a multiplexer on the build register or on the last group's value) in the cycle of
+  its last group if it is free or freed in that cycle, else it waits in the build register and
+  the build stalls. The hold register (``Gamma_rev_0..Gamma_rev_(2t-1)``; ``Gamma_rev_e = 1``)
+  is read by the errata-syndrome engine and the output register and released when the engine's
+  result moves to the output register. So the build of codeword N+1 runs while codeword N's
+  errata syndromes are formed.
 
-Modified syndromes and output (``ers_era_mod``)
------------------------------------------------
+Errata syndromes and output (``ers_era_mod``)
+---------------------------------------------
 
 * Syndrome buffer: one codeword's syndromes; ``synd.ready`` is "buffer empty" (a register).
-* Engine: ``G = ceil(min(e, n-k)/2)`` cycles, two Gamma coefficients a cycle. First cycle
-  ``T = S + G_1 x S + G_2 x^2 S`` and ``Sh = x^2 S`` from the syndrome buffer and the hold
-  register; cycle ``c``: ``T = T + G_(2c+1) x Sh + G_(2c+2) x^2 Sh``, ``Sh = x^2 Sh``, with the
-  two coefficients prefetched one cycle ahead (a register, so the coefficient multiplexer is not
-  in front of the multipliers). Two variable multipliers and a three-input XOR per coefficient.
-  In the last cycle the coefficients at and above ``n-k`` are cleared. The next codeword starts
-  in the following cycle. The operand selects follow the engine's state register (idle: buffer
-  and hold register; running: the engine registers), so the start decision (queue, buffer and
-  hold register occupancy) drives only enables.
+* Engine: ``Q_i = sum_d Gamma_rev_d S_(i+d)``, ``d = 0..e`` (``S_j = 0`` at and above n-k), in
+  ``G = ceil(min(e, n-k)/2)`` cycles, two coefficients a cycle, ``x^-1`` a shift down by one
+  symbol. First cycle ``Q = Gamma_rev_0 S + Gamma_rev_1 x^-1 S`` and ``Sd = x^-2 S`` from the
+  syndrome buffer and the hold register; cycle ``c``:
+  ``Q = Q + Gamma_rev_(2c) Sd + Gamma_rev_(2c+1) x^-1 Sd``, ``Sd = x^-2 Sd``, with the two
+  coefficients prefetched one cycle ahead (a register, so the coefficient multiplexer is not in
+  front of the multipliers). For an even count the last cycle also adds
+  ``Gamma_rev_e x^-e S = x^-2 Sd`` (``Gamma_rev_e = 1``: an AND-gated operand, no multiplier).
+  Two variable multipliers and a four-input XOR per coefficient. In the last cycle the
+  coefficients at and above ``n-k`` are cleared. The next codeword starts in the following
+  cycle. The operand selects follow the engine's state register (idle: buffer and hold
+  register; running: the engine registers), so the start decision (queue, buffer and hold
+  register occupancy) drives only enables.
 * Bypass: a codeword with no stored position goes from the syndrome input (or the buffer)
   straight into the output register, with ``Gamma = 1``, when the engine is idle, so it never
   overtakes an older codeword.
 * Output register: loaded from the engine's last cycle (or from the engine's held result when
-  the output was busy) or from the bypass, when it is free or read in that cycle.
+  the output was busy) or from the bypass, when it is free or read in that cycle. ``gamma`` is
+  ``Gamma`` in the normal order, ``Gamma_j = Gamma_rev_(e-j)``: the hold register reversed
+  (wiring) and shifted down by ``2t-e`` symbols (a 6-level multiplexer shifter from registers,
+  no multiplier), ``Gamma_0 = 1``.
 
 On overflow the first ``n-k`` positions are built and used; ``tsyn`` and ``gamma`` then have no
 meaning and ``n_era`` holds the saturated count (above ``n-k``).
@@ -179,8 +196,11 @@ Stage contents and timing
 
 Each stage holds at most one variable multiply and a small XOR tree, or constant multipliers and
 an XOR tree: C0 the profile multiplexer and the lane constant multipliers, and the prefix count;
-T2 one multiplier; the build and the engine two parallel multipliers and a three-input XOR per
-coefficient. The reader's pointer and count updates are formed for every group size before the
+T2 one multiplier; the build two parallel multipliers and a three-input XOR per coefficient (the
+odd-count shift of the build's last value into the hold register adds a 2:1 multiplexer with a
+registered select behind it); the engine two parallel multipliers and a four-input XOR (two
+levels, the fourth input AND-gated by a registered flag) per coefficient; the output register's
+Gamma shifter multiplexers only. The reader's pointer and count updates are formed for every group size before the
 late issue and group-size selects. A generic Yosys mapping to two-input gates (as for the
 syndrome computer, on a flat-port wrapper in a scratch area) gives a longest register-to-register
 path of 23 gates for both the enterprise and boot sets (the prefix count of the input flags
@@ -196,15 +216,16 @@ State
   ``MOD_RUN``, ``MOD_HOLD``), last-cycle flag, syndrome buffer valid, output valid.
 * Datapath (enables, no reset; each written before it is read): lane locators, ranks, counts,
   root buffer, pair terms, build and hold registers, syndrome buffer, engine registers
-  (``tsyn``, ``Sh``, prefetched coefficients, group count, codeword attributes), output
-  register.
+  (``tsyn``, ``Sd``, prefetched coefficients, group count, codeword attributes including the
+  stored count), output register.
 
 Parameters
 ----------
 
 ``P`` a power of two, at least 2; ``T_MAX >= 1`` with ``2*T_MAX`` at most 62; ``N_PROFILES``
-1..8; ``ROOTS_PER_CYCLE`` 1 or 2 (2 in both shipped configurations; 1 has not been
-simulated); summary queue depth 4 (at least 2). Checked at elaboration with ``$fatal``.
+1..8; ``ROOTS_PER_CYCLE`` 2 (the reversed locator build and the errata-syndrome engine are
+written for two coefficients a cycle; both shipped configurations use 2); summary queue depth 4
+(at least 2). Checked at elaboration with ``$fatal``.
 
 Resources
 ---------
@@ -213,13 +234,16 @@ Resources
 item                                   count                 enterprise  boot
 =====================================  ====================  ==========  ======
 variable multipliers: pair term        1                     1           1
-variable multipliers: locator build    4*T_MAX-3             61          13
-variable multipliers: engine           4*T_MAX-3             61          13
+variable multipliers: locator build    4*T_MAX+1             65          17
+variable multipliers: engine           4*T_MAX-1             63          15
 constant matrices per field (C0)       P+1                   17          5
 root buffer entries (flops)            RB_ROWS*P             80          20
-flops                                                        3,925       1,227
-two-input gates, generic mapping                             48,446      10,143
 =====================================  ====================  ==========  ======
+
+The flop and gate counts of the earlier modified-syndrome version (3,925 and 48,446 enterprise,
+1,227 and 10,143 boot, generic Yosys mapping) have not been taken again for this version: the
+build register has one more coefficient, the engine a four-input XOR and the output a symbol
+shifter.
 
 Checkers
 --------
@@ -238,12 +262,18 @@ zero at and above ``n-k``. ``ers_chk_vr`` checks the output's valid/ready protoc
 Verification run
 ----------------
 
-The unit bench ``dv/unit/era`` (written from the specification by the verification engineer;
-expected Gamma and T from the Python model) passed in both parameter sets: ``unit_era_enterprise``
-and ``unit_era_boot``, four tests each (random erasure patterns over every profile table with
-random stalls on all three interfaces, directed edge patterns including exactly n-k and
-overflow, full rate against the initiation-interval bound, reset under traffic), with the
-checkers above bound. The bench offers the syndromes no earlier than two cycles after the last
-beat, so the syndromes-before-last-beat order of the eager fork is exercised only at the top
-level. Verilator ``-Wall`` and slang report nothing on the enterprise and boot configurations.
-Not run: gate-level simulation, ASAP7 synthesis and timing, formal proofs.
+The unit bench ``dv/unit/era`` (written from the specification; expected Gamma exactly and
+tsyn = the coefficients ``e..e+(n-k)-1`` of the full product ``S(x) Gamma(x)``, formed by the
+bench from the Python model's syndromes and erasure locator with the model's field arithmetic)
+passed in both parameter sets: ``unit_era_enterprise`` and ``unit_era_boot``, four tests each
+(random erasure patterns over every profile table with random stalls on all three interfaces,
+directed edge patterns including exactly n-k and overflow, full rate against the
+initiation-interval bound, reset under traffic), with the checkers above bound. Every checked
+codeword compares the full-product output, odd and even counts included. Full-rate figures
+(enterprise): the longest codeword interval stayed at or below ``max(B, ceil((n-k)/2))`` for
+every profile of the main table (16 for RS(255,239) and RS(255,223), 33 for RS(528,514), 64 for
+RS(1023,991), 7 for RS(63,50) with e = n-k). The bench offers the syndromes no earlier than two
+cycles after the last beat, so the syndromes-before-last-beat order of the eager fork is
+exercised only at the top level. Verilator ``-Wall`` and slang (``make lint``) report nothing on
+the enterprise and boot configurations. Not run: gate-level simulation, ASAP7 synthesis and
+timing, formal proofs.
