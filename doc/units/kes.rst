@@ -131,9 +131,10 @@ The last iteration writes ``lambda_j = gamma A_j + delta_0 B_j`` with ``A_j = de
 ``delta`` (registered with every write) and ``theta`` (theta takes ``delta_(i+1)`` on a swap,
 so its flags take the delta flags one cell up) and predicts, from registers only, the leading
 one of ``A or (delta_0 != 0 and B)``. That is the degree exactly unless both terms are nonzero
-at the predicted top (a tie: the sum may cancel). A tie at the top is only possible when
-``2L = R`` before the last iteration with ``delta_0 != 0``: at full capacity (``2v+e = N``) or
-beyond it. Then the solver raises ``out_hazard`` and the bank, in the cycle after it took the
+at the predicted top (a tie: the sum may cancel). A tie needs ``delta_0 != 0`` in the last
+iteration, which a codeword with ``2v+e < N`` never has (its discrepancies are zero from
+iteration 2v on); at full capacity (``2v+e = N``, then ``2L = R``) and beyond it a tie is
+common. Then the solver raises ``out_hazard`` and the bank, in the cycle after it took the
 result, computes degree and failure again from the registered locator (nonzero flags, leading
 one, one-hot test against ``L+e``; no multiplier) before it shows the result. A correctable
 codeword never cancels, but the bank cannot know that without the test, so such codewords take
@@ -150,8 +151,9 @@ codewords):
 =============================  ===============================================================
 codeword                       latency (cycles)
 =============================  ===============================================================
-e = 0                          N (RS(255,239): 16); N+1 with a hazard (2v = N: 8 errors)
-0 < e < N                      R+1 = N-e+1; R+2 with a hazard (2v+e = N)
+e = 0                          N (RS(255,239): 16); N+1 with a hazard (only for 2v >= N:
+                               8 errors or more)
+0 < e < N                      R+1 = N-e+1; R+2 with a hazard (only for 2v+e >= N)
 e = N                          2
 overflow (e > N)               2
 =============================  ===============================================================
@@ -269,5 +271,13 @@ full-rate and reset-under-traffic tests; 6 of 6 tests pass in each configuration
 full-rate test fails a codeword that is slower than the latency table above, and one that is
 not taken in the cycle it is offered at one per B cycles for the shipped profiles and for any
 profile with n-k = 2*T_MAX and B * N_SOLVERS >= n-k.
+
+At the top level (``top_enterprise_perf``, with the Chien search, codeword buffer and write
+path as they are): RS(255,239) decode latency from the last data R handshake to the first W
+handshake of its codeword 51 cycles for an isolated codeword (53 with the earlier solver), worst
+of a 64-codeword job 73 (queueing behind the write port, not in the solver); decode input
+16.0 bytes per cycle, AXI read busy 100%. ``top_boot_traffic``: 9 of 10 tests pass, the one
+failure being the listed known failure ``MultiQueueTest`` (queue arbitration, not this unit).
+``make elab`` (Yosys, both configurations): no error or warning.
 
 Not run: synthesis and static timing, formal proofs, coverage.
