@@ -200,10 +200,11 @@ T2 one multiplier; the build two parallel multipliers and a three-input XOR per 
 odd-count shift of the build's last value into the hold register adds a 2:1 multiplexer with a
 registered select behind it); the engine two parallel multipliers and a four-input XOR (two
 levels, the fourth input AND-gated by a registered flag) per coefficient; the output register's
-Gamma shifter multiplexers only. The reader's pointer and count updates are formed for every group size before the
-late issue and group-size selects. A generic Yosys mapping to two-input gates (as for the
-syndrome computer, on a flat-port wrapper in a scratch area) gives a longest register-to-register
-path of 23 gates for both the enterprise and boot sets (the prefix count of the input flags
+Gamma shifter multiplexers only. The reader's pointer and count updates are formed for every
+group size before the late issue and group-size selects. A generic Yosys mapping to two-input
+gates of the earlier version (as for the syndrome computer, on a flat-port wrapper in a scratch
+area; not repeated for this version) gave a longest register-to-register path of 23 gates for
+both the enterprise and boot sets (the prefix count of the input flags
 into the claim adder; the engine's operand select, multiplier and XOR are shorter). No ASAP7
 synthesis or timing analysis of this unit has been run.
 
@@ -274,6 +275,10 @@ codeword compares the full-product output, odd and even counts included. Full-ra
 every profile of the main table (16 for RS(255,239) and RS(255,223), 33 for RS(528,514), 64 for
 RS(1023,991), 7 for RS(63,50) with e = n-k). The bench offers the syndromes no earlier than two
 cycles after the last beat, so the syndromes-before-last-beat order of the eager fork is
-exercised only at the top level. Verilator ``-Wall`` and slang (``make lint``) report nothing on
-the enterprise and boot configurations. Not run: gate-level simulation, ASAP7 synthesis and
-timing, formal proofs.
+exercised only at the top level. At the top level: ``top_boot_traffic`` and
+``top_enterprise_traffic`` 9 of 10 each (the one failure is the listed known failure
+``MultiQueueTest``, queue arbitration), and the decode bench of erasures, puncturing,
+combine-and-decode, GF(2^10) profiles, paired solvers and random profiles
+(``top_boot_decode``, ``top_enterprise_decode``) 6 of 6 each. Verilator ``-Wall`` and slang
+(``make lint``) report nothing on the enterprise and boot configurations; ``make elab`` reports
+no error or warning. Not run: gate-level simulation, ASAP7 synthesis and timing, formal proofs.

@@ -278,6 +278,10 @@ handshake of its codeword 51 cycles for an isolated codeword (53 with the earlie
 of a 64-codeword job 73 (queueing behind the write port, not in the solver); decode input
 16.0 bytes per cycle, AXI read busy 100%. ``top_boot_traffic``: 9 of 10 tests pass, the one
 failure being the listed known failure ``MultiQueueTest`` (queue arbitration, not this unit).
-``make elab`` (Yosys, both configurations): no error or warning.
+``top_enterprise_traffic``: 9 of 10 pass, the same known failure. The top-level decode bench
+of errors and erasures, puncturing, combine-and-decode, GF(2^10) profiles, paired solvers at
+n-k = 2*T_MAX with the write channel stalled, and random profiles (``top_boot_decode`` and
+``top_enterprise_decode``, tests written separately from this unit and run against it): 6 of 6
+pass in each. ``make elab`` (Yosys, both configurations): no error or warning.
 
 Not run: synthesis and static timing, formal proofs, coverage.
