@@ -37,8 +37,7 @@ range            owner              contents
 ===============  =================  ==========================================================
 
 Queue registers past the last queue, profile registers past the last profile and the unused
-offsets inside a queue (0x3C) or profile (0x1C) block answer SLVERR. Until the monitor unit is
-built its two ranges answer SLVERR.
+offsets inside a queue (0x3C) or profile (0x1C) block answer SLVERR.
 
 Global registers
 ----------------
@@ -174,9 +173,96 @@ COMPUTING profile waits.
 Monitor range and debug window
 ------------------------------
 
-``0x3000-0x3FFF`` holds the debug and performance monitor's registers (counters with
-snapshot-and-clear, histogram, trace control and stop-on-uncorrectable trigger, error-injection
-masks, halt arming and resume); ``0x8000-0xFFFF`` is the debug window that reads core-domain
-state (trace RAM, the halt snapshot of syndromes, locator and evaluator, profile constants).
-Their register layout belongs to the monitor unit's chapter; until the unit is built both
-ranges answer SLVERR.
+``0x3000-0x3FFF`` holds the debug and performance monitor's registers; ``0x8000-0xFFFF`` is the
+debug window that reads core-domain state. Their behaviour is in the monitor unit's chapter.
+Offsets of the monitor range not listed below answer SLVERR, except the counter snapshot area
+``0x3400-0x36FF``, whose unlisted indices read as zero.
+
+Monitor registers
+~~~~~~~~~~~~~~~~~
+
+=======  ===============  ======  ==========  ==============================================
+offset   name             access  reset       fields
+=======  ===============  ======  ==========  ==============================================
+0x3000   MON_CTRL         WO      0x0         0 SNAP: write 1 to snapshot and clear every
+                                              counter in one cycle
+0x3004   MON_SNAP_COUNT   RO      0x0         31:0 snapshots taken since reset (wraps)
+0x3008   TIMESTAMP        RO      0x0         31:0 free-running core-cycle counter
+0x3010   TRC_CTRL         RW      0x00FE0000  0 ENABLE; 1 STOP_FULL (0 wrap, 1 stop when
+                                              full); 2 TRIG_UNC: stop-on-uncorrectable
+                                              trigger armed; 23:16 EVENT_MASK: bit e
+                                              records event type e (1..7)
+0x3014   TRC_CLEAR        WO      0x0         0: write 1 to set the write pointer to 0 and
+                                              clear WRAPPED, STOPPED, TRIGGERED and TRC_DROPS
+0x3018   TRC_POST         RW      0x0         15:0 entries written after the trigger entry
+                                              before the trace stops
+0x301C   TRC_STATUS       RO      0x0         15:0 WR_PTR: index of the next entry;
+                                              16 WRAPPED; 17 STOPPED; 18 TRIGGERED
+0x3020   TRC_DROPS        RO      0x0         31:0 events dropped since the last TRC_CLEAR
+                                              (saturating)
+0x3030   INJ_CTRL         RW      0x0         0 ARM; 1 EVERY (0 one-shot: ARM clears at the
+                                              first injected codeword); 2 BY_TAG; 3
+                                              BY_INDEX; 4 ERASE: also set the erasure flag
+                                              of the injected lanes
+0x3034   INJ_TAG          RW      0x0         15:0 job tag selected (with BY_TAG)
+0x3038   INJ_INDEX        RW      0x0         15:0 codeword index selected (with BY_INDEX)
+0x303C   INJ_BEAT         RW      0x0         8:0 beat of the codeword (0 first)
+0x3040   INJ_LANES        RW      0x0         P-1:0 lane mask (bit l = lane l)
+0x3044   INJ_SYM          RW      0x0         9:0 symbol XOR mask (9:8 ignored in GF(2^8))
+0x3050   HALT_CTRL        RW      0x0         0 ARM (clears when a halt triggers); 1 ANY:
+                                              halt on any codeword, not only uncorrectable
+0x3054   HALT_RESUME      WO      0x0         0: write 1 to end the halt and release
+0x3058   HALT_STATUS      RO      0x0         0 HALTED; 1 SNAP_VALID: a snapshot was taken;
+                                              2 SNAP_MATCH: the captured stage entries
+                                              belong to the halting codeword
+0x305C   HALT_CTX         RO      0x0         15:0 codeword index; 17:16 job slot; 22:20
+                                              profile; 26:24 queue
+0x3060   HALT_TAG         RO      0x0         15:0 job tag
+0x3064   HALT_DEC         RO      0x0         0 OK; 3:1 reason; 4 FAIL (solver degree
+                                              failure); 5 OVERFLOW (more erasures than
+                                              n-k); 13:8 n_err; 21:16 n_era (decision);
+                                              29:24 locator degree
+0x3068   HALT_ERA         RO      0x0         5:0 erasure count of the erasure unit; 8
+                                              overflow
+0x3400   CNT_SNAP         RO      0x0         counter i: 0x3400 + 8i bits 31:0, 0x3404 +
+                                              8i bits 47:32 (i < 96; see the monitor
+                                              chapter for the list)
+=======  ===============  ======  ==========  ==============================================
+
+Counter indices: 0 CYCLES, 1 CW_DECODED, 2 CW_ENCODED, 3 CW_DISCARDED, 4 SYM_CORRECTED,
+5 ERASURES, 6 UNC_ERASURE_OVF, 7 UNC_DEGREE_FAIL, 8 UNC_ROOT_COUNT, 9 CW_INJECTED, 10 RD_BEATS,
+11 WR_BEATS, 12 RD_ERR, 13 WR_ERR, 14 TRACE_DROPS, 16 STALL_PACK, 17 STALL_SYN, 18 STALL_ERA,
+19 STALL_KES, 20 STALL_CSEE, 21 STALL_CBUF, 22 STALL_WRITE, 23 STALL_ENC, 24 HALT_CYCLES,
+32+b HIST[b] (b = 0..T_MAX), 33+T_MAX HIST_UNC, 64+4q SQ_OCC_SUM[q], 65+4q SQ_OCC_MAX[q],
+66+4q CQ_OCC_SUM[q], 67+4q CQ_OCC_MAX[q].
+
+Debug window
+~~~~~~~~~~~~
+
+===============  ============================================================================
+address          contents (read-only; writes answer SLVERR)
+===============  ============================================================================
+0x8000-0xBFFF    trace entry i at 0x8000 + 16i, word w at + 4w (i < TRACE_DEPTH; entries
+                 past TRACE_DEPTH answer SLVERR)
+0xC000 + 4j      halt snapshot: syndrome S_j, bits 9:0 (j < 64; zero for j >= 2*T_MAX)
+0xC100 + 4j      modified syndrome T_j (zero for j >= 2*T_MAX)
+0xC200 + 4j      erasure locator coefficient Gamma_j (zero for j > 2*T_MAX)
+0xC300 + 4j      errata locator coefficient Lambda_j (zero for j > 2*T_MAX)
+0xC400 + 4j      errata evaluator coefficient Omega_j (zero for j >= 2*T_MAX)
+0xC500-0xFFFF    not built (profile constants are not readable): SLVERR
+===============  ============================================================================
+
+Interrupts and coalescing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All three interrupt groups have a status (W1C), an enable (mask) and a level output through the
+register block: the completion interrupt per queue (``CQ_IRQ_STATUS``, ``CQ_IRQ_ENABLE``,
+``irq_cq[q]``), the error interrupt (``ERR_CAUSE`` cause bits, ``IRQ_STATUS.ERROR``,
+``IRQ_ENABLE.ERROR``, ``irq_error``) and the halt interrupt (``IRQ_STATUS.HALT``,
+``IRQ_ENABLE.HALT``, ``irq_halt``). Queue ``q``'s completion event (setting
+``CQ_IRQ_STATUS[q]``) is coalesced by ``COAL``: it fires when ``max(COUNT, 1)`` landed entries
+that asked for an interrupt are pending, or ``TIMEOUT`` core cycles after the first pending one
+landed (``TIMEOUT`` = 0: at once), and the pending count and timer restart. ``COAL`` may be
+written at any time: the new thresholds apply from the next cycle to the pending count and timer
+as they stand (an already reached threshold fires in the next cycle); nothing pending is lost.
+A ``CQ_SIZE`` write clears the pending count and timer.

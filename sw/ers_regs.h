@@ -204,4 +204,101 @@
 #define ERS_WC_STATUS 1u
 #define ERS_WC_CPL 2u
 
+/* ------------------------------------------------------------------ monitor and debug window */
+/* Monitor registers (offsets), field bit positions (*_BIT, *_LSB), counter indices (CNT_*),
+ * trace event types (TEV_*) and debug window bases (W_*); see the monitor unit's chapter. */
+#define ERS_R_MON_CTRL 0x3000u /* WO: bit 0 snapshot-and-clear */
+#define ERS_R_MON_SNAP_COUNT 0x3004u /* RO */
+#define ERS_R_TIMESTAMP 0x3008u /* RO */
+#define ERS_R_TRC_CTRL 0x3010u /* RW */
+#define ERS_R_TRC_CLEAR 0x3014u /* WO */
+#define ERS_R_TRC_POST 0x3018u /* RW, bits 15:0 */
+#define ERS_R_TRC_STATUS 0x301Cu /* RO */
+#define ERS_R_TRC_DROPS 0x3020u /* RO */
+#define ERS_R_INJ_CTRL 0x3030u /* RW */
+#define ERS_R_INJ_TAG 0x3034u /* RW, bits 15:0 */
+#define ERS_R_INJ_INDEX 0x3038u /* RW, bits 15:0 */
+#define ERS_R_INJ_BEAT 0x303Cu /* RW, bits 8:0 */
+#define ERS_R_INJ_LANES 0x3040u /* RW, bits P-1:0 */
+#define ERS_R_INJ_SYM 0x3044u /* RW, bits 9:0 */
+#define ERS_R_HALT_CTRL 0x3050u /* RW */
+#define ERS_R_HALT_RESUME 0x3054u /* WO */
+#define ERS_R_HALT_STATUS 0x3058u /* RO */
+#define ERS_R_HALT_CTX 0x305Cu /* RO */
+#define ERS_R_HALT_TAG 0x3060u /* RO */
+#define ERS_R_HALT_DEC 0x3064u /* RO */
+#define ERS_R_HALT_ERA 0x3068u /* RO */
+#define ERS_R_CNT_SNAP 0x3400u /* RO: counter i at +8i (31:0), +8i+4 (47:32) */
+#define ERS_CNT_STRIDE 8
+#define ERS_N_CNT_SLOTS 96u
+#define ERS_MON_SNAP_BIT 0
+#define ERS_TRC_ENABLE_BIT 0
+#define ERS_TRC_STOP_FULL_BIT 1
+#define ERS_TRC_TRIG_UNC_BIT 2
+#define ERS_TRC_MASK_LSB 16u /* 23:16 event mask, bit e = event type e */
+#define ERS_TRC_CTRL_RESET 0x00FE0000u
+#define ERS_TRC_CLEAR_BIT 0
+#define ERS_TRC_WRAPPED_BIT 16u
+#define ERS_TRC_STOPPED_BIT 17u
+#define ERS_TRC_TRIGGERED_BIT 18u
+#define ERS_INJ_ARM_BIT 0
+#define ERS_INJ_EVERY_BIT 1
+#define ERS_INJ_BY_TAG_BIT 2
+#define ERS_INJ_BY_INDEX_BIT 3
+#define ERS_INJ_ERASE_BIT 4
+#define ERS_HALT_ARM_BIT 0
+#define ERS_HALT_ANY_BIT 1
+#define ERS_HALT_RESUME_BIT 0
+#define ERS_HALT_HALTED_BIT 0
+#define ERS_HALT_SNAP_VALID_BIT 1
+#define ERS_HALT_SNAP_MATCH_BIT 2
+#define ERS_CNT_CYCLES 0
+#define ERS_CNT_CW_DECODED 1
+#define ERS_CNT_CW_ENCODED 2
+#define ERS_CNT_CW_DISCARDED 3
+#define ERS_CNT_SYM_CORRECTED 4
+#define ERS_CNT_ERASURES 5
+#define ERS_CNT_UNC_ERASURE_OVF 6
+#define ERS_CNT_UNC_DEGREE_FAIL 7
+#define ERS_CNT_UNC_ROOT_COUNT 8
+#define ERS_CNT_CW_INJECTED 9
+#define ERS_CNT_RD_BEATS 10u
+#define ERS_CNT_WR_BEATS 11u
+#define ERS_CNT_RD_ERR 12u
+#define ERS_CNT_WR_ERR 13u
+#define ERS_CNT_TRACE_DROPS 14u
+#define ERS_CNT_STALL_PACK 16u
+#define ERS_CNT_STALL_SYN 17u
+#define ERS_CNT_STALL_ERA 18u
+#define ERS_CNT_STALL_KES 19u
+#define ERS_CNT_STALL_CSEE 20u
+#define ERS_CNT_STALL_CBUF 21u
+#define ERS_CNT_STALL_WRITE 22u
+#define ERS_CNT_STALL_ENC 23u
+#define ERS_CNT_HALT_CYCLES 24u
+#define ERS_CNT_HIST 32u /* HIST[b] at 32+b, b = 0..T_MAX; HIST_UNC at 33+T_MAX */
+#define ERS_CNT_OCC 64u /* queue q: 64+4q SQ sum, +1 SQ max, +2 CQ sum, +3 CQ max */
+#define ERS_CNT_OCC_STRIDE 4
+#define ERS_TEV_DESC_ACCEPTED 1
+#define ERS_TEV_JOB_DISPATCHED 2
+#define ERS_TEV_FIRST_READ 3
+#define ERS_TEV_CW_DECISION 4
+#define ERS_TEV_COMPLETION 5
+#define ERS_TEV_AXI_ERROR 6
+#define ERS_TEV_ABORT 7
+#define ERS_TRC_ENTRY_BYTES 16u
+#define ERS_W_TRACE 0x8000u /* entry i at +16i, word w at +4w */
+#define ERS_W_SYND 0xC000u /* S_j at +4j */
+#define ERS_W_TSYN 0xC100u /* T_j at +4j */
+#define ERS_W_GAMMA 0xC200u /* Gamma_j at +4j */
+#define ERS_W_LAMBDA 0xC300u /* Lambda_j at +4j */
+#define ERS_W_OMEGA 0xC400u /* Omega_j at +4j */
+
+#define ERS_CNT_SNAP_LO(i) (ERS_R_CNT_SNAP + (unsigned)(i) * ERS_CNT_STRIDE)
+#define ERS_CNT_SNAP_HI(i) (ERS_R_CNT_SNAP + (unsigned)(i) * ERS_CNT_STRIDE + 4u)
+#define ERS_TRC_ENTRY(i, w) (ERS_W_TRACE + (unsigned)(i) * ERS_TRC_ENTRY_BYTES + 4u * (w))
+#define ERS_TRC_PTR_MASK 0xFFFFu
+#define ERS_TRC_EVENT_MASK_BITS 0xFFu
+#define ERS_WIN_SYM_MASK 0x3FFu
+
 #endif /* ERS_REGS_H */

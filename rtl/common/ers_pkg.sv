@@ -218,4 +218,13 @@ package ers_pkg;
     return acc;
   endfunction
 
+  // ---------------------------------------------------------------- debug and performance monitor
+  localparam int DBG_CNT_W = 32;  // event counters
+  localparam int DBG_SUM_W = 48;  // cycle count and occupancy sums
+  localparam int DBG_MAX_W = 16;  // occupancy maxima
+  localparam int DBG_TS_W = 32;  // trace timestamp
+  localparam int DBG_TRC_W = 128;  // trace entry, four 32-bit words
+  localparam int DBG_SNAP_DEPTH = 4;  // capture ring entries per decoder stage
+  localparam int DBG_SEQ_W = 8;  // wrapping decision and release counts of the release gate
+
 endpackage

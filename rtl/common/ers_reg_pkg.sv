@@ -4,6 +4,7 @@
 //   0x0000-0x0FFF global registers (ers_regs)      0x1000-0x1FFF queues (ers_qm), 0x40 each
 //   0x2000-0x2FFF profiles (ers_prof), 0x20 each   0x3000-0x3FFF monitor (ers_dbg)
 //   0x8000-0xFFFF debug window (ers_dbg)           other addresses: SLVERR
+// The monitor registers and the debug window layout follow the same chapter.
 package ers_reg_pkg;
 
   localparam int REG_AW = 16;
@@ -75,5 +76,101 @@ package ers_reg_pkg;
   localparam logic [4:0] P_PUNCT = 5'h10;  // RW, bits 5:0
   localparam logic [4:0] P_COMMIT = 5'h14;  // WO, write 1 to check and compute
   localparam logic [4:0] P_STATE = 5'h18;  // RO: 1:0 state, 8 locked, 23:16 use count
+
+  // ---------------------------------------------------------------- monitor (RANGE_MON)
+  localparam logic [15:0] R_MON_CTRL = 16'h3000;  // WO: bit 0 snapshot-and-clear
+  localparam logic [15:0] R_MON_SNAP_COUNT = 16'h3004;  // RO
+  localparam logic [15:0] R_TIMESTAMP = 16'h3008;  // RO
+  localparam logic [15:0] R_TRC_CTRL = 16'h3010;  // RW
+  localparam logic [15:0] R_TRC_CLEAR = 16'h3014;  // WO
+  localparam logic [15:0] R_TRC_POST = 16'h3018;  // RW, bits 15:0
+  localparam logic [15:0] R_TRC_STATUS = 16'h301C;  // RO
+  localparam logic [15:0] R_TRC_DROPS = 16'h3020;  // RO
+  localparam logic [15:0] R_INJ_CTRL = 16'h3030;  // RW
+  localparam logic [15:0] R_INJ_TAG = 16'h3034;  // RW, bits 15:0
+  localparam logic [15:0] R_INJ_INDEX = 16'h3038;  // RW, bits 15:0
+  localparam logic [15:0] R_INJ_BEAT = 16'h303C;  // RW, bits 8:0
+  localparam logic [15:0] R_INJ_LANES = 16'h3040;  // RW, bits P-1:0
+  localparam logic [15:0] R_INJ_SYM = 16'h3044;  // RW, bits 9:0
+  localparam logic [15:0] R_HALT_CTRL = 16'h3050;  // RW
+  localparam logic [15:0] R_HALT_RESUME = 16'h3054;  // WO
+  localparam logic [15:0] R_HALT_STATUS = 16'h3058;  // RO
+  localparam logic [15:0] R_HALT_CTX = 16'h305C;  // RO
+  localparam logic [15:0] R_HALT_TAG = 16'h3060;  // RO
+  localparam logic [15:0] R_HALT_DEC = 16'h3064;  // RO
+  localparam logic [15:0] R_HALT_ERA = 16'h3068;  // RO
+  localparam logic [15:0] R_CNT_SNAP = 16'h3400;  // RO: counter i at +8i (31:0), +8i+4 (47:32)
+  localparam int CNT_STRIDE = 8;
+  localparam int N_CNT_SLOTS = 96;
+
+  // Register fields: bit positions.
+  localparam int MON_SNAP_BIT = 0;
+  localparam int TRC_ENABLE_BIT = 0;
+  localparam int TRC_STOP_FULL_BIT = 1;
+  localparam int TRC_TRIG_UNC_BIT = 2;
+  localparam int TRC_MASK_LSB = 16;  // 23:16 event mask, bit e = event type e
+  localparam logic [31:0] TRC_CTRL_RESET = 32'h00FE_0000;
+  localparam int TRC_CLEAR_BIT = 0;
+  localparam int TRC_WRAPPED_BIT = 16;
+  localparam int TRC_STOPPED_BIT = 17;
+  localparam int TRC_TRIGGERED_BIT = 18;
+  localparam int INJ_ARM_BIT = 0;
+  localparam int INJ_EVERY_BIT = 1;
+  localparam int INJ_BY_TAG_BIT = 2;
+  localparam int INJ_BY_INDEX_BIT = 3;
+  localparam int INJ_ERASE_BIT = 4;
+  localparam int HALT_ARM_BIT = 0;
+  localparam int HALT_ANY_BIT = 1;
+  localparam int HALT_RESUME_BIT = 0;
+  localparam int HALT_HALTED_BIT = 0;
+  localparam int HALT_SNAP_VALID_BIT = 1;
+  localparam int HALT_SNAP_MATCH_BIT = 2;
+
+  // Counter indices (snapshot at R_CNT_SNAP + CNT_STRIDE * index).
+  localparam int CNT_CYCLES = 0;
+  localparam int CNT_CW_DECODED = 1;
+  localparam int CNT_CW_ENCODED = 2;
+  localparam int CNT_CW_DISCARDED = 3;
+  localparam int CNT_SYM_CORRECTED = 4;
+  localparam int CNT_ERASURES = 5;
+  localparam int CNT_UNC_ERASURE_OVF = 6;
+  localparam int CNT_UNC_DEGREE_FAIL = 7;
+  localparam int CNT_UNC_ROOT_COUNT = 8;
+  localparam int CNT_CW_INJECTED = 9;
+  localparam int CNT_RD_BEATS = 10;
+  localparam int CNT_WR_BEATS = 11;
+  localparam int CNT_RD_ERR = 12;
+  localparam int CNT_WR_ERR = 13;
+  localparam int CNT_TRACE_DROPS = 14;
+  localparam int CNT_STALL_PACK = 16;
+  localparam int CNT_STALL_SYN = 17;
+  localparam int CNT_STALL_ERA = 18;
+  localparam int CNT_STALL_KES = 19;
+  localparam int CNT_STALL_CSEE = 20;
+  localparam int CNT_STALL_CBUF = 21;
+  localparam int CNT_STALL_WRITE = 22;
+  localparam int CNT_STALL_ENC = 23;
+  localparam int CNT_HALT_CYCLES = 24;
+  localparam int CNT_HIST = 32;  // HIST[b] at 32+b, b = 0..T_MAX; HIST_UNC at 33+T_MAX
+  localparam int CNT_OCC = 64;  // queue q: 64+4q SQ sum, +1 SQ max, +2 CQ sum, +3 CQ max
+  localparam int CNT_OCC_STRIDE = 4;
+
+  // Trace event types (entry word 1 bits 3:0).
+  localparam int TEV_DESC_ACCEPTED = 1;
+  localparam int TEV_JOB_DISPATCHED = 2;
+  localparam int TEV_FIRST_READ = 3;
+  localparam int TEV_CW_DECISION = 4;
+  localparam int TEV_COMPLETION = 5;
+  localparam int TEV_AXI_ERROR = 6;
+  localparam int TEV_ABORT = 7;
+  localparam int TRC_ENTRY_BYTES = 16;
+
+  // ---------------------------------------------------------------- debug window (RANGE_WINDOW)
+  localparam logic [15:0] W_TRACE = 16'h8000;  // entry i at +16i, word w at +4w
+  localparam logic [15:0] W_SYND = 16'hC000;  // S_j at +4j
+  localparam logic [15:0] W_TSYN = 16'hC100;  // T_j at +4j
+  localparam logic [15:0] W_GAMMA = 16'hC200;  // Gamma_j at +4j
+  localparam logic [15:0] W_LAMBDA = 16'hC300;  // Lambda_j at +4j
+  localparam logic [15:0] W_OMEGA = 16'hC400;  // Omega_j at +4j
 
 endpackage

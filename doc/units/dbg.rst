@@ -1,0 +1,263 @@
+Debug and performance monitor (ers_dbg)
+=======================================
+
+Function
+--------
+
+``ers_dbg`` observes the engine and answers the monitor range (``0x3000-0x3FFF``) and the debug
+window (``0x8000-0xFFFF``) of the register map. It holds:
+
+* performance counters with an atomic snapshot-and-clear, a histogram of corrected symbols per
+  codeword, stall counters per unit boundary, queue occupancy and AXI beat counters;
+* a trace buffer of ``TRACE_DEPTH`` timestamped per-job events with a stop-on-uncorrectable
+  trigger;
+* an error-injection stage between the symbol packer and the decoder fork;
+* halt-on-failure: a gate on the codeword buffer's output that holds the release of a failing
+  codeword, and a snapshot of its syndromes, modified syndromes, erasure locator, errata
+  locator, evaluator, erasure count and degree.
+
+Nothing in the monitor back-pressures the datapath unless a halt is armed: the counters and the
+trace observe handshakes and never drive a ready, trace events that cannot be written are dropped
+and counted, and the injection stage is a registered stage at full rate. The register layout is
+in the "Register map" chapter (section "Monitor range and debug window"); this chapter gives the
+behaviour.
+
+Structure
+---------
+
+===============  ============================================================================
+block            function
+===============  ============================================================================
+ers_dbg          register answer of both ranges, read multiplexers, sub-block wiring
+ers_dbg_tap      event taps: every observed handshake registered into one-cycle pulses
+ers_dbg_cnt      counter bank: live counters, snapshot registers, saturation
+ers_dbg_trace    trace event sources, arbitration, timestamp, trace RAM and its control
+ers_dbg_inj      error-injection stage on the decode stream (registered, full rate)
+ers_dbg_halt     capture rings, halt snapshot, halt state and the release gate
+===============  ============================================================================
+
+Event taps
+----------
+
+The monitor is fed only through registers. ``ers_top`` gives it the valid, ready and payload
+signals of the unit boundaries (read-only ``mon`` modports) and the queue manager's monitor
+interface ``ers_qmmon_if``; ``ers_dbg_tap`` registers every event it needs (a handshake, a
+stalled cycle, a decision with its fields) in the cycle after it happens, and everything behind
+the taps (counters, trace sources, halt logic) works on those registered pulses. So no
+combinational path runs from a unit across the chip into the counters, and an event is counted
+one cycle after its handshake.
+
+Counters
+--------
+
+Every counter has a live register and a snapshot register. A write of 1 to ``MON_CTRL.SNAP``
+takes a snapshot: in one clock edge every snapshot register takes its counter's live value and
+every live counter restarts from that cycle's increment, so an increment in the snapshot cycle
+counts in the new period and no event is lost or counted twice. Software reads only snapshot
+registers; they hold until the next snapshot. Counters saturate at their maximum (all ones) and
+stay there until the next snapshot. A maximum (``*_MAX``) restarts from the value of its cycle.
+``MON_SNAP_COUNT`` counts the snapshots taken since reset.
+
+Widths (``ers_pkg``): ``DBG_CNT_W`` = 32 for event counts, ``DBG_SUM_W`` = 48 for the cycle
+count and the occupancy sums, ``DBG_MAX_W`` = 16 for maxima.
+
+Counter ``i`` is read at ``0x3400 + 8*i`` (bits 31:0) and ``0x3404 + 8*i`` (bits 47:32, zero for
+the 32-bit and 16-bit counters). Indices not listed, histogram bins above ``T_MAX+1`` and queues
+``>= N_QUEUES`` read as zero.
+
+=========  ==================  =====  =====================================================
+index      name                width  counts (one per event unless said otherwise)
+=========  ==================  =====  =====================================================
+0          CYCLES              48     core cycles of the period
+1          CW_DECODED          32     decisions of codewords not discarded (decode and
+                                      combine-and-decode jobs)
+2          CW_ENCODED          32     codewords leaving the encoder (last beat), not
+                                      discarded
+3          CW_DISCARDED        32     decisions of discarded codewords (failed or aborted job)
+4          SYM_CORRECTED       32     sum of ``n_err`` over correctable decisions
+5          ERASURES            32     sum of ``n_era`` over correctable decisions
+6          UNC_ERASURE_OVF     32     uncorrectable decisions, reason erasure overflow
+7          UNC_DEGREE_FAIL     32     uncorrectable decisions, reason degree failure
+8          UNC_ROOT_COUNT      32     uncorrectable decisions, reason root count
+9          CW_INJECTED         32     codewords into which the injection stage XORed a mask
+10         RD_BEATS            32     AXI R handshakes (every stream, descriptors included)
+11         WR_BEATS            32     AXI W handshakes
+12         RD_ERR              32     R handshakes with RRESP SLVERR or DECERR
+13         WR_ERR              32     B handshakes with BRESP SLVERR or DECERR
+14         TRACE_DROPS         32     trace events dropped
+16         STALL_PACK          32     cycles with a packer output (decode or encode stream)
+                                      valid and not ready
+17         STALL_SYN           32     syndrome output valid, not ready
+18         STALL_ERA           32     erasure unit output valid, not ready
+19         STALL_KES           32     solver bank output valid, not ready
+20         STALL_CSEE          32     Chien search errata rows or decision valid, not ready
+21         STALL_CBUF          32     codeword buffer output valid and not taken (a halt
+                                      hold counts)
+22         STALL_WRITE         32     AXI WVALID high with WREADY low
+23         STALL_ENC           32     encoder output valid, not ready
+24         HALT_CYCLES         32     cycles with a halt in effect
+32+b       HIST[b]             32     correctable decisions with ``n_err = b``,
+                                      ``b = 0..T_MAX``
+33+T_MAX   HIST_UNC            32     uncorrectable decisions (not discarded)
+64+4q      SQ_OCC_SUM[q]       48     per cycle, adds the SQ entries pending of queue ``q``:
+                                      ``(SQ_TAIL - SQ_HEAD) mod SQ_SIZE``
+65+4q      SQ_OCC_MAX[q]       16     maximum of that value in the period
+66+4q      CQ_OCC_SUM[q]       48     per cycle, adds the CQ entries not consumed:
+                                      ``(CQ_TAIL - CQ_HEAD) mod CQ_SIZE``
+67+4q      CQ_OCC_MAX[q]       16     maximum of that value in the period
+=========  ==================  =====  =====================================================
+
+A decision is the Chien search's verdict on one codeword (the handshake into the codeword
+buffer): ``ok``, ``reason``, ``n_err`` (roots that were not erasures) and ``n_era`` (erasures
+used), the values that the codeword's status record carries. For every codeword not
+discarded, ``CW_DECODED = sum(HIST) + HIST_UNC`` and ``HIST_UNC`` equals the sum of the three
+``UNC_*`` counters. A ring of size below 2 adds zero occupancy.
+
+Trace buffer
+------------
+
+Entries are 128 bits (four words) in a single-port RAM behind ``ers_ram_1p`` (``TRACE_DEPTH`` x
+128: 1024 entries in the enterprise configuration; 16 entries, in flops, in boot). Entry ``i``
+is read at ``0x8000 + 16*i + 4*w``, word ``w``.
+
+==========  ======  ======================================================================
+word        bits    field
+==========  ======  ======================================================================
+0           31:0    timestamp: the free-running core-cycle counter in the event's cycle
+1           3:0     event type (below)
+1           6:4     queue
+1           9:8     job slot
+1           31:16   job tag (0 for DESC_ACCEPTED)
+2, 3                event detail (below); unused bits are zero
+==========  ======  ======================================================================
+
+====  ===============  =======================================================================
+type  event            detail
+====  ===============  =======================================================================
+1     DESC_ACCEPTED    a descriptor was accepted (the queue's SQ head advanced): word 2
+                       bits 15:0 the SQ head after it; slot and tag zero
+2     JOB_DISPATCHED   a job took a slot and its checks resolved: word 2 bits 15:0 codeword
+                       count, bit 16 encode, bits 22:20 profile, bits 31:24 check status (the
+                       completion status code, 0 when the checks passed)
+3     FIRST_READ       the first data read command of the job (copy 0 stream) was issued
+4     CW_DECISION      the decision of a codeword not discarded: word 2 bits 15:0 codeword
+                       index, 23:16 ``n_err``, 31:24 ``n_era``; word 3 bit 0 uncorrectable,
+                       bits 3:1 reason
+5     COMPLETION       the job's completion entry was handed to the write engine: word 2 bits
+                       7:0 completion status, 31:16 codewords processed; word 3 symbols
+                       corrected
+6     AXI_ERROR        a read or write command of the job completed with SLVERR or DECERR:
+                       word 2 bits 1:0 response, 6:4 read stream or write channel, bit 8 write
+7     ABORT            an abort of the queue started (slot and tag zero)
+====  ===============  =======================================================================
+
+Sources and drops. Each event type has one holding register. An event whose type is disabled
+in ``TRC_CTRL.EVENT_MASK``, or that comes while tracing is disabled or stopped, is ignored. An
+enabled event is taken into its holding register with its timestamp; if the register is still
+full the event is dropped: ``TRC_DROPS`` and the ``TRACE_DROPS`` counter count it and
+``ERR_CAUSE.TRACE_DROP`` is set. Two events of one type in one cycle (two queues' SQ heads, or
+a read and a write error) keep the lower queue, or the read error, and drop the other. Each
+cycle the full holding register of the lowest type number is written to the RAM. So entries
+may reach the RAM up to seven cycles after their event, and entries of different types may be
+out of timestamp order: the event order is the order of (timestamp, type). The trace never
+stalls anything.
+
+Control. ``TRC_CTRL.ENABLE`` starts recording at the write pointer. ``STOP_FULL`` = 0 wraps:
+the pointer runs modulo ``TRACE_DEPTH`` and ``WRAPPED`` is set at the first wrap (the oldest
+entry is then the one at the pointer). ``STOP_FULL`` = 1 stops when the last entry
+(``TRACE_DEPTH-1``) has been written: the pointer wraps to 0, ``WRAPPED`` and ``STOPPED`` are
+set. Trigger: with ``TRIG_UNC`` set, the first ``CW_DECISION`` entry of an uncorrectable
+codeword written to the RAM sets ``TRIGGERED``; after it exactly ``TRC_POST`` more entries are
+written, then ``STOPPED`` is set. Stopped, the trace records nothing until ``TRC_CLEAR``, which
+sets the pointer to 0, clears ``WRAPPED``, ``STOPPED``, ``TRIGGERED``, ``TRC_DROPS`` and the
+holding registers (the RAM keeps its contents). ``TIMESTAMP`` reads the counter; it is 32 bits,
+counts every core cycle from reset and wraps.
+
+Readout. A window read of a trace entry uses the RAM port in a cycle with no trace write;
+since writes are at most one per event, a read waits a few cycles at most. Reading while
+tracing runs returns the entry as it is at that moment.
+
+Error injection
+---------------
+
+``ers_dbg_inj`` sits between the packer's decode output and the decode fork (syndrome computer,
+erasure unit, codeword buffer), so the injected symbols are stored, corrected and counted like
+any other error. It is a two-entry skid stage (registered valid, ready and payload, one beat per
+cycle, one cycle of latency).
+
+A codeword is selected at its first beat when ``INJ_CTRL.ARM`` is set, the codeword is not
+discarded, and, if ``BY_TAG``, its job's tag equals ``INJ_TAG``, and, if ``BY_INDEX``, its
+codeword index equals ``INJ_INDEX``. In the beat number ``INJ_BEAT`` of a selected codeword
+(beat 0 is the first, including the front-pad lanes), every lane ``l`` with ``INJ_LANES[l]``
+set and holding a codeword position (lane valid) gets its symbol XORed with ``INJ_SYM``
+(bits 9:8 ignored for GF(2^8) profiles) and, if ``INJ_CTRL.ERASE``, its erasure flag set. A
+codeword into which at least one lane was injected counts in ``CW_INJECTED``. With
+``INJ_CTRL.EVERY`` = 0 (one-shot) ``ARM`` clears at the first selected codeword's first beat;
+with ``EVERY`` = 1 every selected codeword is injected until software clears ``ARM``. Register
+writes take effect for codewords whose first beat passes after the write.
+
+Lane ``l`` of beat ``b`` holds codeword position ``n+z-1-b*P-l`` (``z = (-n) mod P`` front-pad
+lanes), as in the symbol stream of the architecture chapter; position ``n-1`` is the first
+transmitted symbol. A mask on a pad lane, a punctured lane or a beat past the codeword's last
+injects nothing there.
+
+Halt on failure
+---------------
+
+Capture. At every handshake of the syndrome output (syndromes), the erasure unit's output
+(modified syndromes, erasure locator, erasure count, overflow) and the solver bank's output
+(errata locator, evaluator, degree, solver failure) the monitor writes the values with the
+codeword context into a ring per stage of ``DBG_SNAP_DEPTH`` = 4 entries. Every codeword passes
+each stage once and in order, so at each decision the oldest entry of each ring belongs to the
+deciding codeword, and the decision pops all three rings.
+
+Trigger. With ``HALT_CTRL.ARM`` set, the first decision of a codeword that is not discarded and
+is uncorrectable (``HALT_CTRL.ANY`` = 0) or of any such codeword (``ANY`` = 1) halts: the oldest
+ring entries and the decision are copied into the halt snapshot, ``ARM`` clears,
+``HALT_STATUS.HALTED`` and the global ``STATUS.HALTED`` rise, and ``IRQ_STATUS.HALT`` is set
+(``irq_halt`` when enabled). ``HALT_STATUS.SNAP_MATCH`` is 1 when the contexts of the three
+captured entries equal the decision's (it is the check that the rings were in step).
+
+Release gate. Between the codeword buffer's output and the data mover's output merge, the gate
+counts the decisions the monitor has seen and the codewords released (first beats that left).
+While ``ARM`` is set or a halt is in effect, a codeword's first beat leaves only after its
+decision has been seen, and the halting codeword's first beat does not leave while the halt is
+in effect; every later codeword is behind it. The codeword buffer, then the decoder, the packer
+and the output merge (encode jobs too) stall by their normal back-pressure; nothing is dropped.
+Status records of codewords already decided may still be written. A write of 1 to
+``HALT_RESUME`` ends the halt: the held codeword leaves with its correction (or unmodified when
+uncorrectable) and everything continues in order, with no codeword lost, duplicated or
+reordered. Not armed and not halted, the gate passes valid and ready unchanged.
+
+Snapshot readout (debug window). Syndromes ``S_j`` at ``0xC000 + 4j`` (``j < 2*T_MAX``), modified
+syndromes ``T_j`` at ``0xC100 + 4j``, erasure locator ``Gamma_j`` at ``0xC200 + 4j``
+(``j <= 2*T_MAX``), errata locator ``Lambda_j`` at ``0xC300 + 4j`` (``j <= 2*T_MAX``), evaluator
+``Omega_j`` at ``0xC400 + 4j`` (``j < 2*T_MAX``); symbols in bits 9:0. The values are those on
+the unit interfaces: the syndromes ``S_j = r(alpha^(fcr+j))``, zero for ``j >= n-k``; the
+modified syndromes and erasure locator of the erasure unit; the errata locator and the high-order
+evaluator of the solver, which may carry one common nonzero scale factor (see the locator
+interface in the solver's chapter). The monitor registers ``HALT_CTX``, ``HALT_DEC`` and
+``HALT_ERA`` give the context, the decision, the degree and the erasure count. The snapshot
+holds until the next halt; ``SNAP_VALID`` says one was taken.
+
+Latency and throughput
+----------------------
+
+* Injection stage: one cycle on the decode path, one beat per cycle.
+* Counters and trace: an event is counted one cycle after its handshake (tap register); a trace
+  entry is written two to eight cycles after its event.
+* Release gate, armed: a codeword's first beat waits until two cycles after its decision.
+* Register answers: monitor registers two cycles after ``req``; window reads of the snapshot two
+  cycles; trace reads three cycles or more.
+
+Hazards
+-------
+
+* The snapshot pulse and the counter increments are registered in the same domain, so the
+  snapshot is one edge for all counters; a 48-bit snapshot is read in two accesses, and both
+  halves belong to the same snapshot.
+* The capture rings rely on the stages being in order and on at most ``DBG_SNAP_DEPTH``
+  codewords between the syndrome output and the decision (the codeword buffer has ``N_SLOTS``
+  slots, at most 4); ``SNAP_MATCH`` reports a violation.
+* The release gate compares 8-bit wrapping counts of decisions and releases; at most
+  ``N_SLOTS`` codewords lie between the two points.
