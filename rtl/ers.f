@@ -21,6 +21,7 @@ common/ers_wrdone_if.sv
 common/ers_evt_if.sv
 common/ers_regbus_if.sv
 common/ers_prof_if.sv
+common/ers_qmmon_if.sv
 common/ers_fifo.sv
 common/ers_skid.sv
 common/ers_rr_arb.sv
@@ -90,4 +91,12 @@ cbuf/ers_cbuf_fill.sv
 cbuf/ers_cbuf_out.sv
 cbuf/ers_cbuf_rel.sv
 cbuf/ers_cbuf.sv
+dbg/ers_dbg_cnt.sv
+dbg/ers_dbg_occ.sv
+dbg/ers_dbg_tap.sv
+dbg/ers_dbg_trace.sv
+dbg/ers_dbg_inj.sv
+dbg/ers_dbg_halt.sv
+dbg/ers_dbg_regs.sv
+dbg/ers_dbg.sv
 ers_top.sv

@@ -289,7 +289,20 @@ module ers_top #(
       .rst(rst)
   );
 
-  // Symbol streams: packer to encoder and decoder, decoder fork, outputs to the merge.
+  // Symbol streams: packer to encoder and to the injection stage, injection stage to the decoder
+  // fork, decoder fork, codeword buffer to the release gate, outputs to the merge.
+  ers_sym_if #(
+      .P(P)
+  ) pk_dec (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_sym_if #(
+      .P(P)
+  ) cbuf_rel (
+      .clk(clk),
+      .rst(rst)
+  );
   ers_sym_if #(
       .P(P)
   ) enc_msg (
@@ -367,6 +380,14 @@ module ers_top #(
       .rst(rst)
   );
 
+  // Queue manager state and events observed by the monitor.
+  ers_qmmon_if #(
+      .N_QUEUES(N_QUEUES)
+  ) qm_mon (
+      .clk(clk),
+      .rst(rst)
+  );
+
   // ---------------------------------------------------------------- queue manager
   logic qm_err_job;
 
@@ -397,7 +418,8 @@ module ers_top #(
       .jobstat    (job_state),
       .rec        (cw_rec),
       .prof_lock  (prof_tab),
-      .prof       (prof_tab)
+      .prof       (prof_tab),
+      .mon        (qm_mon)
   );
 
   // ---------------------------------------------------------------- profile unit
@@ -501,7 +523,7 @@ module ers_top #(
       .bmp_rd  (bmp_rd),
       .prof    (prof_tab),
       .jobstat (job_state),
-      .dec_out (dec_in),
+      .dec_out (pk_dec),
       .enc_out (enc_msg)
   );
 
@@ -635,21 +657,55 @@ module ers_top #(
       .errata(csee_errata),
       .dec   (csee_dec),
       .prof  (prof_tab),
-      .out   (dec_cw),
+      .out   (cbuf_rel),
       .rec   (cw_rec)
   );
 
-  // ---------------------------------------------------------------- monitor (not built)
-  // The debug and performance monitor is not built: its register range and the debug window
-  // answer SLVERR, nothing halts and no trace event is dropped.
-  ers_regbus_err u_dbg_bus_err (
-      .clk(clk),
-      .rst(rst),
-      .bus(dbg_bus)
-  );
+  // ---------------------------------------------------------------- monitor
+  // Observes the unit boundaries through registered taps; owns the injection stage between the
+  // packer and the decode fork and the release gate between the codeword buffer and the output
+  // merge (which holds only while a halt is armed or in effect).
+  logic dbg_trace_drop;
 
-  assign eng_halted = 1'b0;
-  assign halt_event = 1'b0;
+  ers_dbg #(
+      .P          (P),
+      .T_MAX      (T_MAX),
+      .N_QUEUES   (N_QUEUES),
+      .N_SLOTS    (N_SLOTS),
+      .N_PROFILES (N_PROFILES),
+      .TRACE_DEPTH(TRACE_DEPTH)
+  ) u_dbg (
+      .clk       (clk),
+      .rst       (rst),
+      .bus       (dbg_bus),
+      .pk_dec    (pk_dec),
+      .dec_out   (dec_in),
+      .rel_in    (cbuf_rel),
+      .rel_out   (dec_cw),
+      .pk_enc    (enc_msg),
+      .enc_out   (enc_cw),
+      .syn       (syn_out),
+      .era       (kes_in),
+      .kes       (kes_loc),
+      .errata    (csee_errata),
+      .dec       (csee_dec),
+      .rdcmd     (rd_cmd),
+      .rddone    (rd_done),
+      .wrdone    (wr_done),
+      .qm        (qm_mon),
+      .prof      (prof_tab),
+      .axi_rvalid(m_axi_rvalid),
+      .axi_rready(m_axi_rready),
+      .axi_rerr  (m_axi_rresp[1]),
+      .axi_wvalid(m_axi_wvalid),
+      .axi_wready(m_axi_wready),
+      .axi_bvalid(m_axi_bvalid),
+      .axi_bready(m_axi_bready),
+      .axi_berr  (m_axi_bresp[1]),
+      .halted    (eng_halted),
+      .halt_event(halt_event),
+      .trace_drop(dbg_trace_drop)
+  );
 
   // ---------------------------------------------------------------- error causes
   always_comb begin
@@ -657,6 +713,6 @@ module ers_top #(
     err_event[ERR_PROF_LOCKED] = prof_err_locked;
     err_event[ERR_PROF_BAD] = prof_err_bad;
     err_event[ERR_JOB] = qm_err_job;
-    err_event[ERR_TRACE_DROP] = 1'b0;
+    err_event[ERR_TRACE_DROP] = dbg_trace_drop;
   end
 endmodule

@@ -224,7 +224,6 @@ package ers_pkg;
   localparam int DBG_MAX_W = 16;  // occupancy maxima
   localparam int DBG_TS_W = 32;  // trace timestamp
   localparam int DBG_TRC_W = 128;  // trace entry, four 32-bit words
-  localparam int DBG_SNAP_DEPTH = 4;  // capture ring entries per decoder stage
   localparam int DBG_SEQ_W = 8;  // wrapping decision and release counts of the release gate
 
 endpackage

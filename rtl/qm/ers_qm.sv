@@ -48,7 +48,9 @@ module ers_qm
            ers_rec_if.mon                    rec,
     // profile lock and profile table
            ers_prof_if.lock                  prof_lock,
-           ers_prof_if.user                  prof
+           ers_prof_if.user                  prof,
+    // state and events observed by the debug and performance monitor
+           ers_qmmon_if.src                  mon
 );
   if (N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param0
     $fatal(1, "ers_qm: N_QUEUES must be 1..8");
@@ -319,5 +321,31 @@ module ers_qm
       .err_job     (err_job),
       .cpl_busy    (cpl_busy)
   );
+
+  // ---------------------------------------------------------------- monitor
+  assign mon.sq_head = sq_head;
+  assign mon.sq_tail = sq_tail;
+  assign mon.sq_size = sq_size;
+  assign mon.cq_head = cq_head;
+  assign mon.cq_tail = cq_tail;
+  assign mon.cq_size = cq_size;
+  assign mon.alloc_valid = alloc_valid;
+  assign mon.alloc_slot = alloc_slot;
+  assign mon.alloc_queue = alloc_queue;
+  assign mon.info_valid = info_valid;
+  assign mon.info_slot = info_slot;
+  assign mon.info_tag = info.tag;
+  assign mon.info_count = info.count;
+  assign mon.info_encode = info.encode;
+  assign mon.info_prof = info.prof;
+  assign mon.info_status = info.status;
+  assign mon.cpl_valid = cpl_take;
+  assign mon.cpl_slot = cpl_slot;
+  assign mon.cpl_tag = cpl_info.entry[CPL_TAG_LSB+:TAG_W];
+  assign mon.cpl_status = cpl_info.entry[CPL_STATUS_LSB+:8];
+  assign mon.cpl_queue = cpl_info.entry[CPL_QUEUE_LSB+:QUEUE_W];
+  assign mon.cpl_ncw = cpl_info.entry[CPL_NCW_LSB+:16];
+  assign mon.cpl_nsym = cpl_info.entry[CPL_NSYM_LSB+:32];
+  assign mon.abort_start = abort_start;
 
 endmodule

@@ -1,0 +1,577 @@
+// ers_dbg: debug and performance monitor. Answers the monitor range and the debug window
+// (ers_dbg_regs); registers the observed events (ers_dbg_tap) and counts them with an atomic
+// snapshot-and-clear (ers_dbg_cnt, ers_dbg_occ); records per-job events in the trace buffer
+// (ers_dbg_trace); injects errors into the decode stream between the packer and the decode fork
+// (ers_dbg_inj); halts the release of a failing codeword and holds its decoder state
+// (ers_dbg_halt). Keeps the queue and tag of each job slot from the dispatch events.
+// Nothing here drives a ready of the datapath except the injection stage (a full-rate
+// registered stage) and the release gate, which holds only while a halt is armed or in effect.
+// Latency: injection stage one cycle; release gate none; events counted one cycle after the
+// handshake. Handshakes: valid/ready on pk_dec/dec_out and rel_in/rel_out; the rest observed.
+module ers_dbg
+  import ers_pkg::*;
+  import ers_reg_pkg::*;
+#(
+    parameter int P = 16,
+    parameter int T_MAX = 16,
+    parameter int N_QUEUES = 8,
+    parameter int N_SLOTS = 4,
+    parameter int N_PROFILES = 8,
+    parameter int TRACE_DEPTH = 1024
+) (
+    input  logic              clk,
+    input  logic              rst,
+    // register bus (monitor range and debug window)
+           ers_regbus_if.unit bus,
+    // decode stream: packer to injection stage to decode fork
+           ers_sym_if.dst     pk_dec,
+           ers_sym_if.src     dec_out,
+    // release gate: codeword buffer output to the output merge
+           ers_sym_if.dst     rel_in,
+           ers_sym_if.src     rel_out,
+    // observed unit boundaries
+           ers_sym_if.mon     pk_enc,
+           ers_sym_if.mon     enc_out,
+           ers_synd_if.mon    syn,
+           ers_kes_if.mon     era,
+           ers_loc_if.mon     kes,
+           ers_errata_if.mon  errata,
+           ers_dec_if.mon     dec,
+           ers_rdcmd_if.mon   rdcmd,
+           ers_rddone_if.dst  rddone,
+           ers_wrdone_if.dst  wrdone,
+           ers_qmmon_if.mon   qm,
+           ers_prof_if.user   prof,
+    // AXI4 manager handshakes
+    input  logic              axi_rvalid,
+    input  logic              axi_rready,
+    input  logic              axi_rerr,    // RRESP[1]
+    input  logic              axi_wvalid,
+    input  logic              axi_wready,
+    input  logic              axi_bvalid,
+    input  logic              axi_bready,
+    input  logic              axi_berr,    // BRESP[1]
+    // status and events to the register block
+    output logic              halted,
+    output logic              halt_event,
+    output logic              trace_drop
+);
+  localparam int NS = 2 * T_MAX;
+  localparam int TA_W = $clog2(TRACE_DEPTH);
+  localparam int N_LOW = 31;  // counters 1..31 (index 0 is the cycle count)
+  localparam int N_HIST = T_MAX + 2;  // bins 0..T_MAX and uncorrectable
+  localparam int N_B32 = N_LOW + N_HIST;
+  localparam int B_HIST = N_LOW;  // histogram bins in the 32-bit bank
+
+  if (P < 1 || T_MAX < 1 || T_MAX > 16 || N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param0
+    $fatal(1, "ers_dbg: P, T_MAX (1..16) or N_QUEUES (1..8) out of range");
+  end
+  if (TRACE_DEPTH < 2 || TRACE_DEPTH > 1024 || (TRACE_DEPTH & (TRACE_DEPTH - 1)) != 0)
+  begin : g_bad_param1
+    $fatal(1, "ers_dbg: TRACE_DEPTH must be a power of two, 2..1024");
+  end
+
+  // ---------------------------------------------------------------- register block
+  logic                                         snap;
+  logic        [N_CNT_SLOTS-1:0][DBG_SUM_W-1:0] cnt_snap;
+  logic                                         trc_enable;
+  logic                                         trc_stop_full;
+  logic                                         trc_trig_unc;
+  logic        [            7:0]                trc_mask;
+  logic        [           15:0]                trc_post;
+  logic                                         trc_clear;
+  logic        [       TA_W-1:0]                trc_wr_ptr;
+  logic                                         trc_wrapped;
+  logic                                         trc_stopped;
+  logic                                         trc_triggered;
+  logic        [            3:0]                trc_drop_n;
+  logic        [   DBG_TS_W-1:0]                timestamp;
+  logic                                         trc_rd_req;
+  logic        [       TA_W-1:0]                trc_rd_idx;
+  logic                                         trc_rd_ack;
+  logic        [  DBG_TRC_W-1:0]                trc_rd_data;
+  logic                                         inj_arm;
+  logic                                         inj_by_tag;
+  logic                                         inj_by_index;
+  logic                                         inj_erase;
+  logic        [      TAG_W-1:0]                inj_tag;
+  logic        [   CW_IDX_W-1:0]                inj_index;
+  logic        [     BEAT_W-1:0]                inj_beat;
+  logic        [          P-1:0]                inj_lanes;
+  logic        [      SYM_W-1:0]                inj_sym;
+  logic                                         inj_fired;
+  logic                                         inj_done;
+  logic                                         halt_arm;
+  logic                                         halt_any;
+  logic                                         halt_resume;
+  logic                                         halt_trigger;
+  logic                                         snap_valid;
+  logic                                         snap_match;
+  logic        [         NS-1:0][    SYM_W-1:0] s_synd;
+  logic        [         NS-1:0][    SYM_W-1:0] s_tsyn;
+  logic        [           NS:0][    SYM_W-1:0] s_gamma;
+  logic        [           NS:0][    SYM_W-1:0] s_lambda;
+  logic        [         NS-1:0][    SYM_W-1:0] s_omega;
+  logic        [      JOB_W-1:0]                s_slot;
+  logic        [   CW_IDX_W-1:0]                s_cw_idx;
+  logic        [     PROF_W-1:0]                s_prof;
+  logic                                         s_ok;
+  unc_reason_e                                  s_reason;
+  logic        [      CNT_W-1:0]                s_nerr;
+  logic        [      CNT_W-1:0]                s_nera;
+  logic        [      CNT_W-1:0]                s_lam_deg;
+  logic                                         s_fail;
+  logic                                         s_overflow;
+  logic        [      CNT_W-1:0]                s_era_n;
+  logic                                         s_era_ovf;
+  logic        [    QUEUE_W-1:0]                s_queue;
+  logic        [      TAG_W-1:0]                s_tag;
+  logic        [           31:0]                s_ctx_word;
+  logic        [           31:0]                s_tag_word;
+  logic        [           31:0]                s_dec_word;
+  logic        [           31:0]                s_era_word;
+
+  // ---------------------------------------------------------------- tapped events
+  logic        [            7:0]                stall;
+  logic                                         dec_v;
+  logic                                         dec_ok;
+  unc_reason_e                                  dec_reason;
+  logic        [      CNT_W-1:0]                dec_nerr;
+  logic        [      CNT_W-1:0]                dec_nera;
+  cw_ctx_t                                      dec_ctx;
+  logic                                         enc_done;
+  logic                                         rd_beat;
+  logic                                         rd_err;
+  logic                                         wr_beat;
+  logic                                         wr_err;
+  logic                                         first_rd_v;
+  logic        [      JOB_W-1:0]                first_rd_slot;
+  logic                                         rderr_v;
+  logic        [      JOB_W-1:0]                rderr_slot;
+  logic        [            2:0]                rderr_stream;
+  logic        [            1:0]                rderr_resp;
+  logic                                         wrerr_v;
+  logic        [      JOB_W-1:0]                wrerr_slot;
+  logic        [            2:0]                wrerr_chan;
+  logic        [            1:0]                wrerr_resp;
+  logic                                         alloc_v;
+  logic        [      JOB_W-1:0]                alloc_slot;
+  logic        [    QUEUE_W-1:0]                alloc_queue;
+  logic                                         info_v;
+  logic        [      JOB_W-1:0]                info_slot;
+  logic        [      TAG_W-1:0]                info_tag;
+  logic        [   CW_IDX_W-1:0]                info_count;
+  logic                                         info_encode;
+  logic        [     PROF_W-1:0]                info_prof;
+  logic        [            7:0]                info_status;
+  logic                                         cpl_v;
+  logic        [      JOB_W-1:0]                cpl_slot;
+  logic        [      TAG_W-1:0]                cpl_tag;
+  logic        [            7:0]                cpl_status;
+  logic        [    QUEUE_W-1:0]                cpl_queue;
+  logic        [           15:0]                cpl_ncw;
+  logic        [           31:0]                cpl_nsym;
+  logic        [   N_QUEUES-1:0]                abort_v;
+  logic        [   N_QUEUES-1:0]                accept_v;
+  logic        [   N_QUEUES-1:0][         15:0] accept_head;
+
+  // ---------------------------------------------------------------- job slot tables
+  logic        [     N_JOBS-1:0][  QUEUE_W-1:0] slot_queue;
+  logic        [     N_JOBS-1:0][    TAG_W-1:0] slot_tag;
+  logic        [     N_JOBS-1:0]                slot_tag_match;
+
+  ers_dbg_regs #(
+      .P          (P),
+      .T_MAX      (T_MAX),
+      .TRACE_DEPTH(TRACE_DEPTH)
+  ) u_regs (
+      .clk          (clk),
+      .rst          (rst),
+      .bus          (bus),
+      .snap         (snap),
+      .cnt_snap     (cnt_snap),
+      .trc_enable   (trc_enable),
+      .trc_stop_full(trc_stop_full),
+      .trc_trig_unc (trc_trig_unc),
+      .trc_mask     (trc_mask),
+      .trc_post     (trc_post),
+      .trc_clear    (trc_clear),
+      .trc_wr_ptr   (trc_wr_ptr),
+      .trc_wrapped  (trc_wrapped),
+      .trc_stopped  (trc_stopped),
+      .trc_triggered(trc_triggered),
+      .trc_drop_n   (trc_drop_n),
+      .timestamp    (timestamp),
+      .trc_rd_req   (trc_rd_req),
+      .trc_rd_idx   (trc_rd_idx),
+      .trc_rd_ack   (trc_rd_ack),
+      .trc_rd_data  (trc_rd_data),
+      .inj_arm      (inj_arm),
+      .inj_by_tag   (inj_by_tag),
+      .inj_by_index (inj_by_index),
+      .inj_erase    (inj_erase),
+      .inj_tag      (inj_tag),
+      .inj_index    (inj_index),
+      .inj_beat     (inj_beat),
+      .inj_lanes    (inj_lanes),
+      .inj_sym      (inj_sym),
+      .inj_fired    (inj_fired),
+      .halt_arm     (halt_arm),
+      .halt_any     (halt_any),
+      .halt_resume  (halt_resume),
+      .halt_trigger (halt_trigger),
+      .halted       (halted),
+      .snap_valid   (snap_valid),
+      .snap_match   (snap_match),
+      .s_synd       (s_synd),
+      .s_tsyn       (s_tsyn),
+      .s_gamma      (s_gamma),
+      .s_lambda     (s_lambda),
+      .s_omega      (s_omega),
+      .s_ctx_word   (s_ctx_word),
+      .s_tag_word   (s_tag_word),
+      .s_dec_word   (s_dec_word),
+      .s_era_word   (s_era_word)
+  );
+
+  // ---------------------------------------------------------------- taps
+  ers_dbg_tap #(
+      .N_QUEUES(N_QUEUES)
+  ) u_tap (
+      .clk          (clk),
+      .rst          (rst),
+      .pk_dec_stall (pk_dec.valid && !pk_dec.ready),
+      .pk_enc       (pk_enc),
+      .enc_out      (enc_out),
+      .syn          (syn),
+      .era          (era),
+      .kes          (kes),
+      .errata       (errata),
+      .dec          (dec),
+      .cbuf_stall   (rel_in.valid && !rel_in.ready),
+      .rdcmd        (rdcmd),
+      .rddone       (rddone),
+      .wrdone       (wrdone),
+      .qm           (qm),
+      .axi_rvalid   (axi_rvalid),
+      .axi_rready   (axi_rready),
+      .axi_rerr     (axi_rerr),
+      .axi_wvalid   (axi_wvalid),
+      .axi_wready   (axi_wready),
+      .axi_bvalid   (axi_bvalid),
+      .axi_bready   (axi_bready),
+      .axi_berr     (axi_berr),
+      .stall        (stall),
+      .dec_v        (dec_v),
+      .dec_ok       (dec_ok),
+      .dec_reason   (dec_reason),
+      .dec_nerr     (dec_nerr),
+      .dec_nera     (dec_nera),
+      .dec_ctx      (dec_ctx),
+      .enc_done     (enc_done),
+      .rd_beat      (rd_beat),
+      .rd_err       (rd_err),
+      .wr_beat      (wr_beat),
+      .wr_err       (wr_err),
+      .first_rd_v   (first_rd_v),
+      .first_rd_slot(first_rd_slot),
+      .rderr_v      (rderr_v),
+      .rderr_slot   (rderr_slot),
+      .rderr_stream (rderr_stream),
+      .rderr_resp   (rderr_resp),
+      .wrerr_v      (wrerr_v),
+      .wrerr_slot   (wrerr_slot),
+      .wrerr_chan   (wrerr_chan),
+      .wrerr_resp   (wrerr_resp),
+      .alloc_v      (alloc_v),
+      .alloc_slot   (alloc_slot),
+      .alloc_queue  (alloc_queue),
+      .info_v       (info_v),
+      .info_slot    (info_slot),
+      .info_tag     (info_tag),
+      .info_count   (info_count),
+      .info_encode  (info_encode),
+      .info_prof    (info_prof),
+      .info_status  (info_status),
+      .cpl_v        (cpl_v),
+      .cpl_slot     (cpl_slot),
+      .cpl_tag      (cpl_tag),
+      .cpl_status   (cpl_status),
+      .cpl_queue    (cpl_queue),
+      .cpl_ncw      (cpl_ncw),
+      .cpl_nsym     (cpl_nsym),
+      .abort_v      (abort_v),
+      .accept_v     (accept_v),
+      .accept_head  (accept_head)
+  );
+
+  // Queue (at the slot's allocation) and tag (at its checks) of the job in each slot.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < N_JOBS; s++) begin
+      if (alloc_v && alloc_slot == JOB_W'(s)) slot_queue[s] <= alloc_queue;
+      if (info_v && info_slot == JOB_W'(s)) slot_tag[s] <= info_tag;
+      slot_tag_match[s] <= (slot_tag[s] == inj_tag);
+    end
+  end
+
+  // ---------------------------------------------------------------- counters
+  logic [N_B32-1:0][CNT_W-1:0] inc32;
+  logic [N_B32-1:0][DBG_CNT_W-1:0] snap32;
+  logic [0:0][DBG_SUM_W-1:0] snap_cycles;
+  logic [N_QUEUES-1:0][DBG_SUM_W-1:0] sq_sum;
+  logic [N_QUEUES-1:0][DBG_MAX_W-1:0] sq_max;
+  logic [N_QUEUES-1:0][DBG_SUM_W-1:0] cq_sum;
+  logic [N_QUEUES-1:0][DBG_MAX_W-1:0] cq_max;
+  logic cw_v;  // decision of a codeword not discarded
+  logic cw_ok;
+  logic cw_unc;
+  logic unused_last_cw;  // the decision's last-codeword flag: no counter or trace field
+
+  assign unused_last_cw = dec_ctx.last_cw;
+  assign cw_v = dec_v && !dec_ctx.discard;
+  assign cw_ok = cw_v && dec_ok;
+  assign cw_unc = cw_v && !dec_ok;
+
+  // Bank index = counter index - 1 for counters 1..31; histogram bins after them.
+  always_comb begin
+    inc32 = '0;
+    inc32[CNT_CW_DECODED-1] = CNT_W'(cw_v);
+    inc32[CNT_CW_ENCODED-1] = CNT_W'(enc_done);
+    inc32[CNT_CW_DISCARDED-1] = CNT_W'(dec_v && dec_ctx.discard);
+    inc32[CNT_SYM_CORRECTED-1] = cw_ok ? dec_nerr : '0;
+    inc32[CNT_ERASURES-1] = cw_ok ? dec_nera : '0;
+    inc32[CNT_UNC_ERASURE_OVF-1] = CNT_W'(cw_unc && dec_reason == UNC_ERASURE_OVF);
+    inc32[CNT_UNC_DEGREE_FAIL-1] = CNT_W'(cw_unc && dec_reason == UNC_DEGREE_FAIL);
+    inc32[CNT_UNC_ROOT_COUNT-1] = CNT_W'(cw_unc && dec_reason == UNC_ROOT_COUNT);
+    inc32[CNT_CW_INJECTED-1] = CNT_W'(inj_done);
+    inc32[CNT_RD_BEATS-1] = CNT_W'(rd_beat);
+    inc32[CNT_WR_BEATS-1] = CNT_W'(wr_beat);
+    inc32[CNT_RD_ERR-1] = CNT_W'(rd_err);
+    inc32[CNT_WR_ERR-1] = CNT_W'(wr_err);
+    inc32[CNT_TRACE_DROPS-1] = CNT_W'(trc_drop_n);
+    for (int i = 0; i < 8; i++) begin
+      inc32[CNT_STALL_PACK-1+i] = CNT_W'(stall[i]);
+    end
+    inc32[CNT_HALT_CYCLES-1] = CNT_W'(halted);
+    for (int b = 0; b <= T_MAX; b++) begin
+      inc32[B_HIST+b] = CNT_W'(cw_ok && dec_nerr == CNT_W'(b));
+    end
+    inc32[B_HIST+T_MAX+1] = CNT_W'(cw_unc);
+  end
+
+  ers_dbg_cnt #(
+      .N    (N_B32),
+      .LO_W (DBG_CNT_W / 2),
+      .HI_W (DBG_CNT_W / 2),
+      .INC_W(CNT_W)
+  ) u_cnt32 (
+      .clk     (clk),
+      .rst     (rst),
+      .inc     (inc32),
+      .snap    (snap),
+      .snap_val(snap32)
+  );
+
+  ers_dbg_cnt #(
+      .N    (1),
+      .LO_W (DBG_SUM_W / 2),
+      .HI_W (DBG_SUM_W / 2),
+      .INC_W(1)
+  ) u_cycles (
+      .clk     (clk),
+      .rst     (rst),
+      .inc     (1'b1),
+      .snap    (snap),
+      .snap_val(snap_cycles)
+  );
+
+  ers_dbg_occ #(
+      .N_QUEUES(N_QUEUES)
+  ) u_occ (
+      .clk   (clk),
+      .rst   (rst),
+      .qm    (qm),
+      .snap  (snap),
+      .sq_sum(sq_sum),
+      .sq_max(sq_max),
+      .cq_sum(cq_sum),
+      .cq_max(cq_max)
+  );
+
+  // Snapshot registers in the order of the counter indices; unused indices read zero.
+  always_comb begin
+    cnt_snap = '0;
+    cnt_snap[CNT_CYCLES] = snap_cycles[0];
+    for (int i = 1; i <= N_LOW; i++) begin
+      cnt_snap[i] = DBG_SUM_W'(snap32[i-1]);
+    end
+    for (int b = 0; b < N_HIST; b++) begin
+      cnt_snap[CNT_HIST+b] = DBG_SUM_W'(snap32[B_HIST+b]);
+    end
+    for (int q = 0; q < N_QUEUES; q++) begin
+      cnt_snap[CNT_OCC+CNT_OCC_STRIDE*q]   = sq_sum[q];
+      cnt_snap[CNT_OCC+CNT_OCC_STRIDE*q+1] = DBG_SUM_W'(sq_max[q]);
+      cnt_snap[CNT_OCC+CNT_OCC_STRIDE*q+2] = cq_sum[q];
+      cnt_snap[CNT_OCC+CNT_OCC_STRIDE*q+3] = DBG_SUM_W'(cq_max[q]);
+    end
+  end
+
+  // ---------------------------------------------------------------- trace
+  ers_dbg_trace #(
+      .N_QUEUES   (N_QUEUES),
+      .TRACE_DEPTH(TRACE_DEPTH)
+  ) u_trace (
+      .clk          (clk),
+      .rst          (rst),
+      .enable       (trc_enable),
+      .stop_full    (trc_stop_full),
+      .trig_unc     (trc_trig_unc),
+      .event_mask   (trc_mask),
+      .post         (trc_post),
+      .clear        (trc_clear),
+      .wr_ptr       (trc_wr_ptr),
+      .wrapped      (trc_wrapped),
+      .stopped      (trc_stopped),
+      .triggered    (trc_triggered),
+      .timestamp    (timestamp),
+      .drop_n       (trc_drop_n),
+      .slot_queue   (slot_queue),
+      .slot_tag     (slot_tag),
+      .accept_v     (accept_v),
+      .accept_head  (accept_head),
+      .info_v       (info_v),
+      .info_slot    (info_slot),
+      .info_tag     (info_tag),
+      .info_count   (info_count),
+      .info_encode  (info_encode),
+      .info_prof    (info_prof),
+      .info_status  (info_status),
+      .first_rd_v   (first_rd_v),
+      .first_rd_slot(first_rd_slot),
+      .dec_v        (dec_v),
+      .dec_ok       (dec_ok),
+      .dec_reason   (dec_reason),
+      .dec_nerr     (dec_nerr),
+      .dec_nera     (dec_nera),
+      .dec_discard  (dec_ctx.discard),
+      .dec_slot     (dec_ctx.slot),
+      .dec_cw_idx   (dec_ctx.cw_idx),
+      .cpl_v        (cpl_v),
+      .cpl_slot     (cpl_slot),
+      .cpl_tag      (cpl_tag),
+      .cpl_status   (cpl_status),
+      .cpl_queue    (cpl_queue),
+      .cpl_ncw      (cpl_ncw),
+      .cpl_nsym     (cpl_nsym),
+      .rderr_v      (rderr_v),
+      .rderr_slot   (rderr_slot),
+      .rderr_stream (rderr_stream),
+      .rderr_resp   (rderr_resp),
+      .wrerr_v      (wrerr_v),
+      .wrerr_slot   (wrerr_slot),
+      .wrerr_chan   (wrerr_chan),
+      .wrerr_resp   (wrerr_resp),
+      .alloc_v      (alloc_v),
+      .alloc_slot   (alloc_slot),
+      .abort_v      (abort_v),
+      .rd_req       (trc_rd_req),
+      .rd_idx       (trc_rd_idx),
+      .rd_ack       (trc_rd_ack),
+      .rd_data      (trc_rd_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      trace_drop <= 1'b0;
+    end else begin
+      trace_drop <= trc_drop_n != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------- error injection
+  ers_dbg_inj #(
+      .P         (P),
+      .N_PROFILES(N_PROFILES)
+  ) u_inj (
+      .clk           (clk),
+      .rst           (rst),
+      .in            (pk_dec),
+      .out           (dec_out),
+      .prof          (prof),
+      .arm           (inj_arm),
+      .by_tag        (inj_by_tag),
+      .by_index      (inj_by_index),
+      .erase         (inj_erase),
+      .slot_tag_match(slot_tag_match),
+      .inj_index     (inj_index),
+      .inj_beat      (inj_beat),
+      .inj_lanes     (inj_lanes),
+      .inj_sym       (inj_sym),
+      .fired         (inj_fired),
+      .injected      (inj_done)
+  );
+
+  // ---------------------------------------------------------------- halt
+  ers_dbg_halt #(
+      .T_MAX  (T_MAX),
+      .N_SLOTS(N_SLOTS)
+  ) u_halt (
+      .clk        (clk),
+      .rst        (rst),
+      .syn        (syn),
+      .era        (era),
+      .kes        (kes),
+      .dec_v      (dec_v),
+      .dec_ok     (dec_ok),
+      .dec_reason (dec_reason),
+      .dec_nerr   (dec_nerr),
+      .dec_nera   (dec_nera),
+      .dec_discard(dec_ctx.discard),
+      .dec_slot   (dec_ctx.slot),
+      .dec_cw_idx (dec_ctx.cw_idx),
+      .dec_prof   (dec_ctx.prof),
+      .rel_in     (rel_in),
+      .rel_out    (rel_out),
+      .arm        (halt_arm),
+      .any        (halt_any),
+      .resume     (halt_resume),
+      .trigger    (halt_trigger),
+      .halted     (halted),
+      .snap_valid (snap_valid),
+      .snap_match (snap_match),
+      .s_synd     (s_synd),
+      .s_tsyn     (s_tsyn),
+      .s_gamma    (s_gamma),
+      .s_lambda   (s_lambda),
+      .s_omega    (s_omega),
+      .s_slot     (s_slot),
+      .s_cw_idx   (s_cw_idx),
+      .s_prof     (s_prof),
+      .s_ok       (s_ok),
+      .s_reason   (s_reason),
+      .s_nerr     (s_nerr),
+      .s_nera     (s_nera),
+      .s_lam_deg  (s_lam_deg),
+      .s_fail     (s_fail),
+      .s_overflow (s_overflow),
+      .s_era_n    (s_era_n),
+      .s_era_ovf  (s_era_ovf)
+  );
+
+  assign halt_event = halt_trigger;
+
+  // Queue and tag of the halted codeword's job, sampled with the snapshot.
+  always_ff @(posedge clk) begin
+    if (halt_trigger) begin
+      s_queue <= slot_queue[dec_ctx.slot];
+      s_tag   <= slot_tag[dec_ctx.slot];
+    end
+  end
+
+  assign s_ctx_word = {5'd0, s_queue, 1'b0, s_prof, 2'd0, s_slot, s_cw_idx};
+  assign s_tag_word = {16'd0, s_tag};
+  assign s_dec_word = {
+    2'd0, s_lam_deg, 2'd0, s_nera, 2'd0, s_nerr, 2'd0, s_overflow, s_fail, s_reason, s_ok
+  };
+  assign s_era_word = {23'd0, s_era_ovf, 2'd0, s_era_n};
+endmodule
