@@ -123,7 +123,8 @@ is read at ``0x8000 + 16*i + 4*w``, word ``w``.
 ==========  ======  ======================================================================
 word        bits    field
 ==========  ======  ======================================================================
-0           31:0    timestamp: the free-running core-cycle counter in the event's cycle
+0           31:0    timestamp: the free-running core-cycle counter in the cycle after the
+                    event's handshake (the tap cycle)
 1           3:0     event type (below)
 1           6:4     queue
 1           9:8     job slot
@@ -207,7 +208,8 @@ Halt on failure
 Capture. At every handshake of the syndrome output (syndromes), the erasure unit's output
 (modified syndromes, erasure locator, erasure count, overflow) and the solver bank's output
 (errata locator, evaluator, degree, solver failure) the monitor writes the values with the
-codeword context into a ring per stage of ``DBG_SNAP_DEPTH`` = 4 entries. Every codeword passes
+codeword context into a ring per stage of ``N_SLOTS + 2`` entries (6 in the enterprise
+configuration, 4 in boot). Every codeword passes
 each stage once and in order, so at each decision the oldest entry of each ring belongs to the
 deciding codeword, and the decision pops all three rings.
 
@@ -256,8 +258,9 @@ Hazards
 * The snapshot pulse and the counter increments are registered in the same domain, so the
   snapshot is one edge for all counters; a 48-bit snapshot is read in two accesses, and both
   halves belong to the same snapshot.
-* The capture rings rely on the stages being in order and on at most ``DBG_SNAP_DEPTH``
-  codewords between the syndrome output and the decision (the codeword buffer has ``N_SLOTS``
-  slots, at most 4); ``SNAP_MATCH`` reports a violation.
+* The capture rings rely on the stages being in order and on at most ``N_SLOTS + 1`` codewords
+  between the syndrome output and the decision (a codeword with its syndromes holds a buffer
+  slot until its release starts, one cycle before its decision), plus one for the tap delay of
+  the decision; ``SNAP_MATCH`` reports a violation.
 * The release gate compares 8-bit wrapping counts of decisions and releases; at most
   ``N_SLOTS`` codewords lie between the two points.
