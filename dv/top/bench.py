@@ -67,6 +67,15 @@ PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf",
 ]
+# Monitor, trace, error injection, halt and interrupt tests: a bench of their own on each
+# build (top_<cfg>_dbg, added below), and the decode rate with the monitor running in the
+# enterprise performance bench.
+DBG_TESTS = [
+    "tests.test_irq_coalesce",
+]
+DBG_PERF_TESTS = [
+]
+PERF_TESTS += DBG_PERF_TESTS
 
 
 def _benches(cfg, seed, perf):
@@ -95,3 +104,7 @@ BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + [
         "timeout_s": 600,
     },
 ]
+
+# The monitor bench of each configuration, on the configuration's build, after its others.
+BENCHES += [dict(b, name=b["name"].replace("_traffic", "_dbg"), module=DBG_TESTS,
+                 timeout_s=2400) for b in BENCHES if b["name"].endswith("_traffic")]
