@@ -174,3 +174,97 @@ def unmapped_addresses(params):
         ps += [p_reg(npf, 0), p_reg(127, 0x1C)]
     holes = [0x4000, 0x5A5C, 0x7FFC]
     return g + qs + ps + holes
+
+
+# ------------------------------------------------------------------------------------------
+# monitor range and debug window (register map chapter, "Monitor range and debug window")
+# ------------------------------------------------------------------------------------------
+def _reg_pkg():
+    from model.top_model import REG_PKG, read_sv_constants
+    return read_sv_constants(REG_PKG)
+
+
+M = _reg_pkg()  # ers_reg_pkg constants: monitor offsets, fields, counter indices, event types
+
+
+def mbit(name):
+    return 1 << M[name]
+
+
+def cnt_addr(index, high=False):
+    """Snapshot register of counter `index`: bits 31:0, or bits 47:32 with high."""
+    return M["R_CNT_SNAP"] + M["CNT_STRIDE"] * index + (4 if high else 0)
+
+
+def cnt_index(params):
+    """Counter name -> index for a configuration (histogram bins and queue occupancy
+    included)."""
+    t = params["T_MAX"]
+    idx = {n[4:]: v for n, v in M.items() if n.startswith("CNT_") and n not in
+           ("CNT_STRIDE", "CNT_HIST", "CNT_OCC", "CNT_OCC_STRIDE", "CNT_SNAP")}
+    for b in range(t + 1):
+        idx[f"HIST{b}"] = M["CNT_HIST"] + b
+    idx["HIST_UNC"] = M["CNT_HIST"] + t + 1
+    for q in range(params["N_QUEUES"]):
+        base = M["CNT_OCC"] + M["CNT_OCC_STRIDE"] * q
+        for k, name in enumerate(("SQ_OCC_SUM", "SQ_OCC_MAX", "CQ_OCC_SUM", "CQ_OCC_MAX")):
+            idx[f"{name}{q}"] = base + k
+    return idx
+
+
+WIDE_COUNTERS = ("CYCLES", "SQ_OCC_SUM", "CQ_OCC_SUM")  # 48-bit counters (name prefixes)
+
+
+def is_wide(name):
+    return any(name.startswith(w) for w in WIDE_COUNTERS)
+
+
+def trace_addr(i, word=0):
+    return M["W_TRACE"] + M["TRC_ENTRY_BYTES"] * i + 4 * word
+
+
+def window_addr(kind, j):
+    """Halt snapshot coefficient j of kind SYND, TSYN, GAMMA, LAMBDA or OMEGA."""
+    return M[f"W_{kind}"] + 4 * j
+
+
+def monitor_regs(params):
+    """Every monitor register with its reset value and access type."""
+    p = params["P"]
+    full = 0xFFFFFFFF
+    trc_ctrl = (mbit("TRC_ENABLE_BIT") | mbit("TRC_STOP_FULL_BIT") | mbit("TRC_TRIG_UNC_BIT")
+                | (0xFE << M["TRC_MASK_LSB"]))
+    inj_ctrl = sum(mbit(b) for b in ("INJ_ARM_BIT", "INJ_EVERY_BIT", "INJ_BY_TAG_BIT",
+                                      "INJ_BY_INDEX_BIT", "INJ_ERASE_BIT"))
+    return [
+        RegSpec("MON_CTRL", M["R_MON_CTRL"], 0, "WO", 0x1),
+        RegSpec("MON_SNAP_COUNT", M["R_MON_SNAP_COUNT"], 0, "RO", full, volatile=True),
+        RegSpec("TIMESTAMP", M["R_TIMESTAMP"], 0, "RO", full, volatile=True),
+        RegSpec("TRC_CTRL", M["R_TRC_CTRL"], M["TRC_CTRL_RESET"], "RW", trc_ctrl),
+        RegSpec("TRC_CLEAR", M["R_TRC_CLEAR"], 0, "WO", 0x1),
+        RegSpec("TRC_POST", M["R_TRC_POST"], 0, "RW", 0xFFFF),
+        RegSpec("TRC_STATUS", M["R_TRC_STATUS"], 0, "RO", full, volatile=True),
+        RegSpec("TRC_DROPS", M["R_TRC_DROPS"], 0, "RO", full, volatile=True),
+        RegSpec("INJ_CTRL", M["R_INJ_CTRL"], 0, "RW", inj_ctrl),
+        RegSpec("INJ_TAG", M["R_INJ_TAG"], 0, "RW", 0xFFFF),
+        RegSpec("INJ_INDEX", M["R_INJ_INDEX"], 0, "RW", 0xFFFF),
+        RegSpec("INJ_BEAT", M["R_INJ_BEAT"], 0, "RW", 0x1FF),
+        RegSpec("INJ_LANES", M["R_INJ_LANES"], 0, "RW", (1 << p) - 1),
+        RegSpec("INJ_SYM", M["R_INJ_SYM"], 0, "RW", 0x3FF),
+        RegSpec("HALT_CTRL", M["R_HALT_CTRL"], 0, "RW",
+                mbit("HALT_ARM_BIT") | mbit("HALT_ANY_BIT")),
+        RegSpec("HALT_RESUME", M["R_HALT_RESUME"], 0, "WO", 0x1),
+        RegSpec("HALT_STATUS", M["R_HALT_STATUS"], 0, "RO", 0x7, volatile=True),
+        RegSpec("HALT_CTX", M["R_HALT_CTX"], 0, "RO", full, volatile=True),
+        RegSpec("HALT_TAG", M["R_HALT_TAG"], 0, "RO", 0xFFFF, volatile=True),
+        RegSpec("HALT_DEC", M["R_HALT_DEC"], 0, "RO", full, volatile=True),
+        RegSpec("HALT_ERA", M["R_HALT_ERA"], 0, "RO", 0x13F, volatile=True),
+    ]
+
+
+def monitor_unmapped():
+    """Monitor-range and window offsets that must answer SLVERR (read and write), and window
+    addresses that are readable (writes answer SLVERR)."""
+    holes = [0x300C, 0x3024, 0x302C, 0x3048, 0x304C, 0x306C, 0x3100, 0x33FC, 0x3700, 0x3FFC,
+             0xC500, 0xFFFC]
+    return holes

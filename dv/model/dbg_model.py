@@ -19,62 +19,239 @@ from collections import Counter
 from dataclasses import dataclass, field
 
 from model.top_model import GF_POLY as PKGC_POLY
-from model.top_model import OP_COMBINE, OP_DECODE, OP_ENCODE, PKGC
+from model.top_model import (CPL_OK, OP_COMBINE, OP_DECODE, OP_ENCODE, PKGC, REG_PKG,
+                             UNC_DEGREE_FAIL, UNC_ERASURE_OVF, UNC_ROOT_COUNT,
+                             read_sv_constants)
+
+REGC = read_sv_constants(REG_PKG)
 
 
 # ------------------------------------------------------------------------------------------
 # counters
 # ------------------------------------------------------------------------------------------
+EVENT_COUNTERS = ("CW_DECODED", "CW_ENCODED", "CW_DISCARDED", "SYM_CORRECTED", "ERASURES",
+                  "UNC_ERASURE_OVF", "UNC_DEGREE_FAIL", "UNC_ROOT_COUNT", "CW_INJECTED",
+                  "RD_BEATS", "WR_BEATS", "RD_ERR", "WR_ERR", "HALT_CYCLES")
+UNC_COUNTER = {UNC_ERASURE_OVF: "UNC_ERASURE_OVF", UNC_DEGREE_FAIL: "UNC_DEGREE_FAIL",
+               UNC_ROOT_COUNT: "UNC_ROOT_COUNT"}
+STALL_COUNTERS = ("STALL_PACK", "STALL_SYN", "STALL_ERA", "STALL_KES", "STALL_CSEE",
+                  "STALL_CBUF", "STALL_WRITE", "STALL_ENC")
+
+
 class CounterModel:
-    """Totals of the event counters over a run."""
+    """Expected totals of the event counters over a run, from the jobs that ran (with the top
+    model's decisions) and the AXI monitor's handshakes. A decision counts once: in
+    CW_DECODED, in HIST[n_err] when correctable (with n_err in SYM_CORRECTED and n_era in
+    ERASURES) or in HIST_UNC and the counter of its reason when uncorrectable; encode
+    codewords count in CW_ENCODED."""
 
     def __init__(self, t_max):
         self.t_max = t_max
-        self.cw = Counter()  # opcode -> codewords
-        self.hist = [0] * (t_max + 2)  # bins 0..t_max, then uncorrectable
-        self.erasures = 0
-        self.unc = Counter()  # reason -> codewords
+        self.totals = Counter()
         self.jobs = []
 
+    def hist_names(self):
+        return [f"HIST{b}" for b in range(self.t_max + 1)] + ["HIST_UNC"]
+
     def add_job(self, job):
-        """A job whose codewords all passed the pipeline (completion status OK)."""
+        """A job whose codewords all passed the pipeline (checks passed, no AXI error)."""
         self.jobs.append(job)
-        op = job.desc.opcode
-        self.cw[op] += job.desc.count
-        if op == OP_ENCODE:
+        if job.status != CPL_OK:
             return
-        for res in job.results:
-            if res.ok:
-                corrected = res.n_err + res.n_era
-                self.hist[min(corrected, self.t_max * 2)
-                          if corrected <= self.t_max else self._bin(corrected)] += 1
-                self.erasures += res.n_era
-            else:
-                self.hist[self.t_max + 1] += 1
-                self.unc[res.reason] += 1
-                self.erasures += self._unc_erasures(res)
+        if job.desc.opcode == OP_ENCODE:
+            self.totals["CW_ENCODED"] += job.desc.count
+            return
+        for rec in job.records:
+            self.add_decision(rec)
 
-    def _bin(self, corrected):
-        """Corrected-symbol counts above T_MAX (2v+e up to 2*T_MAX with erasures) fall in the
-        last count bin, as the specification's histogram defines it (see bin_of)."""
-        return self.bin_of(corrected)
+    def add_decision(self, rec):
+        """One decision as its status record carries it."""
+        t = self.totals
+        t["CW_DECODED"] += 1
+        if rec.uncorrectable:
+            t["HIST_UNC"] += 1
+            t[UNC_COUNTER[rec.reason]] += 1
+        else:
+            if rec.n_errors > self.t_max:
+                raise ValueError(f"correctable decision with {rec.n_errors} errors > T_MAX")
+            t[f"HIST{rec.n_errors}"] += 1
+            t["SYM_CORRECTED"] += rec.n_errors
+            t["ERASURES"] += rec.n_erasures
 
-    def bin_of(self, corrected):
-        return min(corrected, self.t_max)
+    def add_axi(self, monitor, after=0, before=None):
+        """Beats and error responses the manager port handshook in [after, before)."""
+        def inside(b):
+            return b.cycle >= after and (before is None or b.cycle < before)
+        t = self.totals
+        t["RD_BEATS"] += sum(1 for b in monitor.r if inside(b))
+        t["WR_BEATS"] += sum(1 for b in monitor.w if inside(b))
+        t["RD_ERR"] += sum(1 for b in monitor.r if inside(b) and b.resp >= 2)
+        t["WR_ERR"] += sum(1 for b in monitor.b if inside(b) and b.resp >= 2)
 
-    @staticmethod
-    def _unc_erasures(res):
-        return res.n_era
+    def expected(self, names):
+        return {n: self.totals.get(n, 0) for n in names}
 
-    @staticmethod
-    def axi_counts(monitor):
-        """Beats and error responses the manager port handshook (the AXI monitor's record)."""
-        return {
-            "rd_beats": len(monitor.r),
-            "wr_beats": len(monitor.w),
-            "rd_err": sum(1 for b in monitor.r if b.resp >= 2),
-            "wr_err": sum(1 for b in monitor.b if b.resp >= 2),
-        }
+
+def check_counter_identities(vals, t_max):
+    """The identities of the monitor chapter that hold in every period: CW_DECODED =
+    sum(HIST) + HIST_UNC, HIST_UNC = the sum of the three UNC_* counters, every stall count
+    at most the period's cycles. Returns a list of violations."""
+    errs = []
+    hist = sum(vals[f"HIST{b}"] for b in range(t_max + 1))
+    if "CW_DECODED" in vals and vals["CW_DECODED"] != hist + vals["HIST_UNC"]:
+        errs.append(f"CW_DECODED {vals['CW_DECODED']} != sum(HIST) {hist} + HIST_UNC "
+                    f"{vals['HIST_UNC']}")
+    unc = sum(vals.get(n, 0) for n in UNC_COUNTER.values())
+    if all(n in vals for n in UNC_COUNTER.values()) and vals["HIST_UNC"] != unc:
+        errs.append(f"HIST_UNC {vals['HIST_UNC']} != sum of UNC_* {unc}")
+    if "CYCLES" in vals:
+        for n in STALL_COUNTERS + ("HALT_CYCLES",):
+            if n in vals and vals[n] > vals["CYCLES"]:
+                errs.append(f"{n} {vals[n]} > CYCLES {vals['CYCLES']}")
+    return errs
+
+
+# ------------------------------------------------------------------------------------------
+# trace
+# ------------------------------------------------------------------------------------------
+TEV = {name[4:]: v for name, v in REGC.items() if name.startswith("TEV_")}
+TEV_NAME = {v: k for k, v in TEV.items()}
+
+
+@dataclass
+class TraceEntry:
+    """One trace entry (four words) as the debug window returns it."""
+    ts: int
+    type: int
+    queue: int
+    slot: int
+    tag: int
+    w2: int
+    w3: int
+    index: int = -1  # RAM index it was read from
+    w1_rest: int = 0  # word 1 bits outside the named fields (must be zero)
+
+    @classmethod
+    def unpack(cls, words, index=-1):
+        w1 = words[1]
+        named = 0xF | (0x7 << 4) | (0x3 << 8) | (0xFFFF << 16)
+        return cls(ts=words[0], type=w1 & 0xF, queue=(w1 >> 4) & 7, slot=(w1 >> 8) & 3,
+                   tag=w1 >> 16, w2=words[2], w3=words[3], index=index,
+                   w1_rest=w1 & ~named & 0xFFFFFFFF)
+
+    def key(self):
+        """What the model predicts of an entry (slot and timestamp excluded)."""
+        return (self.type, self.queue, self.tag, self.w2, self.w3)
+
+    def describe(self):
+        return (f"[{self.index}] ts {self.ts} {TEV_NAME.get(self.type, self.type)} q{self.queue} "
+                f"slot {self.slot} tag 0x{self.tag:04x} w2 0x{self.w2:08x} w3 0x{self.w3:08x}")
+
+
+@dataclass
+class TraceEvent:
+    """An event the model predicts: the entry's content and the job it belongs to."""
+    type: int
+    queue: int
+    tag: int
+    w2: int = 0
+    w3: int = 0
+    job: object = None
+    seq: int = 0  # position in the job's own event order
+
+    def key(self):
+        return (self.type, self.queue, self.tag, self.w2, self.w3)
+
+    def describe(self):
+        return (f"{TEV_NAME.get(self.type, self.type)} q{self.queue} tag 0x{self.tag:04x} "
+                f"w2 0x{self.w2:08x} w3 0x{self.w3:08x}")
+
+
+def job_trace_events(job, sq_size, types=None):
+    """The events of one job in its own order: descriptor accepted, dispatched, first data read
+    (jobs whose checks passed), one decision per codeword (decode and combine-and-decode),
+    completion. `types`: the event types recorded (None: all)."""
+    d = job.desc
+    q = job.queue
+    ok = job.status == CPL_OK
+    out = [TraceEvent(TEV["DESC_ACCEPTED"], q, 0, (job.sq_index + 1) % sq_size)]
+    enc = int(d.opcode == OP_ENCODE)
+    out.append(TraceEvent(TEV["JOB_DISPATCHED"], q, job.tag,
+                          (d.count & 0xFFFF) | enc << 16 | (d.prof & 7) << 20
+                          | (0 if ok else job.status) << 24))
+    if ok:
+        out.append(TraceEvent(TEV["FIRST_READ"], q, job.tag))
+        for rec in job.records:
+            out.append(TraceEvent(TEV["CW_DECISION"], q, job.tag,
+                                  rec.cw_idx | rec.n_errors << 16 | rec.n_erasures << 24,
+                                  rec.uncorrectable | rec.reason << 1))
+    out.append(TraceEvent(TEV["COMPLETION"], q, job.tag, job.status | job.n_cw << 16,
+                          job.n_sym))
+    for i, ev in enumerate(out):
+        ev.job = job
+        ev.seq = i
+    if types is not None:
+        out = [ev for ev in out if ev.type in types]
+    return out
+
+
+def match_trace(entries, events):
+    """Pair every entry with a distinct predicted event of the same content. Returns (pairs,
+    entries without an event, events without an entry); pairs are (entry, event)."""
+    pool = {}
+    for ev in events:
+        pool.setdefault(ev.key(), []).append(ev)
+    pairs, extra = [], []
+    for en in sorted(entries, key=lambda e: (e.ts, e.type)):
+        lst = pool.get(en.key())
+        if lst:
+            pairs.append((en, lst.pop(0)))
+        else:
+            extra.append(en)
+    missing = [ev for lst in pool.values() for ev in lst]
+    return pairs, extra, missing
+
+
+def check_trace_order(pairs, n_jobs_slots):
+    """Order rules of the specification on matched entries: within a job the events follow the
+    job's own order in (timestamp, type); every entry of a job after its dispatch carries one
+    slot (below the job slots); accepted and abort entries carry slot and tag zero; decisions
+    of different jobs follow dispatch order (codewords enter the pipeline in dispatch order);
+    completions of one queue follow submission order. Returns a list of violations."""
+    errs = []
+    by_job = {}
+    for en, ev in pairs:
+        by_job.setdefault(id(ev.job), []).append((en, ev))
+        if en.w1_rest:
+            errs.append(f"{en.describe()}: word 1 reserved bits 0x{en.w1_rest:08x}")
+        if ev.type == TEV["DESC_ACCEPTED"] and en.slot:
+            errs.append(f"{en.describe()}: descriptor accepted with a slot")
+    for lst in by_job.values():
+        lst.sort(key=lambda p: p[1].seq)
+        slots = {en.slot for en, ev in lst if ev.type != TEV["DESC_ACCEPTED"]}
+        if len(slots) > 1 or any(s >= n_jobs_slots for s in slots):
+            errs.append(f"job tag 0x{lst[0][1].tag:04x}: entries with slots {sorted(slots)}")
+        for (a, _), (b, _) in zip(lst, lst[1:]):
+            if (b.ts - a.ts) % (1 << 32) >= 1 << 31 or (a.ts == b.ts and a.type > b.type):
+                errs.append(f"job tag 0x{lst[0][1].tag:04x}: {b.describe()} before "
+                            f"{a.describe()}")
+    dec = sorted([p for p in pairs if p[1].type == TEV["CW_DECISION"]],
+                 key=lambda p: (p[0].ts, p[0].type))
+    order = {}
+    for en, ev in dec:
+        order.setdefault(id(ev.job), len(order))
+    seen = [order[id(ev.job)] for en, ev in dec]
+    if any(b < a for a, b in zip(seen, seen[1:])):
+        errs.append("decisions of different jobs interleave out of job order")
+    cpl = sorted([p for p in pairs if p[1].type == TEV["COMPLETION"]],
+                 key=lambda p: (p[0].ts, p[0].type))
+    per_q = {}
+    for en, ev in cpl:
+        per_q.setdefault(ev.queue, []).append(ev.job.sq_index_seq)
+    for q, seq in per_q.items():
+        if seq != sorted(seq):
+            errs.append(f"queue {q}: completions out of submission order")
+    return errs
 
 
 # ------------------------------------------------------------------------------------------
@@ -148,6 +325,7 @@ class HaltExpect:
     erasure_locator: list  # Gamma(x), coefficients 0..e
     locator: list  # errata locator Lambda(x) = Gamma(x) prod(1 + X x), coefficients 0..v+e
     evaluator: list  # Omega(x) = S(x) Lambda(x) mod x^(n-k), coefficients 0..n-k-1
+    evaluator_high: list  # high-order evaluator: coefficient n-k+j of Lambda(x) S(x)
     n_erasures: int
     degree: int
 
@@ -197,6 +375,7 @@ def halt_expect(prof, received, era_flags, err_positions):
         erasure_locator=coeffs(gamma, len(era) + 1),
         locator=coeffs(lam, len(era) + len(errs) + 1),
         evaluator=coeffs((spoly * lam) % xnk, nk),
+        evaluator_high=coeffs(spoly * lam, 2 * nk + len(era) + len(errs) + 1)[nk:],
         n_erasures=len(era),
         degree=len(era) + len(errs),
     )
@@ -213,3 +392,102 @@ def same_up_to_scale(got, want, gf_mul, gf_inv):
     g = list(got) + [0] * (width - len(got))
     w = list(want) + [0] * (width - len(want))
     return c if all(gi == gf_mul(c, wi) for gi, wi in zip(g, w)) else None
+
+
+def check_trace_times(pairs, monitor, off, sq_models, cw_bytes_of, after=0, slack=2, reach=96):
+    """Timestamps against the AXI handshakes the monitor saw. off = (lo, hi): monitor cycle =
+    timestamp + offset. Each event happens after the handshake it follows from and not long
+    before the one it causes:
+      * descriptor accepted: after the last R beat of the descriptor, within `reach`;
+      * first data read: the job's first copy-0 AR at or after it, within `reach`;
+      * decision of codeword c: after its last copy-0 R beat, before its first data W beat;
+      * completion handed to the write engine: its AW at or after it, within `reach`.
+    sq_models: queue -> QueueModel; cw_bytes_of(job) -> bytes per codeword read from copy 0;
+    only handshakes from cycle `after` on belong to the traced traffic. Returns a list of
+    violations."""
+    lo, hi = off
+    errs = []
+    desc_id = PKGC["RS_DESC"]
+    copy0 = PKGC["RS_COPY0"]
+    wdata = PKGC["WC_DATA"]
+    cpl_aws = {}
+    for q, qm in sq_models.items():
+        base = qm.cq_base % (1 << 40)
+        top = base + qm.cq_size * PKGC["CPL_BYTES"]
+        cpl_aws[q] = [a for a in monitor.aw
+                      if a.id == PKGC["WC_CPL"] and base <= a.addr % (1 << 40) < top
+                      and a.cycle >= after]
+    cpl_seen = {q: 0 for q in sq_models}
+    nb = monitor.nb
+
+    def window(en, after, before, what):
+        # the event's monitor cycle lies in [ts + lo, ts + hi]
+        if after is not None and en.ts + hi + slack < after:
+            errs.append(f"{en.describe()}: before {what} at cycle {after} (offset {lo}..{hi})")
+        if before is not None and en.ts + lo - slack > before:
+            errs.append(f"{en.describe()}: after {what} at cycle {before} (offset {lo}..{hi})")
+
+    for en, ev in sorted(pairs, key=lambda p: (p[0].ts, p[0].type)):
+        job = ev.job
+        if ev.type == TEV["DESC_ACCEPTED"]:
+            qm = sq_models[ev.queue]
+            last = qm.desc_addr(job.sq_index) % (1 << 40) + PKGC["DESC_BYTES"] - 1
+            beats = [b for b in monitor.r if b.id == desc_id and b.lo <= last < b.hi]
+            if not beats:
+                errs.append(f"{en.describe()}: no descriptor read seen")
+                continue
+            b = min(beats, key=lambda b: abs(b.cycle - en.ts - lo))
+            window(en, b.cycle, b.cycle + reach, "the descriptor's last R beat")
+        elif ev.type == TEV["FIRST_READ"]:
+            src = job.desc.src0 % (1 << 40)
+            ars = [a for a in monitor.ar if a.id == copy0
+                   and a.addr % (1 << 40) // nb * nb <= src
+                   < a.addr % (1 << 40) // nb * nb + (a.len + 1) * nb]
+            if not ars:
+                errs.append(f"{en.describe()}: no copy-0 read seen")
+                continue
+            window(en, None, ars[0].cycle, "the first copy-0 AR")
+            window(en, ars[0].cycle - reach, None, "the first copy-0 AR (minus reach)")
+        elif ev.type == TEV["CW_DECISION"]:
+            c = ev.w2 & 0xFFFF
+            cwb = cw_bytes_of(job)
+            rb = monitor.r_beat_with(job.desc.src0 % (1 << 40) + (c + 1) * cwb - 1, copy0)
+            wb = monitor.w_beat_with(job.desc.dst % (1 << 40) + c * job.prof.cw_bytes, wdata)
+            window(en, rb.cycle if rb else None, wb.cycle if wb else None,
+                   f"codeword {c}'s last R beat / first W beat")
+        elif ev.type == TEV["COMPLETION"]:
+            i = cpl_seen[ev.queue]
+            cpl_seen[ev.queue] += 1
+            if i >= len(cpl_aws[ev.queue]):
+                errs.append(f"{en.describe()}: no completion write seen")
+                continue
+            a = cpl_aws[ev.queue][i].cycle
+            window(en, a - reach, a, "the completion entry's AW")
+    return errs
+
+
+# ------------------------------------------------------------------------------------------
+# error injection
+# ------------------------------------------------------------------------------------------
+def inject_codeword(prof, p_lanes, received, flags, lanes, beat, sym, erase):
+    """The injection stage's effect on one selected codeword (transmission order): lane l of
+    beat b holds position n+z-1-b*P-l, i.e. transmission index b*P+l-z, z = (-n) mod P; pad
+    lanes (index < 0), punctured positions (index >= n-p) and beats past the codeword inject
+    nothing. Returns (received, flags, indices injected)."""
+    z = (-prof.n) % p_lanes
+    rx = list(received)
+    fl = list(flags)
+    hit = []
+    if beat >= (prof.n + z) // p_lanes:
+        return rx, fl, hit
+    mask = sym & ((1 << prof.m) - 1)
+    for lane in range(p_lanes):
+        if not lanes >> lane & 1:
+            continue
+        s = beat * p_lanes + lane - z
+        if 0 <= s < prof.stored:
+            rx[s] ^= mask
+            if erase:
+                fl[s] = True
+            hit.append(s)
+    return rx, fl, hit
