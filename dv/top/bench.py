@@ -72,6 +72,7 @@ PERF_TESTS = [
 # enterprise performance bench.
 DBG_TESTS = [
     "tests.test_irq_coalesce",
+    "tests.test_dbg_regs",
 ]
 DBG_PERF_TESTS = [
 ]
