@@ -73,6 +73,7 @@ PERF_TESTS = [
 DBG_TESTS = [
     "tests.test_irq_coalesce",
     "tests.test_dbg_regs",
+    "tests.test_dbg_counters",
 ]
 DBG_PERF_TESTS = [
 ]
