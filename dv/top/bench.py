@@ -74,6 +74,7 @@ DBG_TESTS = [
     "tests.test_irq_coalesce",
     "tests.test_dbg_regs",
     "tests.test_dbg_counters",
+    "tests.test_dbg_snapshot",
 ]
 DBG_PERF_TESTS = [
 ]
