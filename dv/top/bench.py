@@ -75,6 +75,7 @@ DBG_TESTS = [
     "tests.test_dbg_regs",
     "tests.test_dbg_counters",
     "tests.test_dbg_snapshot",
+    "tests.test_dbg_trace_modes",
 ]
 DBG_PERF_TESTS = [
 ]
