@@ -76,6 +76,7 @@ DBG_TESTS = [
     "tests.test_dbg_counters",
     "tests.test_dbg_snapshot",
     "tests.test_dbg_trace_modes",
+    "tests.test_dbg_trace_trigger",
 ]
 DBG_PERF_TESTS = [
 ]
