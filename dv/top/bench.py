@@ -77,6 +77,7 @@ DBG_TESTS = [
     "tests.test_dbg_snapshot",
     "tests.test_dbg_trace_modes",
     "tests.test_dbg_trace_trigger",
+    "tests.test_dbg_trace_drops",
 ]
 DBG_PERF_TESTS = [
 ]
