@@ -78,6 +78,7 @@ DBG_TESTS = [
     "tests.test_dbg_trace_modes",
     "tests.test_dbg_trace_trigger",
     "tests.test_dbg_trace_drops",
+    "tests.test_dbg_inject",
 ]
 DBG_PERF_TESTS = [
 ]
