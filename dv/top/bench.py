@@ -79,6 +79,7 @@ DBG_TESTS = [
     "tests.test_dbg_trace_trigger",
     "tests.test_dbg_trace_drops",
     "tests.test_dbg_inject",
+    "tests.test_dbg_halt",
 ]
 DBG_PERF_TESTS = [
 ]
