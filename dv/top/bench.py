@@ -80,6 +80,7 @@ DBG_TESTS = [
     "tests.test_dbg_trace_drops",
     "tests.test_dbg_inject",
     "tests.test_dbg_halt",
+    "tests.test_irq_error_halt",
 ]
 DBG_PERF_TESTS = [
 ]
