@@ -83,6 +83,7 @@ DBG_TESTS = [
     "tests.test_irq_error_halt",
 ]
 DBG_PERF_TESTS = [
+    "tests.test_dbg_perf",
 ]
 PERF_TESTS += DBG_PERF_TESTS
 
