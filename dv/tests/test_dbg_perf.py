@@ -19,11 +19,25 @@ from env.config import DECODE_UNITS, require_units, results_dir
 from env.dbg_access import MonitorAccess
 from env.stimulus import decode_job
 from model.dbg_model import TEV
-from tests.test_dec_perf import job_figures
+from model.top_model import PKGC
 
 
 class MonitorPerfError(AssertionError):
     pass
+
+
+def figures(env, job, after):
+    """Input bytes per cycle and read busy over the job's first to last copy-0 R handshake
+    (the decode performance test's definition), from cycle `after` on."""
+    mon = env.monitor
+    lo, hi = job.src, job.src + job.desc.count * job.prof.cw_bytes
+    beats = [b for b in mon.r if b.id == PKGC["RS_COPY0"] and b.lo < hi and b.hi > lo
+             and b.cycle >= after]
+    first, last = beats[0].cycle, beats[-1].cycle
+    cycles = last - first + 1
+    busy = sum(1 for b in mon.r if first <= b.cycle <= last) / cycles
+    return {"bytes_per_cycle": job.desc.count * job.prof.cw_bytes / cycles, "read_busy": busy,
+            "cycles": cycles}
 
 
 @pyuvm.test()
@@ -41,9 +55,10 @@ class DbgPerfTest(ErsBaseTest):
             raise AssertionError("the performance targets are specified for RS(255,239)")
         base = decode_job(env, 0, 0x900, 0, [rng.randint(0, 8) for _ in range(64)], 0, 0)
         await mon.trace_ctrl(enable=False)
+        t_off = env.monitor.cycle
         await env.drv.submit(0, [base])
         await env.drv.run_until_done([0], interval=100)
-        off = job_figures(env, base)
+        off = figures(env, base, t_off)
         await env.clk.core_cycles(500)
         await mon.trace_clear()
         await mon.trace_ctrl(enable=True)
@@ -51,6 +66,7 @@ class DbgPerfTest(ErsBaseTest):
         second = copy.copy(base)
         second.desc = copy.copy(base.desc)
         second.desc.tag = second.tag = 0x901
+        t_on = env.monitor.cycle
         await env.drv.submit(0, [second])
         done = cocotb.start_soon(env.drv.run_until_done([0], interval=100))
         snaps = 0
@@ -59,7 +75,7 @@ class DbgPerfTest(ErsBaseTest):
             await mon.snap()
             snaps += 1
         await done
-        on = job_figures(env, second)
+        on = figures(env, second, t_on)
         await mon.snap()
         st = await mon.trace_status()
         await self.finish()

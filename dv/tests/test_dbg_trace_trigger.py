@@ -6,7 +6,8 @@
     recorded; a TRC_CLEAR clears TRIGGERED and STOPPED;
   * every event type, TRC_POST 0: a job with one uncorrectable codeword (degree failure or
     root count: t+1 errors) after two correctable jobs: the entry before the pointer is that
-    decision, every entry before it matches the model's events, nothing is recorded after;
+    decision, every entry matches the model's events, no later decision or completion is
+    recorded;
   * boot (16 entries), wrap mode: the trigger after the buffer wrapped, TRC_POST 2: the
     pointer and the entries around it as the wrap rule and the trigger give."""
 
@@ -111,8 +112,12 @@ class DbgTraceTriggerTest(ErsBaseTest):
             _, extra, _ = match_trace(ents, events)
             for en in extra[:4]:
                 errs.append(f"all types: entry without a model event: {en.describe()}")
-            if any(e.tag == 0xB203 for e in ents):
-                errs.append("all types: the job after the trigger was recorded")
+            # The next job may be dispatched and read while the failing one is in the
+            # pipeline, but its decision and completion come after the trigger.
+            late = [e for e in ents if (e.tag == 0xB203 and e.type in (dec, TEV["COMPLETION"]))
+                    or (e.tag == 0xB202 and e.type == dec and e.w2 & 0xFFFF == 2)]
+            if late:
+                errs.append(f"all types: entries after the trigger: {late[0].describe()}")
 
         # Boot: the trigger after a wrap.
         if depth <= 64:
