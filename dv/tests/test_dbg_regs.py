@@ -11,6 +11,7 @@ import pyuvm
 
 from env.base_test import ErsBaseTest
 from env.config import require_units
+from env.dbg_access import fast_registers, normal_clocks
 from env.reg_agent import OKAY, SLVERR
 from env.reg_checks import Collect, RegCheckError, check_access, check_reset, check_slverr
 from env.regmap import M, cnt_addr, cnt_index, monitor_regs, monitor_unmapped, trace_addr
@@ -24,6 +25,7 @@ class DbgRegsTest(ErsBaseTest):
         require_units("regs", "dbg")
         env = self.env
         regs = env.regs
+        await fast_registers(env)
         col = Collect()
         specs = monitor_regs(env.params)
         for spec in specs:
@@ -33,7 +35,7 @@ class DbgRegsTest(ErsBaseTest):
         a = await regs.rd(M["R_TIMESTAMP"])
         await env.clk.core_cycles(100)
         b = await regs.rd(M["R_TIMESTAMP"])
-        if not 100 <= (b - a) % (1 << 32) <= 400:
+        if not 100 <= (b - a) % (1 << 32) <= 200:
             col.errs.append(f"TIMESTAMP {a} then {b} 100 cycles later")
         for spec in specs:
             await col.run(check_access(regs, spec, env.rng))
@@ -76,3 +78,4 @@ class DbgRegsTest(ErsBaseTest):
         if col.errs:
             raise RegCheckError(f"{len(col.errs)} monitor register checks failed: "
                                 + "; ".join(col.errs[:20]))
+        await normal_clocks(env)
