@@ -270,10 +270,14 @@ class CoalesceModel:
     events: list = field(default_factory=list)
 
     def set(self, count, timeout, cycle=None):
-        """A COAL write: the new thresholds apply to the entries already pending."""
+        """A COAL write: the new thresholds apply to the pending count and timer as they
+        stand; a threshold already reached fires at once."""
         self.advance(cycle)
         self.count, self.timeout = count, timeout
-        if self.pending and self.pending >= max(self.count, 1):
+        if not self.pending:
+            return
+        if (self.pending >= max(self.count, 1) or self.timeout == 0
+                or (cycle is not None and self.first + self.timeout <= cycle)):
             self._fire(cycle)
 
     def advance(self, cycle):
