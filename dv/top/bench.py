@@ -67,6 +67,25 @@ PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf",
 ]
+# Monitor, trace, error injection, halt and interrupt tests: a bench of their own on each
+# build (top_<cfg>_dbg, added below), and the decode rate with the monitor running in the
+# enterprise performance bench.
+DBG_TESTS = [
+    "tests.test_irq_coalesce",
+    "tests.test_dbg_regs",
+    "tests.test_dbg_counters",
+    "tests.test_dbg_snapshot",
+    "tests.test_dbg_trace_modes",
+    "tests.test_dbg_trace_trigger",
+    "tests.test_dbg_trace_drops",
+    "tests.test_dbg_inject",
+    "tests.test_dbg_halt",
+    "tests.test_irq_error_halt",
+]
+DBG_PERF_TESTS = [
+    "tests.test_dbg_perf",
+]
+PERF_TESTS += DBG_PERF_TESTS
 
 
 def _benches(cfg, seed, perf):
@@ -95,3 +114,9 @@ BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + [
         "timeout_s": 600,
     },
 ]
+
+# The monitor bench of each configuration, on the configuration's build, after its others.
+BENCHES += [dict(b, name=b["name"].replace("_traffic", "_dbg"), module=DBG_TESTS,
+                 timeout_s=2400) for b in BENCHES if b["name"].endswith("_traffic")]
+next(b for b in BENCHES if b["name"] == "top_static")["module"].append(
+    "tests.test_static_dbg_model")
