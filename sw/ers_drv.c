@@ -186,3 +186,22 @@ size_t ers_rec_offset(const struct ers_profile *prof, unsigned count) {
   size_t cw_bytes = ((size_t)(prof->n - prof->punct) * m + 7u) / 8u;
   return (cw_bytes * count + 15u) & ~(size_t)15u;
 }
+
+void ers_mon_snapshot(struct ers_dev *dev) { wr(dev, ERS_R_MON_CTRL, 1u << ERS_MON_SNAP_BIT); }
+
+uint64_t ers_mon_counter(struct ers_dev *dev, unsigned i) {
+  uint64_t lo = rd(dev, ERS_CNT_SNAP_LO(i));
+  uint64_t hi = rd(dev, ERS_CNT_SNAP_HI(i));
+  return (hi << 32) | lo;
+}
+
+void ers_trace_read(struct ers_dev *dev, unsigned i, uint32_t out[4]) {
+  unsigned w;
+  for (w = 0; w < 4u; w++) out[w] = rd(dev, ERS_TRC_ENTRY(i, w));
+}
+
+int ers_halted(struct ers_dev *dev) {
+  return (rd(dev, ERS_R_HALT_STATUS) & (1u << ERS_HALT_HALTED_BIT)) != 0;
+}
+
+void ers_halt_resume(struct ers_dev *dev) { wr(dev, ERS_R_HALT_RESUME, 1u << ERS_HALT_RESUME_BIT); }

@@ -116,6 +116,16 @@ void ers_cpl_unpack(const volatile uint8_t in[ERS_CPL_BYTES], struct ers_cpl *cp
 void ers_rec_unpack(const uint8_t in[ERS_REC_BYTES], struct ers_rec *rec);
 size_t ers_rec_offset(const struct ers_profile *prof, unsigned count);
 
+/* Debug and performance monitor. ers_mon_snapshot copies every counter into its snapshot
+ * register and clears it in one cycle; ers_mon_counter reads snapshot i (48 bits at most).
+ * ers_trace_read copies the four words of trace entry i (TRC_STATUS gives the write pointer
+ * and the wrap flag). ers_halt_resume releases a halted codeword. */
+void ers_mon_snapshot(struct ers_dev *dev);
+uint64_t ers_mon_counter(struct ers_dev *dev, unsigned i);
+void ers_trace_read(struct ers_dev *dev, unsigned i, uint32_t out[4]);
+int ers_halted(struct ers_dev *dev);
+void ers_halt_resume(struct ers_dev *dev);
+
 #ifdef __cplusplus
 }
 #endif
