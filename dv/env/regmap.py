@@ -233,7 +233,7 @@ def monitor_regs(params):
     p = params["P"]
     full = 0xFFFFFFFF
     trc_ctrl = (mbit("TRC_ENABLE_BIT") | mbit("TRC_STOP_FULL_BIT") | mbit("TRC_TRIG_UNC_BIT")
-                | (0xFE << M["TRC_MASK_LSB"]))
+                | (0xFF << M["TRC_MASK_LSB"]))
     inj_ctrl = sum(mbit(b) for b in ("INJ_ARM_BIT", "INJ_EVERY_BIT", "INJ_BY_TAG_BIT",
                                       "INJ_BY_INDEX_BIT", "INJ_ERASE_BIT"))
     return [

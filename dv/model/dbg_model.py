@@ -21,7 +21,7 @@ from dataclasses import dataclass, field
 from model.top_model import GF_POLY as PKGC_POLY
 from model.top_model import (CPL_OK, OP_COMBINE, OP_DECODE, OP_ENCODE, PKGC, REG_PKG,
                              UNC_DEGREE_FAIL, UNC_ERASURE_OVF, UNC_ROOT_COUNT,
-                             read_sv_constants)
+                             read_sv_constants, roundup16)
 
 REGC = read_sv_constants(REG_PKG)
 
@@ -398,15 +398,37 @@ def same_up_to_scale(got, want, gf_mul, gf_inv):
     return c if all(gi == gf_mul(c, wi) for gi, wi in zip(g, w)) else None
 
 
-def check_trace_times(pairs, monitor, off, sq_models, cw_bytes_of, after=0, slack=2, reach=96):
+def job_last_b(monitor, job, after=0):
+    """Cycle of the last write response of the job's data and status-record bursts (the
+    n-th B of a write channel answers its n-th AW), or None when it wrote nothing."""
+    lo = job.desc.dst % (1 << 40)
+    hi = lo + roundup16(job.desc.count * job.prof.cw_bytes) + 8 * len(job.records)
+    last = None
+    for wid in (PKGC["WC_DATA"], PKGC["WC_STATUS"]):
+        aws = [a for a in monitor.aw if a.id == wid]
+        bs = [b for b in monitor.b if b.id == wid]
+        for a, b in zip(aws, bs):
+            if a.cycle >= after and lo <= a.addr % (1 << 40) < hi:
+                last = b.cycle if last is None else max(last, b.cycle)
+    return last
+
+
+def check_trace_times(pairs, monitor, off, sq_models, jobs, cw_bytes_of, after=0, slack=2,
+                      reach=96):
     """Timestamps against the AXI handshakes the monitor saw. off = (lo, hi): monitor cycle =
     timestamp + offset. Each event happens after the handshake it follows from and not long
     before the one it causes:
       * descriptor accepted: after the last R beat of the descriptor, within `reach`;
-      * first data read: the job's first copy-0 AR at or after it, within `reach`;
+      * first data read (the command to the read engine): the job's first copy-0 AR at or
+        after it (the read engine may hold the command while other jobs' reads are
+        outstanding, so no upper bound);
       * decision of codeword c: after its last copy-0 R beat, before its first data W beat;
-      * completion handed to the write engine: its AW at or after it, within `reach`.
-    sq_models: queue -> QueueModel; cw_bytes_of(job) -> bytes per codeword read from copy 0;
+      * completion handed to the write engine: after the write response of the job's last
+        data or status-record burst (a job finishes only when all its writes have their B),
+        and before its own AW.
+    sq_models: queue -> QueueModel; jobs: queue -> its jobs in submission order (the n-th
+    completion write into a queue's ring is its n-th job's); cw_bytes_of(job) -> bytes per
+    codeword read from copy 0;
     only handshakes from cycle `after` on belong to the traced traffic. Returns a list of
     violations."""
     lo, hi = off
@@ -421,7 +443,6 @@ def check_trace_times(pairs, monitor, off, sq_models, cw_bytes_of, after=0, slac
         cpl_aws[q] = [a for a in monitor.aw
                       if a.id == PKGC["WC_CPL"] and base <= a.addr % (1 << 40) < top
                       and a.cycle >= after]
-    cpl_seen = {q: 0 for q in sq_models}
     nb = monitor.nb
 
     def window(en, after, before, what):
@@ -451,7 +472,6 @@ def check_trace_times(pairs, monitor, off, sq_models, cw_bytes_of, after=0, slac
                 errs.append(f"{en.describe()}: no copy-0 read seen")
                 continue
             window(en, None, ars[0].cycle, "the first copy-0 AR")
-            window(en, ars[0].cycle - reach, None, "the first copy-0 AR (minus reach)")
         elif ev.type == TEV["CW_DECISION"]:
             c = ev.w2 & 0xFFFF
             cwb = cw_bytes_of(job)
@@ -460,13 +480,13 @@ def check_trace_times(pairs, monitor, off, sq_models, cw_bytes_of, after=0, slac
             window(en, rb.cycle if rb else None, wb.cycle if wb else None,
                    f"codeword {c}'s last R beat / first W beat")
         elif ev.type == TEV["COMPLETION"]:
-            i = cpl_seen[ev.queue]
-            cpl_seen[ev.queue] += 1
+            i = [id(j) for j in jobs[ev.queue]].index(id(job))
             if i >= len(cpl_aws[ev.queue]):
                 errs.append(f"{en.describe()}: no completion write seen")
                 continue
             a = cpl_aws[ev.queue][i].cycle
-            window(en, a - reach, a, "the completion entry's AW")
+            done = job_last_b(monitor, job, after)
+            window(en, done, a, "the job's last write response / the completion entry's AW")
     return errs
 
 

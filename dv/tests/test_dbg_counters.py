@@ -234,7 +234,7 @@ class DbgCountersTest(ErsBaseTest):
         if got["TRACE_DROPS"] != drops:
             errs.append(f"TRACE_DROPS counter {got['TRACE_DROPS']}, TRC_DROPS {drops}")
         errs += check_trace_order(pairs, PKGC["N_JOBS"])
-        errs += check_trace_times(pairs, env.monitor, off, env.drv.queues,
+        errs += check_trace_times(pairs, env.monitor, off, env.drv.queues, jobs,
                                   lambda j: j.prof.cw_bytes, after=start)
         env.logger.info(f"trace: {len(entries)} entries read, {len(pairs)} matched, "
                         f"{len(events)} events predicted, {drops} dropped, status {st}")
