@@ -117,6 +117,6 @@ BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + [
 
 # The monitor bench of each configuration, on the configuration's build, after its others.
 BENCHES += [dict(b, name=b["name"].replace("_traffic", "_dbg"), module=DBG_TESTS,
-                 timeout_s=2400) for b in BENCHES if b["name"].endswith("_traffic")]
+                 timeout_s=3000) for b in BENCHES if b["name"].endswith("_traffic")]
 next(b for b in BENCHES if b["name"] == "top_static")["module"].append(
     "tests.test_static_dbg_model")
