@@ -87,7 +87,7 @@ class IrqCoalesceTest(ErsBaseTest):
             await jobs([True], gap=300)
             await jobs([False, True], gap=300)
             await jobs([True, True, False, True], gap=300)
-            await jobs([True] * 7)
+            await jobs([True] * 7, gap=300)
             # Timeout threshold: a single entry, then a few close together.
             await coal(4, 700)
             await jobs([True])
@@ -131,6 +131,11 @@ class IrqCoalesceTest(ErsBaseTest):
             model.advance(env.monitor.cycle)
             rises = [c for c in watch.cq_rises[q] if c >= start]
             errs = []
+            # Each edge is acknowledged by a W1C; events closer than that round trip would
+            # merge into one edge: the sequence above keeps them apart.
+            close = [(a, b) for a, b in zip(model.events, model.events[1:]) if b - a < 4 * lat]
+            if close:
+                errs.append(f"test sequence: model events too close to tell apart {close[:3]}")
             if len(rises) != len(model.events):
                 errs.append(f"{len(rises)} interrupt edges, model {len(model.events)} events")
             for i, (got, want) in enumerate(zip(rises, model.events)):
