@@ -568,10 +568,11 @@ module ers_dbg
     end
   end
 
-  assign s_ctx_word = {5'd0, s_queue, 1'b0, s_prof, 2'd0, s_slot, s_cw_idx};
-  assign s_tag_word = {16'd0, s_tag};
-  assign s_dec_word = {
+  // The snapshot reads zero until the first halt.
+  assign s_ctx_word = !snap_valid ? '0 : {5'd0, s_queue, 1'b0, s_prof, 2'd0, s_slot, s_cw_idx};
+  assign s_tag_word = !snap_valid ? '0 : {16'd0, s_tag};
+  assign s_dec_word = !snap_valid ? '0 : {
     2'd0, s_lam_deg, 2'd0, s_nera, 2'd0, s_nerr, 2'd0, s_overflow, s_fail, s_reason, s_ok
   };
-  assign s_era_word = {23'd0, s_era_ovf, 2'd0, s_era_n};
+  assign s_era_word = !snap_valid ? '0 : {23'd0, s_era_ovf, 2'd0, s_era_n};
 endmodule

@@ -256,14 +256,15 @@ module ers_dbg_regs
             cnt_snap[CI_W'(cnt_idx)][31:0];
       end
       blk_q <= '0;
-      unique case (blk)
-        3'd0: if (blk_j < 6'(NS)) blk_q <= 32'(s_synd[blk_j]);
-        3'd1: if (blk_j < 6'(NS)) blk_q <= 32'(s_tsyn[blk_j]);
-        3'd2: if (blk_j <= 6'(NS)) blk_q <= 32'(s_gamma[blk_j]);
-        3'd3: if (blk_j <= 6'(NS)) blk_q <= 32'(s_lambda[blk_j]);
-        3'd4: if (blk_j < 6'(NS)) blk_q <= 32'(s_omega[blk_j]);
-        default: ;
-      endcase
+      if (snap_valid)
+        unique case (blk)
+          3'd0: if (blk_j < 6'(NS)) blk_q <= 32'(s_synd[blk_j]);
+          3'd1: if (blk_j < 6'(NS)) blk_q <= 32'(s_tsyn[blk_j]);
+          3'd2: if (blk_j <= 6'(NS)) blk_q <= 32'(s_gamma[blk_j]);
+          3'd3: if (blk_j <= 6'(NS)) blk_q <= 32'(s_lambda[blk_j]);
+          3'd4: if (blk_j < 6'(NS)) blk_q <= 32'(s_omega[blk_j]);
+          default: ;
+        endcase
       rsel_q <= trc_hit ? 2'd3 : blk_hit ? 2'd2 : cnt_hit ? 2'd1 : 2'd0;
       tword_q <= bus.addr[3:2];
       trc_rd_idx <= TA_W'(bus.addr[13:4]);
