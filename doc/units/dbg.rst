@@ -141,6 +141,8 @@ type  event            detail
                        count, bit 16 encode, bits 22:20 profile, bits 31:24 check status (the
                        completion status code, 0 when the checks passed)
 3     FIRST_READ       the first data read command of the job (copy 0 stream) was issued
+                       to the read engine (its command handshake; its first AR follows, later
+                       when the read engine still serves earlier jobs)
 4     CW_DECISION      the decision of a codeword not discarded: word 2 bits 15:0 codeword
                        index, 23:16 ``n_err``, 31:24 ``n_era``; word 3 bit 0 uncorrectable,
                        bits 3:1 reason
@@ -240,7 +242,8 @@ modified syndromes and erasure locator of the erasure unit; the errata locator a
 evaluator of the solver, which may carry one common nonzero scale factor (see the locator
 interface in the solver's chapter). The monitor registers ``HALT_CTX``, ``HALT_DEC`` and
 ``HALT_ERA`` give the context, the decision, the degree and the erasure count. The snapshot
-holds until the next halt; ``SNAP_VALID`` says one was taken.
+holds until the next halt; ``SNAP_VALID`` says one was taken; before the first halt the
+snapshot registers and window read as zero.
 
 Latency and throughput
 ----------------------
@@ -264,3 +267,13 @@ Hazards
   the decision; ``SNAP_MATCH`` reports a violation.
 * The release gate compares 8-bit wrapping counts of decisions and releases; at most
   ``N_SLOTS`` codewords lie between the two points.
+
+Built and not built
+-------------------
+
+Built as described: every counter of the table, the trace with its seven event types, the
+injection stage, the halt gate and snapshot, both register ranges. ``EVENT_MASK`` bit 16 (type
+0, no event) is writable and has no effect. Not built: the profile constants are not readable
+through the window (``0xC500`` on answers SLVERR). The injection stage adds one cycle to the
+decode path (packer to the syndrome computer, the erasure unit and the codeword buffer), so to
+the decode latency from the last read beat to the first write.
