@@ -1,6 +1,6 @@
 """Trace modes, with only CW_DECISION events recorded (TRC_CTRL.EVENT_MASK), so that every
-entry is known: a decode job of TRACE_DEPTH + 4 codewords (RS(255,239), boot RS(255,247), 0..t
-errors):
+entry is known: a decode job of TRACE_DEPTH + 4 codewords (boot RS(255,247); enterprise, to fill
+1024 entries quickly, RS(32,24) in profile 2; 0..t errors):
   * wrap (STOP_FULL 0): the pointer ends at 4 with WRAPPED set and STOPPED clear; entries 0..3
     hold the decisions of codewords TRACE_DEPTH..TRACE_DEPTH+3, the others those of their own
     index; read from the pointer the timestamps never decrease;
@@ -24,6 +24,9 @@ from env.dbg_access import MonitorAccess
 from env.regmap import M
 from env.stimulus import decode_job
 from model.dbg_model import TEV, job_trace_events
+from model.top_model import Profile
+
+SHORT = Profile(0, 32, 24)  # RS(32,24) in GF(2^8): two beats per codeword at 16 lanes
 
 
 class TraceModeError(AssertionError):
@@ -50,11 +53,18 @@ class DbgTraceModesTest(ErsBaseTest):
         await self.bring_up(queues=(0,), sq_size=8, cq_size=8)
         mon = MonitorAccess(env)
         depth = env.params["TRACE_DEPTH"]
-        t = env.profiles[0].t
+        pi = 0
+        if depth > 64:
+            # 1024 entries: a short code (two beats per codeword) fills the trace in a few
+            # thousand cycles.
+            pi = 2
+            env.profiles[pi] = SHORT
+            await env.drv.set_profile(pi, SHORT)
+        t = env.profiles[pi].t
         sq = env.drv.queues[0].sq_size
         n = depth + 4
         dec = TEV["CW_DECISION"]
-        base = decode_job(env, 0, 0xA000, 0, [rng.randint(0, t) for _ in range(n)], 0, 0)
+        base = decode_job(env, 0, 0xA000, pi, [rng.randint(0, t) for _ in range(n)], 0, 0)
         errs = []
 
         def expect(job):
@@ -106,7 +116,7 @@ class DbgTraceModesTest(ErsBaseTest):
         if await mon.rd(M["R_TRC_DROPS"]):
             errs.append("stop when full: events after the stop counted as drops")
         # Stopped: nothing more.
-        job_c = decode_job(env, 0, 0xA002, 0, [1, 0], 0, 0)
+        job_c = decode_job(env, 0, 0xA002, pi, [1, 0], 0, 0)
         await self.run_jobs(0, [job_c])
         await status_is("stopped, another job", 0, 1, 1)
         await check_entries("stopped, another job", {0: ev_b[0], depth - 1: ev_b[depth - 1]})
@@ -114,14 +124,14 @@ class DbgTraceModesTest(ErsBaseTest):
         await mon.trace_clear()
         await status_is("second TRC_CLEAR", 0, 0, 0)
         await check_entries("RAM kept by TRC_CLEAR", {0: ev_b[0], 2: ev_b[2]})
-        job_d = decode_job(env, 0, 0xA003, 0, [0, t], 0, 0)
+        job_d = decode_job(env, 0, 0xA003, pi, [0, t], 0, 0)
         await self.run_jobs(0, [job_d])
         ev_d = expect(job_d)
         await status_is("after the clear", 2, 0, 0)
         await check_entries("after the clear", {0: ev_d[0], 1: ev_d[1], 2: ev_b[2]})
         # Disabled: nothing recorded.
         await mon.trace_ctrl(enable=False, stop_full=True, types=(dec,))
-        job_e = decode_job(env, 0, 0xA004, 0, [0], 0, 0)
+        job_e = decode_job(env, 0, 0xA004, pi, [0], 0, 0)
         await self.run_jobs(0, [job_e])
         await status_is("disabled", 2, 0, 0)
         await mon.trace_ctrl(enable=False)
