@@ -277,3 +277,15 @@ injection stage, the halt gate and snapshot, both register ranges. ``EVENT_MASK`
 through the window (``0xC500`` on answers SLVERR). The injection stage adds one cycle to the
 decode path (packer to the syndrome computer, the erasure unit and the codeword buffer), so to
 the decode latency from the last read beat to the first write.
+
+Measured with ``top_enterprise_perf`` (``DecPerfTest``, ``DbgPerfTest``): RS(255,239) decode of
+64 codewords at 16.0 input bytes per cycle with AXI read busy 100%, the same with every counter,
+the trace and eight snapshots running (1020 cycles either way); decode latency 54 cycles for an
+isolated codeword and 75 for the worst of the 64 (one cycle more than without the injection
+stage; the target of 48 was already missed). Run: the boot configuration's register, traffic
+and monitor benches and the enterprise configuration's traffic, performance and monitor benches.
+Not run: synthesis
+and timing of the monitor; the capture rings (``N_SLOTS + 2`` entries of about 1,700 bits in the
+enterprise configuration) and the trace RAM (1024 x 128, which needs a single-port macro in the
+layout flow) have not been through the flow.
+
