@@ -61,7 +61,9 @@ class AbortSolverTest(ErsBaseTest):
         def corner(h):
             return 1 in h and (ns == 1 or 0 in h)
 
-        env.mem.set_stalls(prob=0.2, max_run=6, channels=("aw", "w"))
+        # A slow write channel backs the pipeline up: the Chien search and the buffer wait, so
+        # the solvers hold their results long enough to overlap.
+        env.mem.set_stalls(prob=0.6, max_run=10, channels=("aw", "w"))
         t0, t1 = env.profiles[0].t, env.profiles[1].t
         hit = None
         tag = 0

@@ -1,13 +1,16 @@
 """Reads outstanding: a three-copy combine-and-decode job with an erasure bitmap (every read
-stream busy) and a long decode job, with the memory's R channel slowed down (long R valid gaps)
-and its AR queue deep, so that read bursts pile up. The AXI monitor sees AXI_MAX_RD read bursts
-outstanding at once (16 in enterprise, 4 in boot), never more (the bound protocol checker
-counts too), and both jobs complete with correct data and records."""
+stream busy) and a long decode job; the memory accepts every AR and stops its R channel from
+the first data AR until the engine issues no more, then answers with long R valid gaps. The
+AXI monitor sees AXI_MAX_RD read bursts outstanding at once (16 in enterprise, 4 in boot),
+never more (the bound protocol checker counts too), and both jobs complete with correct data
+and records."""
 
 import pyuvm
+from cocotb.triggers import RisingEdge
 
 from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, require_units
+from env.err_tools import RS_DESC
 from env.stimulus import decode_job, stream_job
 
 
@@ -21,13 +24,24 @@ class ReadsOutstandingTest(ErsBaseTest):
         rng = env.rng
         await self.bring_up()
         env.mem.set_read_queue(64)  # the memory accepts every AR the engine issues
-        env.mem.set_stalls(prob=0.5, max_run=24, channels=("r",))
         t = env.profiles[0].t
         n = 8
         jobs = [stream_job(env, 0, 0x610, 0, [rng.randint(0, t // 2) for _ in range(n)],
                            copies=3, erasures=[1] * n),
                 decode_job(env, 0, 0x611, 0, [rng.randint(0, t) for _ in range(n)])]
         await env.drv.submit(0, jobs)
+        # R stopped from the job's first data AR (the descriptors have been read by then) until
+        # the engine issues no more: every burst it may have outstanding is then on AXI.
+        mon = env.monitor
+        while not any(b.id != RS_DESC for b in mon.ar):
+            await RisingEdge(env.dut.core_clk)
+        env.mem.set_stalls(prob=1.0, max_run=1, channels=("r",))
+        quiet = 0
+        while quiet < 300:
+            n = len(mon.ar)
+            await env.clk.core_cycles(10)
+            quiet = quiet + 10 if len(mon.ar) == n else 0
+        env.mem.set_stalls(prob=0.5, max_run=24, channels=("r",))
         await self.finish()
         want = env.params["AXI_MAX_RD"]
         got = env.monitor.max_rd
