@@ -25,7 +25,7 @@ class ReadsOutstandingTest(ErsBaseTest):
         await self.bring_up()
         env.mem.set_read_queue(64)  # the memory accepts every AR the engine issues
         t = env.profiles[0].t
-        n = 8
+        n = 16  # copy 0 alone has more bursts than its slot cap
         jobs = [stream_job(env, 0, 0x610, 0, [rng.randint(0, t // 2) for _ in range(n)],
                            copies=3, erasures=[1] * n),
                 decode_job(env, 0, 0x611, 0, [rng.randint(0, t) for _ in range(n)])]
