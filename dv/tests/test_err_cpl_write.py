@@ -44,7 +44,7 @@ class CplWriteErrorTest(ErsBaseTest):
         cq_error = R.get("ERS_QSTATUS_CQ_ERROR", 1 << 2)  # Q_STATUS bit 2
         status = q_reg(0, R["ERS_Q_STATUS"])
         ctrl = q_reg(0, R["ERS_Q_CTRL"])
-        for _ in range(400):
+        for _ in range(60):
             st = await env.regs.rd(status)
             if st & cq_error:
                 break

@@ -103,7 +103,8 @@ def _benches(cfg, seed, perf):
            dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS, timeout_s=2400)]
     if perf:
         out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=1200))
-    out.append(dict(base, name=f"top_{cfg}_errors", module=ERROR_TESTS, timeout_s=3000))
+    # About 2,500 s for the error tests at today's enterprise simulation speed.
+    out.append(dict(base, name=f"top_{cfg}_errors", module=ERROR_TESTS, timeout_s=4800))
     return out
 
 
