@@ -14,8 +14,10 @@
 // marker closes the command when its last burst was not issued.
 // Latency: a command starts one cycle after it reaches the FIFO head; a beat is in the buffer
 // one cycle after its handshake (and offered to the W engine in that cycle when the buffer is
-// empty); a burst is queued two cycles after its beats are guaranteed.
-// Throughput: one beat per cycle; one idle cycle between commands. Handshakes: valid/ready.
+// empty); a burst is offered to the AW arbiter the cycle after its beats are guaranteed (the
+// cycle after the promise that guarantees them, on a promise channel).
+// Throughput: one beat per cycle, one burst per two cycles; one idle cycle between commands.
+// Handshakes: valid/ready; the queued burst is a register, held until bq_ready.
 module ers_dm_wr_chan #(
     parameter int DW = 128,  // AXI data width
     parameter int BUF_DEPTH = 32,  // burst buffer beats, a power of two, >= MAX_BURST
@@ -60,7 +62,6 @@ module ers_dm_wr_chan #(
   localparam int PB_W = 12 - BEAT_LG;
   localparam int UA_W = ADDR_W - 12;
   localparam int CMD_W = ADDR_W + LEN_W + JOB_W;
-  localparam int BQ_W = ADDR_W + 5 + JOB_W + 2;
   localparam int PEND_W = CWB_W + 3;  // promised bytes not yet taken: about one codeword
   localparam int LAG_W = 12;  // issued minus written beats, two's complement
   localparam int LAG_LIMIT = 1 << (LAG_W - 2);
@@ -162,7 +163,6 @@ module ers_dm_wr_chan #(
   logic [DW-1:0] beat;
   logic [DW-1:0] prev_q;  // previous input beat, rotated
   logic [BW-1:0] prev_mask_q;  // its bytes still to be written
-  logic          bq_space;
 
   assign can_write = (count != PW'(BUF_DEPTH));
   assign w_need    = (wleft_q != '0);
@@ -250,13 +250,14 @@ module ers_dm_wr_chan #(
   logic                             decide;
   logic        [               4:0] dec_blen;
   logic                             dec_last;
-  logic                             iss_pend_q;  // a decided burst is queued in this cycle
+  logic                             iss_pend_q;  // a burst (or marker) waits for the AW arbiter
+  logic                             iss_mark_q;  // the waiting entry is a marker
+  logic                             iss_take;  // the arbiter takes it
   logic        [               4:0] iss_blen_q;
   logic                             iss_last_q;
   logic        [ADDR_W-BEAT_LG-1:0] addr_q;  // start of the next burst, in beats
   logic        [            PB_W:0] page_sum;
   logic                             mark_push;
-  logic                             bq_push;
 
   ers_dm_burst #(
       .BEAT_LG  (BEAT_LG),
@@ -283,13 +284,25 @@ module ers_dm_wr_chan #(
   assign lag_s       = (LAG_W + 1)'(lag_q);
   assign lag_limit_s = (LAG_W + 1)'(LAG_LIMIT);
 
+  // A promise taken in this cycle counts at once (cheaply: its whole beats are added to the
+  // guaranteed ones, and the command is covered when it reaches the command's end), so the burst
+  // of a codeword whose beats arrive at an idle channel is queued in the cycle after its promise.
   if (PROMISE) begin : g_prom
-    logic signed [LAG_W:0] prom_beats_s;
+    logic signed [ LAG_W:0] prom_beats_s;
+    logic signed [ LAG_W:0] new_beats_s;
+    logic        [PEND_W:0] deficit;  // command bytes not yet promised (bl_q - pend_q)
+    logic                   bl_small;
     assign prom_beats_s = $signed(
         {{(LAG_W + 1 + BEAT_LG - PEND_W) {1'b0}}, pend_q[PEND_W-1:BEAT_LG]}
     );
-    assign covered = src_done || ((bl_q[LEN_W-1:PEND_W] == '0) && (pend_q >= bl_q[PEND_W-1:0]));
-    assign g_avail = prom_beats_s - lag_s;
+    assign new_beats_s = prom_valid ? $signed(
+        {{(LAG_W + 1 + BEAT_LG - CWB_W) {1'b0}}, prom_bytes[CWB_W-1:BEAT_LG]}
+    ) : '0;
+    assign bl_small = (bl_q[LEN_W-1:PEND_W] == '0);
+    assign deficit = {1'b0, bl_q[PEND_W-1:0]} - {1'b0, pend_q};
+    assign covered = src_done || (bl_small && (deficit[PEND_W] || (deficit == '0)
+                     || (prom_valid && ({{(PEND_W + 1 - CWB_W) {1'b0}}, prom_bytes} >= deficit))));
+    assign g_avail = prom_beats_s + new_beats_s - lag_s;
   end else begin : g_noprom
     assign covered = src_done;
     assign g_avail = -lag_s;
@@ -297,16 +310,25 @@ module ers_dm_wr_chan #(
 
   assign enough_full = covered || (g_avail >= full_s);
   assign enough_part = (g_avail >= min_s);
-  assign decide      = run && !iss_pend_q && (ileft_q != '0) && bq_space && (lag_s < lag_limit_s)
+  assign decide      = run && !iss_pend_q && (ileft_q != '0) && (lag_s < lag_limit_s)
                        && (enough_full || enough_part);
   assign dec_blen = enough_full ? full : g_avail[4:0];
   assign dec_last = enough_full && (ileft_q == REM_W'(full));
 
+  // The decision is the queue entry: held until the arbiter takes it, the command's issue
+  // state (beats left, address, lag) advancing with the take.
+  assign iss_take = iss_pend_q && bq_ready;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       iss_pend_q <= 1'b0;
-    end else begin
-      iss_pend_q <= decide;
+      iss_mark_q <= 1'b0;
+    end else if (decide || mark_push) begin
+      iss_pend_q <= 1'b1;
+      iss_mark_q <= mark_push;
+    end else if (iss_take) begin
+      iss_pend_q <= 1'b0;
+      iss_mark_q <= 1'b0;
     end
   end
 
@@ -317,6 +339,9 @@ module ers_dm_wr_chan #(
     end else if (decide) begin
       iss_blen_q <= dec_blen;
       iss_last_q <= dec_last;
+    end else if (mark_push) begin
+      iss_blen_q <= '0;
+      iss_last_q <= 1'b1;
     end
   end
 
@@ -326,7 +351,7 @@ module ers_dm_wr_chan #(
   always_ff @(posedge clk) begin
     if (c_pop) begin
       addr_q <= c_addr[ADDR_W-1:BEAT_LG];
-    end else if (iss_pend_q) begin
+    end else if (iss_take && !iss_mark_q) begin
       addr_q[PB_W-1:0] <= page_sum[PB_W-1:0];
       if (page_sum[PB_W]) addr_q[ADDR_W-BEAT_LG-1:PB_W] <= addr_q[ADDR_W-BEAT_LG-1:PB_W] + UA_W'(1);
     end
@@ -336,7 +361,7 @@ module ers_dm_wr_chan #(
   assign cmd_end    = (st_q == ST_RUN) && !w_need && in_done_q && (ileft_q == '0) && !iss_pend_q;
   assign kill_enter = (st_q == ST_RUN) && !cmd_end && kill_now && !iss_pend_q;
   assign c_pop      = c_valid && ((st_q == ST_IDLE) || cmd_end);
-  assign mark_push  = (st_q == ST_MARK) && bq_space;
+  assign mark_push  = (st_q == ST_KILL) && (lag_q == '0) && in_done_q && (ileft_q != '0);
 
   always_comb begin
     st_n = st_q;
@@ -349,7 +374,7 @@ module ers_dm_wr_chan #(
       ST_KILL: begin
         if (lag_q == '0 && in_done_q) st_n = (ileft_q != '0) ? ST_MARK : ST_IDLE;
       end
-      default: if (bq_space) st_n = ST_IDLE;
+      default: if (iss_take) st_n = ST_IDLE;
     endcase
   end
 
@@ -384,7 +409,7 @@ module ers_dm_wr_chan #(
       off_q     <= c_addr[BEAT_LG-1:0];
     end else begin
       if (wr_in || wr_close) wleft_q <= wleft_q - REM_W'(1);
-      if (iss_pend_q) ileft_q <= ileft_q - REM_W'(iss_blen_q);
+      if (iss_take) ileft_q <= ileft_q - REM_W'(iss_blen_q);
       if (consume) bl_q <= bl_sub[LEN_W] ? '0 : bl_sub[LEN_W-1:0];
       if (consume && stream.last) in_done_q <= 1'b1;
     end
@@ -414,7 +439,7 @@ module ers_dm_wr_chan #(
         lag_q <= '0;
       end else begin
         wp_q  <= wp_q + PW'(go);
-        lag_q <= lag_q + LAG_W'(iss_pend_q ? iss_blen_q : 5'd0) - LAG_W'(go);
+        lag_q <= lag_q + LAG_W'(iss_take ? iss_blen_q : 5'd0) - LAG_W'(go);
       end
       rp_q <= rp_q + PW'(rd_beat);
     end
@@ -434,33 +459,12 @@ module ers_dm_wr_chan #(
       .rd_data(rd_data)
   );
 
-  // ---------------------------------------------------------------- burst queue
-  logic [BQ_W-1:0] bq_rdata;
-  logic [     1:0] bq_count_unused;
-
-  assign bq_push = iss_pend_q || mark_push;
-
-  ers_fifo #(
-      .W    (BQ_W),
-      .DEPTH(2)
-  ) u_bq (
-      .clk(clk),
-      .rst(rst),
-      .wr_valid(bq_push),
-      .wr_ready(bq_space),
-      .wr_data({
-        addr_q,
-        {BEAT_LG{1'b0}},
-        mark_push ? 5'd0 : iss_blen_q,
-        slot_q,
-        mark_push || iss_last_q,
-        mark_push
-      }),
-      .rd_valid(bq_valid),
-      .rd_ready(bq_ready),
-      .rd_data(bq_rdata),
-      .count(bq_count_unused)
-  );
-
-  assign {bq_addr, bq_blen, bq_slot, bq_cmd_last, bq_marker} = bq_rdata;
+  // ---------------------------------------------------------------- queued burst
+  // A marker carries no address or length; its slot and command-last flag close the command.
+  assign bq_valid    = iss_pend_q;
+  assign bq_addr     = iss_mark_q ? '0 : {addr_q, {BEAT_LG{1'b0}}};
+  assign bq_blen     = iss_blen_q;
+  assign bq_slot     = slot_q;
+  assign bq_cmd_last = iss_last_q;
+  assign bq_marker   = iss_mark_q;
 endmodule
