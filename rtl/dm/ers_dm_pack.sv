@@ -5,15 +5,18 @@
 // A codeword is discarded whole, as its first beat says (discard can rise later within a cut
 // codeword; its bytes are then still written, the write engine clears them for the failed job),
 // so every codeword gives cw_bytes of its profile or none. Stage 2 adds the codeword's bits left
-// from its previous beat and passes on whole bytes; the last beat is rounded up to a byte with
-// zero bits. Stage 3 packs the job's bytes densely into bus beats and ends the job's byte stream
-// with last (the final beat may be partial, and is empty when no byte is left for it).
+// from its previous beat, takes the whole bytes (the last beat rounded up to a byte with zero
+// bits) and appends them to a byte accumulator, which offers the job's bytes densely in bus
+// beats and ends the job's byte stream with last (the final beat may be partial, and is empty
+// when no byte is left for it).
 // Promise: with the first beat of a codeword that is not discarded, prom_valid / prom_bytes
 // announce its cw_bytes to the write engine; they all follow without waiting for the AXI write
 // side (the codeword's source is already delivering it).
-// Handshakes: in_ready is a register (skid buffer after stage 1). Latency: three cycles from the
-// input beat to the first output beat that holds its bytes. Throughput: one input beat per
-// cycle while a beat carries at most DW/8 bytes; up to DW/8 output bytes per cycle.
+// Handshakes: in_ready is a register (skid buffer after stage 1); out.valid and the payload come
+// from the accumulator's registers and the stage 2 register through the byte shift, never from
+// out.ready. Latency: an output beat holding an input beat's bytes is offered in the cycle after
+// that input beat's handshake. Throughput: one input beat per cycle while a beat carries at most
+// DW/8 bytes; up to DW/8 output bytes per cycle.
 module ers_dm_pack #(
     parameter int P = 16,  // symbol lanes
     parameter int DW = 128,  // AXI data width
@@ -66,26 +69,16 @@ module ers_dm_pack #(
 
   // ---------------------------------------------------------------- flow control
   logic a_valid;
-  logic b_valid;
   logic a_take;
   logic a_ready;
-  logic b_take;
   logic in_fire;
   logic [F_W-1:0] f_q;  // bytes held in the accumulator
   logic endp_q;  // the job's bytes are all in the accumulator
 
-  assign b_take  = b_valid && (f_q <= F_W'(BW - 1)) && !endp_q;
-  assign a_ready = !b_valid || b_take;
+  // A chunk is taken while the accumulator holds less than a beat, whatever out.ready says.
+  assign a_ready = (f_q <= F_W'(BW - 1)) && !endp_q;
   assign a_take  = a_valid && a_ready;
   assign in_fire = in_valid && in_ready;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      b_valid <= 1'b0;
-    end else begin
-      b_valid <= a_take || (b_valid && !b_take);
-    end
-  end
 
   // ---------------------------------------------------------------- stage 1: lanes to bits
   logic [P-1:0] lv;
@@ -172,7 +165,7 @@ module ers_dm_pack #(
   assign prom_valid = in_fire && in_sof && !in_discard;
   assign prom_bytes = cw_bytes;
 
-  // ---------------------------------------------------------------- stage 2: whole bytes
+  // ---------------------------------------------------------------- stage 2: bytes to beats
   logic [2:0] r_q;  // bits of the codeword left over from its previous beat
   logic [7:0] res_q;
   logic [7:0] res_mask;
@@ -181,9 +174,6 @@ module ers_dm_pack #(
   logic [CN_W-1:0] nb;
   logic [7:0] res_next;
   logic [CB_W-1:0] bytes_out;
-  logic [CB_W-1:0] b_bytes;
-  logic [CN_W-1:0] b_nb;
-  logic b_jend;
 
   assign res_mask = (8'd1 << r_q) - 8'd1;
   assign comb  = ({8'b0, a_chunk} << r_q) | CB_W'(res_q & res_mask);
@@ -208,24 +198,19 @@ module ers_dm_pack #(
   end
 
   always_ff @(posedge clk) begin
-    if (a_take) begin
-      res_q   <= res_next;
-      b_bytes <= bytes_out;
-      b_nb    <= nb;
-      b_jend  <= a_jend;
-    end
+    if (a_take) res_q <= res_next;
   end
 
-  // ---------------------------------------------------------------- stage 3: bus beats
+  // The accumulator: the held bytes, then the new whole bytes appended after them.
   logic [8*ACC_BYTES-1:0] acc_q;
   logic [8*ACC_BYTES-1:0] held;
   logic [8*ACC_BYTES-1:0] added;
   logic [8*ACC_BYTES-1:0] window;
   logic [F_W-1:0] total;
   logic endp;
-  logic out_free;
+  logic have_full;
+  logic have_last;
   logic emit;
-  logic emit_last;
 
   always_comb begin
     held = '0;
@@ -236,41 +221,40 @@ module ers_dm_pack #(
 
   // New bytes appended after the held ones: f_q < BW whenever a chunk is taken.
   always_comb begin
-    added = (8 * ACC_BYTES)'(b_bytes);
+    added = (8 * ACC_BYTES)'(bytes_out);
     for (int k = 0; k < BEAT_LG; k++) begin
       if (f_q[k]) added = added << (8 << k);
     end
-    if (!b_take) added = '0;
+    if (!a_take) added = '0;
   end
 
-  assign window    = held | added;
-  assign total     = f_q + (b_take ? F_W'(b_nb) : '0);
-  assign endp      = endp_q || (b_take && b_jend);
-  assign out_free  = !out.valid || out.ready;
-  assign emit_last = out_free && endp && (total <= F_W'(BW));
-  assign emit      = emit_last || (out_free && (total >= F_W'(BW)));
+  // The beat on offer is the first BW bytes of the window. It stays unchanged until taken: no
+  // chunk is taken while a full beat is held, and after the job's last chunk none at all.
+  assign window     = held | added;
+  assign total      = f_q + (a_take ? F_W'(nb) : '0);
+  assign endp       = endp_q || (a_take && a_jend);
+  assign have_last  = endp && (total <= F_W'(BW));
+  assign have_full  = (total >= F_W'(BW));
+  assign emit       = out.valid && out.ready;
+
+  assign out.valid  = have_full || have_last;
+  assign out.data   = window[8*BW-1:0];
+  assign out.nbytes = have_last ? OB_W'(total) : OB_W'(BW);
+  assign out.last   = have_last;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      f_q       <= '0;
-      endp_q    <= 1'b0;
-      out.valid <= 1'b0;
+      f_q    <= '0;
+      endp_q <= 1'b0;
     end else begin
-      if (emit_last) f_q <= '0;
+      if (emit && have_last) f_q <= '0;
       else if (emit) f_q <= total - F_W'(BW);
       else f_q <= total;
-      endp_q <= endp && !emit_last;
-      if (emit) out.valid <= 1'b1;
-      else if (out.ready) out.valid <= 1'b0;
+      endp_q <= endp && !(emit && have_last);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (b_take || emit) acc_q <= emit ? (window >> (8 * BW)) : window;
-    if (emit) begin
-      out.data   <= window[8*BW-1:0];
-      out.nbytes <= emit_last ? OB_W'(total) : OB_W'(BW);
-      out.last   <= emit_last;
-    end
+    if (a_take || emit) acc_q <= emit ? (window >> (8 * BW)) : window;
   end
 endmodule
