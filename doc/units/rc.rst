@@ -54,7 +54,9 @@ Structure
   ``base += m*P``, ``dstart = endm1 + 1``, ``endm1 += data bits of the next beat``; at a codeword
   boundary the next codeword starts ``8 x cw_bytes`` bits after the current one. A slot is free
   once ``dstart`` has passed it; a beat can be formed (``avail``) when the slot holding
-  ``endm1`` has been written. ``rd_ready`` is a register: a free slot while the stream is open.
+  ``endm1`` has been written, or is being written in this cycle: the beat taken in a cycle is
+  forwarded from the read stream into its (free) slot of the read-out window, so it can leave
+  in the cycle it arrives. ``rd_ready`` is a register: a free slot while the stream is open.
 
 ``ers_rc_unpack`` (one per copy)
   Reads the ``P`` lanes at ``base``: the three ring slots from the slot of ``base``, a byte
@@ -124,13 +126,18 @@ Pipeline, latency, throughput
 ==============================================  ===============================================
 quantity                                        value
 ==============================================  ===============================================
-read beat handshake to ring                     1 cycle
-codeword's last data beat to its last beat      2 cycles (single copy), 3 cycles (combine)
+read beat handshake to ring                     0 cycles (forwarded; stored at the end of the
+                                                cycle)
+codeword's last data beat to its last beat      1 cycle (single copy), 2 cycles (combine)
 valid on ``dec_out`` / ``enc_out``
 output rate                                     one beat of ``P`` lanes per cycle
 input rate                                      one bus beat per cycle and stream
 idle cycles between jobs                        0 (next job's beats prefetched)
 ==============================================  ===============================================
+
+The unit-level figures below were measured before the read-out forwarding, when a beat reached
+the read-out one cycle after its handshake; the forwarding takes one cycle off every latency
+figure and changes no rate. The forwarding has been run at the top level only.
 
 Measured at the unit level in simulation (Verilator, sources offering a beat every cycle,
 sinks always ready; the unit harness is not part of the repository), ``P = 16``, from the first
@@ -155,10 +162,11 @@ single-copy path where the input sets the pace (RS(528,514), one-codeword jobs),
 where the output does and beats queue behind it (RS(255,239) decode and encode), 3 to 4 cycles
 for three copies.
 
-Timing: the read-out path is a register (``base``, ring slots) through a 4:1 slot select, a
-16:1 byte rotate, a 4:1 bit select, the field select and the lane mask into the output
-register; the sequencer's decision is a 5-bit compare per stream and the sink's ready, which
-enables the output registers and the address updates (one add each).
+Timing: the read-out path is a register (``base``, ring slots, or the read engine's output
+FIFO through the forwarding 2:1 select) through a 4:1 slot select, a 16:1 byte rotate, a 4:1
+bit select, the field select and the lane mask into the output register; the sequencer's
+decision is a 5-bit compare per stream (with the stream's ``valid`` for the forwarded beat) and
+the sink's ready, which enables the output registers and the address updates (one add each).
 
 Hazards and ordering
 --------------------

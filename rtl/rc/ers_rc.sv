@@ -7,8 +7,9 @@
 // Structure: one ring per stream (ers_rc_ring: four bus beats per copy, two for the bitmap)
 // with its address tracker, a sequencer (ers_rc_ctrl), a symbol read-out per copy
 // (ers_rc_unpack), the bitmap read-out (ers_rc_bmsel) and the output stage (ers_rc_out).
-// Latency: a read beat taken in cycle t is in its ring in t+1; a beat whose last data arrived
-// in t is valid on dec_out or enc_out in t+2 (single copy), t+3 (combine: vote stage).
+// Latency: a read beat taken in cycle t is readable in t (forwarded) and in its ring from t+1;
+// a beat whose last data arrived in t is valid on dec_out or enc_out in t+1 (single copy), t+2
+// (combine: vote stage).
 // Throughput: P symbols a cycle when the streams deliver a beat a cycle (GF(2^8): one beat in,
 // one beat out; a codeword costs exactly its (n+z)/P output beats). Between jobs: the next
 // job's beats are taken behind the previous job's last beat and it starts with that job's

@@ -3,11 +3,10 @@
 // Addresses are absolute bit addresses modulo 2^AW of the stream since reset: beat w of the
 // stream occupies bits [w*8P, (w+1)*8P), in ring slot w mod NR. At a job start the job's first
 // byte is at J0 = {beats written, offset, 000} (the job's first beat is the next one to arrive).
-// Per output beat the tracker holds: base, the bit address of lane 0 (it lies before the data
-// start on a codeword's first beat, where the pad lanes are); dstart, the first data bit; and
-// endm1, the last data bit. A slot is free once dstart has passed it; the beat can be formed
-// (avail) once the slot holding endm1 has been written. Read-out logic is outside (the ring
-// and base are outputs).
+// Per output beat the tracker holds: base, the bit address of lane 0 (before the data start on
+// a codeword's first beat, where the pad lanes are); dstart, the first data bit; and endm1, the
+// last data bit. A slot is free once dstart has passed it; the beat can be formed (avail) once
+// the slot holding endm1 is written or being written. Read-out is outside (mem, base outputs).
 // Stream states: IDLE (not used by the job), OPEN (beats stored until the last beat of the
 // job's read command), DRAIN (job finished: beats up to the last one are taken and dropped),
 // CLOSED (last beat seen), NEXT (closed for the current job; the beats of the prepared next
@@ -15,8 +14,10 @@
 // seen too). For the current job, avail only counts beats before the next job's first.
 // err pulses when a beat of the current job with an error response is taken; for a beat of
 // the next job (state NEXT) it pulses in the cycle after that job's start.
-// Latency: a beat taken in cycle t is readable and counted in avail in cycle t+1.
-// Handshake: rd_ready is a register: OPEN with a free slot, or DRAIN.
+// Latency: a beat taken in cycle t is readable and counted in avail in t: mem forwards it from
+// rd_data into its (free) slot, so it can leave in the cycle it arrives; stored from t+1.
+// Handshake: rd_ready is a register: OPEN with a free slot, or DRAIN. avail and mem depend on
+// rd_valid and rd_data (registers of the read engine's output), never on a ready.
 module ers_rc_ring #(
     parameter int P = 16,
     parameter int NR = 4,
@@ -108,6 +109,8 @@ module ers_rc_ring #(
   logic ready_d;
   logic [WCW-1:0] occ_d;
   logic [WCW-1:0] need_gap;
+  logic fwd;  // the beat stored in this cycle counts for the current job
+  logic [NR-1:0][8*P-1:0] mem_q;
 
   assign take = rd_valid && rd_ready;
   assign ahead = (st_q == RG_NEXT) || (st_q == RG_NEXT_DONE);
@@ -200,14 +203,22 @@ module ers_rc_ring #(
 
   // ---------------------------------------------------------------- storage
   always_ff @(posedge clk) begin
-    if (store) mem[wr_cnt_q[$clog2(NR)-1:0]] <= rd_data;
+    if (store) mem_q[wr_cnt_q[$clog2(NR)-1:0]] <= rd_data;
+  end
+
+  // The beat being stored is read from the stream in this cycle.
+  always_comb begin
+    mem = mem_q;
+    if (store) mem[wr_cnt_q[$clog2(NR)-1:0]] = rd_data;
   end
 
   // ---------------------------------------------------------------- status
-  // The beat holding the last data bit has been written when its index is below wr_cnt.
+  // The beat holding the last data bit has been written when its index is below wr_cnt, or is
+  // being stored in this cycle when it equals wr_cnt (current job only).
   assign lim = ahead ? nj_q : wr_cnt_q;
   assign need_gap = lim - endm1_q[AW-1:L8P];
-  assign avail = !need_gap[WCW-1] && (need_gap != '0);
+  assign fwd = store && !ahead;
+  assign avail = (!need_gap[WCW-1] && (need_gap != '0)) || (fwd && (need_gap == '0));
   assign closed = (st_q == RG_CLOSED) || (st_q == RG_IDLE) || ahead;
   assign bad_beat = take && (rd_resp != AXI_RESP_OKAY);
   assign err = (bad_beat && !ahead) || serr_q;
