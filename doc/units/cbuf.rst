@@ -98,6 +98,10 @@ release rate                                           one row a cycle; the next
                                                        the previous one's last row
 RS(255,239) in the architecture's budget (cycles)      last errata row 41, decision 42, first
                                                        corrected row 43 (budget 44)
+first corrected row on ``out`` to the W handshake      4 cycles (the data mover's merge, packer
+of the codeword's first byte                           and write channel, RS(255,239) at
+                                                       ``P = 16``, aligned destination): 47,
+                                                       the budget's output figure
 =====================================================  ========================================
 
 Sustained rate, RS(255,239) at ``P = 16`` (16 beats a codeword, one every 16 cycles): a

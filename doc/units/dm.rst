@@ -29,6 +29,7 @@ ers_dm_gather      status-record gatherer of the status channel
 ers_dm_wr          write engine: three channels, AW arbiter, W engine
 ers_dm_wr_chan     one write channel: command FIFO, realigner, burst buffer, burst issuer
 ers_dm_wr_resp     B tracking per channel, wrdone per command
+ers_dm (top)       read pacing: copy-0 reads held back by the backlog ahead of the write port
 =================  ===========================================================================
 
 Read engine
@@ -94,19 +95,26 @@ later ``out_done`` pulses for the job's slot. The selected beat goes straight to
 first stage; the merge's ready signals come from the packer's skid buffer (a register) and the
 job select.
 
-Packer, three stages:
+Packer, two stages:
 
 1. Lanes to bits. The lanes with ``lane_vld`` = 1 are contiguous in a beat (front pad first,
    punctured and unused lanes last). They are shifted down to lane 0 by the number of leading
    invalid lanes (``log2(P)`` mux levels) and packed LSB first, 8 bits a symbol in GF(2^8) and 10
    in GF(2^10), by the field of the codeword's profile. A skid buffer registers the chunk and its
    bit count, so ``in_ready`` is a register.
-2. Whole bytes. The chunk is shifted past the 0 to 7 bits left from the codeword's previous beat,
-   and the whole bytes go on. At ``eof`` the last byte is completed with zero bits, so each
-   codeword starts on a byte boundary.
-3. Bus beats. A byte accumulator (``DW/8 - 1 + ceil(P*10/8)+1`` bytes) appends the new bytes
-   after the held ones (a ``log2(DW/8)``-level byte shift). It emits full beats, then the job's
-   last beat with ``last``; that beat may be partial, or empty when no byte is left for it.
+2. Whole bytes into bus beats. The chunk is shifted past the 0 to 7 bits left from the
+   codeword's previous beat, and its whole bytes are appended after the bytes held in a byte
+   accumulator (``DW/8 - 1 + ceil(P*10/8)+1`` bytes, 36 at the enterprise set; a
+   ``log2(DW/8)``-level byte shift). At ``eof`` the last byte is completed with zero bits, so
+   each codeword starts on a byte boundary. A chunk is taken while the accumulator holds less
+   than a beat. The first ``DW/8`` bytes of the accumulator and the appended chunk are offered
+   on the byte stream as soon as they make a full beat, then the job's last beat with ``last``;
+   that beat may be partial, or empty when no byte is left for it. The offered beat is a
+   function of the accumulator and stage 1 registers only (never of ``ready``) and stays
+   unchanged until taken, because no chunk is taken while a full beat is held. The write
+   channel registers it (buffer write, or the W engine's bypass register), so the path from
+   the stage 1 register runs through the bit and byte shifts and the channel's rotation into
+   that register.
 
 Discard. A codeword is discarded whole, as its first beat says. All its lanes are dropped, so it
 gives no byte. ``discard`` can rise inside a codeword that the symbol packer cuts short (a failed
@@ -117,7 +125,8 @@ strobes. Every codeword therefore gives exactly ``cw_bytes`` of its profile
 Promise. With the first beat of a codeword that is not discarded, ``prom_valid`` and
 ``prom_bytes`` = ``cw_bytes`` tell the data write channel that these bytes will follow. They do
 not depend on the AXI write side: the codeword's source is already delivering it (the buffer's
-release of a codeword runs to its end once started, and the encoder needs only read data).
+release of a codeword runs to its end once started, and the encoder needs only read data, which
+the read pacing below never holds back for good).
 
 Status-record gatherer
 ----------------------
@@ -143,7 +152,7 @@ cpl       2             4 beats      4 beats          no         no
 ========  ============  ===========  ===============  =========  ===============
 
 Writer (per channel). A command (slot, byte address, byte length) is taken from a two-entry
-FIFO. Its output beats number ``ceil((off + len) / DW*8)``, ``off`` being the destination's byte
+FIFO. Its output beats number ``ceil((off + len) / (DW/8))``, ``off`` being the destination's byte
 offset in the first beat. Each input beat (all full but the last) is rotated left by ``off``
 bytes and written into the burst buffer (``ers_ram_1r1w``) together with the previous beat's
 bytes below ``off``. WSTRB covers exactly the bytes delivered, so the first and last beats of an
@@ -156,14 +165,19 @@ there is one idle cycle between commands.
 Issuer (per channel). The command's output beats are cut into bursts of at most ``MAX_BURST``
 beats that never cross 4 KB. A burst is queued for AW only when all its beats are guaranteed,
 that is written into the buffer or, on the data channel, covered by promised bytes. Every input
-beat but the last is full, so ``floor(pend / DW*8)`` promised and not yet taken bytes guarantee as
-many beats beyond the written ones. Once the promised bytes reach the end of the command, all its
-beats are guaranteed. A burst goes when its full length is guaranteed, when at least the
+beat but the last is full, so ``floor(pend / (DW/8))`` promised and not yet taken bytes guarantee
+as many beats beyond the written ones. Once the promised bytes reach the end of the command, all
+its beats are guaranteed. A burst goes when its full length is guaranteed, when at least the
 channel's minimum is guaranteed (8 beats on data; status and completion wait for the full
-length), or at the end of the command. The decision is registered and the burst is queued one
-cycle later: one burst every two cycles per channel. A signed count ``lag`` of issued minus
-written beats gives the guaranteed beats not yet issued: promised beats minus lag on the data
-channel, minus lag on the others.
+length), or at the end of the command. A promise counts in the cycle it is made: its whole beats
+(``floor(prom_bytes / (DW/8))``, never more than the exact count) are added to the guaranteed
+beats, and the command is covered when the promise reaches its end (one compare of
+``prom_bytes`` with ``bl - pend``, a difference of registers). The registered decision is the
+queue entry itself: the AW arbiter sees it in the next cycle, and the command's issue state
+(beats left, address, lag) advances when the arbiter takes it, so a channel issues at most one
+burst every two cycles. A signed count ``lag`` of issued minus written beats gives the
+guaranteed beats not yet issued: promised beats minus lag on the data channel, minus lag on the
+others.
 
 Freedom from deadlock. The W engine serves bursts in AW order and waits inside a burst for its
 beats. Data beats depend on the codeword buffer, which starts a release only with room for its
@@ -185,6 +199,32 @@ a three-entry output FIFO that drives ``W`` and covers the RAM read latency. A b
 waits for its own AW handshake. WSTRB is cleared for a burst of a failed job (data and status
 channels).
 
+Read pacing. The write port is the engine's narrowest point: an RS(255,239) codeword takes 16
+R beats, but its data and its status record take 16.4 W beats. Without pacing the reads run
+ahead and the difference queues inside the engine (reorder buffer, codeword buffer, burst
+buffer), which lengthens the latency of every later codeword of a long job and buys no
+throughput. ``ers_dm`` therefore holds back copy-0 reads (ARID = copy 0) while a count of
+copy-0 read beats not yet written out on the data channel reaches four codewords of the
+profile last promised by the packer (``4 x cw_bytes / (DW/8)`` beats, 63 for RS(255,239) at
+the enterprise set; no limit before the first promise). The count rises by ``ARLEN+1`` at each
+copy-0 AR handshake and falls by one at each data-channel W beat; W beats are matched to their
+channel by a FIFO of the AW IDs in handshake order (W follows AW order), ``AXI_MAX_WR + 2``
+entries. It is held at zero from below (an encode job writes more beats than it reads, so
+encode jobs are never held). The hold acts at the AR port: an AR of copy 0 is not offered
+while the count is at the limit, and an AR once offered stays offered until taken (AXI4). The
+AR skid buffer's other entry and the scheduler wait behind a held AR. Holding back reads is
+needed here and not at the symbol packer: a read whose data wait in the reorder buffer has
+already had its R handshake, so only a read not yet issued keeps the backlog in memory.
+
+Freedom from deadlock of the pacing. The count is approximate: the R and W beats of one job
+differ by up to one beat (the alignments of source and destination), failed jobs write fewer
+beats than they read, and a held read may be the one that the data ahead of the write port
+wait for (an encode codeword's next message beat, the bitmap or a second copy behind a held
+AR). The count is therefore cleared when 64 cycles pass without a data W beat. While a hold
+lasts, either data W beats flow, each lowering the count, or within 64 cycles the count is
+cleared: no hold outlasts the data ahead of it. A W stall longer than 64 cycles so returns the
+engine to unpaced reads, with the backlog inside the engine, as without pacing.
+
 B tracking. Per channel, a FIFO holds every arbitrated burst or marker in order, and a FIFO holds
 the B responses (``BID`` = channel; the B responses of one ID come in order). ``BREADY`` is high
 after reset. One entry completes a cycle, round robin over the channels. The last burst of a
@@ -204,9 +244,18 @@ By construction (cycles; a figure counts from the cycle of the named handshake):
 
 * R handshake to the consumer's beat: 3 (RAM write, RAM read, output FIFO).
 * Read command at its FIFO head to its first AR: 2.
-* Merge input beat (``enc_in`` or ``dec_in``) to the W handshake of its first byte, with the
-  command and the AW ready: 6 (packer 3, buffer write, buffer read, W FIFO). The burst of an
-  RS(255,239) codeword is queued from the promise of its first beat, so AW is not on this path.
+* Merge input beat (``enc_in`` or ``dec_in``) handshake in cycle ``c`` to the W handshake of
+  the output beat it completes, with the command loaded, the channel's buffer empty and AW and
+  W ready: ``c+3``. The packer's stage 1 register holds the chunk in ``c+1``, where stage 2
+  offers the beat and the channel takes it, handing it to the W engine's bypass register
+  (``c+2``); the W output FIFO drives W in ``c+3``.
+* The codeword's burst is decided in the cycle of its promise (the handshake of its first
+  beat, ``c0``), offered to the AW arbiter in ``c0+1``, in the W order list and the AW skid
+  buffer in ``c0+2``, where the first beat reaches the W engine at the earliest; its W may
+  follow its AW handshake from ``c0+3``. So AW is not on the path.
+* RS(255,239) at ``P = 16``, aligned destination: the first output beat needs the first row
+  (15 bytes: one pad lane) and one byte of the second, which comes a cycle later, so the
+  codeword's first row at the merge in ``c0`` gives its first W handshake in ``c0+4``.
 * Rates: one AR, one R, one AW and one W beat per cycle; GF(2^8) output 16 bytes per cycle at
   P = 16 (GF(2^10): ``DW/8`` bytes per cycle out of ``P*10/8`` per beat).
 
@@ -239,8 +288,15 @@ Checkers
 Known limitations
 -----------------
 
-* The W path from the codeword buffer's first row to its first W handshake takes 6 cycles.
-  The architecture's decode latency budget allows 3 for output packing and the write engine.
+* The read pacing's count of beats is approximate (above); in traffic without a 64-cycle
+  pause in the data writes, misaligned jobs can lower the effective limit by a beat per job
+  until the next pause. A W stall longer than 64 cycles disables the pacing until the data
+  have drained. The pacing is not adaptive: four codewords of the last promised profile.
+* The status channel issues full 16-beat bursts (32 records at 128 bits). Each one holds the
+  data channel's W beats back by 16 cycles, which adds up to 16 cycles to the latency of the
+  codewords already in the engine at that moment, pacing or not.
+* The packer's stage 2 and the write channel's rotation form one register-to-register path
+  (bit shift, byte shift, byte rotation); it has not been timed (no synthesis target yet).
 * A data command whose stream ends short (the failed job's codewords were discarded before its
   failure is known) writes its remaining beats with zero strobes until ``jobstat.failed`` rises.
 * The read engine delivers every beat of a command whose RRESP is an error. It cuts the command

@@ -8,7 +8,8 @@
 // its B responses. Output: codewords of each job from enc_in or dec_in in the job order given
 // by `order`, packed to bytes on the data channel; status records gathered on the status
 // channel; out_done per job.
-// Latency (cycles): R handshake to consumer beat 3; merge input beat to its first W beat 6.
+// Latency (cycles): R handshake to consumer beat 3; merge input beat to the W beat it completes
+// 3. Copy-0 reads are paced by the data not yet written out (read pacing below).
 // Throughput: R and W one beat per cycle each, one AR and one AW per cycle, 16 (GF(2^8))
 // output bytes per cycle.
 // Handshakes: valid/ready on every stream, AXI4 on the manager port; CACHE 0011, PROT 000,
@@ -111,6 +112,9 @@ module ers_dm #(
   assign m_axi_arcache = AXI_CACHE;
   assign m_axi_arprot  = AXI_PROT;
 
+  logic rd_arvalid;  // AR of the read engine, before the read pacing
+  logic rd_arready;
+
   // ---------------------------------------------------------------- read engine
   ers_dm_rd #(
       .DW    (AXI_DW),
@@ -121,8 +125,8 @@ module ers_dm #(
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
+      .m_axi_arvalid(rd_arvalid),
+      .m_axi_arready(rd_arready),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
       .m_axi_rid    (m_axi_rid),
@@ -215,6 +219,90 @@ module ers_dm #(
       .rec(rec),
       .out(status_wdata)
   );
+
+  // ---------------------------------------------------------------- read pacing
+  // The write port is the engine's narrowest point (a codeword's data and its status record
+  // take more W beats than its data take R beats). Copy-0 reads are held back while the copy-0
+  // beats read and not yet written out on the data channel reach 4.5 codewords of the
+  // profile last promised by the packer (of 256 bytes before the first promise), so that the
+  // backlog stays in memory and not in the engine. The count is approximate (R and W beats of
+  // one job differ by the alignments) and is cleared after PACE_IDLE cycles without a data W
+  // beat, so a hold never outlasts the data ahead of it. An AR on offer is never withdrawn
+  // (ar_shown_q). W beats are matched to their channel through the AW order, which W follows.
+  localparam int PACE_CW9 = 9;  // twice the codewords of read data ahead of the write port
+  localparam int PACE_IDLE = 64;  // cycles without a data W beat that clear the count
+  localparam int BEAT_LG = $clog2(AXI_DW / 8);
+  localparam int PC_W = CWB_W + 3;  // pace count and limit, in bus beats
+  localparam int PI_W = $clog2(PACE_IDLE + 1);
+  localparam int AWQ_DEPTH = AXI_MAX_WR + 2;  // AWs whose W burst is not complete
+
+  logic                           ar_fire;
+  logic                           aw_fire;
+  logic                           w_fire;
+  logic                           ar_block;
+  logic                           ar_shown_q;  // the AR on offer was not taken: it stays on offer
+  logic                           pace_hold;
+  logic                           data_w;  // a W beat of the data channel
+  logic [               PC_W-1:0] pace_q;  // copy-0 read beats not yet written out, approximately
+  logic [               PC_W-1:0] pace_lim_q;
+  logic [               PC_W-1:0] pace_inc;
+  logic [                 PC_W:0] pace_sum;
+  logic [               PI_W-1:0] idle_q;  // cycles since the last data W beat, saturating
+  logic                           pace_clear;
+  logic [               PC_W+3:0] pace_lim_x2;  // twice the limit in bytes: 9 x cw_bytes
+  logic [               PC_W-1:0] pace_lim_nx;
+  logic                           awq_head_data;
+  logic                           awq_valid;
+  logic                           awq_ready_unused;  // never full: AWs outstanding <= AXI_MAX_WR
+  logic [$clog2(AWQ_DEPTH+1)-1:0] awq_count_unused;
+
+  assign ar_fire   = m_axi_arvalid && m_axi_arready;
+  assign aw_fire   = m_axi_awvalid && m_axi_awready;
+  assign w_fire    = m_axi_wvalid && m_axi_wready;
+  assign pace_hold = (pace_q >= pace_lim_q);
+  assign ar_block  = (m_axi_arid == AXI_ID_W'(RS_COPY0)) && pace_hold && !ar_shown_q;
+  assign m_axi_arvalid = rd_arvalid && !ar_block;
+  assign rd_arready    = m_axi_arready && !ar_block;
+
+  ers_fifo #(
+      .W    (1),
+      .DEPTH(AWQ_DEPTH)
+  ) u_awq (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_valid(aw_fire),
+      .wr_ready(awq_ready_unused),
+      .wr_data (m_axi_awid == AXI_ID_W'(WC_DATA)),
+      .rd_valid(awq_valid),
+      .rd_ready(w_fire && m_axi_wlast),
+      .rd_data (awq_head_data),
+      .count   (awq_count_unused)
+  );
+
+  assign data_w = w_fire && awq_valid && awq_head_data;
+  assign pace_clear = (idle_q == PI_W'(PACE_IDLE - 1)) && !data_w;
+  assign pace_inc   = (ar_fire && m_axi_arid == AXI_ID_W'(RS_COPY0)) ?
+                      PC_W'({1'b0, m_axi_arlen} + 9'd1) : '0;
+  assign pace_lim_x2 = (PC_W + 4)'(prom_bytes) * (PC_W + 4)'(PACE_CW9);
+  assign pace_lim_nx = PC_W'(pace_lim_x2 >> (BEAT_LG + 1));
+  assign pace_sum = {1'b0, pace_q} + {1'b0, pace_inc} - (PC_W + 1)'(data_w);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ar_shown_q <= 1'b0;
+      pace_q     <= '0;
+      idle_q     <= '0;
+      pace_lim_q <= PC_W'((256 * PACE_CW9 / 2) >> BEAT_LG);
+    end else begin
+      ar_shown_q <= m_axi_arvalid && !m_axi_arready;
+      // Held at zero from below: the data W beats of an encode job outnumber its R beats.
+      if (pace_clear) pace_q <= pace_inc;
+      else if (!pace_sum[PC_W]) pace_q <= pace_sum[PC_W-1:0];
+      if (data_w) idle_q <= '0;
+      else if (idle_q != PI_W'(PACE_IDLE)) idle_q <= idle_q + PI_W'(1);
+      if (prom_valid) pace_lim_q <= pace_lim_nx;
+    end
+  end
 
   // ---------------------------------------------------------------- write engine
   ers_dm_wr #(
