@@ -259,6 +259,13 @@ By construction (cycles; a figure counts from the cycle of the named handshake):
 * Rates: one AR, one R, one AW and one W beat per cycle; GF(2^8) output 16 bytes per cycle at
   P = 16 (GF(2^10): ``DW/8`` bytes per cycle out of ``P*10/8`` per beat).
 
+Measured at the top level (bench ``top_enterprise_perf``, test ``DecPerfTest``, RS(255,239),
+no backpressure): 50 cycles from an isolated codeword's last data R handshake to the W
+handshake of its first byte, 68 for the worst codeword of a 64-codeword job (codewords 40 to
+44, behind the status channel's 16-beat burst; 55 behind its first, shorter burst; 52 to 53
+elsewhere), 15.69 input bytes per cycle with AXI read busy 98.1%. Before the read pacing and
+the shorter output path the same bench gave 53 and 74 cycles.
+
 No testbench of the data mover alone is part of the project: the unit is tested at the top
 level, where the throughput and latency targets are measured.
 
