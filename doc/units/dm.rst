@@ -206,8 +206,11 @@ buffer), which lengthens the latency of every later codeword of a long job and b
 throughput. ``ers_dm`` therefore holds back copy-0 reads (ARID = copy 0) while a count of
 copy-0 read beats not yet written out on the data channel reaches four codewords of the
 profile last promised by the packer (``4 x cw_bytes / (DW/8)`` beats, 63 for RS(255,239) at
-the enterprise set; no limit before the first promise). The count rises by ``ARLEN+1`` at each
-copy-0 AR handshake and falls by one at each data-channel W beat; W beats are matched to their
+the enterprise set; four codewords of 256 bytes before the first promise). Four codewords hold
+the read rate a little below the write port's, so that the W channel is not saturated and no
+queue forms ahead of it (at four and a half, measured, the input rate rose to 15.7 bytes per
+cycle and the latency of a long job's codewords by 2 to 4 cycles). The count rises by
+``ARLEN+1`` at each copy-0 AR handshake and falls by one at each data-channel W beat; W beats are matched to their
 channel by a FIFO of the AW IDs in handshake order (W follows AW order), ``AXI_MAX_WR + 2``
 entries. It is held at zero from below (an encode job writes more beats than it reads, so
 encode jobs are never held). The hold acts at the AR port: an AR of copy 0 is not offered
@@ -261,10 +264,12 @@ By construction (cycles; a figure counts from the cycle of the named handshake):
 
 Measured at the top level (bench ``top_enterprise_perf``, test ``DecPerfTest``, RS(255,239),
 no backpressure): 50 cycles from an isolated codeword's last data R handshake to the W
-handshake of its first byte, 68 for the worst codeword of a 64-codeword job (codewords 40 to
-44, behind the status channel's 16-beat burst; 55 behind its first, shorter burst; 52 to 53
-elsewhere), 15.69 input bytes per cycle with AXI read busy 98.1%. Before the read pacing and
-the shorter output path the same bench gave 53 and 74 cycles.
+handshake of its first byte, 64 for the worst codeword of a 64-codeword job (codewords 40 to
+43, behind the status channel's 16-beat burst; 50 to 52 elsewhere), 14.39 input bytes per cycle
+with AXI read busy 90.0%; encode 15.92 bytes per cycle. Before the read pacing and the shorter
+output path the same bench gave 53 and 74 cycles. In a scratch run with the status channel
+issuing bursts from one beat (not part of the design), the worst codeword of the 64 took 52
+cycles at 14.51 input bytes per cycle.
 
 No testbench of the data mover alone is part of the project: the unit is tested at the top
 level, where the throughput and latency targets are measured.
@@ -301,7 +306,8 @@ Known limitations
   have drained. The pacing is not adaptive: four codewords of the last promised profile.
 * The status channel issues full 16-beat bursts (32 records at 128 bits). Each one holds the
   data channel's W beats back by 16 cycles, which adds up to 16 cycles to the latency of the
-  codewords already in the engine at that moment, pacing or not.
+  codewords already in the engine at that moment, pacing or not (64 against 52 cycles for the
+  worst codeword of a 64-codeword job, above).
 * The packer's stage 2 and the write channel's rotation form one register-to-register path
   (bit shift, byte shift, byte rotation); it has not been timed (no synthesis target yet).
 * A data command whose stream ends short (the failed job's codewords were discarded before its

@@ -223,13 +223,13 @@ module ers_dm #(
   // ---------------------------------------------------------------- read pacing
   // The write port is the engine's narrowest point (a codeword's data and its status record
   // take more W beats than its data take R beats). Copy-0 reads are held back while the copy-0
-  // beats read and not yet written out on the data channel reach 4.5 codewords of the
+  // beats read and not yet written out on the data channel reach four codewords of the
   // profile last promised by the packer (of 256 bytes before the first promise), so that the
   // backlog stays in memory and not in the engine. The count is approximate (R and W beats of
   // one job differ by the alignments) and is cleared after PACE_IDLE cycles without a data W
   // beat, so a hold never outlasts the data ahead of it. An AR on offer is never withdrawn
   // (ar_shown_q). W beats are matched to their channel through the AW order, which W follows.
-  localparam int PACE_CW9 = 9;  // twice the codewords of read data ahead of the write port
+  localparam int PACE_CW2 = 8;  // twice the codewords read ahead of the write port (4)
   localparam int PACE_IDLE = 64;  // cycles without a data W beat that clear the count
   localparam int BEAT_LG = $clog2(AXI_DW / 8);
   localparam int PC_W = CWB_W + 3;  // pace count and limit, in bus beats
@@ -249,7 +249,7 @@ module ers_dm #(
   logic [                 PC_W:0] pace_sum;
   logic [               PI_W-1:0] idle_q;  // cycles since the last data W beat, saturating
   logic                           pace_clear;
-  logic [               PC_W+3:0] pace_lim_x2;  // twice the limit in bytes: 9 x cw_bytes
+  logic [               PC_W+3:0] pace_lim_x2;  // twice the limit in bytes
   logic [               PC_W-1:0] pace_lim_nx;
   logic                           awq_head_data;
   logic                           awq_valid;
@@ -283,7 +283,7 @@ module ers_dm #(
   assign pace_clear = (idle_q == PI_W'(PACE_IDLE - 1)) && !data_w;
   assign pace_inc   = (ar_fire && m_axi_arid == AXI_ID_W'(RS_COPY0)) ?
                       PC_W'({1'b0, m_axi_arlen} + 9'd1) : '0;
-  assign pace_lim_x2 = (PC_W + 4)'(prom_bytes) * (PC_W + 4)'(PACE_CW9);
+  assign pace_lim_x2 = (PC_W + 4)'(prom_bytes) * (PC_W + 4)'(PACE_CW2);
   assign pace_lim_nx = PC_W'(pace_lim_x2 >> (BEAT_LG + 1));
   assign pace_sum = {1'b0, pace_q} + {1'b0, pace_inc} - (PC_W + 1)'(data_w);
 
@@ -292,7 +292,7 @@ module ers_dm #(
       ar_shown_q <= 1'b0;
       pace_q     <= '0;
       idle_q     <= '0;
-      pace_lim_q <= PC_W'((256 * PACE_CW9 / 2) >> BEAT_LG);
+      pace_lim_q <= PC_W'((256 * PACE_CW2 / 2) >> BEAT_LG);
     end else begin
       ar_shown_q <= m_axi_arvalid && !m_axi_arready;
       // Held at zero from below: the data W beats of an encode job outnumber its R beats.
