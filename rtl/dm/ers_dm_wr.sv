@@ -139,12 +139,14 @@ module ers_dm_wr #(
       .rd_data    (buf_data[WC_DATA])
   );
 
-  // Status records: full bursts from the buffer (records arrive far slower than W drains).
+  // Status records: a burst as soon as one beat of records is gathered. Records arrive far
+  // slower than W drains; a burst that waited for 16 beats would hold the data channel's W
+  // beats back for 16 cycles and add that much to the latency of the codewords behind it.
   ers_dm_wr_chan #(
       .DW       (DW),
       .BUF_DEPTH(AXI_MAX_BURST),
       .MAX_BURST(AXI_MAX_BURST),
-      .MIN_BURST(AXI_MAX_BURST),
+      .MIN_BURST(1),
       .KILL     (KILL_MASK[WC_STATUS]),
       .PROMISE  (1'b0)
   ) u_status (
