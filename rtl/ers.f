@@ -28,6 +28,8 @@ common/ers_wrr_arb.sv
 common/ers_sync2.sv
 common/ers_rst_sync.sv
 common/ers_cdc_handshake.sv
+common/ers_ram_rf_macro.sv
+common/ers_ram_sp_macro.sv
 common/ers_ram_1r1w.sv
 common/ers_ram_1p.sv
 common/ers_clk_gate.sv

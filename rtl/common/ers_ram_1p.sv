@@ -1,8 +1,10 @@
 // ers_ram_1p: technology wrapper of a synchronous single-port RAM.
 // One access per cycle: a write when en and we, else a read when en; read latency one cycle
-// (rd_data holds the word read in the previous cycle). No reset, no initial contents.
-// Arrays over 4,096 bits map to the platform's single-port macros in the layout flow; this
-// behavioural model is the simulation and elaboration view.
+// (rd_data holds the word read by the last read). No reset, no initial contents.
+// Up to MAX_FLOP_BITS bits the array is built of flip-flops. A larger array is banked in
+// ceil(DEPTH/256) banks and cut in ceil(W/32) tiles of single-port macros (ers_ram_sp_macro,
+// 256x32, no write mask: every write writes whole words); a registered bank select picks the
+// read bank and a hold register keeps the word read.
 module ers_ram_1p #(
     parameter int W = 32,
     parameter int DEPTH = 64,
@@ -15,17 +17,94 @@ module ers_ram_1p #(
     input  logic [ W-1:0] wr_data,
     output logic [ W-1:0] rd_data
 );
+  localparam int MAX_FLOP_BITS = 4096;  // the layout flow's limit on a flip-flop array
+  localparam int MD = 256;  // macro words
+  localparam int MW = 32;  // macro bits per word
+  localparam int MAW = $clog2(MD);
+  localparam int N_BANKS = (DEPTH + MD - 1) / MD;
+  localparam int N_TILES = (W + MW - 1) / MW;
+  localparam int BAW = (N_BANKS > 1) ? $clog2(N_BANKS) : 1;
+
   if (DEPTH < 2) begin : g_bad_param0
     $fatal(1, "ers_ram_1p: DEPTH must be at least 2");
   end
 
-  logic [W-1:0] mem[DEPTH];
+  if (W * DEPTH <= MAX_FLOP_BITS) begin : g_flops
+    logic [W-1:0] mem[DEPTH];
 
-  always_ff @(posedge clk) begin
-    if (en && we) mem[addr] <= wr_data;
-  end
+    always_ff @(posedge clk) begin
+      if (en && we) mem[addr] <= wr_data;
+    end
 
-  always_ff @(posedge clk) begin
-    if (en && !we) rd_data <= mem[addr];
+    always_ff @(posedge clk) begin
+      if (en && !we) rd_data <= mem[addr];
+    end
+  end else begin : g_macros
+    typedef logic [N_TILES*MW-1:0] row_t;  // one bank's word, padded to whole tiles
+
+    logic [MAW-1:0] row;
+    logic [BAW-1:0] bank;
+    row_t wr_word;
+    row_t bank_q[N_BANKS];  // each bank's macro outputs
+    logic [BAW-1:0] rd_bank_q;  // bank of the read issued last cycle
+    // A read was issued last cycle, so the macros drive its word. Not reset (the wrapper has no
+    // reset): before the first read rd_data is undefined either way.
+    logic rd_vld_q;
+    logic [W-1:0] hold_q;  // word of the last read, for the cycles without a read
+    logic [W-1:0] rd_word;
+
+    assign row     = MAW'(addr);
+    assign wr_word = row_t'(wr_data);
+
+    if (N_BANKS > 1) begin : g_bank_sel
+      assign bank = BAW'(addr >> MAW);
+    end else begin : g_one_bank
+      logic unused_hi;
+      assign unused_hi = ^addr;
+      assign bank      = '0;
+    end
+
+    for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
+      for (genvar t = 0; t < N_TILES; t++) begin : g_tile
+        ers_ram_sp_macro #(
+            .MD(MD),
+            .MW(MW)
+        ) u_sp (
+            .clk    (clk),
+            .ce     (en && (bank == BAW'(b))),
+            .we     (we),
+            .addr   (row),
+            .wr_data(wr_word[t*MW+:MW]),
+            .rd_data(bank_q[b][t*MW+:MW])
+        );
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      rd_vld_q <= en && !we;
+      if (en && !we) rd_bank_q <= bank;
+    end
+
+    always_comb begin
+      rd_word = W'(bank_q[0]);
+      for (int b = 1; b < N_BANKS; b++) begin
+        if (rd_bank_q == BAW'(b)) rd_word = W'(bank_q[b]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_vld_q) hold_q <= rd_word;
+    end
+
+    assign rd_data = rd_vld_q ? rd_word : hold_q;
+
+    if (N_TILES * MW > W) begin : g_pad
+      logic               unused_pad;
+      logic [N_BANKS-1:0] unused_rd_pad;
+      assign unused_pad = ^{wr_word[N_TILES*MW-1:W]};
+      for (genvar b = 0; b < N_BANKS; b++) begin : g_rd_pad
+        assign unused_rd_pad[b] = ^{bank_q[b][N_TILES*MW-1:W]};
+      end
+    end
   end
 endmodule
