@@ -80,6 +80,15 @@ module ers_cbuf_chk
     input logic        [      ERAM_AW-1:0] err_rd_addr,
     input logic        [      ERAM_AW-1:0] err_wr_addr
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   ers_chk_vr #(
       .W   ($bits(in_beat) + $bits(cw_ctx_t) + 1),
       .NAME("ers_cbuf.in")
@@ -141,19 +150,19 @@ module ers_cbuf_chk
   assign areas_held = err_done + DONE_W'(rel_active);
 
   a_in_ready_rule :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       in_ready == ((slots_held < OCC_W'(N_SLOTS)) ||
                    ((slots_held == OCC_W'(N_SLOTS)) && rel_active && (rel_row > fill_row))))
   else $error("ers_cbuf: in.ready differs from the slot occupancy rule");
 
   a_e_ready_rule :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       e_ready == ((areas_held < DONE_W'(E_SLOTS)) ||
                   ((areas_held == DONE_W'(E_SLOTS)) && rel_active && (rel_row > err_row))))
   else $error("ers_cbuf: errata.ready differs from the area occupancy rule");
 
   a_fill_behind_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       cw_wr_en && rel_active && (fill_slot == rel_slot) |-> fill_row < rel_row)
   else
     $error("ers_cbuf: fill write of row %0d not behind the release (row %0d)", fill_row, rel_row);
@@ -176,33 +185,33 @@ module ers_cbuf_chk
   end
 
   a_fill_free_slot :
-  assert property (@(posedge clk) disable iff (rst) cw_wr_en |-> !slot_held[fill_slot])
+  assert property (@(posedge clk) disable iff (chk_off) cw_wr_en |-> !slot_held[fill_slot])
   else $error("ers_cbuf: fill write into slot %0d before its codeword's release", fill_slot);
 
   a_errata_free_area :
-  assert property (@(posedge clk) disable iff (rst) err_wr_en |-> !area_held[err_area])
+  assert property (@(posedge clk) disable iff (chk_off) err_wr_en |-> !area_held[err_area])
   else $error("ers_cbuf: errata write into area %0d before its codeword's release", err_area);
 
   a_fill_in_slot :
-  assert property (@(posedge clk) disable iff (rst) cw_wr_en |-> fill_row < BEAT_W'(ROWS))
+  assert property (@(posedge clk) disable iff (chk_off) cw_wr_en |-> fill_row < BEAT_W'(ROWS))
   else $error("ers_cbuf: codeword longer than a slot");
 
   a_fill_sof_row0 :
-  assert property (@(posedge clk) disable iff (rst) cw_wr_en |-> (in_sof == (fill_row == '0)))
+  assert property (@(posedge clk) disable iff (chk_off) cw_wr_en |-> (in_sof == (fill_row == '0)))
   else $error("ers_cbuf: sof does not mark row 0 of the fill");
 
   a_errata_behind_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       err_wr_en && rel_active && (err_area == rel_area) |-> err_row < rel_row)
   else
     $error("ers_cbuf: errata write of row %0d not behind the release (row %0d)", err_row, rel_row);
 
   a_errata_row :
-  assert property (@(posedge clk) disable iff (rst) e_valid && e_ready |-> e_row == err_row)
+  assert property (@(posedge clk) disable iff (chk_off) e_valid && e_ready |-> e_row == err_row)
   else $error("ers_cbuf: errata row %0d, expected %0d", e_row, err_row);
 
   a_release_start :
-  assert property (@(posedge clk) disable iff (rst) rel_start |-> filled && e_avail && !rel_active)
+  assert property (@(posedge clk) disable iff (chk_off) rel_start |-> filled && e_avail && !rel_active)
   else $error("ers_cbuf: release started without its data or errata");
 
   // The discard and last-codeword flags are not compared: they may rise within a codeword.
@@ -210,24 +219,24 @@ module ers_cbuf_chk
   assign unused_rel_flags = rel_ctx.discard ^ rel_ctx.last_cw;
 
   a_release_decision :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       dec_take |-> (d_ctx.cw_idx == rel_ctx.cw_idx) && (d_ctx.slot == rel_ctx.slot) &&
                    (d_ctx.prof == rel_ctx.prof))
   else $error("ers_cbuf: decision taken for another codeword than the one released");
 
   // A read of the word written in the same cycle would return the old word: never wanted.
   a_cw_ram_collision :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       cw_rd_en && cw_wr_en |-> cw_rd_addr != cw_wr_addr)
   else $error("ers_cbuf: codeword RAM read and write of one row in one cycle");
 
   a_err_ram_collision :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       err_rd_en && err_wr_en |-> err_rd_addr != err_wr_addr)
   else $error("ers_cbuf: errata RAM read and write of one row in one cycle");
 
   a_out_fifo_room :
-  assert property (@(posedge clk) disable iff (rst) cor_valid |-> out_fifo_wr_ready)
+  assert property (@(posedge clk) disable iff (chk_off) cor_valid |-> out_fifo_wr_ready)
   else $error("ers_cbuf: output row written without FIFO room");
 
   // Output framing: inside a codeword until its eof.
@@ -239,11 +248,11 @@ module ers_cbuf_chk
   end
 
   a_out_framing :
-  assert property (@(posedge clk) disable iff (rst) o_valid |-> (o_sof == !in_cw))
+  assert property (@(posedge clk) disable iff (chk_off) o_valid |-> (o_sof == !in_cw))
   else $error("ers_cbuf: output beat breaks the sof/eof framing");
 
   a_out_discard :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       o_valid && o_ctx.discard |-> o_sof && o_eof && (o_data[2*P-1:P] == '0))
   else $error("ers_cbuf: discarded codeword not released as one empty beat");
 endmodule

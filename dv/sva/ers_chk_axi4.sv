@@ -58,6 +58,15 @@ module ers_chk_axi4 #(
     input logic            rvalid,
     input logic            rready
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   localparam int NB = DW / 8;
   localparam logic [2:0] FULL_SIZE = 3'($clog2(NB));
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -85,77 +94,79 @@ module ers_chk_axi4 #(
 
   // ---------------------------------------------------------------- known values
   a_known_ctrl :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+  assert property (@(posedge clk) disable iff (chk_off) !$isunknown(
       {awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready}
   ))
   else $error("axi4: valid or ready is X");
 
   a_known_aw :
-  assert property (@(posedge clk) disable iff (rst) awvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (chk_off) awvalid |-> !$isunknown(
       {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot}
   ))
   else $error("axi4: AW payload X while valid");
 
   a_known_w :
-  assert property (@(posedge clk) disable iff (rst) wvalid |-> !$isunknown({wdata, wstrb, wlast}))
+  assert property (@(posedge clk) disable iff (chk_off) wvalid |-> !$isunknown(
+      {wdata, wstrb, wlast}
+  ))
   else $error("axi4: W payload X while valid");
 
   a_known_ar :
-  assert property (@(posedge clk) disable iff (rst) arvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (chk_off) arvalid |-> !$isunknown(
       {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot}
   ))
   else $error("axi4: AR payload X while valid");
 
   // ---------------------------------------------------------------- handshake stability
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (chk_off) awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot}
   ))
   else $error("axi4: AW dropped or changed before AWREADY");
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (chk_off) wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ))
   else $error("axi4: W dropped or changed before WREADY");
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (chk_off) arvalid && !arready |=> arvalid && $stable(
       {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot}
   ))
   else $error("axi4: AR dropped or changed before ARREADY");
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (rst) rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (chk_off) rvalid && !rready |=> rvalid && $stable(
       {rid, rdata, rresp, rlast}
   ))
   else $error("axi4: R dropped or changed before RREADY (memory model)");
 
   a_b_stable :
-  assert property (@(posedge clk) disable iff (rst) bvalid && !bready |=> bvalid && $stable(
+  assert property (@(posedge clk) disable iff (chk_off) bvalid && !bready |=> bvalid && $stable(
       {bid, bresp}
   ))
   else $error("axi4: B dropped or changed before BREADY (memory model)");
 
   // ---------------------------------------------------------------- burst rules
   a_aw_burst :
-  assert property (@(posedge clk) disable iff (rst) awvalid |->
+  assert property (@(posedge clk) disable iff (chk_off) awvalid |->
       awburst == BURST_INCR && awsize == FULL_SIZE && awlen <= 8'(MAX_LEN) && !awlock)
   else $error("axi4: AW burst not INCR, full width, <= 16 beats and unlocked");
 
   a_ar_burst :
-  assert property (@(posedge clk) disable iff (rst) arvalid |->
+  assert property (@(posedge clk) disable iff (chk_off) arvalid |->
       arburst == BURST_INCR && arsize == FULL_SIZE && arlen <= 8'(MAX_LEN) && !arlock)
   else $error("axi4: AR burst not INCR, full width, <= 16 beats and unlocked");
 
   a_aw_4k :
-  assert property (@(posedge clk) disable iff (rst) awvalid |-> burst_end(
+  assert property (@(posedge clk) disable iff (chk_off) awvalid |-> burst_end(
       awaddr[11:0], awlen
   ) <= 14'd4096)
   else $error("axi4: AW burst crosses 4 KB");
 
   a_ar_4k :
-  assert property (@(posedge clk) disable iff (rst) arvalid |-> burst_end(
+  assert property (@(posedge clk) disable iff (chk_off) arvalid |-> burst_end(
       araddr[11:0], arlen
   ) <= 14'd4096)
   else $error("axi4: AR burst crosses 4 KB");
@@ -182,29 +193,29 @@ module ers_chk_axi4 #(
   end
 
   a_aw_attr_value :
-  assert property (@(posedge clk) disable iff (rst) awvalid |-> awcache == CACHE && awprot == PROT)
+  assert property (@(posedge clk) disable iff (chk_off) awvalid |-> awcache == CACHE && awprot == PROT)
   else $error("axi4: AWCACHE/AWPROT %b/%b, expected %b/%b", awcache, awprot, CACHE, PROT);
 
   a_ar_attr_value :
-  assert property (@(posedge clk) disable iff (rst) arvalid |-> arcache == CACHE && arprot == PROT)
+  assert property (@(posedge clk) disable iff (chk_off) arvalid |-> arcache == CACHE && arprot == PROT)
   else $error("axi4: ARCACHE/ARPROT %b/%b, expected %b/%b", arcache, arprot, CACHE, PROT);
 
   a_aw_attr_const :
-  assert property (@(posedge clk) disable iff (rst) awvalid && aw_attr_seen |->
+  assert property (@(posedge clk) disable iff (chk_off) awvalid && aw_attr_seen |->
       {awcache, awprot} == aw_attr)
   else $error("axi4: AWCACHE/AWPROT differ between bursts");
 
   a_ar_attr_const :
-  assert property (@(posedge clk) disable iff (rst) arvalid && ar_attr_seen |->
+  assert property (@(posedge clk) disable iff (chk_off) arvalid && ar_attr_seen |->
       {arcache, arprot} == ar_attr)
   else $error("axi4: ARCACHE/ARPROT differ between bursts");
 
   a_awid_range :
-  assert property (@(posedge clk) disable iff (rst) awvalid |-> 32'(awid) < N_WR_IDS)
+  assert property (@(posedge clk) disable iff (chk_off) awvalid |-> 32'(awid) < N_WR_IDS)
   else $error("axi4: AWID %0d is not a write channel", awid);
 
   a_arid_range :
-  assert property (@(posedge clk) disable iff (rst) arvalid |-> 32'(arid) < N_RD_IDS)
+  assert property (@(posedge clk) disable iff (chk_off) arvalid |-> 32'(arid) < N_RD_IDS)
   else $error("axi4: ARID %0d is not a read stream", arid);
 
   // ---------------------------------------------------------------- outstanding bursts
@@ -222,11 +233,11 @@ module ers_chk_axi4 #(
   end
 
   a_rd_limit :
-  assert property (@(posedge clk) disable iff (rst) rd_out <= CW'(MAX_RD))
+  assert property (@(posedge clk) disable iff (chk_off) rd_out <= CW'(MAX_RD))
   else $error("axi4: %0d read bursts outstanding, limit %0d", rd_out, MAX_RD);
 
   a_wr_limit :
-  assert property (@(posedge clk) disable iff (rst) wr_out <= CW'(MAX_WR))
+  assert property (@(posedge clk) disable iff (chk_off) wr_out <= CW'(MAX_WR))
   else $error("axi4: %0d write bursts outstanding, limit %0d", wr_out, MAX_WR);
 
   // ---------------------------------------------------------------- beat accounting

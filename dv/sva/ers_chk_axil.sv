@@ -32,6 +32,15 @@ module ers_chk_axil (
     input logic        rvalid,
     input logic        rready
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   localparam int CW = 32;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -71,62 +80,64 @@ module ers_chk_axil (
   end
 
   a_known_ctrl :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+  assert property (@(posedge clk) disable iff (chk_off) !$isunknown(
       {awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready}
   ))
   else $error("axil: valid or ready is X");
 
   a_known_bresp :
-  assert property (@(posedge clk) disable iff (rst) bvalid |-> !$isunknown(bresp))
+  assert property (@(posedge clk) disable iff (chk_off) bvalid |-> !$isunknown(bresp))
   else $error("axil: B payload X while valid");
 
   a_known_rdata :
-  assert property (@(posedge clk) disable iff (rst) rvalid |-> !$isunknown({rdata, rresp}))
+  assert property (@(posedge clk) disable iff (chk_off) rvalid |-> !$isunknown({rdata, rresp}))
   else $error("axil: R payload X while valid");
 
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (chk_off) awvalid && !awready |=> awvalid && $stable(
       {awaddr, awprot}
   ))
   else $error("axil: AW dropped or changed before AWREADY");
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (chk_off) wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb}
   ))
   else $error("axil: W dropped or changed before WREADY");
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (chk_off) arvalid && !arready |=> arvalid && $stable(
       {araddr, arprot}
   ))
   else $error("axil: AR dropped or changed before ARREADY");
 
   a_b_stable :
-  assert property (@(posedge clk) disable iff (rst) bvalid && !bready |=> bvalid && $stable(bresp))
+  assert property (@(posedge clk) disable iff (chk_off) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ))
   else $error("axil: B dropped or changed before BREADY");
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (rst) rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (chk_off) rvalid && !rready |=> rvalid && $stable(
       {rdata, rresp}
   ))
   else $error("axil: R dropped or changed before RREADY");
 
   a_b_has_request :
-  assert property (@(posedge clk) disable iff (rst) bvalid |-> n_aw > n_b && n_w > n_b)
+  assert property (@(posedge clk) disable iff (chk_off) bvalid |-> n_aw > n_b && n_w > n_b)
   else $error("axil: B without an accepted write address and data");
 
   a_r_has_request :
-  assert property (@(posedge clk) disable iff (rst) rvalid |-> n_ar > n_r)
+  assert property (@(posedge clk) disable iff (chk_off) rvalid |-> n_ar > n_r)
   else $error("axil: R without an accepted read address");
 
   a_bresp_code :
-  assert property (@(posedge clk) disable iff (rst) bvalid |->
+  assert property (@(posedge clk) disable iff (chk_off) bvalid |->
       bresp == RESP_OKAY || bresp == RESP_SLVERR)
   else $error("axil: write response neither OKAY nor SLVERR");
 
   a_rresp_code :
-  assert property (@(posedge clk) disable iff (rst) rvalid |->
+  assert property (@(posedge clk) disable iff (chk_off) rvalid |->
       rresp == RESP_OKAY || rresp == RESP_SLVERR)
   else $error("axil: read response neither OKAY nor SLVERR");
 endmodule

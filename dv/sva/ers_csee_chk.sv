@@ -43,6 +43,15 @@ module ers_csee_chk
     input logic                                load,
     input logic                                start
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   localparam int IN_W = (4 * T_MAX + 1) * SYM_W + 2 * CNT_W + 2 + $bits(cw_ctx_t);
   localparam int E_W = BEAT_W + P * SYM_W + 1 + $bits(cw_ctx_t);
   localparam int D_W = 1 + $bits(unc_reason_e) + 2 * CNT_W + $bits(cw_ctx_t);
@@ -79,19 +88,19 @@ module ers_csee_chk
   );
 
   a_err_fifo_room :
-  assert property (@(posedge clk) disable iff (rst) s2_valid |-> err_wr_ready)
+  assert property (@(posedge clk) disable iff (chk_off) s2_valid |-> err_wr_ready)
   else $error("ers_csee: errata row issued without FIFO room");
 
   a_dec_fifo_room :
-  assert property (@(posedge clk) disable iff (rst) dec_wr |-> dec_wr_ready)
+  assert property (@(posedge clk) disable iff (chk_off) dec_wr |-> dec_wr_ready)
   else $error("ers_csee: decision written without FIFO room");
 
   a_in_ready_shadow :
-  assert property (@(posedge clk) disable iff (rst) in_ready == !sh_valid)
+  assert property (@(posedge clk) disable iff (chk_off) in_ready == !sh_valid)
   else $error("ers_csee: in.ready is not the free shadow set");
 
   a_load_start_excl :
-  assert property (@(posedge clk) disable iff (rst) !(load && start))
+  assert property (@(posedge clk) disable iff (chk_off) !(load && start))
   else $error("ers_csee: result taken while the shadow set moves into the scan set");
 
   // Row order and decisions after rows, with reference counters.
@@ -112,18 +121,18 @@ module ers_csee_chk
   end
 
   a_row_order :
-  assert property (@(posedge clk) disable iff (rst) e_valid |-> e_row == exp_row)
+  assert property (@(posedge clk) disable iff (chk_off) e_valid |-> e_row == exp_row)
   else $error("ers_csee: errata row %0d, expected %0d", e_row, exp_row);
 
   a_dec_after_rows :
-  assert property (@(posedge clk) disable iff (rst) d_valid |-> (n_dec < n_last))
+  assert property (@(posedge clk) disable iff (chk_off) d_valid |-> (n_dec < n_last))
   else $error("ers_csee: decision offered before its last errata row was taken");
 
   a_dec_reason :
-  assert property (@(posedge clk) disable iff (rst) d_valid |-> (d_ok == (d_reason == UNC_NONE)))
+  assert property (@(posedge clk) disable iff (chk_off) d_valid |-> (d_ok == (d_reason == UNC_NONE)))
   else $error("ers_csee: decision ok and reason disagree");
 
   a_dec_no_err_count :
-  assert property (@(posedge clk) disable iff (rst) d_valid && !d_ok |-> d_n_err == '0)
+  assert property (@(posedge clk) disable iff (chk_off) d_valid && !d_ok |-> d_n_err == '0)
   else $error("ers_csee: errors counted for an uncorrectable codeword");
 endmodule

@@ -106,6 +106,15 @@ module ers_dm_chk #(
     input logic [    AXI_DW+5:0] rd_payload3,
     input logic [    AXI_DW+5:0] rd_payload4
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   localparam int RC_W = $clog2(AXI_MAX_RD + 2);
   localparam int WC_W = $clog2(AXI_MAX_WR + 2);
 
@@ -124,50 +133,50 @@ module ers_dm_chk #(
   end
 
   a_rd_outstanding :
-  assert property (@(posedge clk) disable iff (rst) rd_out <= RC_W'(AXI_MAX_RD))
+  assert property (@(posedge clk) disable iff (chk_off) rd_out <= RC_W'(AXI_MAX_RD))
   else $error("ers_dm: more than AXI_MAX_RD reads outstanding");
 
   a_rd_slot_per_read :
-  assert property (@(posedge clk) disable iff (rst) rd_out <= slots_used)
+  assert property (@(posedge clk) disable iff (chk_off) rd_out <= slots_used)
   else $error("ers_dm: an outstanding read holds no reorder-buffer slot");
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (rst) alloc_valid && !alloc_dummy |-> $onehot(
+  assert property (@(posedge clk) disable iff (chk_off) alloc_valid && !alloc_dummy |-> $onehot(
       alloc_mask
   ) && ((alloc_mask & ~free_q) == '0))
   else $error("ers_dm: burst slot allocated while not free");
 
   a_release_used :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(
       release_mask
   ) && ((release_mask & free_q) == '0))
   else $error("ers_dm: burst slot released while free");
 
   a_list_cap :
-  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> !list_full[alloc_stream])
+  assert property (@(posedge clk) disable iff (chk_off) alloc_valid |-> !list_full[alloc_stream])
   else $error("ers_dm: list entry pushed beyond the stream's cap");
 
   a_r_has_slot :
-  assert property (@(posedge clk) disable iff (rst) (r_hit & ~(fill_open & ~fill_dummy)) == '0)
+  assert property (@(posedge clk) disable iff (chk_off) (r_hit & ~(fill_open & ~fill_dummy)) == '0)
   else $error("ers_dm: R beat without an unfilled burst entry of its stream");
 
   a_rlast_entry :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       rvalid && rready && (r_hit != '0) |-> (rlast == ((r_hit & fill_end) != '0)))
   else $error("ers_dm: RLAST does not fall on the burst's last beat");
 
   a_r_id :
-  assert property (@(posedge clk) disable iff (rst) rvalid && rready |-> (r_hit != '0))
+  assert property (@(posedge clk) disable iff (chk_off) rvalid && rready |-> (r_hit != '0))
   else $error("ers_dm: R beat with an RID that is no read stream");
 
   a_dummy_fill :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(
       dsel
   ) && ((dsel & ~(fill_open & fill_dummy)) == '0) && ((dsel & r_hit) == '0))
   else $error("ers_dm: dummy fill without a dummy entry, or with an R beat");
 
   a_rready :
-  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> rready)
+  assert property (@(posedge clk) disable iff (chk_off) !$past(rst) |-> rready)
   else $error("ers_dm: RREADY low after reset");
 
   // ---------------------------------------------------------------- write engine
@@ -191,44 +200,44 @@ module ers_dm_chk #(
   end
 
   a_wr_outstanding :
-  assert property (@(posedge clk) disable iff (rst) wr_out <= WC_W'(AXI_MAX_WR))
+  assert property (@(posedge clk) disable iff (chk_off) wr_out <= WC_W'(AXI_MAX_WR))
   else $error("ers_dm: more than AXI_MAX_WR writes outstanding");
 
   // The engine counts a burst from its entry into the two-entry AW skid buffer.
   a_wr_counter :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       wr_out <= WC_W'(outst_q) && WC_W'(outst_q) <= wr_out + WC_W'(2))
   else $error("ers_dm: write outstanding counter differs from the AW and B handshakes");
 
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (rst) w_start |-> (w_open != '0))
+  assert property (@(posedge clk) disable iff (chk_off) w_start |-> (w_open != '0))
   else $error("ers_dm: W burst started before its AW handshake");
 
   a_buf_level :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       buf_count_data <= 6'd32 && buf_count_status <= 5'd16 && buf_count_cpl <= 3'd4)
   else $error("ers_dm: write burst buffer over its depth");
 
   a_buf_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       (!buf_rd[0] || buf_count_data != '0 || buf_wr[0])
       && (!buf_rd[1] || buf_count_status != '0 || buf_wr[1])
       && (!buf_rd[2] || buf_count_cpl != '0 || buf_wr[2]))
   else $error("ers_dm: write burst buffer read while empty");
 
   a_promise_cover :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       dw_take |-> (15'(pend) + 15'(prom_valid ? prom_bytes : 11'd0) >= 15'(dw_nbytes)))
   else $error("ers_dm: data channel took bytes that the packer had not promised");
 
   a_promise_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       prom_valid |-> (15'(pend) + 15'(prom_bytes) < 15'(1 << 14)))
   else $error("ers_dm: promised byte count overflows");
 
   // Issue lag: at most the buffer depth behind (written, not issued), and bounded ahead.
   a_lag_range :
-  assert property (@(posedge clk) disable iff (rst) $signed(
+  assert property (@(posedge clk) disable iff (chk_off) $signed(
       lag_data
   ) >= -32 && $signed(
       lag_data
@@ -244,7 +253,7 @@ module ers_dm_chk #(
   else $error("ers_dm: write channel issue lag out of range");
 
   a_data_stream_full :
-  assert property (@(posedge clk) disable iff (rst) dw_valid |-> (dw_nbytes <= ($clog2(
+  assert property (@(posedge clk) disable iff (chk_off) dw_valid |-> (dw_nbytes <= ($clog2(
       BW
   ) + 1)'(BW)) && (dw_last || dw_nbytes == ($clog2(
       BW
@@ -252,7 +261,7 @@ module ers_dm_chk #(
   else $error("ers_dm: data byte stream beat not full before its last");
 
   a_status_stream_full :
-  assert property (@(posedge clk) disable iff (rst) sw_valid |-> (sw_nbytes <= ($clog2(
+  assert property (@(posedge clk) disable iff (chk_off) sw_valid |-> (sw_nbytes <= ($clog2(
       BW
   ) + 1)'(BW)) && (sw_last || sw_nbytes == ($clog2(
       BW
@@ -269,11 +278,11 @@ module ers_dm_chk #(
   endfunction
 
   a_enc_lanes :
-  assert property (@(posedge clk) disable iff (rst) enc_valid |-> contiguous(enc_lane_vld))
+  assert property (@(posedge clk) disable iff (chk_off) enc_valid |-> contiguous(enc_lane_vld))
   else $error("ers_dm: encoder beat with non-contiguous valid lanes");
 
   a_dec_lanes :
-  assert property (@(posedge clk) disable iff (rst) dec_valid |-> contiguous(dec_lane_vld))
+  assert property (@(posedge clk) disable iff (chk_off) dec_valid |-> contiguous(dec_lane_vld))
   else $error("ers_dm: decoder beat with non-contiguous valid lanes");
 
   // ---------------------------------------------------------------- handshakes and grants

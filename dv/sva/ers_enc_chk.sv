@@ -9,15 +9,24 @@ module ers_enc_chk (
     input logic in_fire,
     input logic par_fire
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   a_no_restart :
-  assert property (@(posedge clk) disable iff (rst) coef_start |-> !coef_busy)
+  assert property (@(posedge clk) disable iff (chk_off) coef_start |-> !coef_busy)
   else $error("ers_enc: coefficient engine restarted while busy");
 
   a_no_encode_while_loading :
-  assert property (@(posedge clk) disable iff (rst) coef_busy |-> !in_fire)
+  assert property (@(posedge clk) disable iff (chk_off) coef_busy |-> !in_fire)
   else $error("ers_enc: message beat taken while the matrix is computed");
 
   a_one_output :
-  assert property (@(posedge clk) disable iff (rst) !(in_fire && par_fire))
+  assert property (@(posedge clk) disable iff (chk_off) !(in_fire && par_fire))
   else $error("ers_enc: message and parity beat in one cycle");
 endmodule

@@ -42,6 +42,15 @@ module ers_prof_chk #(
     input logic [N_PROFILES-1:0][ers_pkg::SYM_W-1:0] forney_step,
     input logic [N_PROFILES-1:0][2*T_MAX:0][ers_pkg::SYM_W-1:0] gen
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   import ers_pkg::*;
 
   // Bits of one profile's fields and constants.
@@ -50,28 +59,28 @@ module ers_prof_chk #(
   localparam int TW = CFG_W + CNT_W + 5 + 2 * BEAT_W + 2 * CWB_W + 8 + NSYM * SYM_W;
 
   a_ack_one_cycle :
-  assert property (@(posedge clk) disable iff (rst) ack |=> !ack)
+  assert property (@(posedge clk) disable iff (chk_off) ack |=> !ack)
   else $error("ers_prof: ack longer than one cycle");
 
   a_ack_req :
-  assert property (@(posedge clk) disable iff (rst) ack |-> req)
+  assert property (@(posedge clk) disable iff (chk_off) ack |-> req)
   else $error("ers_prof: ack without a request");
 
   a_err_locked_ack :
-  assert property (@(posedge clk) disable iff (rst) err_locked |-> ack && err)
+  assert property (@(posedge clk) disable iff (chk_off) err_locked |-> ack && err)
   else $error("ers_prof: err_locked without an erroring ack");
 
   a_err_bad_ack :
-  assert property (@(posedge clk) disable iff (rst) err_bad |-> ack && !err)
+  assert property (@(posedge clk) disable iff (chk_off) err_bad |-> ack && !err)
   else $error("ers_prof: err_bad without an error-free ack");
 
   a_acq_valid_profile :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       acq_valid |-> (int'(acq_prof) < N_PROFILES) && (state[acq_prof] == PS_VALID))
   else $error("ers_prof: acquire of a profile that is not valid");
 
   a_rel_range :
-  assert property (@(posedge clk) disable iff (rst) rel_valid |-> int'(rel_prof) < N_PROFILES)
+  assert property (@(posedge clk) disable iff (chk_off) rel_valid |-> int'(rel_prof) < N_PROFILES)
   else $error("ers_prof: release of a profile index out of range");
 
   for (genvar p = 0; p < N_PROFILES; p++) begin : g_prof
@@ -81,19 +90,19 @@ module ers_prof_chk #(
     assign rel_p = rel_valid && (int'(rel_prof) == p);
 
     a_no_underflow :
-    assert property (@(posedge clk) disable iff (rst) rel_p && !acq_p |-> use_cnt[p] != '0)
+    assert property (@(posedge clk) disable iff (chk_off) rel_p && !acq_p |-> use_cnt[p] != '0)
     else $error("ers_prof: release of profile %0d with use count 0", p);
 
     a_no_overflow :
-    assert property (@(posedge clk) disable iff (rst) acq_p && !rel_p |-> use_cnt[p] != '1)
+    assert property (@(posedge clk) disable iff (chk_off) acq_p && !rel_p |-> use_cnt[p] != '1)
     else $error("ers_prof: use count of profile %0d overflows", p);
 
     a_valid_not_pending :
-    assert property (@(posedge clk) disable iff (rst) state[p] == PS_VALID |-> !pend[p])
+    assert property (@(posedge clk) disable iff (chk_off) state[p] == PS_VALID |-> !pend[p])
     else $error("ers_prof: profile %0d valid with a pending computation", p);
 
     a_locked_valid :
-    assert property (@(posedge clk) disable iff (rst) use_cnt[p] != '0 |-> state[p] == PS_VALID)
+    assert property (@(posedge clk) disable iff (chk_off) use_cnt[p] != '0 |-> state[p] == PS_VALID)
     else $error("ers_prof: profile %0d in use but not valid", p);
 
     // Fields and constants of profile p as one vector, and their value in the previous cycle.
@@ -127,7 +136,7 @@ module ers_prof_chk #(
     end
 
     a_stable_while_valid :
-    assert property (@(posedge clk) disable iff (rst) valid_p && valid_q |-> table_p == table_q)
+    assert property (@(posedge clk) disable iff (chk_off) valid_p && valid_q |-> table_p == table_q)
     else $error("ers_prof: constants of profile %0d changed while valid", p);
   end
 endmodule

@@ -70,6 +70,15 @@ module ers_qm_chk
     // engine idle
     input logic                                       eng_idle
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   localparam int SEQ_W = 16;
   localparam int OUT_W = RING_W + 1;
 
@@ -132,93 +141,93 @@ module ers_qm_chk
 
   // ---------------------------------------------------------------- completion events
   a_rd_busy :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       ev_rd_v |-> busy[ev_rd_slot] && info_vld[ev_rd_slot] && rd_pend[ev_rd_slot] != '0)
   else $error("ers_qm: rddone for a slot with no read command outstanding");
 
   a_wr_busy :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       ev_wr_v |-> busy[ev_wr_slot] && info_vld[ev_wr_slot] && wr_pend[ev_wr_slot] != '0)
   else $error("ers_qm: wrdone for a slot with no write command outstanding");
 
   a_od_busy :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       ev_od_v |-> busy[ev_od_slot] && info_vld[ev_od_slot] && !out_seen[ev_od_slot])
   else $error("ers_qm: out_done for a slot that expects none");
 
   a_rec_busy :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       ev_rec_v |-> busy[ev_rec_slot] && info_vld[ev_rec_slot] && !rec_seen[ev_rec_slot])
   else $error("ers_qm: status record for a slot that expects none");
 
   // ---------------------------------------------------------------- retire order
   for (genvar s = 0; s < N_JOBS; s++) begin : g_slot
     a_mask_busy :
-    assert property (@(posedge clk) disable iff (rst) (wait_mask[s] & ~busy) == '0)
+    assert property (@(posedge clk) disable iff (chk_off) (wait_mask[s] & ~busy) == '0)
     else $error("ers_qm: order mask of slot %0d names a free slot", s);
 
     a_failed_busy :
-    assert property (@(posedge clk) disable iff (rst) failed[s] |-> busy[s])
+    assert property (@(posedge clk) disable iff (chk_off) failed[s] |-> busy[s])
     else $error("ers_qm: slot %0d failed while free", s);
   end
 
   a_take_busy :
-  assert property (@(posedge clk) disable iff (rst) cpl_take |-> busy[cpl_slot])
+  assert property (@(posedge clk) disable iff (chk_off) cpl_take |-> busy[cpl_slot])
   else $error("ers_qm: completion taken for a free slot");
 
   a_take_oldest :
-  assert property (@(posedge clk) disable iff (rst) cpl_take |-> take_oldest)
+  assert property (@(posedge clk) disable iff (chk_off) cpl_take |-> take_oldest)
   else $error("ers_qm: completion entry out of submission order");
 
   // ---------------------------------------------------------------- credits and rings
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue
     a_cq_credit :
-    assert property (@(posedge clk) disable iff (rst || cq_reset[q])
+    assert property (@(posedge clk) disable iff (chk_off || cq_reset[q])
         cq_size[q] > RING_W'(1) |-> (OUT_W'(occupancy[q]) + outstanding[q]) < OUT_W'(cq_size[q]))
     else $error("ers_qm: queue %0d: CQ entries reserved beyond the ring", q);
 
     a_pf_room :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (chk_off)
         ({1'b0, pf_count[q]} + {1'b0, pf_inflight[q]}) <= (PF_CNT_W + 1)'(PF_DEPTH))
     else $error("ers_qm: queue %0d: prefetch buffer overfilled", q);
   end
 
   a_land_inflight :
-  assert property (@(posedge clk) disable iff (rst) land_v |-> if_valid)
+  assert property (@(posedge clk) disable iff (chk_off) land_v |-> if_valid)
   else $error("ers_qm: completion wrdone with no completion write outstanding");
 
   a_fetch_len :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       fcmd_take |-> fcmd_len[DESC_SHIFT-1:0] == '0 && fcmd_len != '0 &&
       fcmd_len <= LEN_W'(PF_DEPTH * DESC_BYTES))
   else $error("ers_qm: descriptor fetch of %0d bytes", fcmd_len);
 
   a_fetch_4k :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       fcmd_take |-> ({1'b0, fcmd_addr[11:0]} + 13'(fcmd_len)) <= 13'(AXI_4K))
   else $error("ers_qm: descriptor fetch at 0x%0h crosses 4 KB", fcmd_addr);
 
   a_fetch_wrap :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       fcmd_take |-> ({1'b0, fcmd_idx} + (RING_W + 1)'(fcmd_len >> DESC_SHIFT)) <=
       {1'b0, fcmd_size})
   else $error("ers_qm: descriptor fetch crosses the ring wrap");
 
   a_desc_cmd :
-  assert property (@(posedge clk) disable iff (rst) desc_beat |-> fq_valid)
+  assert property (@(posedge clk) disable iff (chk_off) desc_beat |-> fq_valid)
   else $error("ers_qm: descriptor data with no fetch command outstanding");
 
   a_desc_last :
-  assert property (@(posedge clk) disable iff (rst) desc_beat && desc_final |-> desc_last)
+  assert property (@(posedge clk) disable iff (chk_off) desc_beat && desc_final |-> desc_last)
   else $error("ers_qm: descriptor command longer than requested");
 
   // ---------------------------------------------------------------- lock and idle
   a_acq_valid :
-  assert property (@(posedge clk) disable iff (rst) acq_valid |-> acq_ok)
+  assert property (@(posedge clk) disable iff (chk_off) acq_valid |-> acq_ok)
   else $error("ers_qm: profile lock raised for a profile that is not valid");
 
   a_idle :
-  assert property (@(posedge clk) disable iff (rst) eng_idle |-> busy == '0)
+  assert property (@(posedge clk) disable iff (chk_off) eng_idle |-> busy == '0)
   else $error("ers_qm: idle with a busy job slot");
 
 endmodule

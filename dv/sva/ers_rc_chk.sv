@@ -47,6 +47,15 @@ module ers_rc_chk #(
     input logic run,
     input logic [ers_pkg::PROF_W-1:0] run_prof
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   import ers_pkg::*;
 
   localparam int BW = P * (SYM_W + 2) + 2;
@@ -92,12 +101,12 @@ module ers_rc_chk #(
     end
 
     a_first_after_last :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (chk_off)
         rd_valid[i] && rd_ready[i] |-> rd_first[i] == after_last_q)
     else $error("rc: read stream %0d: first does not follow a last beat", i);
 
     a_slot :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (chk_off)
         rd_valid[i] && rd_ready[i] |-> rd_slot[i] == (rd_ahead[i] ? next_slot : cur_slot))
     else $error("rc: read stream %0d: beat of another job slot", i);
   end
@@ -109,15 +118,15 @@ module ers_rc_chk #(
   end
 
   a_order_job :
-  assert property (@(posedge clk) disable iff (rst) order_valid |-> order_job == taken_q)
+  assert property (@(posedge clk) disable iff (chk_off) order_valid |-> order_job == taken_q)
   else $error("rc: order announces another job than the one taken");
 
   a_one_output :
-  assert property (@(posedge clk) disable iff (rst) !(dec_valid && enc_valid))
+  assert property (@(posedge clk) disable iff (chk_off) !(dec_valid && enc_valid))
   else $error("rc: dec_out and enc_out valid together");
 
   a_prof_valid :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       run |-> (int'(run_prof) < N_PROFILES) && prof_state[run_prof] == PS_VALID)
   else $error("rc: profile of the running job is not valid");
 
@@ -168,28 +177,28 @@ module ers_rc_chk #(
     end
 
     a_sof :
-    assert property (@(posedge clk) disable iff (rst) valid |-> sof == !in_cw_q)
+    assert property (@(posedge clk) disable iff (chk_off) valid |-> sof == !in_cw_q)
     else $error("rc: output %0d: sof does not follow eof", s);
 
     a_eof :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (chk_off)
         valid |-> eof == (cnt_q == nbeats - BEAT_W'(1)))
     else $error("rc: output %0d: codeword length differs from the profile's beats", s);
 
     a_ctx_const :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (chk_off)
         valid && in_cw_q |-> ctx.slot == ctx_q.slot && ctx.cw_idx == ctx_q.cw_idx &&
         ctx.prof == ctx_q.prof && (ctx.discard || !ctx_q.discard) &&
         (ctx.last_cw || !ctx_q.last_cw))
     else $error("rc: output %0d: context changed within a codeword", s);
 
     a_pad_first :
-    assert property (@(posedge clk) disable iff (rst) valid && !sof |-> &vld)
+    assert property (@(posedge clk) disable iff (chk_off) valid && !sof |-> &vld)
     else $error("rc: output %0d: pad lanes after the first beat", s);
 
     for (genvar l = 0; l < P; l++) begin : g_lane
       a_pad_zero :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (chk_off)
           valid && !vld[l] |-> sym[l] == '0 && !era[l])
       else $error("rc: output %0d lane %0d: pad lane not zero", s, l);
     end
