@@ -13,6 +13,14 @@ A testbench is a folder with a bench.py that defines BENCHES, a list of dicts:
               the name): such benches run one after another on one build, each with its own
               results file and log
   build_args  extra Verilator arguments of the bench (optional), after the common ones
+  public      what the Python side may reach (optional, default "all"): "all" is cocotb's
+              default (--public-flat-rw, every signal of the design); else a list of Verilator
+              configuration files (paths relative to the repository) whose public_flat_rw
+              lines name the only signals made visible, which lets Verilator optimise the rest
+              of the design and makes a large design many times faster; the environment
+              variable ERS_PUBLIC=all forces "all" (for debugging with internal signals)
+Benches run in parallel up to -j (default: the machine's cores, at most 8); the benches of one
+build run one after another.
 Tests named in dv/known_failures.txt are reported as known failures (listed in the known-issues
 list of the documentation); they count as failed in the summary but do not fail the run.
 """
@@ -28,7 +36,7 @@ import threading
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator, get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
 SIM_ARGS = [
@@ -66,6 +74,16 @@ def source_args(sources):
     return args, files
 
 
+class ChosenPublicVerilator(Verilator):
+    """cocotb's Verilator runner without --public-flat-rw: only what the bench's configuration
+    files make public is visible through VPI."""
+
+    def _build_command(self):
+        cmds = super()._build_command()
+        cmds[0] = [arg for arg in cmds[0] if arg != "--public-flat-rw"]
+        return cmds
+
+
 def bench_files(bench, build_root):
     """Build folder, results file and log of a bench."""
     name = bench["name"]
@@ -80,11 +98,15 @@ def build_and_test(bench, build_root):
     build_dir, xml, log = bench_files(bench, build_root)
     build_dir.mkdir(parents=True, exist_ok=True)
     args, files = source_args(bench["sources"])
-    runner = get_runner("verilator")
+    public = os.environ.get("ERS_PUBLIC") or bench.get("public", "all")
+    if public == "all":
+        runner, public_args = get_runner("verilator"), []
+    else:
+        runner, public_args = ChosenPublicVerilator(), [str(ROOT / f) for f in public]
     runner.build(
         sources=files,
         hdl_toplevel=bench["toplevel"],
-        build_args=SIM_ARGS + bench.get("build_args", []) + args,
+        build_args=SIM_ARGS + bench.get("build_args", []) + public_args + args,
         parameters=bench.get("parameters", {}),
         build_dir=build_dir,
         log_file=build_dir / "build.log",
@@ -145,7 +167,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", action="append", help="run benches whose name contains this")
-    parser.add_argument("-j", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("-j", type=int, default=min(8, os.cpu_count() or 2))
     parser.add_argument("--child", help=argparse.SUPPRESS)
     opts = parser.parse_args()
     build_root = Path(opts.build).resolve()

@@ -70,8 +70,9 @@ PERF_TESTS = [
 
 
 def _benches(cfg, seed, perf):
+    # The tests reach only the ports of ers_top: the build makes nothing else public.
     base = {"toplevel": "ers_top", "sources": [f"rtl/cfg/{cfg}.f"] + SVA, "seed": seed,
-            "build": f"top_{cfg}"}
+            "build": f"top_{cfg}", "public": ["dv/top/ers_top_public.vlt"]}
     # Wall-clock limits: the first bench of a build includes the Verilator build of ers_top
     # (about six minutes for enterprise on a loaded two-core machine).
     out = [dict(base, name=f"top_{cfg}_regs", module=REG_TESTS, timeout_s=1800),
