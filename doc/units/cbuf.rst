@@ -148,6 +148,9 @@ codeword buffer            ``N_SLOTS*ceil(1023/P)`` x ``10*P``    256 x 160     
 errata store               ``2*ceil(1023/P)`` x ``10*P``          128 x 160     512 x 40
 =========================  =====================================  ============  ============
 
+In synthesis both RAMs are register-file macros (Architecture, RAMs and macros): enterprise
+2 banks x 3 tiles and 1 x 3 tiles of 128 x 64, boot 4 banks of one 128 x 64 each.
+
 Flops: output FIFO 3 rows (``10*P + P + 2`` bits and the context), record FIFO 2 entries, slot
 table ``N_SLOTS`` contexts and row counts. No multiplier: the correction is an XOR per lane.
 

@@ -219,6 +219,9 @@ Resources
 RAMs (all ``ers_ram_1r1w``): the reorder buffer (above); the data channel's burst buffer
 32 x (``AXI_DW + AXI_DW/8``), the status channel's 16 x, the completion channel's 4 x. The output
 FIFOs (five x three beats), the burst lists, the trackers and the command FIFOs are flops.
+In synthesis (Architecture, RAMs and macros) the enterprise reorder buffer is 2 banks x 3 tiles
+of 128 x 64 register-file macros and the data channel's burst buffer four 32 x 46 macros; the
+others, and every boot RAM, are flops.
 
 Checkers
 --------

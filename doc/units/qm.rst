@@ -266,6 +266,9 @@ slot FIFOs (rdcmd, data, status, job)          4 x 4            4 x 4
 completion entries awaiting wrdone (FIFO)      8                8
 =============================================  ===============  ===============
 
+In synthesis the enterprise prefetch RAM (8,800 bits) is six 32 x 46 register-file macros side
+by side (Architecture, RAMs and macros); at boot it is flops.
+
 Latency and throughput
 ----------------------
 
