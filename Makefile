@@ -3,12 +3,14 @@ SHELL := /bin/bash
 BUILD ?= build
 VENV ?= $(BUILD)/venv
 PYTHON ?= $(VENV)/bin/python
+PYTHON_SYS ?= python3
 CONFIGS := enterprise boot
 TOP := ers_top
-JOBS ?= 2
+# Benches in parallel: the machine's cores, at most 8 (CI has two).
+JOBS ?= $(shell n=$$(nproc); echo $$((n > 8 ? 8 : n)))
 SV_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: all lint test elab format venv clean
+.PHONY: all lint test elab synth sta format venv clean
 
 all: lint test elab
 
@@ -33,6 +35,28 @@ elab:
 	  echo "elab: $$c"; \
 	  yosys -q -l $(BUILD)/elab_$$c.log -c syn/elab.tcl -- $$c $(TOP); \
 	done
+
+# Synthesis of one configuration (CONFIG=enterprise or boot) by the stock OpenROAD flow, then
+# static timing and area at the slow corner; results under $(BUILD)/syn/<config>.
+CONFIG ?= enterprise
+SYN_JOBS ?= 2
+SYN_WORK = $(abspath $(BUILD))/syn/$(CONFIG)
+SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  CONFIG=$(CONFIG) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_JOBS)
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	$(SYN_FLOW) synth
+	$(MAKE) sta CONFIG=$(CONFIG)
+
+# Timing and area reports of the synthesized netlist, then their summary (fails when a report
+# or a section of one is missing).
+sta:
+	@mkdir -p $(SYN_WORK)/sta
+	cd $(SYN_WORK)/sta && ERS_ROOT=$(CURDIR) ERS_WORK=$(SYN_WORK) CONFIG=$(CONFIG) \
+	  ERS_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  sta -no_init -exit $(CURDIR)/syn/sta.tcl > sta.log
+	$(PYTHON_SYS) syn/summary.py $(SYN_WORK)/sta
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/requirements.txt

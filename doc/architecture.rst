@@ -193,20 +193,20 @@ unmodified.
 RAMs and macros
 ---------------
 
-Every RAM is an ``ers_ram_1r1w`` (one write and one read port) or ``ers_ram_1p`` (one port)
-wrapper. Up to 4,096 bits the wrapper is a flip-flop array; a larger one is banked and tiled from
-the ASAP7 platform's macros: register-file macros (``fakeregfile``, one write and one read port,
-the write mask tied to all ones) for ``ers_ram_1r1w``, and the single-port ``fakeram7_256x32``
-(no write mask, whole-word writes) for ``ers_ram_1p``. The depth selects the macro (up to 32
-words 32 x 46, up to 64 words 64 x 64, else 128 x 64 in ``ceil(depth/128)`` banks), the width is
-cut into ``ceil(width/macro width)`` tiles. A write goes to the bank of its address, a read to
-the bank of its address, so a bank arrangement of 1R1W macros keeps one write and one read per
-cycle. The read word is selected by a registered bank index and kept in a hold register until
-the next read, so the wrapper's ports and timing (read data one cycle after the read, kept until
-the next read) are those of the flip-flop array. In synthesis (``SYNTHESIS`` defined) the macro
-cells are instantiated; simulation and ``make elab`` use behavioural models of the same ports
-(``ers_ram_rf_macro``, ``ers_ram_sp_macro``), so that both see the same banks and tiles. A read
-and a write of one address in one cycle is undefined at the macros; no user does it.
+Every RAM is an ``ers_ram_1r1w`` (one write and one read port) or ``ers_ram_1p`` (one port) wrapper.
+Up to 4,096 bits the wrapper is a flip-flop array; a larger one is banked and tiled from the ASAP7
+platform's macros: register-file macros (``fakeregfile``, one write and one read port, the write
+mask tied to all ones) for ``ers_ram_1r1w``, and the single-port ``fakeram7_256x32`` (no write mask,
+whole-word writes) for ``ers_ram_1p``. The depth selects the macro (up to 32 words 32 x 46, up to 64
+words 64 x 64, else 128 x 64 in ``ceil(depth/128)`` banks), the width is cut into ``ceil(width/macro
+width)`` tiles. A write goes to the bank of its address, a read to the bank of its address, so a
+bank arrangement of 1R1W macros keeps one write and one read per cycle. The read word is selected by
+a registered bank index and kept in a hold register until the next read, so the wrapper's ports and
+timing (read data one cycle after the read, kept until the next read) are those of the flip-flop
+array. In synthesis for ASAP7 (``ERS_ASAP7`` defined, syn/config.mk) the macro cells are
+instantiated; simulation and ``make elab`` use behavioural models of the same ports
+(``ers_ram_rf_macro``, ``ers_ram_sp_macro``), so that both see the same banks and tiles. A read and
+a write of one address in one cycle is undefined at the macros; no user does it.
 
 ======================  =================  ===========================  ==================
 RAM                     enterprise         macros (enterprise)          boot

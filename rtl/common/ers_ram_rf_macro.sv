@@ -2,8 +2,9 @@
 // Read latency one cycle: rd_data holds the word at rd_addr of the previous cycle with rd_en;
 // without rd_en the output is undefined (the caller keeps its own copy). A read of the address
 // written in the same cycle is undefined at the macro; the model returns the old word.
-// Synthesis (SYNTHESIS defined) instantiates the platform macro of shape MD x MW with an all-ones
-// write mask; simulation and elaboration use the behavioural model below, of the same ports.
+// With ERS_ASAP7 defined (synthesis for ASAP7) the platform macro of shape MD x MW is used, with
+// an all-ones write mask; otherwise the behavioural model below, of the same ports, is the
+// simulation and elaboration view.
 module ers_ram_rf_macro #(
     parameter int MD = 128,  // words: 32, 64 or 128
     parameter int MW = 64,  // bits per word: 46 with 32 words, else 64
@@ -26,7 +27,7 @@ module ers_ram_rf_macro #(
     $fatal(1, "ers_ram_rf_macro: no register-file macro of this shape");
   end
 
-`ifdef SYNTHESIS
+`ifdef ERS_ASAP7
   if (MD == 32) begin : g_rf32x46
     fakeregfile_32x46 u_macro (
         .wclk     (clk),

@@ -1,8 +1,8 @@
 // ers_ram_sp_macro: one ASAP7 single-port RAM macro (fakeram7_256x32, no write mask).
 // One access per cycle: a write when ce and we, else a read when ce; read latency one cycle;
 // without a read the output is undefined (the caller keeps its own copy).
-// Synthesis (SYNTHESIS defined) instantiates the platform macro; simulation and elaboration use
-// the behavioural model below, of the same ports.
+// With ERS_ASAP7 defined (synthesis for ASAP7) the platform macro is used; otherwise the
+// behavioural model below, of the same ports, is the simulation and elaboration view.
 module ers_ram_sp_macro #(
     parameter int MD = 256,  // words
     parameter int MW = 32,  // bits per word
@@ -19,7 +19,7 @@ module ers_ram_sp_macro #(
     $fatal(1, "ers_ram_sp_macro: no single-port macro of this shape");
   end
 
-`ifdef SYNTHESIS
+`ifdef ERS_ASAP7
   fakeram7_256x32 u_macro (
       .clk    (clk),
       .ce_in  (ce),

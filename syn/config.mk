@@ -1,0 +1,42 @@
+# OpenROAD-flow-scripts design configuration of Etna-RS on ASAP7 (synthesis and timing).
+# Used by `make synth CONFIG=<name>`; CONFIG names a parameter set in rtl/cfg/<name>.f. The
+# source list is rtl/ers.f and the top-level parameters are the -G lines of the parameter set.
+ERS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+CONFIG ?= enterprise
+
+export PLATFORM = asap7
+export DESIGN_NAME = ers_top
+export DESIGN_NICKNAME = ers_$(CONFIG)
+
+export VERILOG_FILES = $(addprefix $(ERS_ROOT)/rtl/,$(shell grep -v '^\s*//' \
+  $(ERS_ROOT)/rtl/ers.f | grep '\.sv'))
+export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Za-z_0-9]*\)=\(.*\)$$/\1 \2/p' \
+  $(ERS_ROOT)/rtl/cfg/$(CONFIG).f)
+# The RAM wrappers instantiate the platform's macros (else their behavioural models).
+export VERILOG_DEFINES = -D ERS_ASAP7
+export SDC_FILE = $(ERS_ROOT)/syn/ers.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# The GF multiplier loops unroll past slang's default limit; the processes are converted by
+# syn/canonicalize.tcl without proc_prune (as in make elab).
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --no-proc
+export SYNTH_CANONICALIZE_TCL = $(ERS_ROOT)/syn/canonicalize.tcl
+# Keep unit-sized modules so that area and paths can be reported per unit.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 5000
+
+# Slow corner for timing, fast corner for hold; macros in both.
+export CORNER = WC
+export CORNERS = WC BC
+ERS_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach m,$(ERS_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(ERS_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export ADDER_MAP_FILE :=
+
+# Layout settings (make pnr): a loose core so that the macros place.
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60

@@ -1,0 +1,72 @@
+# Etna-RS timing constraints (ASAP7: time unit ps). One file for every configuration, for
+# synthesis (make synth) and layout (make pnr).
+
+# ---------------------------------------------------------------- clocks
+# core_clk runs the engine at 500 MHz; reg_clk the register port at 100 MHz. They are
+# asynchronous to each other.
+set core_period 2000
+set reg_period 10000
+create_clock -name core_clk -period $core_period [get_ports core_clk]
+create_clock -name reg_clk -period $reg_period [get_ports reg_clk]
+set_clock_uncertainty 50 [get_clocks {core_clk reg_clk}]
+
+# The clocks are asynchronous, but their crossing paths stay timed (-allow_paths) so that the
+# max-delay limits below apply to them; a crossing outside the common cells would show as a
+# failing path at the clocks' closest edges.
+set_clock_groups -asynchronous -allow_paths -name core_reg \
+  -group [get_clocks core_clk] -group [get_clocks reg_clk]
+
+# ---------------------------------------------------------------- clock-domain crossings
+# Every crossing of the design goes through the common cells: the first flop of a two-flop
+# synchronizer (ers_sync2, register "meta"), and the data register of a handshake crossing
+# (ers_cdc_handshake, dst_data taking src_hold, held stable for two destination cycles before
+# the synchronized toggle lets it be captured). Each is limited to one core_clk period, so
+# that the settling time of the synchronizer and the data's skew against its toggle stay
+# within a cycle of the faster clock; hold is not timed on them (the source holds its value).
+set cdc_limit $core_period
+set sync_d [get_pins -hierarchical -quiet *meta*/D]
+set hs_d [get_pins -hierarchical -quiet *dst_data*/D]
+foreach {from to} {core_clk reg_clk reg_clk core_clk} {
+  if { [llength $sync_d] > 0 } {
+    set_max_delay $cdc_limit -ignore_clock_latency -from [get_clocks $from] -to $sync_d
+    set_false_path -hold -from [get_clocks $from] -to $sync_d
+  }
+  if { [llength $hs_d] > 0 } {
+    set_max_delay $cdc_limit -ignore_clock_latency -from [get_clocks $from] -to $hs_d
+    set_false_path -hold -from [get_clocks $from] -to $hs_d
+  }
+}
+
+# ---------------------------------------------------------------- ports
+# AXI4 manager, interrupt and AXI4-Lite ports: the outside logic takes 30 % of the period
+# before an input and after an output.
+set io_frac 0.3
+proc ers_ports { names } {
+  set pats {}
+  foreach n $names {
+    lappend pats $n $n\[*\]
+  }
+  return [get_ports -quiet $pats]
+}
+set core_in [ers_ports {m_axi_awready m_axi_wready m_axi_bid m_axi_bresp m_axi_bvalid
+  m_axi_arready m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast m_axi_rvalid}]
+set core_out [ers_ports {m_axi_awid m_axi_awaddr m_axi_awlen m_axi_awsize m_axi_awburst
+  m_axi_awlock m_axi_awcache m_axi_awprot m_axi_awvalid m_axi_wdata m_axi_wstrb m_axi_wlast
+  m_axi_wvalid m_axi_bready m_axi_arid m_axi_araddr m_axi_arlen m_axi_arsize m_axi_arburst
+  m_axi_arlock m_axi_arcache m_axi_arprot m_axi_arvalid m_axi_rready}]
+set reg_in [ers_ports {s_axil_awaddr s_axil_awprot s_axil_awvalid s_axil_wdata s_axil_wstrb
+  s_axil_wvalid s_axil_bready s_axil_araddr s_axil_arprot s_axil_arvalid s_axil_rready}]
+set reg_out [ers_ports {s_axil_awready s_axil_wready s_axil_bresp s_axil_bvalid
+  s_axil_arready s_axil_rdata s_axil_rresp s_axil_rvalid irq_cq irq_error irq_halt}]
+set_input_delay [expr {$io_frac * $core_period}] -clock core_clk $core_in
+set_output_delay [expr {$io_frac * $core_period}] -clock core_clk $core_out
+set_input_delay [expr {$io_frac * $reg_period}] -clock reg_clk $reg_in
+set_output_delay [expr {$io_frac * $reg_period}] -clock reg_clk $reg_out
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $core_in $reg_in]
+set_load 2.0 [concat $core_out $reg_out]
+
+# Reset inputs: asserted asynchronously, released through the reset synchronizers. The input
+# delay is given so that the ports are constrained; the paths from them are asynchronous.
+set_input_delay [expr {$io_frac * $core_period}] -clock core_clk [get_ports core_rst_n]
+set_input_delay [expr {$io_frac * $reg_period}] -clock reg_clk [get_ports reg_rst_n]
+set_false_path -from [get_ports {core_rst_n reg_rst_n}]

@@ -1,0 +1,100 @@
+"""Summary of the timing and area reports of one synthesized configuration (make sta).
+
+Reads timing.rpt, paths.json and area.rpt written by syn/sta.tcl in the folder given as the
+argument; prints the worst slack per path group, the 20 worst paths grouped by unit (start and
+end points, slack in ps), and the cell count and area per unit with the RAM macros used. Writes
+the same text to summary.txt there. Fails when a report or a section of one is missing.
+"""
+
+import json
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+TIMING_SECTIONS = ["reset_paths", "worst_slack_per_group", "worst_paths_full", "end"]
+AREA_SECTIONS = ["cells", "end"]
+
+
+def sections(path, names):
+    """Text of each "=== section: NAME" block of a report; exits when one is missing."""
+    if not path.exists():
+        sys.exit(f"summary: report {path} is missing")
+    out, cur = {}, None
+    for line in path.read_text().splitlines():
+        m = re.match(r"=== section: (\w+)", line)
+        if m:
+            cur = m.group(1)
+            out[cur] = []
+        elif cur:
+            out[cur].append(line)
+    missing = [n for n in names if n not in out]
+    if missing:
+        sys.exit(f"summary: {path.name} lacks section(s) {', '.join(missing)}")
+    return out
+
+
+def unit_of(name):
+    """The top-level instance a hierarchical name lies in, as the unit's name."""
+    first = re.split(r"[/.]", name.lstrip("\\"), maxsplit=1)[0]
+    if first == name.lstrip("\\") and "/" not in name:
+        return "top"
+    return re.sub(r"^u_", "", first)
+
+
+def main():
+    folder = Path(sys.argv[1])
+    timing = sections(folder / "timing.rpt", TIMING_SECTIONS)
+    area = sections(folder / "area.rpt", AREA_SECTIONS)
+    pj = folder / "paths.json"
+    if not pj.exists():
+        sys.exit(f"summary: report {pj} is missing")
+    paths = json.loads(pj.read_text()).get("checks", [])
+    if not paths:
+        sys.exit("summary: paths.json holds no path")
+    lines = ["worst setup slack per path group (ps):"]
+    groups = [ln.split() for ln in timing["worst_slack_per_group"] if ln.strip()]
+    if not groups:
+        sys.exit("summary: no path group in timing.rpt")
+    for g in groups:
+        lines.append(f"  {g[0]:16} {g[1]}")
+    lines.append("reset-synchronizer paths (unbuffered before placement), worst three:")
+    lines += ["  " + ln for ln in timing["reset_paths"] if re.search(r"\d", ln)][:8]
+    worst = sorted(paths, key=lambda p: float(p["slack"]))[:20]
+    by_unit = defaultdict(list)
+    for p in worst:
+        by_unit[unit_of(p["endpoint"])].append(p)
+    lines.append("20 worst paths by unit of the endpoint (slack ps, startpoint -> endpoint):")
+    for unit, ps in sorted(by_unit.items(), key=lambda kv: float(kv[1][0]["slack"])):
+        lines.append(f"  {unit}:")
+        for p in ps:
+            slack = float(p["slack"]) * (1e12 if abs(float(p["slack"])) < 1e-3 else 1)
+            lines.append(f"    {slack:8.1f}  {p['startpoint']} -> {p['endpoint']}")
+    cells = defaultdict(int)
+    areas = defaultdict(float)
+    macros = defaultdict(int)
+    for ln in area["cells"]:
+        f = ln.split()
+        if len(f) != 3:
+            continue
+        unit = unit_of(f[0])
+        cells[unit] += 1
+        areas[unit] += float(f[2])
+        if f[1].startswith("fake"):
+            macros[f"{unit}: {f[1]}"] += 1
+    if not cells:
+        sys.exit("summary: area.rpt lists no cell")
+    lines.append("cells and area (um^2) by unit:")
+    for unit in sorted(cells, key=lambda u: -areas[u]):
+        lines.append(f"  {unit:12} {cells[unit]:8d} {areas[unit]:12.1f}")
+    lines.append(f"  {'total':12} {sum(cells.values()):8d} {sum(areas.values()):12.1f}")
+    lines.append("RAM macros:")
+    lines += [f"  {k} x{v}" for k, v in sorted(macros.items())] or ["  none"]
+    text = "\n".join(lines) + "\n"
+    (folder / "summary.txt").write_text(text)
+    print(text, end="")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
