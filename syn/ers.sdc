@@ -42,11 +42,7 @@ foreach {from to} {core_clk reg_clk reg_clk core_clk} {
 # before an input and after an output.
 set io_frac 0.3
 proc ers_ports { names } {
-  set pats {}
-  foreach n $names {
-    lappend pats $n $n\[*\]
-  }
-  return [get_ports -quiet $pats]
+  return [get_ports $names]
 }
 set core_in [ers_ports {m_axi_awready m_axi_wready m_axi_bid m_axi_bresp m_axi_bvalid
   m_axi_arready m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast m_axi_rvalid}]

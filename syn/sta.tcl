@@ -15,53 +15,63 @@ read_verilog $netlist
 link_design ers_top
 read_sdc $::env(ERS_ROOT)/syn/ers.sdc
 
+proc mark { file name } {
+  set fp [open $file a]
+  puts $fp "=== section: $name"
+  close $fp
+}
+
 # The netlist before placement has no buffer trees: the synchronized resets drive thousands
 # of flops from one cell. Their paths are reported apart (the layout buffers them) and left out
 # of the data-path reports.
-set rst_cells [get_cells -hierarchical -quiet *u_rst_sync*rst_out*]
-set fp [open timing.rpt w]
-puts $fp "=== section: reset_paths"
+set rst_cells [get_cells -hierarchical -quiet *rst_sync*rst_out*]
+file delete -force timing.rpt paths.json area.rpt
+mark timing.rpt reset_paths
 if { [llength $rst_cells] > 0 } {
-  puts $fp [report_checks -from $rst_cells -path_delay max -format end -group_path_count 3 \
-    -endpoint_path_count 1 -digits 1]
+  report_checks -from $rst_cells -path_delay max -format end -group_path_count 3 \
+    -endpoint_path_count 1 -digits 1 >> timing.rpt
   set_false_path -from $rst_cells
 } else {
+  set fp [open timing.rpt a]
   puts $fp "no reset synchronizer found"
+  close $fp
 }
-puts $fp "=== section: worst_slack_per_group"
+mark timing.rpt worst_slack_per_group
 foreach g {core_clk reg_clk} {
-  set path [find_timing_paths -path_group $g -path_delay max -group_path_count 1]
-  if { [llength $path] == 0 } {
-    puts $fp "$g none"
-  } else {
-    puts $fp "$g [format %.1f [get_property [lindex $path 0] slack]]"
-  }
+  set fp [open timing.rpt a]
+  puts $fp "group $g setup"
+  close $fp
+  report_checks -path_group $g -path_delay max -format end -group_path_count 1 -digits 1 \
+    >> timing.rpt
+  set fp [open timing.rpt a]
+  puts $fp "group $g hold"
+  close $fp
+  report_checks -path_group $g -path_delay min -format end -group_path_count 1 -digits 1 \
+    >> timing.rpt
 }
-foreach g {core_clk reg_clk} {
-  set path [find_timing_paths -path_group $g -path_delay min -group_path_count 1]
-  if { [llength $path] > 0 } {
-    puts $fp "$g.hold [format %.1f [get_property [lindex $path 0] slack]]"
-  }
-}
-puts $fp "=== section: worst_paths_full"
-puts $fp [report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
-  -fields {fanout cap slew} -digits 1]
-puts $fp "=== section: end"
-close $fp
+mark timing.rpt worst_paths_full
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout capacitance slew} -digits 1 >> timing.rpt
+mark timing.rpt end
 
 # The 40 worst endpoints of each group, one path each, with start and end points.
-set fp [open paths.json w]
-puts $fp [report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
-  -unique_paths_to_endpoint -format json]
-close $fp
+report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -format json > paths.json
 
 # Area: every leaf cell with its hierarchical name, library cell and area.
-set fp [open area.rpt w]
-puts $fp "=== section: cells"
+mark area.rpt cells
+set fp [open area.rpt a]
+set cell_area [dict create]
 foreach inst [get_cells -hierarchical *] {
-  set lc [get_lib_cells -quiet -of_objects $inst]
-  if { $lc eq "" } { continue }
-  puts $fp "[get_full_name $inst] [get_name $lc] [get_property $lc area]"
+  set ref [get_property $inst ref_name]
+  if { ![dict exists $cell_area $ref] } {
+    set lc [get_lib_cells -quiet */$ref]
+    dict set cell_area $ref [expr { [llength $lc] ? [get_property [lindex $lc 0] area] : "" }]
+  }
+  set a [dict get $cell_area $ref]
+  if { $a ne "" } {
+    puts $fp "[get_full_name $inst] $ref $a"
+  }
 }
-puts $fp "=== section: end"
 close $fp
+mark area.rpt end

@@ -52,13 +52,22 @@ def main():
     paths = json.loads(pj.read_text()).get("checks", [])
     if not paths:
         sys.exit("summary: paths.json holds no path")
-    lines = ["worst setup slack per path group (ps):"]
-    groups = [ln.split() for ln in timing["worst_slack_per_group"] if ln.strip()]
-    if not groups:
-        sys.exit("summary: no path group in timing.rpt")
-    for g in groups:
-        lines.append(f"  {g[0]:16} {g[1]}")
-    lines.append("reset-synchronizer paths (unbuffered before placement), worst three:")
+    lines = ["worst slack per path group at the slow corner (ps; hold is signed off at the fast corner):"]
+    worst_by_group, cur = {}, None
+    for ln in timing["worst_slack_per_group"]:
+        m = re.match(r"group (\w+) (setup|hold)", ln)
+        if m:
+            cur = f"{m.group(1)} {m.group(2)}"
+            worst_by_group[cur] = "no path"
+            continue
+        m = re.match(r"(\S+) .* (-?\d+(?:\.\d+)?) \((MET|VIOLATED)\)\s*$", ln)
+        if cur and m and worst_by_group[cur] == "no path":
+            worst_by_group[cur] = f"{m.group(2)} at {m.group(1)}"
+    if len(worst_by_group) < 4:
+        sys.exit("summary: a path group is missing in timing.rpt")
+    for g, v in worst_by_group.items():
+        lines.append(f"  {g:16} {v}")
+    lines.append("paths from the reset synchronizers (unbuffered before placement), worst per group:")
     lines += ["  " + ln for ln in timing["reset_paths"] if re.search(r"\d", ln)][:8]
     worst = sorted(paths, key=lambda p: float(p["slack"]))[:20]
     by_unit = defaultdict(list)
