@@ -255,8 +255,9 @@ module ers_chk_axi4 #(
   int unsigned w_done[N_IDS];
   int unsigned aw_seen[N_IDS];
 
+  // The burst scoreboard stays empty until the checks start.
   always @(posedge clk) begin
-    if (rst) begin
+    if (chk_off) begin
       for (int i = 0; i < N_IDS; i++) begin
         rd_len_q[i].delete();
         rd_beat[i] = 0;
