@@ -34,22 +34,30 @@ module ers_dbg_chk
     input logic                 trc_stopped,
     input logic                 trc_rd_go
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
   logic [DBG_SEQ_W-1:0] seq_diff;
 
   assign seq_diff = dec_seq - rel_seq;
 
   a_gate_transparent :
-  assert property (@(posedge clk) disable iff (rst) (!gate_arm && !halted) |->
+  assert property (@(posedge clk) disable iff (chk_off) (!gate_arm && !halted) |->
       (rel_out_valid == rel_in_valid) && (rel_in_ready == rel_out_ready))
   else $error("ers_dbg: release gate stalls while no halt is armed");
 
   a_halted_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       (halted && rel_in_sof && rel_seq == halt_seq) |-> !rel_out_valid)
   else $error("ers_dbg: the halted codeword left while halted");
 
   a_seq_bounded :
-  assert property (@(posedge clk) disable iff (rst) ($signed(
+  assert property (@(posedge clk) disable iff (chk_off) ($signed(
       seq_diff
   ) >= -3) && ($signed(
       seq_diff
@@ -57,23 +65,23 @@ module ers_dbg_chk
   else $error("ers_dbg: decision and release counts apart by %0d", $signed(seq_diff));
 
   a_inj_quiet :
-  assert property (@(posedge clk) disable iff (rst) (!inj_sel) |-> !inj_changed)
+  assert property (@(posedge clk) disable iff (chk_off) (!inj_sel) |-> !inj_changed)
   else $error("ers_dbg: a beat changed by the injection stage without a selected codeword");
 
   a_inj_fire_armed :
-  assert property (@(posedge clk) disable iff (rst) inj_fired |-> inj_arm)
+  assert property (@(posedge clk) disable iff (chk_off) inj_fired |-> inj_arm)
   else $error("ers_dbg: injection fired while not armed");
 
   a_trc_onehot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(trc_wr_sel))
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(trc_wr_sel))
   else $error("ers_dbg: two trace holding registers written in one cycle");
 
   a_trc_no_write_stopped :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       (trc_wr_sel != '0) |-> (trc_enable && !trc_stopped))
   else $error("ers_dbg: trace write while disabled or stopped");
 
   a_trc_read_no_write :
-  assert property (@(posedge clk) disable iff (rst) trc_rd_go |-> (trc_wr_sel == '0))
+  assert property (@(posedge clk) disable iff (chk_off) trc_rd_go |-> (trc_wr_sel == '0))
   else $error("ers_dbg: trace window read in a write cycle");
 endmodule

@@ -27,32 +27,41 @@ module ers_kes_chk #(
     input logic          hazard,
     input logic [CW-1:0] errata_len
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
+
   a_ready_idle :
-  assert property (@(posedge clk) disable iff (rst) in_ready |-> idle || res_offer)
+  assert property (@(posedge clk) disable iff (chk_off) in_ready |-> idle || res_offer)
   else $error("ers_kes: in.ready while the solver is busy");
 
   a_take_idle :
-  assert property (@(posedge clk) disable iff (rst) fire_in |-> idle || res_offer)
+  assert property (@(posedge clk) disable iff (chk_off) fire_in |-> idle || res_offer)
   else $error("ers_kes: codeword taken while busy and its result not leaving");
 
   a_offer_taken :
-  assert property (@(posedge clk) disable iff (rst) res_offer |-> out_ready)
+  assert property (@(posedge clk) disable iff (chk_off) res_offer |-> out_ready)
   else $error("ers_kes: result offered without the bank's promise to take it");
 
   a_iter_range :
-  assert property (@(posedge clk) disable iff (rst) bm_iter |-> left != '0)
+  assert property (@(posedge clk) disable iff (chk_off) bm_iter |-> left != '0)
   else $error("ers_kes: iteration past the iteration count");
 
   a_bm_len :
-  assert property (@(posedge clk) disable iff (rst) bm_iter |-> bm_len <= r_idx)
+  assert property (@(posedge clk) disable iff (chk_off) bm_iter |-> bm_len <= r_idx)
   else $error("ers_kes: BM length exceeds the iteration index");
 
   a_no_coef_above_len :
-  assert property (@(posedge clk) disable iff (rst) res_offer && !hazard |->
+  assert property (@(posedge clk) disable iff (chk_off) res_offer && !hazard |->
       (lam_flags >> (errata_len + CW'(1))) == '0)
   else $error("ers_kes: locator coefficient above the BM length");
 
   a_taken_idle :
-  assert property (@(posedge clk) disable iff (rst) res_offer && !fire_in |=> idle)
+  assert property (@(posedge clk) disable iff (chk_off) res_offer && !fire_in |=> idle)
   else $error("ers_kes: solver not idle after its result left");
 endmodule

@@ -15,6 +15,14 @@ module ers_regs_chk #(
     input logic       rsp_valid,  // response out of the crossing
     input logic       rsp_err     // registered error of the answer
 );
+
+  // The checks start once the synchronized reset has been seen asserted: before it every
+  // register holds a random initial value.
+  logic rst_seen;
+  logic chk_off;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) if (rst) rst_seen <= 1'b1;
+  assign chk_off = rst || !rst_seen;
   localparam logic [1:0] ST_SEND = 2'd1;
   localparam logic [1:0] ST_WAIT = 2'd2;
   localparam logic [1:0] ST_RESP = 2'd3;
@@ -28,19 +36,19 @@ module ers_regs_chk #(
   end
 
   a_no_hang :
-  assert property (@(posedge clk) disable iff (rst) wait_cnt < CNT_W'(RSP_LIMIT))
+  assert property (@(posedge clk) disable iff (chk_off) wait_cnt < CNT_W'(RSP_LIMIT))
   else $error("ers_regs: register access unanswered for %0d reg cycles", RSP_LIMIT);
 
   a_no_send_in_reset :
-  assert property (@(posedge clk) disable iff (rst) core_down |-> !req_send)
+  assert property (@(posedge clk) disable iff (chk_off) core_down |-> !req_send)
   else $error("ers_regs: request sent to the core domain during its reset");
 
   a_abort_slverr :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (chk_off)
       core_down && (state == ST_SEND || state == ST_WAIT) |=> state == ST_RESP && rsp_err)
   else $error("ers_regs: access in flight at a core reset not answered SLVERR");
 
   a_rsp_expected :
-  assert property (@(posedge clk) disable iff (rst) rsp_valid |-> state == ST_WAIT)
+  assert property (@(posedge clk) disable iff (chk_off) rsp_valid |-> state == ST_WAIT)
   else $error("ers_regs: response from the core domain with no access waiting");
 endmodule

@@ -1,0 +1,77 @@
+# Static timing and area of the synthesized netlist at the slow corner (OpenSTA).
+# Environment: ERS_WORK (the configuration's flow folder), ERS_ROOT, CONFIG, ERS_LIBS (the
+# flow's LIB_FILES of the slow corner). Writes timing.rpt, paths.json and area.rpt in the
+# current folder; syn/summary.py reads them.
+set work $::env(ERS_WORK)
+set nick ers_$::env(CONFIG)
+set netlist $work/results/asap7/$nick/base/1_synth.v
+if { ![file exists $netlist] } {
+  set netlist $work/results/asap7/$nick/base/1_2_yosys.v
+}
+foreach lib $::env(ERS_LIBS) {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design ers_top
+read_sdc $::env(ERS_ROOT)/syn/ers.sdc
+
+proc mark { file name } {
+  set fp [open $file a]
+  puts $fp "=== section: $name"
+  close $fp
+}
+
+# The netlist before placement has no buffer trees: the synchronized resets drive thousands
+# of flops from one cell. Their paths are reported apart (the layout buffers them) and left out
+# of the data-path reports.
+set rst_cells [get_cells -hierarchical -quiet *rst_sync*rst_out*]
+file delete -force timing.rpt paths.json area.rpt
+mark timing.rpt reset_paths
+if { [llength $rst_cells] > 0 } {
+  report_checks -from $rst_cells -path_delay max -format end -group_path_count 3 \
+    -endpoint_path_count 1 -digits 1 >> timing.rpt
+  set_false_path -from $rst_cells
+} else {
+  set fp [open timing.rpt a]
+  puts $fp "no reset synchronizer found"
+  close $fp
+}
+mark timing.rpt worst_slack_per_group
+foreach g {core_clk reg_clk} {
+  set fp [open timing.rpt a]
+  puts $fp "group $g setup"
+  close $fp
+  report_checks -path_group $g -path_delay max -format end -group_path_count 1 -digits 1 \
+    >> timing.rpt
+  set fp [open timing.rpt a]
+  puts $fp "group $g hold"
+  close $fp
+  report_checks -path_group $g -path_delay min -format end -group_path_count 1 -digits 1 \
+    >> timing.rpt
+}
+mark timing.rpt worst_paths_full
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout capacitance slew} -digits 1 >> timing.rpt
+mark timing.rpt end
+
+# The 40 worst endpoints of each group, one path each, with start and end points.
+report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -format json > paths.json
+
+# Area: every leaf cell with its hierarchical name, library cell and area.
+mark area.rpt cells
+set fp [open area.rpt a]
+set cell_area [dict create]
+foreach inst [get_cells -hierarchical *] {
+  set ref [get_property $inst ref_name]
+  if { ![dict exists $cell_area $ref] } {
+    set lc [get_lib_cells -quiet */$ref]
+    dict set cell_area $ref [expr { [llength $lc] ? [get_property [lindex $lc 0] area] : "" }]
+  }
+  set a [dict get $cell_area $ref]
+  if { $a ne "" } {
+    puts $fp "[get_full_name $inst] $ref $a"
+  }
+}
+close $fp
+mark area.rpt end
