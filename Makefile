@@ -10,7 +10,7 @@ TOP := ers_top
 JOBS ?= $(shell n=$$(nproc); echo $$((n > 8 ? 8 : n)))
 SV_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: all lint test elab formal synth sta format venv clean
+.PHONY: all lint test elab coverage formal mutants synth sta format venv clean
 
 all: lint test elab
 
@@ -35,6 +35,29 @@ elab:
 	  echo "elab: $$c"; \
 	  yosys -q -l $(BUILD)/elab_$$c.log -c syn/elab.tcl -- $$c $(TOP); \
 	done
+
+# RTL line and branch coverage of the last `make test` run (every bench is built with Verilator's
+# --coverage-line), merged by verilator_coverage and summarised by lcov over rtl/ less the
+# exclusions of dv/coverage_exclusions.txt, and the test plan's cover points; fails below 90 %.
+COV = $(BUILD)/coverage
+COV_EXCL = $(shell sed -e 's/\s*\#.*//' dv/coverage_exclusions.txt)
+coverage:
+	@mkdir -p $(COV)
+	@ls $(BUILD)/sim/*/coverage_*.dat > /dev/null 2>&1 \
+	  || { echo "coverage: no coverage data under $(BUILD)/sim (run make test first)"; exit 1; }
+	@verilator_coverage --write-info $(COV)/all.info $(BUILD)/sim/*/coverage_*.dat
+	@lcov --quiet --branch-coverage --ignore-errors unused --extract $(COV)/all.info \
+	  '$(CURDIR)/rtl/*' -o $(COV)/rtl_all.info
+	@$(if $(COV_EXCL),lcov --quiet --branch-coverage --ignore-errors unused --remove \
+	  $(COV)/rtl_all.info $(COV_EXCL) -o $(COV)/rtl.info,cp $(COV)/rtl_all.info $(COV)/rtl.info)
+	@lcov --branch-coverage --summary $(COV)/rtl.info > $(COV)/summary.txt 2>&1
+	@$(PYTHON_SYS) dv/coverage_check.py $(COV)/summary.txt $(BUILD)/sim
+
+# Planted bugs of dv/mutants/mutants.tsv, each in its own copy of the repository against the
+# test that must catch it; fails unless every one is killed (or proved equivalent).
+MUT_JOBS ?= $(JOBS)
+mutants: venv
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants -j $(MUT_JOBS)
 
 # SymbiYosys proofs of the common control cells (dv/formal/*.sby; each task must end in PASS),
 # then the same properties as concurrent SVA in Verilator under random stimulus (tb_fv).

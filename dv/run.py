@@ -21,6 +21,10 @@ A testbench is a folder with a bench.py that defines BENCHES, a list of dicts:
               variable ERS_PUBLIC=all forces "all" (for debugging with internal signals)
 Benches run in parallel up to -j (default: the machine's cores, at most 8); the benches of one
 build run one after another.
+Every bench is built with Verilator's line coverage (--coverage-line: statements and the
+branches of every if and case) and writes build/sim/<build>/coverage_<bench>.dat, which `make
+coverage` merges. "--test NAME" runs only the test cases of that name (regular expression) in
+the selected benches; it is what the mutant runner uses.
 Tests named in dv/known_failures.txt are reported as known failures (listed in the known-issues
 list of the documentation); they count as failed in the summary but do not fail the run.
 """
@@ -49,6 +53,7 @@ SIM_ARGS = [
     "--x-initial",
     "unique",
     "-O2",
+    "--coverage-line",
 ]
 
 
@@ -93,9 +98,12 @@ def bench_files(bench, build_root):
     return build_dir, build_dir / f"results_{name}.xml", build_dir / f"run_{name}.log"
 
 
-def build_and_test(bench, build_root):
+def build_and_test(bench, build_root, test_filter=None):
     """Build and run one bench in this process (the child of run_bench)."""
     build_dir, xml, log = bench_files(bench, build_root)
+    cov = build_dir / f"coverage_{bench['name']}.dat"
+    if cov.exists():
+        cov.unlink()
     build_dir.mkdir(parents=True, exist_ok=True)
     args, files = source_args(bench["sources"])
     public = os.environ.get("ERS_PUBLIC") or bench.get("public", "all")
@@ -118,14 +126,16 @@ def build_and_test(bench, build_root):
         test_dir=bench["dir"],
         build_dir=build_dir,
         seed=bench.get("seed", 1),
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.get('seed', 1)}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.get('seed', 1)}",
+                  f"+verilator+coverage+file+{cov}"],
+        test_filter=test_filter,
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(bench["dir"])])},
         results_xml=str(xml),
         log_file=log,
     )
 
 
-def run_bench(bench, build_root):
+def run_bench(bench, build_root, test_filter=None):
     """Build and run one bench in a child process under its wall-clock limit; return a list of
     (test name, passed, message). A build error, crash or time-out fails the bench."""
     name = bench["name"]
@@ -133,6 +143,8 @@ def run_bench(bench, build_root):
     if xml.exists():
         xml.unlink()
     cmd = [sys.executable, __file__, "--build", str(build_root), "--child", name]
+    if test_filter:
+        cmd += ["--test", test_filter]
     # The child runs in a session of its own, so that a time-out ends the build or the
     # simulator it started too, not only the child.
     proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
@@ -168,12 +180,13 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", action="append", help="run benches whose name contains this")
     parser.add_argument("-j", type=int, default=min(8, os.cpu_count() or 2))
+    parser.add_argument("--test", help="run only the test cases matching this expression")
     parser.add_argument("--child", help=argparse.SUPPRESS)
     opts = parser.parse_args()
     build_root = Path(opts.build).resolve()
     if opts.child:
         bench = next(b for b in load_benches() if b["name"] == opts.child)
-        build_and_test(bench, build_root)
+        build_and_test(bench, build_root, opts.test)
         return 0
     known_file = ROOT / "dv" / "known_failures.txt"
     known = set()
@@ -198,7 +211,7 @@ def main():
     def run_group(group):
         """Benches of one build folder, one after another (the first one builds)."""
         for b in group:
-            for name, ok, msg in run_bench(b, build_root):
+            for name, ok, msg in run_bench(b, build_root, opts.test):
                 with lock:
                     results.append((name, ok, msg))
                     state = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")

@@ -1,0 +1,95 @@
+"""Coverage sign-off of the last `make test` run: RTL line and branch coverage and the test plan's
+cover points.
+
+Reads the summary that lcov wrote of the RTL's merged Verilator coverage (line coverage: the
+statements and the branches of every if and case of rtl/), and the test plan's cover points
+(doc/testplan.rst, section "Cover points": each bullet names the tests that cover it, by test
+module, or says "not yet") against the results files of the same run. Prints one line per
+figure and per unmet cover point; fails when a figure is below the requirements' 90 %, when a
+cover point is not yet covered or names a test that did not pass, or when an input is missing
+or cannot be parsed.
+
+Usage: coverage_check.py LCOV_SUMMARY_TEXT RESULTS_ROOT
+"""
+
+import re
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+LIMIT = 90.0
+
+
+def figures(summary_text):
+    """Line and branch percentages from `lcov --summary` output."""
+    found = {}
+    for kind in ("lines", "branches"):
+        m = re.search(rf"^\s*{kind}\.*:\s*([0-9.]+)%\s*\((\d+) of (\d+)", summary_text, re.M)
+        if not m:
+            raise ValueError(f"no {kind} figure in the lcov summary")
+        found[kind] = (float(m.group(1)), int(m.group(2)), int(m.group(3)))
+    return found
+
+
+def passed_modules(results_root):
+    """Test modules with at least one case run and none failed, from every results file."""
+    state = {}
+    files = list(Path(results_root).glob("*/results*.xml"))
+    if not files:
+        raise ValueError(f"no results files under {results_root}")
+    for xml in files:
+        for case in ET.parse(xml).getroot().iter("testcase"):
+            module = case.get("classname", "").split(".")[-1]
+            bad = any(case.find(t) is not None for t in ("failure", "error", "skipped"))
+            state[module] = state.get(module, True) and not bad
+    return {m for m, ok in state.items() if ok}
+
+
+def cover_points():
+    """(text, [test modules], not_yet) for every bullet of the test plan's cover points."""
+    text = (ROOT / "doc" / "testplan.rst").read_text()
+    m = re.search(r"^Cover points\n-+\n(.*?)(?=^\S.*\n-+\n)", text, re.M | re.S)
+    if not m:
+        raise ValueError("no 'Cover points' section in doc/testplan.rst")
+    points = []
+    for bullet in re.split(r"^\* ", m.group(1), flags=re.M)[1:]:
+        item = " ".join(bullet.split())
+        if not item:
+            continue
+        points.append((item, re.findall(r"\b(test_\w+)", item), "not yet" in item))
+    if not points:
+        raise ValueError("no cover points found")
+    return points
+
+
+def main():
+    summary, results_root = Path(sys.argv[1]), Path(sys.argv[2])
+    unmet = 0
+    for kind, (pct, hit, total) in figures(summary.read_text()).items():
+        state = "met" if pct >= LIMIT else "UNMET"
+        print(f"coverage: RTL {kind} {pct:.1f}% ({hit} of {total}), limit {LIMIT:.0f}%: {state}")
+        unmet += pct < LIMIT
+    passed = passed_modules(results_root)
+    points = cover_points()
+    open_points = 0
+    for item, tests, not_yet in points:
+        missing = [t for t in tests if t not in passed]
+        if not_yet or missing or not tests:
+            why = "not yet covered" if not_yet or not tests else f"{', '.join(missing)} not passed"
+            print(f"coverage: cover point UNMET ({why}): {item[:90]}")
+            open_points += 1
+    print(f"coverage: {len(points) - open_points} of {len(points)} cover points met")
+    if unmet or open_points:
+        print(f"coverage: FAILED ({unmet} figures and {open_points} cover points unmet)")
+        return 1
+    print("coverage: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (ValueError, OSError, ET.ParseError, IndexError) as exc:
+        print(f"coverage: cannot check: {exc}")
+        sys.exit(1)
