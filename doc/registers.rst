@@ -120,7 +120,9 @@ offset  name         access    reset  fields
                                       1 ABORT: write 1 to abort the queue (self-clearing,
                                       reads 0)
 0x2C    STATUS       RO / W1C  0x0    0 ACTIVE (RO); 1 ABORT_DONE (W1C): every accepted job
-                                      of an aborted queue has completed
+                                      of an aborted queue has completed; 2 CQ_ERROR (W1C):
+                                      a completion entry's own write got SLVERR or DECERR,
+                                      the queue's ENABLE is held clear while it is set
 0x30    WEIGHT       RW        0x1    7:0 weighted round-robin weight
 0x34    ADDR_EXT     RW        0x0    23:0 address bits 63:40 of every descriptor address
 0x38    COAL         RW        0x0    7:0 completion count, 31:16 timeout in core cycles

@@ -92,6 +92,7 @@
 #define ERS_QCTRL_ABORT (1u << 1)
 #define ERS_QSTATUS_ACTIVE (1u << 0)
 #define ERS_QSTATUS_ABORT_DONE (1u << 1)
+#define ERS_QSTATUS_CQ_ERROR (1u << 2)
 #define ERS_Q_RING_MASK 0xFFFFu
 #define ERS_Q_SQ_BASE_LO_MASK 0xFFFFFFE0u
 #define ERS_Q_CQ_BASE_LO_MASK 0xFFFFFFF0u

@@ -66,6 +66,9 @@ package ers_reg_pkg;
   localparam int QCTRL_ABORT = 1;
   localparam int QSTATUS_ACTIVE = 0;
   localparam int QSTATUS_ABORT_DONE = 1;
+  // A completion entry's own write was answered SLVERR or DECERR (W1C); while it is set the
+  // queue's enable is held clear.
+  localparam int QSTATUS_CQ_ERROR = 2;
 
   // ---------------------------------------------------------------- profile p: RANGE_PROF + p*0x20
   localparam int PROF_STRIDE = 'h20;

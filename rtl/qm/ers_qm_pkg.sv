@@ -19,9 +19,6 @@ package ers_qm_pkg;
   localparam int DESC_SHIFT = 5;  // log2 of the descriptor size
   localparam int CPL_SHIFT = 4;  // log2 of the completion entry size
   localparam int NSYM_W = 32;  // symbols corrected per job
-  // Q_STATUS bit 2 (W1C): a completion entry's own write answered SLVERR or DECERR; while it is
-  // set the queue's enable is held clear. Bits 0 and 1 are ers_reg_pkg's QSTATUS_* fields.
-  localparam int QSTATUS_CQ_ERROR = 2;
 
   // ---------------------------------------------------------------- prefetch entry
   // One fetched descriptor; bad marks a fetch that failed (its data are undefined and it
