@@ -247,7 +247,7 @@ address          contents (read-only; writes answer SLVERR)
 0x8000-0xBFFF    trace entry i at 0x8000 + 16i, word w at + 4w (i < TRACE_DEPTH; entries
                  past TRACE_DEPTH answer SLVERR)
 0xC000 + 4j      halt snapshot: syndrome S_j, bits 9:0 (j < 64; zero for j >= 2*T_MAX)
-0xC100 + 4j      modified syndrome T_j (zero for j >= 2*T_MAX)
+0xC100 + 4j      errata syndrome T_j: coefficient e+j of Gamma(x)S(x) (zero for j >= n-k)
 0xC200 + 4j      erasure locator coefficient Gamma_j (zero for j > 2*T_MAX)
 0xC300 + 4j      errata locator coefficient Lambda_j (zero for j > 2*T_MAX)
 0xC400 + 4j      errata evaluator coefficient Omega_j (zero for j >= 2*T_MAX)

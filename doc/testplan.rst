@@ -171,6 +171,102 @@ test_dec_perf                ent.   64-codeword RS(255,239) job, at most 8 error
                                     last data R to its first W byte, and of an isolated codeword;
                                     figures printed and written to ``perf_dec.json``; a missed
                                     target is reported, not failed; wrong data fails
+test_dec_erasures            both   bitmap erasures with random errors (2v+e up to n-k), 2v+e =
+                                    n-k and n-k+1, erasures at the first and last transmitted
+                                    symbols and on correct symbols, e = n-k, overflow (e = n-k+1
+                                    up to every symbol), a 32-codeword job, GF(2^10)
+test_dec_puncture            both   punctured, shortened, fcr != 0 profiles through the
+                                    registers: encode without the last p parity symbols, decode
+                                    with punctured parity as erasures plus errors and bitmap
+                                    erasures at n-k and n-k+1, overflow, a root in the shortened
+                                    region (reason 3), combine on these profiles
+test_dec_combine             both   two- and three-copy combine: outvoted symbol, two copies
+                                    agreeing on a wrong symbol, three-way disagreement and two-
+                                    copy disagreement as erasures, with and without a bitmap,
+                                    different copy alignments, GF(2^10), read bursts returned out
+                                    of order between IDs
+test_gf10_profiles           both   shipped GF(2^10) profile with erasures; random GF(2^10)
+                                    profiles with odd n-k, shortened, punctured, random fcr;
+                                    encode and decode
+test_dec_paired_solvers      both   n-k = 2*T_MAX: 24 back-to-back t-error codewords with W
+                                    stalls up to 150 cycles; erasure-overflow and full-length
+                                    codewords alternating, released in order
+test_random_profiles         both   random field, n, k, fcr, p over the legal range with the
+                                    edges k = 1, n-k = 2, n = 2^m-1 with p = n-k-1; encode and
+                                    bitmap decode jobs; out-of-order reads
+test_dec_perf_gf10           ent.   RS(528,514) decode rate over 64 codewords with at most 7
+                                    errors (target >= 12 input B/cycle); a miss fails
+test_combine_perf            ent.   three-read combine-and-decode rate of RS(255,239) over 64
+                                    codewords (target >= 4.5 output B/cycle); a miss fails
+test_err_read                both   SLVERR/DECERR on copy-0, bitmap and encode source reads:
+                                    read-error status with stream and response, zero counts,
+                                    other jobs correct
+test_err_write               both   SLVERR/DECERR on data and status-record writes: write-error
+                                    status after the B responses, other jobs correct
+test_err_desc                both   SLVERR/DECERR on descriptor fetches: the descriptor accepted
+                                    and completed in ring order with tag 0, no data moved
+test_err_mid_burst           both   a read error in mid-burst: the codeword finished with dummy
+                                    beats, jobs behind it correct
+test_err_combine_last        both   SLVERR on the third copy's last burst of a combine job
+                                    (corner case of the requirements)
+test_err_cpl_write           both   a completion entry's own write error: Q_STATUS.CQ_ERROR,
+                                    ERR_CAUSE.JOB, queue held disabled until cleared
+test_err_random              both   random SLVERR/DECERR on every read stream and write channel,
+                                    random aborts, all opcodes, several queues; one completion
+                                    per accepted descriptor in order; whole memory image
+test_abort_inflight          both   queue abort with traffic in flight: fetch stops, every
+                                    accepted descriptor completes once in order, abort done, the
+                                    other queue unaffected
+test_abort_prefetch          both   abort of prefetched, never-dispatched jobs; re-enable after
+                                    abort done
+test_abort_cq_full           both   abort with a full CQ: nothing dropped, abort done after
+                                    software consumes
+test_abort_solver            both   queue abort while a codeword sits in a solver, the other
+                                    solver busy with another queue's codeword (corner case of the
+                                    requirements)
+test_prof_rewrite            both   profile rewrite with its jobs in flight: SLVERR,
+                                    ERR_CAUSE.PROF_LOCKED, old values used, the write taken after
+                                    (corner case of the requirements)
+test_prof_wait               both   a job on a computing profile waits without blocking the
+                                    dispatch of another queue
+test_reg_core_reset          both   core-domain reset during a register access in flight: the
+                                    access completes, the port works after
+test_ring_wrap               both   SQ and CQ rings wrapping several times, prefetch across the
+                                    wrap, phase bit
+test_doorbell_race           both   doorbells landing while the engine fetches, repeated
+                                    doorbells, CQ head doorbells during completions
+test_cq_credit               both   CQ full handled by credit: exactly CQ size - 1 entries land,
+                                    the rest wait, none lost
+test_queue_interleave        both   per-queue completion order with jobs of several queues
+                                    interleaved
+test_burst_4k                both   bursts at 4 KB boundaries from unaligned addresses: no burst
+                                    over 16 beats or across 4 KB
+test_reads_outstanding       both   AXI_MAX_RD read bursts outstanding at once (16 enterprise, 4
+                                    boot), never more
+test_desc_check_order        both   descriptor-check failures completing in their queue's order
+test_irq_coalesce            both   completion-interrupt coalescing by count and timeout against
+                                    the coalescing model
+test_irq_error_halt          both   error causes, IRQ_STATUS, IRQ_ENABLE mask, W1C, irq_error and
+                                    irq_halt through the crossing
+test_dbg_regs                both   monitor registers and debug window: reset values, access
+                                    types, unlisted counter slots, SLVERR holes
+test_dbg_counters            both   every counter, the histogram and every trace entry after
+                                    random traffic, against the monitor model
+test_dbg_snapshot            both   snapshots at random cycles under full-rate traffic: the sum
+                                    over the periods equals the model's totals (corner case of
+                                    the requirements)
+test_dbg_trace_modes         both   trace wrap and stop-when-full, pointer and flags
+test_dbg_trace_trigger       both   stop-on-uncorrectable trigger with TRC_POST entries after it
+test_dbg_trace_drops         both   drop counting under a burst of trace events
+test_dbg_inject              both   error injection at the first and last lanes and beats, by tag
+                                    and index, one-shot and every codeword: corrected and counted
+test_dbg_halt                both   halt on failure: snapshot of syndromes, modified syndromes,
+                                    locators and evaluator against galois; resume with nothing
+                                    lost, duplicated or reordered
+test_dbg_perf                ent.   decode rate of test_dec_perf unchanged with every trace event
+                                    and counter snapshots running
+static_dbg_model             -      the monitor model's halt snapshot and injection lane map
+                                    against galois and reedsolo
 static_regmap                -      ``sw/ers_regs.h`` against ``ers_reg_pkg`` and ``ers_pkg``:
                                     offsets, values, bits, descriptor / completion / record layout
 static_sw_driver             -      ``sw/ers_drv.c`` with gcc ``-fsyntax-only`` (C99, -Wall
@@ -186,84 +282,113 @@ static_model                 -      model against reedsolo and galois for every 
 
 Targets measured (enterprise; the specification's targets table): decode input bytes per
 cycle (>= 14), AXI read busy (>= 85 %), latency (<= 48 cycles), encode bytes per cycle
-(>= 15). RS(528,514) decode and three-read combine rates are not measured yet.
+(>= 15), RS(528,514) decode input bytes per cycle (>= 12), three-read combine output bytes
+per cycle (>= 4.5).
+
+Formal (``make formal``): SymbiYosys proofs (abc pdr) of the FIFO (depths 1, 3 and 4), the
+skid buffer and the round-robin and weighted round-robin arbiters (3 and 4 requesters): count
+and flags, order with no loss or duplication (numbered entries), valid and data held while not
+taken, one-hot grant to a requester, work conservation, bounded waiting (the weighted arbiter
+with constant weights). The same single-expression properties run as concurrent SVA in
+Verilator under random stimulus with resets under traffic (``dv/formal/tb_fv.sv``).
+
+Coverage (``make coverage``, after ``make test``): every bench is built with Verilator's line
+coverage; the RTL's statement and branch figures come from the merged data through lcov; every
+cover point below must name tests that passed in the same run.
+
+Mutants (``make mutants``): the thirty planted bugs of ``dv/mutants/mutants.tsv``, each in its
+own copy of the repository against the test named in its row.
 
 Cover points
 ------------
 
-Each line: the requirement or corner case, the test that covers it, or "not yet".
+Each bullet: the requirement or corner case, then the test modules that cover it, or "not
+yet". ``make coverage`` checks that every test named here passed in the same run.
 
 Registers and clocks
 
-* every global register's reset value and access type: test_regs_global
-* CONFIG0/1 per configuration: test_regs_global (both configurations)
-* W1C: writes of 0 and of 1 to clear bits change nothing; clear of a set bit; set and clear
-  in the same cycle: test_regs_irq_events (the same-cycle race: not yet)
-* interrupt levels: irq_error: test_regs_irq_events, through the crossing at six clock
-  settings: test_regs_irq_crossing; irq_cq, irq_halt: not yet
-* SLVERR on unmapped addresses, on refused writes: unmapped in test_regs_global; ring sizes
-  below 2 and doorbells past the ring size in test_regs_queue; locked profile write: not yet
-* accesses at several clock ratios and phases: test_regs_clock_ratio
-* back-to-back accesses, reads and writes interleaved: test_regs_global, test_regs_clock_ratio
-* queue and profile register reset values and access types: test_regs_queue,
-  test_regs_profile
-* profile commit, computation and STATE: test_regs_profile, test_regs_irq_events
+* every global register's reset value and access type, CONFIG0/1 per configuration:
+  test_regs_global
+* W1C: writes of 0 and of 1, clear of a set bit: test_regs_irq_events, test_irq_error_halt
+* interrupt levels through the crossing: irq_error: test_regs_irq_crossing,
+  test_irq_error_halt; irq_cq: test_irq_cq, test_irq_coalesce; irq_halt: test_irq_error_halt,
+  test_dbg_halt
+* SLVERR on unmapped addresses and refused writes (ring sizes, locked profile):
+  test_regs_global, test_regs_queue, test_prof_rewrite
+* accesses at several clock ratios and phases, back-to-back accesses: test_regs_clock_ratio,
+  test_regs_global
+* byte and half-word writes: test_regs_strobes
+* queue and profile registers, profile commit and STATE: test_regs_queue, test_regs_profile,
+  test_regs_irq_events
+* core-domain reset during a register access: test_reg_core_reset
 
 Queues and ordering
 
-* one queue, submission, completion by phase bit, CQ_HEAD doorbells: all test_dec_*
-* ring wrap and phase inversion: test_dec_single (more jobs than ring entries)
-* per-queue completion order, exactly one completion per job: every traffic test
-* SQ head reported in completions: every traffic test (range check)
-* several queues, WRR share under saturation: test_multi_queue; CQ credit back-pressure
-  (CQ smaller than the jobs outstanding): not yet
-* queue abort with jobs in flight and prefetched, abort done: not yet
-* address extension (ADDR_EXT) on every AXI address: test_dec_jobs (0x5A5A5A, rings in the
-  same window), test_enc_jobs (0x3C3C3C)
-* interrupt coalescing (count, timeout), descriptor IRQ flag: not yet
-* descriptor checks (bad opcode, count 0, copies, invalid profile): test_desc_checks;
-  profile with n-k above 2*T_MAX: not yet
+* submission, completion by phase bit, CQ_HEAD doorbells: test_dec_single, test_dec_jobs
+* ring wrap, prefetch across the wrap, phase inversion: test_ring_wrap
+* doorbell races: test_doorbell_race
+* per-queue completion order, exactly one completion per job, queues interleaved:
+  test_queue_interleave, test_dec_jobs
+* several queues, WRR share under saturation: test_multi_queue
+* CQ full handled by credit: test_cq_credit
+* queue abort with jobs in flight and prefetched, abort done, re-enable: test_abort_inflight,
+  test_abort_prefetch, test_abort_cq_full
+* queue abort while a codeword sits in a solver (corner case): test_abort_solver
+* address extension on every AXI address: test_dec_jobs, test_enc_jobs
+* interrupt coalescing by count and timeout, descriptor IRQ flag: test_irq_coalesce
+* descriptor checks, completing in order: test_desc_checks, test_desc_check_order
+* bursts at 4 KB boundaries, unaligned addresses: test_burst_4k, test_dec_jobs
+* reads outstanding up to AXI_MAX_RD: test_reads_outstanding
 
 Decoding
 
-* 0..t errors, random positions; first and last positions: test_dec_single, test_dec_jobs
-* 2v+e = 2t exactly: v = t in test_dec_single; with erasures: not yet
-* 2v+e = 2t+1: needs an erasure: not yet (2t+2 with v = t+1 in test_dec_single)
-* uncorrectable: record flag and reason, data unmodified, n_uncorrectable: test_dec_single,
-  test_dec_jobs
-* miscorrection past the radius: accepted when the model, reedsolo and galois agree
-* 64 contiguous codewords per job, jobs back to back: test_dec_jobs
-* unaligned source and destination, record array at dst + roundup16: test_dec_jobs
-* random memory latency and backpressure: test_dec_jobs, test_reset_traffic
-* reset in the middle of traffic, clean run after: test_reset_traffic
-* erasures from the bitmap, erasure overflow: not yet
-* punctured codes (parity reinserted as erasures), root in the punctured region: not yet
-* shortened codes other than n = 255, root in the shortened region: not yet
-* first consecutive root other than 0: not yet
-* GF(2^10) (RS(528,514), boot RS(528,520)): test_gf10_jobs (encode and hard decoding)
-* profile rewrite while its jobs are in flight (refused, lock): not yet
-* back-to-back t = 16 codewords with both solvers busy and the write channel stalled: not yet
-  (needs a t = 16 profile)
-* queue abort while a codeword sits in a solver: not yet
+* 0..t errors, random positions, first and last positions: test_dec_single, test_dec_jobs
+* 2v+e at exactly 2t and at 2t+1 (corner case): test_dec_erasures, test_dec_puncture,
+  test_dec_combine
+* uncorrectable: record flag and reason, data unmodified: test_dec_single, test_dec_erasures
+* erasures from the bitmap, erasure overflow: test_dec_erasures
+* punctured codes, parity reinserted as erasures, root in the punctured region:
+  test_dec_puncture
+* shortened codes, root in the shortened region (corner case): test_dec_puncture,
+  test_random_profiles
+* first consecutive root other than 0: test_dec_puncture, test_random_profiles,
+  test_gf10_profiles
+* GF(2^10) encode and decode, shortened and punctured: test_gf10_jobs, test_gf10_profiles
+* random profiles over the legal range: test_random_profiles
+* profile rewrite while its jobs are in flight (corner case): test_prof_rewrite
+* a job on a computing profile not blocking other queues: test_prof_wait
+* back-to-back t = 16 codewords, both solvers busy, W stalled (corner case):
+  test_dec_paired_solvers
+* random memory latency and backpressure, reset under traffic: test_dec_jobs,
+  test_reset_traffic
 
-Encoding, combining, errors, monitor
+Encoding, combining, errors
 
-* encode jobs: RS(255,239) (boot RS(255,247)): test_enc_single, test_enc_jobs,
-  test_enc_dec_mix; GF(2^10): test_gf10_jobs; shortened, fcr != 0 and punctured output: not
-  yet
-* three-read combine: majority, disagreement erasures, SLVERR on the third copy's last burst:
-  not yet
-* RRESP / BRESP SLVERR and DECERR on each stream and channel (job fails with its detail,
-  others unaffected, WSTRB = 0 bursts, completion after the drain): not yet (the memory model
-  schedules them)
-* counters, snapshot racing increments, histogram, trace and stop-on-uncorrectable, error
-  injection, halt and readout: not yet (monitor not built)
+* encode jobs, GF(2^8) and GF(2^10), punctured output: test_enc_single, test_enc_jobs,
+  test_enc_dec_mix, test_gf10_jobs, test_dec_puncture
+* three-read combine: majority, disagreement erasures, copies out of order: test_dec_combine
+* SLVERR on the third copy's last burst (corner case): test_err_combine_last
+* RRESP and BRESP SLVERR and DECERR on each stream and channel: test_err_read, test_err_write,
+  test_err_desc, test_err_cpl_write, test_err_mid_burst
+* random errors and aborts, one completion per descriptor, whole memory image: test_err_random
+
+Monitor
+
+* counters, histogram and trace against the model: test_dbg_counters
+* counter snapshot racing increments (corner case): test_dbg_snapshot
+* trace wrap, stop-when-full, trigger, drops: test_dbg_trace_modes, test_dbg_trace_trigger,
+  test_dbg_trace_drops
+* error injection: test_dbg_inject
+* halt, readout, resume: test_dbg_halt
+* monitor registers and window: test_dbg_regs
 
 Performance
 
 * decode rate, read busy, latency of RS(255,239): test_dec_perf
 * encode rate of RS(255,239): test_enc_perf
-* RS(528,514) decode rate, combine rate: not yet
+* RS(528,514) decode rate: test_dec_perf_gf10
+* three-read combine rate: test_combine_perf
+* decode rate with the monitor running: test_dbg_perf
 
 Status
 ------

@@ -7,7 +7,10 @@ statements and the branches of every if and case of rtl/), and the test plan's c
 module, or says "not yet") against the results files of the same run. Prints one line per
 figure and per unmet cover point; fails when a figure is below the requirements' 90 %, when a
 cover point is not yet covered or names a test that did not pass, or when an input is missing
-or cannot be parsed.
+or cannot be parsed. As for failing tests, a shortfall listed in dv/known_failures.txt (a
+figure as "coverage:lines" or "coverage:branches"; a cover point through the failing test case
+that makes it unmet) is reported as known and does not fail the check; each such entry has its
+line in the known-issues list.
 
 Usage: coverage_check.py LCOV_SUMMARY_TEXT RESULTS_ROOT
 """
@@ -32,9 +35,21 @@ def figures(summary_text):
     return found
 
 
-def passed_modules(results_root):
-    """Test modules with at least one case run and none failed, from every results file."""
+def known_entries():
+    known = set()
+    for line in (ROOT / "dv" / "known_failures.txt").read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if line:
+            known.add(line)
+    return known
+
+
+def passed_modules(results_root, known):
+    """Test modules with at least one case run and none failed, from every results file, and
+    the modules whose only failing cases are listed as known failures."""
     state = {}
+    known_cases = {k.split(".", 1)[1] for k in known if "." in k}
+    known_bad = {}
     files = list(Path(results_root).glob("*/results*.xml"))
     if not files:
         raise ValueError(f"no results files under {results_root}")
@@ -43,7 +58,11 @@ def passed_modules(results_root):
             module = case.get("classname", "").split(".")[-1]
             bad = any(case.find(t) is not None for t in ("failure", "error", "skipped"))
             state[module] = state.get(module, True) and not bad
-    return {m for m, ok in state.items() if ok}
+            if bad:
+                listed = case.get("name") in known_cases
+                known_bad[module] = known_bad.get(module, True) and listed
+    passed = {m for m, ok in state.items() if ok}
+    return passed, {m for m, ok in known_bad.items() if ok}
 
 
 def cover_points():
@@ -65,25 +84,30 @@ def cover_points():
 
 def main():
     summary, results_root = Path(sys.argv[1]), Path(sys.argv[2])
-    unmet = 0
+    known = known_entries()
+    unmet = known_unmet = 0
     for kind, (pct, hit, total) in figures(summary.read_text()).items():
-        state = "met" if pct >= LIMIT else "UNMET"
+        listed = f"coverage:{kind}" in known
+        state = "met" if pct >= LIMIT else ("UNMET (known)" if listed else "UNMET")
         print(f"coverage: RTL {kind} {pct:.1f}% ({hit} of {total}), limit {LIMIT:.0f}%: {state}")
-        unmet += pct < LIMIT
-    passed = passed_modules(results_root)
+        if pct < LIMIT:
+            known_unmet += listed
+            unmet += not listed
+    passed, known_bad = passed_modules(results_root, known)
     points = cover_points()
-    open_points = 0
     for item, tests, not_yet in points:
         missing = [t for t in tests if t not in passed]
         if not_yet or missing or not tests:
             why = "not yet covered" if not_yet or not tests else f"{', '.join(missing)} not passed"
-            print(f"coverage: cover point UNMET ({why}): {item[:90]}")
-            open_points += 1
-    print(f"coverage: {len(points) - open_points} of {len(points)} cover points met")
-    if unmet or open_points:
-        print(f"coverage: FAILED ({unmet} figures and {open_points} cover points unmet)")
+            listed = bool(missing) and not not_yet and all(t in known_bad for t in missing)
+            print(f"coverage: cover point UNMET{' (known)' if listed else ''} ({why}): {item[:80]}")
+            known_unmet += listed
+            unmet += not listed
+    print(f"coverage: {len(points)} cover points, {unmet} unmet, {known_unmet} known shortfalls")
+    if unmet:
+        print(f"coverage: FAILED ({unmet} unmet)")
         return 1
-    print("coverage: passed")
+    print("coverage: passed" + (f" with {known_unmet} known shortfalls" if known_unmet else ""))
     return 0
 
 

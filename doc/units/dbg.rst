@@ -238,7 +238,8 @@ syndromes ``T_j`` at ``0xC100 + 4j``, erasure locator ``Gamma_j`` at ``0xC200 + 
 (``j <= 2*T_MAX``), errata locator ``Lambda_j`` at ``0xC300 + 4j`` (``j <= 2*T_MAX``), evaluator
 ``Omega_j`` at ``0xC400 + 4j`` (``j < 2*T_MAX``); symbols in bits 9:0. The values are those on
 the unit interfaces: the syndromes ``S_j = r(alpha^(fcr+j))``, zero for ``j >= n-k``; the
-modified syndromes and erasure locator of the erasure unit; the errata locator and the high-order
+erasure unit's errata syndromes (``T_j`` = coefficient ``e+j`` of ``Gamma(x)S(x)``, ``j < n-k``, the
+values the solver is seeded with; the solver's chapter) and erasure locator; the errata locator and the high-order
 evaluator of the solver, which may carry one common nonzero scale factor (see the locator
 interface in the solver's chapter). The monitor registers ``HALT_CTX``, ``HALT_DEC`` and
 ``HALT_ERA`` give the context, the decision, the degree and the erasure count. The snapshot

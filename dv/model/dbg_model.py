@@ -325,7 +325,7 @@ OPCODES = {"encode": OP_ENCODE, "decode": OP_DECODE, "combine": OP_COMBINE}
 @dataclass
 class HaltExpect:
     syndromes: list  # S_0..S_{n-k-1}
-    modified: list  # T(x) = S(x) Gamma(x) mod x^(n-k), coefficients 0..n-k-1
+    modified: list  # errata syndromes: coefficients e..e+n-k-1 of S(x) Gamma(x)
     erasure_locator: list  # Gamma(x), coefficients 0..e
     locator: list  # errata locator Lambda(x) = Gamma(x) prod(1 + X x), coefficients 0..v+e
     evaluator: list  # Omega(x) = S(x) Lambda(x) mod x^(n-k), coefficients 0..n-k-1
@@ -375,7 +375,7 @@ def halt_expect(prof, received, era_flags, err_positions):
     lam = gamma * locator_of(errs)
     return HaltExpect(
         syndromes=synd,
-        modified=coeffs((spoly * gamma) % xnk, nk),
+        modified=coeffs(spoly * gamma, len(era) + nk)[len(era):],
         erasure_locator=coeffs(gamma, len(era) + 1),
         locator=coeffs(lam, len(era) + len(errs) + 1),
         evaluator=coeffs((spoly * lam) % xnk, nk),

@@ -5,7 +5,7 @@
     (enabled) rise, HALT_CTRL.ARM clears; while halted no data beat of the halting codeword
     or any later one is written. The snapshot is compared with galois, computed from the
     codeword the test built (never from the design): syndromes S_j = r(alpha^(fcr+j)) (zero
-    from n-k on), modified syndromes T = S*Gamma mod x^(n-k), the erasure locator Gamma, the
+    from n-k on), errata syndromes (coefficients e..e+n-k-1 of S*Gamma), the erasure locator Gamma, the
     errata locator Lambda and the high-order evaluator (coefficient n-k+j of Lambda*S), those
     two up to one common nonzero factor; HALT_CTX, HALT_TAG, HALT_DEC and HALT_ERA against the
     model's decision. HALT_RESUME releases it: every codeword is written once, correct, and

@@ -34,12 +34,13 @@ def check_halt(rng, prof):
     flags = [s in eras for s in range(prof.stored)]
     h = halt_expect(prof, rx, flags, errs)
     assert h.degree == v + e + prof.punct and h.n_erasures == e + prof.punct
-    # Omega from the low-order product; modified syndromes from Gamma.
+    # Omega from the low-order product; errata syndromes (the erasure unit's output) from Gamma.
     full = gf.poly_mul(h.syndromes, h.locator)
     assert full[:nk] == h.evaluator
     width = max(len(full) - nk, len(h.evaluator_high))
     assert (full[nk:] + [0] * width)[:width] == (h.evaluator_high + [0] * width)[:width]
-    assert gf.poly_mul(h.syndromes, h.erasure_locator)[:nk] == h.modified
+    e = h.n_erasures
+    assert (gf.poly_mul(h.syndromes, h.erasure_locator) + [0] * nk)[e:e + nk] == h.modified
     dres = code.decode(rx, flags)
     assert dres.ok and dres.out == tx
     n = prof.n
