@@ -103,12 +103,13 @@ def main():
             print(f"coverage: cover point UNMET{' (known)' if listed else ''} ({why}): {item[:80]}")
             known_unmet += listed
             unmet += not listed
+    checks = len(points) + 2
     print(f"coverage: {len(points)} cover points, {unmet} unmet, {known_unmet} known shortfalls")
-    if unmet:
-        print(f"coverage: FAILED ({unmet} unmet)")
-        return 1
-    print("coverage: passed" + (f" with {known_unmet} known shortfalls" if known_unmet else ""))
-    return 0
+    print("coverage: FAILED" if unmet else "coverage: passed")
+    # The same summary line as the test run, over the coverage checks (two figures and the
+    # cover points); known shortfalls count as failed, as known test failures do.
+    print(f"{checks - unmet - known_unmet} passed, {unmet + known_unmet} failed")
+    return 1 if unmet else 0
 
 
 if __name__ == "__main__":
