@@ -4,10 +4,10 @@ solver busy with another queue's codeword (enterprise; boot has one solver).
 Two profiles with n-k = 2*T_MAX on short codewords (n = n-k + P, k = P: a few beats per
 codeword) are written through the profile registers, GF(2^10) for queue 0 and GF(2^8) for the
 last queue: a codeword's solver time (n-k iterations) exceeds its input time, so that
-back-to-back codewords, dispatched alternately from the two queues' one-codeword jobs, sit in
-the two solvers at once. Software writes Q_CTRL.ABORT for queue 0 timed from the AR of the
-queue's first codeword; later attempts shift the write by what the earlier ones
-measured. Only ers_top's ports are visible, so whether the abort reached the corner is proven
+back-to-back codewords, dispatched alternately from the two queues' one-codeword jobs (both
+queues prefetch with the engine disabled), sit in the two solvers at once. Software writes
+Q_CTRL.ABORT for queue 0 timed from the AR of the queue's first codeword; later attempts shift
+the write by what the earlier ones measured. Only ers_top's ports are visible, so whether the abort reached the corner is proven
 from the AXI handshakes, the trace and the specification's latencies, with bounds that hold
 whatever the stalls:
   * the abort's cycle is the ABORT trace entry's timestamp (the slots are marked the cycle
@@ -43,6 +43,7 @@ from model.top_model import CPL_ABORTED, Profile
 ATTEMPTS = 8
 JOBS = 4
 WATCH_CYCLES = 6000
+PREFETCH_CYCLES = 400
 A40 = (1 << 40) - 1
 
 
@@ -117,7 +118,12 @@ class AbortSolverTest(ErsBaseTest):
                     env.sb.expect_job(job)
             doorbells = [("w", q_reg(q, R["ERS_Q_SQ_TAIL"]), drv.queues[q].sq_tail)
                          for q in (0, q1)]
-            bell = cocotb.start_soon(env.regs.batch(doorbells))
+            # Engine off while both queues prefetch, so that the round robin alternates from
+            # the first grant: queue 0's codeword then the other queue's into an idle bank.
+            await drv.enable(False)
+            await env.regs.batch(doorbells)
+            await env.clk.core_cycles(PREFETCH_CYCLES)
+            bell = cocotb.start_soon(drv.enable())
             for _ in range(WATCH_CYCLES):
                 await RisingEdge(env.dut.core_clk)
                 if first_r is None:
@@ -214,12 +220,13 @@ class AbortSolverTest(ErsBaseTest):
                                 f"0x{j1.tag:04x} (offset {lo}..{hi}; issued at cycle "
                                 f"{t_issue}, its AR {first_r})")
                 return j0, 0
-            if not aimed and high > low:
+            if not aimed:
+                # aim at the middle of the earliest pair's window (or where it would be)
                 shift = (low + high) // 2 - tau
                 aimed = True
+        if not aimed:
+            # no pair wholly read: the abort came too early and cut the reads short
+            shift = 8
         env.logger.info(f"attempt {attempt}: abort at timestamp {tau}, pairs {log}, offset "
                         f"{lo}..{hi}; next write shifted by {shift}")
-        if not aimed:
-            # no pair with room: try the write a little earlier
-            shift = -4
         return None, shift
