@@ -7,9 +7,9 @@ last queue: a codeword's solver time (n-k iterations) exceeds its input time, so
 back-to-back codewords, dispatched alternately from the two queues' one-codeword jobs (both
 queues prefetch with the engine disabled), sit in the two solvers at once. Software writes
 Q_CTRL.ABORT for queue 0 timed from the AR of the queue's first codeword; later attempts shift
-the write by what the earlier ones measured. Only ers_top's ports are visible, so whether the abort reached the corner is proven
-from the AXI handshakes, the trace and the specification's latencies, with bounds that hold
-whatever the stalls:
+the write by what the earlier ones measured. Only ers_top's ports are visible, so whether the
+abort reached the corner is proven from the AXI handshakes, the trace and the specification's
+latencies, with bounds that hold whatever the stalls:
   * the abort's cycle is the ABORT trace entry's timestamp (the slots are marked the cycle
     after the write, the timestamp is the cycle after the event);
   * a codeword enters a solver at least one cycle after its last copy-0 R beat and stays there
