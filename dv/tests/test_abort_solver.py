@@ -19,7 +19,7 @@ latencies, with bounds that hold whatever the stalls:
     decision timestamp - 2 - (n-k), and the queue-0 codeword, taken by the bank before it,
     too; with one solver the next codeword is taken at the earliest n-k-1 cycles after it;
   * the trace timestamps meet the AXI monitor's cycles with an offset at most the smallest
-    gap between a traced decision and its codeword's first data W beat.
+    gap, over the test, between a traced decision and its codeword's first data W beat.
 An attempt hits the corner when the abort falls between these bounds for a queue-0 codeword
 and the other queue's codeword after it; that queue-0 job must complete as aborted. After each
 abort, queue 0's jobs complete once each, in order, as aborted (or OK if finished), ABORT_DONE
@@ -40,7 +40,7 @@ from env.stimulus import decode_job
 from model.dbg_model import TEV
 from model.top_model import CPL_ABORTED, Profile
 
-ATTEMPTS = 8
+ATTEMPTS = 16
 JOBS = 4
 WATCH_CYCLES = 6000
 PREFETCH_CYCLES = 400
@@ -98,6 +98,7 @@ class AbortSolverTest(ErsBaseTest):
         ctrl = q_reg(0, R["ERS_Q_CTRL"])
         hit = None
         tag = 0
+        self.off_hi = self.off_lo = None
         offset = 0  # abort write issue, in cycles after the AR of queue 0's first codeword
         for attempt in range(ATTEMPTS):
             await dbg.trace_clear()
@@ -182,7 +183,8 @@ class AbortSolverTest(ErsBaseTest):
         tau = aborts[0].ts
         dec = {(e.queue, e.tag): e.ts for e in trace if e.type == TEV["CW_DECISION"]}
         rows = []
-        hi = lo = None
+        # the offset is one constant for the whole test: the bounds of every attempt so far
+        hi, lo = self.off_hi, self.off_lo
         for job in jobs:
             read = last_r(mon, job)
             w = first_w(mon, job)
@@ -203,6 +205,7 @@ class AbortSolverTest(ErsBaseTest):
         if lo is not None and lo > hi:
             raise AssertionError(f"attempt {attempt}: trace offset bounds {lo}..{hi} "
                                  f"inconsistent with the specification's latencies")
+        self.off_hi, self.off_lo = hi, lo
         rows.sort(key=lambda x: x[0])
         wait = nk - 1 if ns == 1 else 0
         shift = 0
