@@ -1,11 +1,13 @@
 """The requirements' corner case "queue abort while a codeword sits in a solver", with the other
 solver busy with another queue's codeword (enterprise; boot has one solver).
 
-Two profiles with n-k = 2*T_MAX on short codewords (n = n-k + P, k = P: a few beats per
-codeword) are written through the profile registers, GF(2^10) for queue 0 and GF(2^8) for the
-last queue: a codeword's solver time (n-k iterations) exceeds its input time, so that
-back-to-back codewords, dispatched alternately from the two queues' one-codeword jobs (both
-queues prefetch with the engine disabled), sit in the two solvers at once. Software writes
+A profile with n-k = 2*T_MAX on short codewords (n = n-k + P, k = P: a few beats per
+codeword) is written through the profile registers for both queues at each attempt, GF(2^10)
+and GF(2^8) in turn: a codeword's solver time (n-k iterations) exceeds its input time, so that
+back-to-back codewords, dispatched alternately from queue 0's and the last queue's one-codeword
+jobs, sit in the two solvers at once. The commit leaves the profile computing while both queues
+prefetch, so that their first jobs wait for it and become eligible in one cycle (profile wait):
+queue 0's codeword enters the idle bank first, the other queue's right after it. Software writes
 Q_CTRL.ABORT for queue 0 timed from the AR of the queue's first codeword; later attempts shift
 the write by what the earlier ones measured. Only ers_top's ports are visible, so whether the
 abort reached the corner is proven from the AXI handshakes, the trace and the specification's
@@ -38,12 +40,11 @@ from env.err_tools import RS_COPY, WC_DATA, abort_queue, mark_abort_window, reen
 from env.regmap import R, q_reg
 from env.stimulus import decode_job
 from model.dbg_model import TEV
-from model.top_model import CPL_ABORTED, Profile
+from model.top_model import CPL_ABORTED, Profile, profile_commit_ok
 
 ATTEMPTS = 16
 JOBS = 4
 WATCH_CYCLES = 6000
-PREFETCH_CYCLES = 400
 A40 = (1 << 40) - 1
 
 
@@ -85,26 +86,33 @@ class AbortSolverTest(ErsBaseTest):
         q1 = nq - 1
         await self.bring_up(queues=(0, q1))
         nk = 2 * t_max
-        # Profile indices of the two queues: the shipped ones are left alone where there is
-        # room.
-        i0, i1 = (2, 3) if env.params["N_PROFILES"] > 3 else (0, 1)
-        for idx, field in ((i0, 1), (i1, 0)):
-            prof = Profile(field, nk + p, p, fcr=rng.randrange(1 << 8))
-            if not await drv.set_profile(idx, prof):
-                raise AssertionError(f"{prof.name()} refused by the commit check")
-            env.profiles[idx] = prof
+        # One profile serves both queues, rewritten at each attempt (the field alternates);
+        # the shipped ones are left alone where there is room.
+        pidx = 2 if env.params["N_PROFILES"] > 2 else 0
         dbg = MonitorAccess(env)
         await dbg.trace_ctrl(enable=True, types=(TEV["ABORT"], TEV["CW_DECISION"]))
         ctrl = q_reg(0, R["ERS_Q_CTRL"])
         hit = None
         tag = 0
         self.off_hi = self.off_lo = None
-        offset = 0  # abort write issue, in cycles after the AR of queue 0's first codeword
+        # abort write issue, in cycles after the AR of queue 0's first codeword, per field
+        offsets = {0: 0, 1: 0}
         for attempt in range(ATTEMPTS):
+            field = 1 - attempt % 2
             await dbg.trace_clear()
-            q0_jobs = [decode_job(env, 0, 0xA00 + tag + i, i0, [rng.randint(0, t_max)])
+            # The commit leaves the profile computing for a few hundred cycles: both queues'
+            # descriptors are prefetched meanwhile and their first jobs wait for the profile
+            # (profile wait), so that both queues become eligible in one cycle and the round
+            # robin alternates from the first grant: queue 0's codeword, then the other
+            # queue's, into an idle solver bank.
+            prof = Profile(field, nk + p, p, fcr=rng.randrange(1 << 8))
+            if not profile_commit_ok(prof, t_max):
+                raise AssertionError(f"{prof.name()} fails the commit check")
+            await drv.set_profile(pidx, prof, wait=False)
+            env.profiles[pidx] = prof
+            q0_jobs = [decode_job(env, 0, 0xA00 + tag + i, pidx, [rng.randint(0, t_max)])
                        for i in range(JOBS)]
-            q1_jobs = [decode_job(env, q1, 0xB00 + tag + i, i1, [rng.randint(0, t_max)])
+            q1_jobs = [decode_job(env, q1, 0xB00 + tag + i, pidx, [rng.randint(0, t_max)])
                        for i in range(JOBS)]
             tag += JOBS
             src = q0_jobs[0].src
@@ -119,12 +127,8 @@ class AbortSolverTest(ErsBaseTest):
                     env.sb.expect_job(job)
             doorbells = [("w", q_reg(q, R["ERS_Q_SQ_TAIL"]), drv.queues[q].sq_tail)
                          for q in (0, q1)]
-            # Engine off while both queues prefetch, so that the round robin alternates from
-            # the first grant: queue 0's codeword then the other queue's into an idle bank.
-            await drv.enable(False)
-            await env.regs.batch(doorbells)
-            await env.clk.core_cycles(PREFETCH_CYCLES)
-            bell = cocotb.start_soon(drv.enable())
+            bell = cocotb.start_soon(env.regs.batch(doorbells))
+            offset = offsets[field]
             for _ in range(WATCH_CYCLES):
                 await RisingEdge(env.dut.core_clk)
                 if first_r is None:
@@ -149,13 +153,17 @@ class AbortSolverTest(ErsBaseTest):
                 job.abort_window = False
             await reenable_queue(env, 0)
             await drv.run_until_done()
+            # The other queue's job is the last grant, so that the round robin starts the
+            # next attempt with queue 0.
+            await drv.submit(q1, [decode_job(env, q1, 0xC00 + attempt, pidx, [1])])
+            await drv.run_until_done()
             found = self.judge(attempt, await dbg.read_trace(), q0_jobs + q1_jobs, nk, ns,
                                t_issue, first_r)
             verdict, shift = found
             if verdict is not None:
                 hit = verdict
                 break
-            offset = max(0, offset + shift)
+            offsets[field] = max(0, offset + shift)
         await self.finish()
         if hit is None:
             raise AssertionError(f"in {ATTEMPTS} attempts no abort was proven to come while a "
