@@ -8,61 +8,95 @@ Test names are those printed by ``make test``; the failing ones are also listed 
 Failing tests
 -------------
 
-* ``top_boot_traffic.MultiQueueTest``, ``top_enterprise_traffic.MultiQueueTest``: the
-  weighted round-robin share is off by more than one round while every queue has work (boot,
-  weights 1 and 3: queue 0 got 5 of the first 8 dispatches). Not yet analysed: the arbiter
-  cell passes its own share tests, so the queue manager's eligibility (a prefetched descriptor
-  present) dropping between dispatches is suspected, as a requester that drops its request
-  loses its turn.
+* ``top_boot_errors.AbortSolverTest``: the boot configuration has one solver of n-k = 8
+  iterations; the bounds that the ports and the trace allow leave no window in which the abort
+  can be proven to land while the codeword sits in the solver, so every attempt reports "not
+  reached" (a limit of the test, not a wrong completion).
+* ``top_boot_errors.ErrorRandomTest``: a queue abort under random read and write errors never
+  completes: ABORT_DONE does not rise, three AXI writes stay open (AW issued, W or B missing),
+  and the other queue's jobs stop too. A hang in the write path of a failed or aborted job;
+  suspected interaction of the early AW issue under the output packer's byte promise with the
+  dropping of a failed job's codewords.
+* ``top_enterprise_errors.AbortInflightTest``: no aborted job was cut short (every aborted job
+  that read its source read all of it); not analysed: either the abort no longer cuts a job
+  whose copy-0 reads are held by the read pacing, or the test's abort lands too late with the
+  pacing's timing.
+* ``top_enterprise_errors.ReadsOutstandingTest``: 11 read bursts outstanding at most (7 on the
+  copy-0 stream), against AXI_MAX_RD = 16: the read pacing holds copy-0 reads once four
+  codewords' beats are read and not yet written, so the test's scenario no longer fills the
+  read slots.
 
 Missed targets
 --------------
 
 * RS(255,239) latency from a codeword's last data R handshake to the W handshake carrying its
-  first byte (target at most 48 cycles): 53 cycles for an isolated codeword and 74 for the worst
-  codeword of a 64-codeword job (``make test``, bench ``top_enterprise_perf``, test
-  ``DecPerfTest``). Isolated: the packer's last beat reaches the syndrome input at +5 (budget
-  3), the solver bank takes n-k+2 = 18 cycles (budget 16) and the output path from the buffer
-  to the W handshake takes 7 cycles (budget 3). Over a long job the W channel is the
-  bottleneck: each codeword needs 255 data bytes plus its 8-byte status record, 16.4 beats of
-  16 bytes, against one codeword read every 16 cycles, so the write side falls behind by about
-  0.4 cycles per codeword and the status-record bursts add steps of up to 16 cycles.
+  first byte (target at most 48 cycles), ``make test``, bench ``top_enterprise_perf``, test
+  ``DecPerfTest``: see the README's table for the figures of the landed run. Per stage (a
+  probe before the monitor's injection stage was added): reorder buffer and packer +4 (budget
+  3), solver bank n-k (n-k+1 when the top locator coefficient may cancel: exactly-full
+  codewords), decision to first W 5; the monitor's injection stage adds one cycle to every
+  decoded codeword. Two attempts were made (the Chien decision on time; the solver's last
+  iteration into the bank register, the early AW, the one-stage byte packer, the read pacing).
+* Enterprise synthesis and timing (``make synth``): see the README; the boot configuration
+  meets 2.0 ns at the slow corner before placement (worst setup slack +733 ps, hold +17.6 ps).
+* The solver has 4t+1 processing elements, not the requirements' 3t: with erasures up to n-k
+  the errata evaluator has up to 2t coefficients, which the 3t+1-cell RiBM cannot hold when
+  v+e > t (a scratch model broke 263 of 400 RS(255,223) codewords); the array is t cells
+  longer so that the solver keeps its pace for every e.
 
-Unbuilt features
-----------------
+Unbuilt features and checks
+---------------------------
 
-* Debug and performance monitor (``ers_dbg``): not built; the monitor range and the debug
-  window answer SLVERR, no counters, trace, injection or halt; irq_halt never rises.
-* RAM wrappers map to behavioural arrays only; the mapping of arrays over 4,096 bits to the
-  platform's macros for the layout flow is not written, so ``make pnr`` and ``make synth`` do
-  not exist yet, and no stage has been timed at the top level.
-* Coverage, formal and mutant targets are not set up: not every unit runs at the top level yet
-  (the monitor is missing).
-* Queue abort: an abort does not cut short a job that already has AXI traffic (it completes as
-  aborted after its traffic); the commands of a failed or aborted job are all issued and the
-  data mover turns them into no traffic; the abort needs software to keep consuming the CQ.
-* AXI errors: a completion entry whose own write gets an error response counts as landed and
-  is not retried. The cut-short path for a codeword ended early by a read error (dummy beats
-  flagged discard) is not exercised by any test.
-* Top-level tests for erasure bitmaps, punctured codes, three-read combining, AXI error
-  injection, queue abort and profile rewrite with jobs in flight are not written yet; the
-  units' own benches cover erasures and punctured positions in the syndrome, erasure, solver
-  and Chien search units only.
+* ``make pnr`` (the stock layout flow on the boot configuration, gate-level test, X
+  propagation from reset) is not written.
+* ``make mutants`` is not in the per-landing CI command: each planted bug needs its own build
+  (about nine CPU-minutes for a boot top level), so the thirty take well over an hour on two
+  cores, past CI's limit together with the tests. The target runs outside CI; the last run's
+  result is in the mutant table's notes.
+* Profile constants are not readable through the debug window (addresses from 0xC500 answer
+  SLVERR).
 
 Known weaknesses
 ----------------
 
-* Register block: a core-domain reset during a register access in flight loses that access's
-  response and hangs the AXI4-Lite port until reg_clk is reset too; both resets are expected
-  together.
-* Queue manager: dispatch runs at most once every three cycles; a job held at dispatch by a
-  computing profile stalls dispatch for every queue; a one-codeword job holds its slot from
-  grant until its completion entry is written; coalescing state is cleared only by a CQ_SIZE
-  write.
-* Solver: with erasures (e > 0) the solver needs up to L+e-1 cycles beyond n-k-e+2, because the
-  evaluator contract of the locator interface is stated on the plain syndromes, which the
-  solver recovers from the modified ones by a systolic division. The RS(255,239) worst case
-  (one erasure, failing codeword) takes exactly the 32 cycles per solver that two solvers allow
-  at full rate; profiles with n-k above 16 at a 16-cycle codeword pace do not keep up.
+* Queue abort and job errors: codewords already past the packer when their job fails are not
+  flagged discard; they pass the decode pipeline and the write engine drops them, so they
+  still take pipeline time from other queues' codewords.
+* Abort done and the CQ error state both raise ERR_CAUSE.JOB; there is no cause bit of their
+  own.
+* A core-domain reset shorter than three reg_clk cycles may be missed by the register block's
+  crossing (the access is then answered as without a reset).
+* Descriptor fetch may stall behind other jobs' data reads while the write channel is stopped
+  (seen once in a test set-up, not analysed).
+* The bound assertion ``a_cq_credit`` of the queue manager's checker fired in a scratch run with
+  random stalls of up to 200 cycles on every AXI channel; not analysed.
+* Read pacing: the count of copy-0 beats read and not yet written may drift by up to a beat per
+  misaligned job until a 64-cycle pause in data writes; a W stall longer than 64 cycles turns
+  pacing off until the data drain; the limit is fixed at four codewords; the pacing has no
+  bound assertion.
+* The output byte packer's bytes-to-beats stage and the write channel's rotation form one
+  register-to-register path that has not been timed in the enterprise configuration.
+* Solver: an e = 0 codeword loaded in the cycle of the previous codeword's last iteration takes
+  n-k+1 cycles (only at the bank's pace limit).
+* Monitor: the first-read trace event marks the copy-0 command handshake into the read engine,
+  not the AR; entries of different event types may reach the trace RAM out of timestamp order;
+  the halt capture rings take about 10k flops in the enterprise configuration; while a halt is
+  armed each codeword's release waits about one cycle for its decision.
+* Monitor tests: stall counters other than STALL_WRITE are only bounded by CYCLES; queue
+  occupancy sums are checked between bounds, the maxima exactly; drop counting is not exercised
+  in boot; counter saturation is not tested; in uncorrectable halt mode the locator and
+  evaluator are not compared (not defined for that codeword).
+* Register block: s_axil_wvalid to s_axil_wready is a combinational input-to-output path.
+* RAM wrappers: the read-valid register of the macro arrangement is not reset (the wrappers have
+  no reset port); a read and a write of the same address in one cycle is undefined at the
+  macros (no user does this).
+* Timing figures are from the unplaced, unbuffered netlist; paths from the reset synchronizers
+  are reported apart.
+* Queue manager: dispatch runs at most once every three cycles; a one-codeword job holds its
+  slot from grant until its completion entry is written.
 * Codeword buffer: one-row codewords are released at one every two cycles; the errata store is
   a second RAM of twice the longest codeword.
+* Test environment: the memory model writes one burst at a time; AxiRam queues two ARs unless a
+  test raises it, so the read-busy figure of ``DecPerfTest`` is measured with two; the
+  random-error test uses rings that do not wrap; the paired-solver test cannot observe that
+  both solvers were busy at once.
