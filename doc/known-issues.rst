@@ -31,7 +31,7 @@ Missed targets
 
 * RS(255,239) latency from a codeword's last data R handshake to the W handshake carrying its
   first byte (target at most 48 cycles), ``make test``, bench ``top_enterprise_perf``, test
-  ``DecPerfTest``: see the README's table for the figures of the landed run. Per stage (a
+  ``DecPerfTest``: 49 cycles for an isolated codeword, 52 for the worst of 64. Per stage (a
   probe before the monitor's injection stage was added): reorder buffer and packer +4 (budget
   3), solver bank n-k (n-k+1 when the top locator coefficient may cancel: exactly-full
   codewords), decision to first W 5; the monitor's injection stage adds one cycle to every

@@ -393,22 +393,14 @@ Performance
 Status
 ------
 
-Run with ``dv/run.py --only top_``. At the time of writing the design holds the register block,
-the top level and the encoder; the queue manager, data mover, packer, profile unit and decode
-datapath are not in ``rtl/ers.f``.
-
-* Passing, both configurations: test_regs_global, test_regs_clock_ratio; static_regmap,
-  static_sw_driver, static_model.
-* Failing: test_regs_strobes: a write with AWADDR bits 1:0 not zero is answered SLVERR and not
-  written (for example SCRATCH at 0x0039 with WSTRB 0010).
-* Failing because units are not built: test_regs_queue (queue manager), test_regs_profile and
-  test_regs_irq_events (profile unit), test_desc_checks, test_dec_single, test_dec_jobs,
-  test_multi_queue, test_reset_traffic, test_dec_perf (queue manager, data mover, packer,
-  profile unit, decode path).
-* Performance figures: none measured yet.
-* The traffic tests' own logic (driver, scoreboard, monitor, figures, watchdog, error
-  injection) has so far run only against a Python stand-in of the engine outside the
-  repository; that says nothing about the design.
+Every unit, the monitor included, is in ``rtl/ers.f`` and runs at the top level. ``make test``
+on the integrated design (six benches in parallel): every test passes in both configurations
+except the known failures of ``dv/known_failures.txt``, each with its reason in the known-issues
+list. The performance figures are in the README with the bench that measured them. The
+top-level benches build with only the ports of ``ers_top`` public to cocotb
+(``dv/top/ers_top_public.vlt``); the internal checkers start once the synchronized reset has
+been seen asserted. ``make formal`` passes. The mutant table's notes give the last
+``make mutants`` result per planted bug; the run is outside CI (known-issues list).
 
 Weaknesses of the environment
 -----------------------------
@@ -420,5 +412,5 @@ Weaknesses of the environment
   only hard decoding exercises it so far.
 * The SQ head of a completion is checked to lie between the descriptor and the tail, not
   against a cycle-exact value.
-* The memory model serves read bursts in AR order (no reordering across IDs) and write bursts
-  one at a time; out-of-order responses are not exercised.
+* The memory model serves write bursts one at a time; read bursts of different IDs return out
+  of order only where a test installs the reordering read process (``dv/env/axi_reorder.py``).

@@ -3,7 +3,8 @@
 Reed-Solomon encode and decode engine for SSD and storage controllers, as a SystemVerilog IP
 repository: GF(2^8) and GF(2^10) codes chosen at run time through a profile table, up to 32
 parity symbols, errors and erasures, shortened and punctured codes, eight job queues in memory,
-an AXI4 manager and an AXI4-Lite register port, 16 symbols per cycle.
+an AXI4 manager and an AXI4-Lite register port, three-read combining, a debug and performance
+monitor, 16 symbols per cycle.
 
 ```
  AXI4-Lite --[ers_regs + CDC]-- register buses ---------------------------------------+
@@ -15,6 +16,8 @@ an AXI4 manager and an AXI4-Lite register port, 16 symbols per cycle.
                                                                          |        |
  AXI4 AW/W/B <-- [dm write engine] <-- [dm byte packer] <-- in-order merge of enc and cbuf
                    ^ status records, completion entries (qm)
+ [dbg] monitor: taps every unit boundary, injection stage after the packer, release gate
+       before the output merge, counters, trace, halt readout on the register bus
 ```
 
 ## Configurations
@@ -32,43 +35,64 @@ File lists: `rtl/cfg/enterprise.f`, `rtl/cfg/boot.f`.
 
 ## What works now
 
-Every unit except the debug and performance monitor is built and wired into `ers_top`. At the
-top level, in both configurations, the tests run encode and hard-decision decode jobs of the
-shipped GF(2^8) and GF(2^10) profiles from one queue and from several, with random memory
-latency and backpressure, unaligned addresses, descriptor-check failures and reset under
-traffic; every destination byte, status record and completion entry is checked against the
-reference model (itself checked against reedsolo and galois). Erasure bitmaps, punctured codes,
-three-read combining, AXI error responses and queue abort are written in the RTL but not yet
-tested at the top level. `doc/known-issues.rst` lists every unbuilt feature, failing test and
-missed target.
+Every unit, the debug and performance monitor included, is built and wired into `ers_top`. At
+the top level, in both configurations, the tests run encode, decode and combine-and-decode jobs
+over several queues with random memory latency and backpressure, unaligned addresses and 4 KB
+boundaries: errors and erasure bitmaps up to and past n-k, punctured, shortened and first-root
+profiles written through the registers in both fields, two- and three-copy combining with read
+bursts returned out of order, back-to-back t = 16 codewords on the paired solvers, AXI SLVERR
+and DECERR on every stream, queue aborts, profile rewrites in flight, CQ credit, ring wrap,
+interrupt coalescing, the monitor's counters, trace, injection and halt. Every destination byte,
+status record and completion entry is checked against the reference model (itself checked
+against reedsolo and galois); AXI4, AXI4-Lite and valid/ready checkers are bound into every
+interface. `doc/known-issues.rst` lists every failing test, missed target, unbuilt feature and
+known weakness; the test plan (`doc/testplan.rst`) lists every test and cover point.
 
-Measured by `make test` (bench `top_enterprise_perf`), enterprise, RS(255,239):
+Measured by `make test` (bench `top_enterprise_perf`), enterprise:
 
 | figure | measured | requirement |
 |---|---|---|
-| decode input, 64 codewords, at most 8 errors each | 16.0 B/cycle, AXI read busy 100% | at least 14 B/cycle, 85% |
-| encode, 64 codewords | 15.94 B/cycle | at least 15 B/cycle |
-| last R to first W of a codeword, isolated / worst of 64 | 53 / 74 cycles | at most 48 (missed) |
+| RS(255,239) decode input, 64 codewords, at most 8 errors each | 14.66 B/cycle, AXI read busy 91.6% | at least 14 B/cycle, 85% |
+| RS(255,239) encode, 64 codewords | 15.92 B/cycle | at least 15 B/cycle |
+| RS(255,239) last R to first W of a codeword, isolated / worst of 64 | 49 / 52 cycles | at most 48 (missed) |
+| RS(528,514) decode input, 64 codewords, at most 7 errors each | 15.76 B/cycle, AXI read busy 98.5% | at least 12 B/cycle |
+| three-read combine-and-decode of RS(255,239), output | 4.92 B/cycle | at least 4.5 B/cycle |
+| RS(255,239) decode with every trace event and counter snapshots running | 14.69 B/cycle either way (1111 cycles) | unchanged |
 
-Not measured yet: RS(528,514) decode rate, three-read combine rate, any clock frequency (no
-synthesis or layout target exists yet).
+Measured by `make synth CONFIG=boot` (stock flow synthesis on ASAP7, OpenSTA at the slow
+corner, before placement): core_clk 2.0 ns met with +733 ps worst setup slack (queue manager
+dispatch), reg_clk 10 ns met with +3783 ps, hold +17.6 ps; 200,923 cells, 29,418 um2, eight
+fakeregfile 128x64 macros (codeword buffer). @SYNTH@
+
+Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer and both arbiters; the same
+properties hold in Verilator. @COV@
 
 ## Build and test
 
-Tools: Verilator 5, slang, Yosys with read_slang, Verible, Python 3.11 (the test target creates
-a virtual environment under `build/` with cocotb, pyuvm, cocotbext-axi, reedsolo and galois).
+Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys, Verible, lcov, Python 3.11 (the
+test target creates a virtual environment under `build/` with cocotb, pyuvm, cocotbext-axi,
+reedsolo and galois); OpenROAD-flow-scripts in `$FLOW_HOME` for synthesis.
 
 Test command (what CI runs):
 
 ```
-make lint test elab
+make lint elab formal test coverage
 ```
 
 * `make lint`: Verilator -Wall and slang on both configurations, Verible format check.
-* `make test`: every unit and top-level testbench; ends with `N passed, N failed`. Tests in
-  `dv/known_failures.txt` are reported as known failures and do not fail the run.
 * `make elab`: Yosys reads both configurations and fails on latches, loops, undriven or
   multiply driven nets.
+* `make formal`: SymbiYosys proofs of the common control cells (`dv/formal`), then the same
+  properties in Verilator.
+* `make test`: every unit and top-level testbench, benches in parallel on the machine's cores;
+  ends with `N passed, N failed`. Tests in `dv/known_failures.txt` are reported as known
+  failures and do not fail the run.
+* `make coverage`: RTL line and branch coverage of the last `make test` run and the test
+  plan's cover points; ends with its own `N passed, N failed` line.
+* `make mutants`: the planted bugs of `dv/mutants/mutants.tsv` (deliberate test bugs, each in
+  its own copy), each against the test that must catch it. Not in the CI command: see the
+  known-issues list.
+* `make synth CONFIG=enterprise|boot`: stock-flow synthesis and timing on ASAP7 (not in CI).
 
 Documentation (reStructuredText) is in `doc/`: architecture, memory formats, register map, unit
 microarchitecture, integration guide, test plan, known issues. `sw/` holds the register header
