@@ -63,6 +63,10 @@ TRAFFIC_TESTS = [
     "tests.test_irq_cq",
     "tests.test_reset_traffic",
 ]
+# Long stalls on every AXI channel with small, slowly consumed completion rings.
+TRAFFIC_TESTS += [
+    "tests.test_stress_stalls",
+]
 # Queue-manager features, AXI error responses, queue abort, profile rewrite in flight: a bench
 # of their own (<cfg>_errors) on the same build.
 ERROR_TESTS = [
