@@ -112,8 +112,13 @@ A queue is eligible (registered) when it has a prefetched descriptor, its CQ cre
 more entry, its CQ is sized, and it is enabled with ``eng_enable`` or aborting; a free slot is
 required for any grant. The credit is the ring-full test on the reservation pointer: the entry
 after the next reserved one must not be the software head. Every job holds its reservation from
-the grant until its entry has landed, so jobs in flight plus CQ occupancy stay below the CQ
-size and a completion never waits for CQ space. D0 grants only while D1 and D2 are empty, so
+the grant until software has consumed its entry, so jobs in flight plus CQ occupancy stay below
+the CQ size and a completion never waits for CQ space. The count is of ring entries: software
+owns an entry by its phase bit once it is in memory, which may be before its B response has
+landed and the CQ tail has advanced, and an entry it has consumed and returned with
+``CQ_HEAD`` is free even while its job still waits for that B (the software head may pass the
+CQ tail). Such a job is still in flight but no longer occupies the ring, so it is not counted;
+a later reservation of the same index writes after it, on the same AXI ID. D0 grants only while D1 and D2 are empty, so
 the registered eligibility always reflects the previous grant: one dispatch every three cycles
 (one-codeword jobs need one per 16). The weighted round-robin gives a queue up to ``WEIGHT``
 consecutive grants while it stays eligible. D1 is the capture stage of the dispatch path: the
@@ -363,8 +368,10 @@ Checkers
 ``status_wcmd``, ``cpl_wcmd``, ``cpl_wdata`` and ``job``, one-hot checkers on the three arbiters
 (dispatch, fetch, completion), and ``ers_qm_chk``: completion events only for busy slots and
 within their expected counts; order masks over busy slots only; entries taken oldest first per
-queue (against an allocation sequence kept in the checker); per queue, reservations plus CQ
-occupancy below the ring size (counted in the checker from allocations and landings); prefetch
+queue (against an allocation sequence kept in the checker); per queue, reserved entries not
+yet consumed by software below the ring size (counted in the checker from allocations, returns
+and the software head's moves, so that a head past the CQ tail is counted right) and a landing
+only for a reserved entry; prefetch
 entries held plus in flight within the buffer; every descriptor fetch command 1 to ``PF_DEPTH``
 descriptors long, within the ring (no wrap) and within one 4 KB page; descriptor data and
 completion landings only with an outstanding command; the lock raised only for a valid profile;

@@ -5,7 +5,8 @@
 // queue (by an allocation sequence kept here); a dispatch returned for a computing profile
 // frees only a freshly allocated slot, and its queue is not granted while it waits; per queue,
 // reserved and unconsumed CQ entries stay below the ring size (counted here from allocations,
-// returns and landings, independently of the design's pointers); prefetch entries held and in
+// returns and the software head's moves, independently of the design's pointers; software may
+// consume an entry, seen in memory, before its B response lands); prefetch entries held and in
 // flight never exceed the buffer; a descriptor fetch command of 1 to PF_DEPTH descriptors
 // that crosses neither the ring wrap nor a 4 KB boundary; descriptor data and completion landings only with a matching outstanding command;
 // the profile lock raised only for a valid profile; failed only on busy slots; eng_idle only
@@ -91,7 +92,10 @@ module ers_qm_chk
   logic [N_JOBS-1:0][SEQ_W-1:0] seq;  // allocation order of each slot
   logic [SEQ_W-1:0] seq_next;
   logic [N_QUEUES-1:0][OUT_W-1:0] outstanding;  // reserved, not landed
-  logic [N_QUEUES-1:0][RING_W-1:0] occupancy;  // landed, not consumed
+  logic [N_QUEUES-1:0][OUT_W-1:0] unconsumed_q;  // reserved, not consumed, to last cycle's head
+  logic [N_QUEUES-1:0][OUT_W-1:0] unconsumed;  // reserved, not consumed by software
+  logic [N_QUEUES-1:0][RING_W-1:0] head_q;  // software head in the previous cycle
+  logic [N_QUEUES-1:0][RING_W-1:0] consumed;  // entries the head moved past this cycle
   logic take_oldest;
   logic acq_ok;
 
@@ -122,10 +126,33 @@ module ers_qm_chk
     end
   end
 
+  // Reserved entries not yet consumed by software. The software head may pass the CQ tail:
+  // an entry is in memory, and owned by software by its phase bit, before its B response
+  // lands, so the count follows the head's moves and not the tail. The count as of this cycle
+  // (allocations up to the previous cycle, this cycle's head) matches the registered
+  // eligibility of the design, which sees the head of this cycle and the previous grants.
   always_comb begin
     for (int q = 0; q < N_QUEUES; q++) begin
-      occupancy[q] = (cq_tail[q] >= cq_head[q]) ? cq_tail[q] - cq_head[q] :
-          cq_tail[q] + cq_size[q] - cq_head[q];
+      consumed[q] = (cq_head[q] >= head_q[q]) ? cq_head[q] - head_q[q] :
+          cq_head[q] + cq_size[q] - head_q[q];
+      unconsumed[q] = unconsumed_q[q] - OUT_W'(consumed[q]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      unconsumed_q <= '0;
+      head_q <= '0;
+    end else begin
+      for (int q = 0; q < N_QUEUES; q++) begin
+        head_q[q] <= cq_head[q];
+        if (cq_reset[q]) begin
+          unconsumed_q[q] <= '0;
+        end else begin
+          unconsumed_q[q] <= unconsumed[q] + OUT_W'(alloc_valid && alloc_queue == QUEUE_W'(q)) -
+              OUT_W'(cancel_valid && cancel_queue == QUEUE_W'(q));
+        end
+      end
     end
   end
 
@@ -205,8 +232,13 @@ module ers_qm_chk
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue
     a_cq_credit :
     assert property (@(posedge clk) disable iff (chk_off || cq_reset[q])
-        cq_size[q] > RING_W'(1) |-> (OUT_W'(occupancy[q]) + outstanding[q]) < OUT_W'(cq_size[q]))
+        cq_size[q] > RING_W'(1) |-> unconsumed[q] < OUT_W'(cq_size[q]))
     else $error("ers_qm: queue %0d: CQ entries reserved beyond the ring", q);
+
+    a_cq_land :
+    assert property (@(posedge clk) disable iff (chk_off || cq_reset[q])
+        land_v && land_q == QUEUE_W'(q) |-> outstanding[q] != '0)
+    else $error("ers_qm: queue %0d: completion entry landed with none reserved", q);
 
     a_pf_room :
     assert property (@(posedge clk) disable iff (chk_off)
