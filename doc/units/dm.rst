@@ -35,9 +35,17 @@ ers_dm (top)       read pacing: copy-0 reads held back by the backlog ahead of t
 Read engine
 -----------
 
-Commands. ``rdcmd`` (stream, job slot, byte address, byte length) is queued per stream (two
-commands besides the one in the stream's burst generator). ``rdcmd.ready`` is high while every
-queue has room. The data-stream commands are also listed in arrival order, which is dispatch
+Commands. ``rdcmd`` (stream, job slot, byte address, byte length) is queued per stream.
+``rdcmd.ready`` is high while every queue has room, and the queues are deep enough never to
+fill: a data stream's queue holds ``N_JOBS`` commands (a stream has at most one command per job
+slot, and a slot is reused only after every command of its job has completed), the descriptor
+stream's ``FQ_DEPTH`` = 8 (the queue manager's fetch commands outstanding), the order list
+below ``N_JOBS x 4``. So a command is never refused, and the queue manager's ``rdcmd`` register
+never holds a command, and the descriptor fetch commands behind it, for lack of room in another
+stream's queue: a descriptor fetch waits only for its own burst's reorder-buffer slot. (Were a
+data stream's queue to fill, for example with the write channel stopped and four jobs in
+flight, the last job's copy-0 command would wait at ``rdcmd`` and hold every descriptor fetch
+behind it.) The data-stream commands are also listed in arrival order, which is dispatch
 order. The head of that list names the current job: only the data streams' commands of the
 current job are scheduled, and the descriptor stream is scheduled at any time. A job's commands
 therefore interleave, which keeps the copies of a combine job together, and the next job starts
@@ -306,7 +314,8 @@ Checkers
 * Reads outstanding within ``AXI_MAX_RD``, each covered by an allocated slot. A slot is allocated
   only when free and released only when allocated. No list entry goes beyond its cap. Every R
   beat finds an unfilled burst entry of its stream (never a dummy), and RLAST falls on the entry's
-  last beat. Every RID is a stream. A dummy fills without an R beat. RREADY stays high.
+  last beat. Every RID is a stream. A dummy fills without an R beat. RREADY stays high. A read
+  command is never refused (``rdcmd.valid`` implies ``rdcmd.ready``).
 * Writes outstanding within ``AXI_MAX_WR`` and agreeing with the engine's count. No W burst
   starts before its AW. The burst buffers never over- or underflow. The data channel never takes
   a byte that was not promised, and the promised count never overflows. Each channel's issue

@@ -12,6 +12,8 @@ bind ers_dm ers_dm_chk #(
     .rvalid(m_axi_rvalid),
     .rready(m_axi_rready),
     .rlast(m_axi_rlast),
+    .rdcmd_valid(rdcmd.valid),
+    .rdcmd_ready(rdcmd.ready),
     .awvalid(m_axi_awvalid),
     .awready(m_axi_awready),
     .wvalid(m_axi_wvalid),

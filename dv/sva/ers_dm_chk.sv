@@ -1,15 +1,15 @@
 // ers_dm_chk: checker bound into ers_dm (internal properties of the data mover).
-// Read engine: reads outstanding within AXI_MAX_RD and each covered by an allocated reorder-
-// buffer slot; a slot is allocated only when free and released only when allocated; no list
-// entry beyond its stream's cap; every R beat finds an unfilled burst entry (never a dummy) and
-// RLAST falls on the entry's last beat; RREADY stays high. Write engine: writes outstanding
-// within AXI_MAX_WR and matching the engine's counter; no W burst starts before its AW; burst
-// buffers never over- or underflow; internal byte streams carry full beats but the last; the
-// data channel never takes a byte that the packer has not promised, and its count of promised
-// bytes never overflows; the issue lag of every channel stays in its range. Merge: the valid
-// lanes of an input beat are contiguous. After a data beat with an error response no burst
-// of that job is issued. Every internal valid/ready stream is checked with
-// ers_chk_vr, every arbiter grant with ers_chk_onehot.
+// Read engine: reads outstanding within AXI_MAX_RD and each covered by an allocated reorder-buffer
+// slot; a slot is allocated only when free and released only when allocated; no list entry beyond
+// its stream's cap; every R beat finds an unfilled burst entry (never a dummy) and RLAST falls on
+// the entry's last beat; RREADY stays high; a read command is never refused. Write engine: writes
+// outstanding within AXI_MAX_WR and matching the engine's counter; no W burst starts before its AW;
+// burst buffers never over- or underflow; internal byte streams carry full beats but the last; the
+// data channel never takes a byte that the packer has not promised, and its count of promised bytes
+// never overflows; the issue lag of every channel stays in its range. Merge: the valid lanes of an
+// input beat are contiguous. After a data beat with an error response no burst of that job is
+// issued. Every internal valid/ready stream is checked with ers_chk_vr, every arbiter grant with
+// ers_chk_onehot.
 module ers_dm_chk #(
     parameter int AXI_DW = 128,
     parameter int AXI_MAX_RD = 16,
@@ -30,6 +30,9 @@ module ers_dm_chk #(
     input logic                  rvalid,
     input logic                  rready,
     input logic                  rlast,
+    // read commands from the queue manager
+    input logic                  rdcmd_valid,
+    input logic                  rdcmd_ready,
     input logic                  awvalid,
     input logic                  awready,
     input logic                  wvalid,
@@ -134,6 +137,12 @@ module ers_dm_chk #(
     slots_used = RC_W'(AXI_MAX_RD);
     for (int i = 0; i < AXI_MAX_RD; i++) slots_used = slots_used - RC_W'(free_q[i]);
   end
+
+  // The command queues hold every command that can be outstanding, so a command is never
+  // refused and no stream's command waits behind another stream's at rdcmd.
+  a_rdcmd_taken :
+  assert property (@(posedge clk) disable iff (chk_off) rdcmd_valid |-> rdcmd_ready)
+  else $error("ers_dm: read command refused (a command queue is full)");
 
   a_rd_outstanding :
   assert property (@(posedge clk) disable iff (chk_off) rd_out <= RC_W'(AXI_MAX_RD))

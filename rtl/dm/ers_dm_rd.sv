@@ -1,18 +1,17 @@
 // ers_dm_rd: AXI4 read engine of the data mover: command intake, burst scheduling, AR channel
 // and the reorder buffer (ers_dm_rob) with its consumer ports.
-// Commands are queued per stream; the data-stream commands are also listed in arrival order,
-// which is the jobs' dispatch order: the head of that list names the current job, and only
-// data bursts of the current job are scheduled (a later job starts when every burst of the
-// earlier job's commands is issued). The bursts of the current job's streams (and the
-// descriptor stream, at any time) are interleaved round robin, one per cycle at most, each
-// needing a free slot and room under the stream's cap. A command of a failed job is cut: no
-// more bursts, one dummy entry closes it (data consumers see their last beat, QM its rddone).
-// A job is failed here from the queue manager's jobstat or from the cycle after one of its
-// data beats answered SLVERR or DECERR (kept until the queue manager's failed flag of the slot
-// falls), so a read error cuts the rest of the job without waiting for the command's end.
-// Latency: a command at the FIFO head gives its first AR two cycles later (AR leaves through a
-// skid buffer). Throughput: one AR per cycle; R every cycle (the slots bound the outstanding
-// reads to MAX_RD).
+// Commands are queued per stream (queues that never refuse one); the data-stream commands are also
+// listed in arrival order, which is the jobs' dispatch order: the head of that list names the
+// current job, and only data bursts of the current job are scheduled (a later job starts when every
+// burst of the earlier job's commands is issued). The bursts of the current job's streams (and the
+// descriptor stream, at any time) are interleaved round robin, one per cycle at most, each needing
+// a free slot and room under the stream's cap. A command of a failed job is cut: no more bursts,
+// one dummy entry closes it (data consumers see their last beat, QM its rddone). A job is failed
+// here from the queue manager's jobstat or from the cycle after one of its data beats answered
+// SLVERR or DECERR (kept until the queue manager's failed flag of the slot falls), so a read error
+// cuts the rest of the job without waiting for the command's end. Latency: a command at the FIFO
+// head gives its first AR two cycles later (AR leaves through a skid buffer). Throughput: one AR
+// per cycle; R every cycle (the slots bound the outstanding reads to MAX_RD).
 module ers_dm_rd #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_RD = 16,  // reads outstanding = reorder-buffer slots
@@ -50,13 +49,22 @@ module ers_dm_rd #(
 
   localparam int BEAT_LG = $clog2(DW / 8);
   localparam int CMD_W = ADDR_W + LEN_W + JOB_W;
-  localparam int CMD_DEPTH = 2;  // commands queued per stream (besides the generator's)
-  localparam int ORD_DEPTH = 16;  // data commands in arrival order
+  // Command queues deep enough that no command is ever refused, so that one stream's queue
+  // never holds a command of another stream at rdcmd (the queue manager's output register):
+  // a data stream has at most one command per job slot (a slot is reused only after every
+  // command of its job has completed), the descriptor stream at most the queue manager's
+  // fetch commands outstanding, and the order list every data command of every slot.
+  localparam int DATA_CMD_DEPTH = N_JOBS;
+  localparam int DESC_CMD_DEPTH = ers_qm_pkg::FQ_DEPTH;
+  localparam int ORD_DEPTH = N_JOBS * (N_S - 1);  // data commands in arrival order
   localparam int ORD_W = STREAM_W + JOB_W;
   localparam int DONE_W = 3;  // finished commands not yet popped from the order list
 
   if ((8 << BEAT_LG) != DW || DW < 32) begin : g_bad_param0
     $fatal(1, "ers_dm_rd: DW must be a power of two of at least 32");
+  end
+  if (int'(RS_DESC) != 0) begin : g_bad_param1
+    $fatal(1, "ers_dm_rd: the descriptor stream must be stream 0");
   end
 
   // ---------------------------------------------------------------- command intake
@@ -76,6 +84,7 @@ module ers_dm_rd #(
   logic cmd_is_data;
 
   // Ready only when every queue has room: a registered condition, independent of the payload.
+  // With the depths above the queues never fill, so ready stays high (bound checker).
   assign rdcmd.ready = (&cf_wr_ready) && ord_wr_ready;
   assign cmd_fire    = rdcmd.valid && rdcmd.ready;
   assign cmd_is_data = (rdcmd.stream != RS_DESC);
@@ -121,8 +130,9 @@ module ers_dm_rd #(
 
   for (genvar s = 0; s < N_S; s++) begin : g_gen
     logic [ADDR_W-1:0] c_addr;
-    logic [LEN_W-1:0] c_len;
-    logic [JOB_W-1:0] c_slot;
+    logic [ LEN_W-1:0] c_len;
+    logic [ JOB_W-1:0] c_slot;
+    localparam int CMD_DEPTH = (s == int'(RS_DESC)) ? DESC_CMD_DEPTH : DATA_CMD_DEPTH;
     logic [$clog2(CMD_DEPTH+1)-1:0] cf_count_unused;
 
     ers_fifo #(
