@@ -400,3 +400,14 @@ wrong completion). The enterprise register bench hit its wall-clock limit on a l
 (its queue-register test alone took 508 s); its tests were then run on their own and pass. The
 performance figures are unchanged (decode 16.0 input bytes per cycle, AXI read busy 100%,
 encode 15.94 bytes per cycle, latency 53 and 74 cycles).
+
+Stress test with long stalls (``test_stress_stalls``, traffic bench): up to three queues with
+4-entry CQs, mixed encode, decode, bitmap decode and combine jobs, every AXI channel stalled at
+random (probability 0.03 per cycle, up to 200 cycles), completions consumed at a 300-cycle
+polling interval. It makes the software head pass the CQ tail (entries consumed by their phase
+bit before their B responses), which the CQ credit checker's earlier count, taken from the CQ
+tail, reported as a credit violation; the design's credit was right. The test passes in boot;
+with it the boot traffic bench passes 11 of 11 and the boot error bench 19 of 21: the random
+errors test (no abort done within 60,100 cycles, three writes open) fails the same way on the
+design before this change, and the abort-in-solver test cannot reach the solver state through
+the bench's public signals. Enterprise runs of the test and of the traffic bench are pending.
