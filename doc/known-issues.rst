@@ -51,8 +51,10 @@ Unbuilt features and checks
   propagation from reset) is not written.
 * ``make mutants`` is not in the per-landing CI command: each planted bug needs its own build
   (about nine CPU-minutes for a boot top level), so the thirty take well over an hour on two
-  cores, past CI's limit together with the tests. The target runs outside CI; the last run's
-  result is in the mutant table's notes.
+  cores, past CI's limit together with the tests. The target runs outside CI. Its last run was
+  stopped after thirteen: nine killed; four survived and need a new test or an equivalence
+  proof (c01 against its first test, c04, c05, c11); seventeen not run. The table's notes give
+  each one.
 * Profile constants are not readable through the debug window (addresses from 0xC500 answer
   SLVERR).
 
@@ -66,10 +68,8 @@ Known weaknesses
   own.
 * A core-domain reset shorter than three reg_clk cycles may be missed by the register block's
   crossing (the access is then answered as without a reset).
-* Descriptor fetch may stall behind other jobs' data reads while the write channel is stopped
-  (seen once in a test set-up, not analysed).
-* The bound assertion ``a_cq_credit`` of the queue manager's checker fired in a scratch run with
-  random stalls of up to 200 cycles on every AXI channel; not analysed.
+* A descriptor fetch burst can wait for a free reorder-buffer slot while the write channel is
+  stopped (the slots are shared by all read streams, as the architecture specifies).
 * Read pacing: the count of copy-0 beats read and not yet written may drift by up to a beat per
   misaligned job until a 64-cycle pause in data writes; a W stall longer than 64 cycles turns
   pacing off until the data drain; the limit is fixed at four codewords; the pacing has no
