@@ -244,8 +244,12 @@ Failed jobs. A job slot counts as failed in the write engine while ``jobstat.fai
 for it, and from the cycle after one of its data or status bursts answered SLVERR or DECERR
 (``err`` of the B tracking, before the command's ``wrdone``) until the queue manager's
 ``failed`` of the slot falls; completion entries never mark a slot. While the command's slot is
-failed (data and status channels), the channel issues no further burst. Issued beats not yet written are written as zero beats, and
-beats written beyond the issued ones are taken back from the buffer. The stream is drained up to
+failed (data and status channels), the channel issues no further burst. A burst already queued
+for the AW arbiter when the failure is seen still goes; the channel does not wait for it, since
+the arbiter may hold it back behind writes outstanding whose W beats are the failed command's
+own unwritten beats (a data burst is issued ahead of its data under the packer's promise).
+Issued beats not yet written, those of the queued burst included, are written as zero beats,
+and beats written beyond the issued ones are taken back from the buffer. The stream is drained up to
 its last beat. If the command's last burst was not issued, a marker closes the command in the
 tracker, and ``wrdone`` follows the B responses of its issued bursts. Completion commands are
 never cut: the queue manager writes a failed job's completion after clearing its failed state.

@@ -72,6 +72,7 @@ bind ers_dm ers_dm_chk #(
     .prom_bytes(prom_bytes),
     .pend(u_wr.u_data.pend_q),
     .dw_take(data_wdata.valid && data_wdata.ready),
+    .kill_data(u_wr.u_data.kill_now),
     .dw_valid(data_wdata.valid),
     .dw_ready(data_wdata.ready),
     .dw_last(data_wdata.last),

@@ -6,9 +6,10 @@
 // within AXI_MAX_WR and matching the engine's counter; no W burst starts before its AW; burst
 // buffers never over- or underflow; internal byte streams carry full beats but the last; the
 // data channel never takes a byte that the packer has not promised, and its count of promised
-// bytes never overflows; the issue lag of every channel stays in its range. Merge: the valid
-// lanes of an input beat are contiguous. After a data beat with an error response no burst
-// of that job is issued. Every internal valid/ready stream is checked with
+// bytes never overflows; the issue lag of every channel stays in its range; the issued beats of
+// a failed job's data command are written (zero beats) within a bound while W is not held.
+// Merge: the valid lanes of an input beat are contiguous. After a data beat with an error
+// response no burst of that job is issued. Every internal valid/ready stream is checked with
 // ers_chk_vr, every arbiter grant with ers_chk_onehot.
 module ers_dm_chk #(
     parameter int AXI_DW = 128,
@@ -75,6 +76,7 @@ module ers_dm_chk #(
     input logic [          10:0] prom_bytes,
     input logic [          13:0] pend,              // data channel: promised bytes not taken
     input logic                  dw_take,           // data channel takes a stream beat
+    input logic                  kill_data,         // data channel: its command's job failed
     // internal byte streams (data, status)
     input logic                  dw_valid,
     input logic                  dw_ready,
@@ -254,6 +256,26 @@ module ers_dm_chk #(
       lag_cpl
   ) <= 1040)
   else $error("ers_dm: write channel issue lag out of range");
+
+  // A failed job's issued beats are written (as zero beats) without waiting for anything but
+  // room in the burst buffer, which the W channel frees: while the W channel is not held back
+  // by WREADY, an issued beat of a killed command is written within KILL_WAIT cycles.
+  localparam int KILL_WAIT = 1024;
+  logic [10:0] kill_wait_q;  // cycles the killed command's issued beats wait for a write
+
+  always_ff @(posedge clk) begin
+    if (rst || !kill_data || $signed(lag_data) <= 0 || buf_wr[0]) kill_wait_q <= '0;
+    else if (!(wvalid && !wready) && kill_wait_q != 11'(KILL_WAIT))
+      kill_wait_q <= kill_wait_q + 11'd1;
+  end
+
+  a_kill_written :
+  assert property (@(posedge clk) disable iff (chk_off) kill_wait_q < 11'(KILL_WAIT))
+  else
+    $error(
+        "ers_dm: issued beats of a failed job's data command not written within %0d cycles",
+        KILL_WAIT
+    );
 
   a_data_stream_full :
   assert property (@(posedge clk) disable iff (chk_off) dw_valid |-> (dw_nbytes <= ($clog2(

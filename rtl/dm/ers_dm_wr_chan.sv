@@ -9,9 +9,9 @@
 // producer has promised, which reach the channel without waiting for the AXI write side. A burst
 // below the limit goes once MIN_BURST beats are guaranteed, or at the end of the command. So W
 // never waits for data that depend on W, and AW may run ahead of the data.
-// Failed job (KILL): no more bursts; issued beats not yet written are written as zero beats,
-// written beats beyond the issued ones are taken back, the rest of the stream is drained, and a
-// marker closes the command when its last burst was not issued.
+// Failed job (KILL): no more bursts (a queued one still goes); issued beats not yet written are
+// written as zero beats, written beats beyond the issued ones are taken back, the rest of the
+// stream is drained, and a marker closes the command when its last burst was not issued.
 // Latency: a command starts one cycle after it reaches the FIFO head; a beat is in the buffer
 // one cycle after its handshake (and offered to the W engine in that cycle when the buffer is
 // empty); a burst is offered to the AW arbiter the cycle after its beats are guaranteed (the
@@ -136,6 +136,7 @@ module ers_dm_wr_chan #(
   logic                      src_done;  // no more bytes of the command will come
   logic                      cmd_end;
   logic                      kill_enter;
+  logic                      kill_done;  // failed job: issued beats written, stream drained
 
   assign load_off                     = {{(LEN_W + 1 - BEAT_LG) {1'b0}}, c_addr[BEAT_LG-1:0]};
   assign {load_beats, load_lo_unused} = load_off + {1'b0, c_len} + (LEN_W + 1)'(BW - 1);
@@ -359,9 +360,13 @@ module ers_dm_wr_chan #(
 
   // ---------------------------------------------------------------- state machine
   assign cmd_end    = (st_q == ST_RUN) && !w_need && in_done_q && (ileft_q == '0) && !iss_pend_q;
-  assign kill_enter = (st_q == ST_RUN) && !cmd_end && kill_now && !iss_pend_q;
+  // A kill does not wait for a queued burst: the burst may wait for the AW arbiter behind
+  // writes outstanding whose W beats are the ones the kill writes as zero beats. A burst taken
+  // in ST_KILL raises the lag, and its beats are written as zero beats too.
+  assign kill_enter = (st_q == ST_RUN) && !cmd_end && kill_now;
   assign c_pop      = c_valid && ((st_q == ST_IDLE) || cmd_end);
-  assign mark_push  = (st_q == ST_KILL) && (lag_q == '0) && in_done_q && (ileft_q != '0);
+  assign kill_done  = (st_q == ST_KILL) && (lag_q == '0) && in_done_q && !iss_pend_q;
+  assign mark_push  = kill_done && (ileft_q != '0);
 
   always_comb begin
     st_n = st_q;
@@ -372,7 +377,7 @@ module ers_dm_wr_chan #(
         else if (kill_enter) st_n = ST_KILL;
       end
       ST_KILL: begin
-        if (lag_q == '0 && in_done_q) st_n = (ileft_q != '0) ? ST_MARK : ST_IDLE;
+        if (kill_done) st_n = (ileft_q != '0) ? ST_MARK : ST_IDLE;
       end
       default: if (iss_take) st_n = ST_IDLE;
     endcase
@@ -436,7 +441,7 @@ module ers_dm_wr_chan #(
     end else begin
       if (kill_enter && lag_q < 0) begin
         wp_q  <= wp_q + PW'(lag_q);
-        lag_q <= '0;
+        lag_q <= LAG_W'(iss_take ? iss_blen_q : 5'd0);
       end else begin
         wp_q  <= wp_q + PW'(go);
         lag_q <= lag_q + LAG_W'(iss_take ? iss_blen_q : 5'd0) - LAG_W'(go);
