@@ -12,11 +12,6 @@ Failing tests
   iterations; the bounds that the ports and the trace allow leave no window in which the abort
   can be proven to land while the codeword sits in the solver, so every attempt reports "not
   reached" (a limit of the test, not a wrong completion).
-* ``top_boot_errors.ErrorRandomTest``: a queue abort under random read and write errors never
-  completes: ABORT_DONE does not rise, three AXI writes stay open (AW issued, W or B missing),
-  and the other queue's jobs stop too. A hang in the write path of a failed or aborted job;
-  suspected interaction of the early AW issue under the output packer's byte promise with the
-  dropping of a failed job's codewords.
 * ``top_enterprise_errors.AbortInflightTest``: no aborted job was cut short (every aborted job
   that read its source read all of it); not analysed: either the abort no longer cuts a job
   whose copy-0 reads are held by the read pacing, or the test's abort lands too late with the
@@ -72,8 +67,8 @@ Known weaknesses
   stopped (the slots are shared by all read streams, as the architecture specifies).
 * Read pacing: the count of copy-0 beats read and not yet written may drift by up to a beat per
   misaligned job until a 64-cycle pause in data writes; a W stall longer than 64 cycles turns
-  pacing off until the data drain; the limit is fixed at four codewords; the pacing has no
-  bound assertion.
+  pacing off until the data drain; the limit is fixed at four codewords of the last promised
+  profile; the pacing has no bound assertion.
 * The output byte packer's bytes-to-beats stage and the write channel's rotation form one
   register-to-register path that has not been timed in the enterprise configuration.
 * Solver: an e = 0 codeword loaded in the cycle of the previous codeword's last iteration takes

@@ -238,9 +238,10 @@ Freedom from deadlock of the pacing. The count is approximate: the R and W beats
 differ by up to one beat (the alignments of source and destination), failed jobs write fewer
 beats than they read, and a held read may be the one that the data ahead of the write port
 wait for (an encode codeword's next message beat, the bitmap or a second copy behind a held
-AR). The count is therefore cleared when 64 cycles pass without a data W beat. While a hold
-lasts, either data W beats flow, each lowering the count, or within 64 cycles the count is
-cleared: no hold outlasts the data ahead of it. A W stall longer than 64 cycles so returns the
+AR). The count is therefore cleared whenever 64 cycles pass without a data W beat, again after
+every further 64 such cycles (the idle count restarts at each clear). While a hold lasts,
+either data W beats flow, each lowering the count, or within 64 cycles the count is cleared: no
+hold outlasts the data ahead of it, whatever the codeword sizes of the jobs in flight. A W stall longer than 64 cycles so returns the
 engine to unpaced reads, with the backlog inside the engine, as without pacing.
 
 B tracking. Per channel, a FIFO holds every arbitrated burst or marker in order, and a FIFO holds

@@ -247,7 +247,7 @@ module ers_dm #(
   logic [               PC_W-1:0] pace_lim_q;
   logic [               PC_W-1:0] pace_inc;
   logic [                 PC_W:0] pace_sum;
-  logic [               PI_W-1:0] idle_q;  // cycles since the last data W beat, saturating
+  logic [               PI_W-1:0] idle_q;  // cycles since the last data W beat or clear
   logic                           pace_clear;
   logic [               PC_W+3:0] pace_lim_x2;  // twice the limit in bytes
   logic [               PC_W-1:0] pace_lim_nx;
@@ -298,7 +298,9 @@ module ers_dm #(
       // Held at zero from below: the data W beats of an encode job outnumber its R beats.
       if (pace_clear) pace_q <= pace_inc;
       else if (!pace_sum[PC_W]) pace_q <= pace_sum[PC_W-1:0];
-      if (data_w) idle_q <= '0;
+      // The idle count restarts after each clear too, so that a hold can never outlast
+      // PACE_IDLE cycles without a data W beat, whatever the codeword sizes.
+      if (data_w || pace_clear) idle_q <= '0;
       else if (idle_q != PI_W'(PACE_IDLE)) idle_q <= idle_q + PI_W'(1);
       if (prom_valid) pace_lim_q <= pace_lim_nx;
     end
