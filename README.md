@@ -62,10 +62,13 @@ Measured by `make test` (bench `top_enterprise_perf`), enterprise:
 Measured by `make synth CONFIG=boot` (stock flow synthesis on ASAP7, OpenSTA at the slow
 corner, before placement): core_clk 2.0 ns met with +733 ps worst setup slack (queue manager
 dispatch), reg_clk 10 ns met with +3783 ps, hold +17.6 ps; 200,923 cells, 29,418 um2, eight
-fakeregfile 128x64 macros (codeword buffer). @SYNTH@
+fakeregfile 128x64 macros (codeword buffer). The enterprise configuration's synthesis has not
+finished (known-issues list).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer and both arbiters; the same
-properties hold in Verilator. @COV@
+properties hold in Verilator. `make coverage` on a partial run (boot register and traffic
+benches, unit benches): RTL lines 95.0%, branches 65.7% against the 90% limit (missed,
+known-issues list).
 
 ## Build and test
 
