@@ -35,8 +35,9 @@ Missed targets
 * Enterprise synthesis and timing (``make synth CONFIG=enterprise``): not finished; two runs
   on the shared machine were still in Yosys after about two hours and 40 minutes and were
   stopped, so no enterprise slack, path or area figure exists and no path has been redesigned
-  from it. The boot configuration meets 2.0 ns at the slow corner before placement (``make
-  synth CONFIG=boot``: worst setup slack +733 ps, hold +17.6 ps).
+  from it. The boot configuration met 2.0 ns at the slow corner before placement (``make
+  synth CONFIG=boot``: worst setup slack +733 ps, hold +17.6 ps) on the design before the
+  monitor, the error paths, the solver rework and the write-path changes; not repeated since.
 * The solver has 4t+1 processing elements, not the requirements' 3t: with erasures up to n-k
   the errata evaluator has up to 2t coefficients, which the 3t+1-cell RiBM cannot hold when
   v+e > t (a scratch model broke 263 of 400 RS(255,223) codewords); the array is t cells

@@ -60,7 +60,8 @@ Measured by `make test` (bench `top_enterprise_perf`), enterprise:
 | RS(255,239) decode with every trace event and counter snapshots running | 14.69 B/cycle either way (1111 cycles) | unchanged |
 
 Measured by `make synth CONFIG=boot` (stock flow synthesis on ASAP7, OpenSTA at the slow
-corner, before placement): core_clk 2.0 ns met with +733 ps worst setup slack (queue manager
+corner, before placement) on the design as it stood before the monitor, the error and abort
+paths, the solver rework and the write-path changes were merged; not repeated since: core_clk 2.0 ns met with +733 ps worst setup slack (queue manager
 dispatch), reg_clk 10 ns met with +3783 ps, hold +17.6 ps; 200,923 cells, 29,418 um2, eight
 fakeregfile 128x64 macros (codeword buffer). The enterprise configuration's synthesis has not
 finished (known-issues list).
