@@ -135,7 +135,10 @@ module ers_qm_chk
     for (int q = 0; q < N_QUEUES; q++) begin
       consumed[q] = (cq_head[q] >= head_q[q]) ? cq_head[q] - head_q[q] :
           cq_head[q] + cq_size[q] - head_q[q];
-      unconsumed[q] = unconsumed_q[q] - OUT_W'(consumed[q]);
+      // A head moved past entries that were never reserved is a software error outside the
+      // credit rule (register tests write the doorbell freely): the count stops at zero.
+      unconsumed[q] = (OUT_W'(consumed[q]) > unconsumed_q[q]) ? '0 :
+          unconsumed_q[q] - OUT_W'(consumed[q]);
     end
   end
 
