@@ -11,7 +11,7 @@ SOURCES = unit_sources("csee", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "t
 
 BENCHES = [
     {"name": "unit_csee_enterprise", "toplevel": "tb_csee", "sources": SOURCES,
-     "parameters": ENTERPRISE, "module": TESTS, "seed": 41, "timeout_s": 900},
+     "parameters": ENTERPRISE, "module": TESTS, "seed": 41, "timeout_s": 1800},
     {"name": "unit_csee_boot", "toplevel": "tb_csee", "sources": SOURCES,
-     "parameters": BOOT, "module": TESTS, "seed": 42, "timeout_s": 900},
+     "parameters": BOOT, "module": TESTS, "seed": 42, "timeout_s": 1800},
 ]

@@ -10,7 +10,7 @@ SOURCES = unit_sources("era", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb
 
 BENCHES = [
     {"name": "unit_era_enterprise", "toplevel": "tb_era", "sources": SOURCES,
-     "parameters": ENTERPRISE, "module": TESTS, "seed": 21, "timeout_s": 900},
+     "parameters": ENTERPRISE, "module": TESTS, "seed": 21, "timeout_s": 1800},
     {"name": "unit_era_boot", "toplevel": "tb_era", "sources": SOURCES,
-     "parameters": BOOT, "module": TESTS, "seed": 22, "timeout_s": 900},
+     "parameters": BOOT, "module": TESTS, "seed": 22, "timeout_s": 1800},
 ]

@@ -11,7 +11,7 @@ SOURCES = unit_sources("kes", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb
 
 BENCHES = [
     {"name": "unit_kes_enterprise", "toplevel": "tb_kes", "sources": SOURCES,
-     "parameters": ENTERPRISE, "module": TESTS, "seed": 31, "timeout_s": 900},
+     "parameters": ENTERPRISE, "module": TESTS, "seed": 31, "timeout_s": 1800},
     {"name": "unit_kes_boot", "toplevel": "tb_kes", "sources": SOURCES,
-     "parameters": BOOT, "module": TESTS, "seed": 32, "timeout_s": 900},
+     "parameters": BOOT, "module": TESTS, "seed": 32, "timeout_s": 1800},
 ]

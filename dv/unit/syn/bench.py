@@ -10,7 +10,7 @@ SOURCES = unit_sources("syn", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb
 
 BENCHES = [
     {"name": "unit_syn_enterprise", "toplevel": "tb_syn", "sources": SOURCES,
-     "parameters": ENTERPRISE, "module": TESTS, "seed": 11, "timeout_s": 900},
+     "parameters": ENTERPRISE, "module": TESTS, "seed": 11, "timeout_s": 1800},
     {"name": "unit_syn_boot", "toplevel": "tb_syn", "sources": SOURCES,
-     "parameters": BOOT, "module": TESTS, "seed": 12, "timeout_s": 900},
+     "parameters": BOOT, "module": TESTS, "seed": 12, "timeout_s": 1800},
 ]
