@@ -43,11 +43,11 @@ Missed targets
   v+e > t (a scratch model broke 263 of 400 RS(255,223) codewords); the array is t cells
   longer so that the solver keeps its pace for every e.
 
-* RTL branch coverage (``make coverage``; limit 90 %): 65.7 % of the branch points, with lines
-  at 95.0 %, measured on a partial run before landing (the boot register and traffic benches
-  and every unit bench; the error, decode and monitor benches and the enterprise build not
-  included). Which branches the tests miss is not analysed; listed in ``dv/known_failures.txt``
-  as ``coverage:branches`` so that the figure is reported without failing the run.
+* RTL branch coverage (``make coverage``; limit 90 %): 68.7 % of the branch points, with lines
+  at 97.5 %, measured on a partial run of the landed design before landing (every unit bench,
+  the boot benches and part of the enterprise benches). Which branches the tests miss is not
+  analysed; listed in ``dv/known_failures.txt`` as ``coverage:branches`` so that the figure is
+  reported without failing the run.
 
 Unbuilt features and checks
 ---------------------------

@@ -68,7 +68,7 @@ def passed_modules(results_root, known):
 def cover_points():
     """(text, [test modules], not_yet) for every bullet of the test plan's cover points."""
     text = (ROOT / "doc" / "testplan.rst").read_text()
-    m = re.search(r"^Cover points\n-+\n(.*?)(?=^\S.*\n-+\n)", text, re.M | re.S)
+    m = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n-+\n)", text, re.M | re.S)
     if not m:
         raise ValueError("no 'Cover points' section in doc/testplan.rst")
     points = []

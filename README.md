@@ -67,9 +67,9 @@ fakeregfile 128x64 macros (codeword buffer). The enterprise configuration's synt
 finished (known-issues list).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer and both arbiters; the same
-properties hold in Verilator. `make coverage` on a partial run (boot register and traffic
-benches, unit benches): RTL lines 95.0%, branches 65.7% against the 90% limit (missed,
-known-issues list).
+properties hold in Verilator. `make coverage` on a partial run (every unit bench, the boot
+benches, part of the enterprise benches): RTL lines 97.5%, branches 68.7% against the 90%
+limit (branches missed, known-issues list).
 
 ## Build and test
 
