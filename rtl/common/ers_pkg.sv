@@ -184,21 +184,29 @@ package ers_pkg;
   // Carry-less product of two 10-bit operands, reduced by the selected field polynomial.
   // GF(2^8) operands must have bits 9:8 at zero; the result then has them at zero too.
   // Depth: one AND level and an XOR tree of at most 10 inputs, then the reduction XOR tree.
+  // Written as AND masks rather than bit tests, so that it describes the same gates with no
+  // data-dependent branch.
   function automatic sym_t gf_mul(input sym_t a, input sym_t b, input field_e fld);
+    logic [2*SYM_W-2:0] a_wide;
+    logic [2*SYM_W-2:0] poly8_wide;
+    logic [2*SYM_W-2:0] poly10_wide;
     logic [2*SYM_W-2:0] prod;
     logic [2*SYM_W-2:0] red8;
     logic [2*SYM_W-2:0] red10;
-    prod = '0;
+    a_wide      = {{(SYM_W - 1) {1'b0}}, a};
+    poly8_wide  = {{(2 * SYM_W - 2 - 10) {1'b0}}, GF8_POLY};
+    poly10_wide = {{(2 * SYM_W - 2 - 10) {1'b0}}, GF10_POLY};
+    prod        = '0;
     for (int i = 0; i < SYM_W; i++) begin
-      if (b[i]) prod = prod ^ ({{(SYM_W - 1) {1'b0}}, a} << i);
+      prod = prod ^ ((a_wide << i) & {(2 * SYM_W - 1) {b[i]}});
     end
     red8 = prod;
     for (int i = 2 * GF8_M - 2; i >= GF8_M; i--) begin
-      if (red8[i]) red8 = red8 ^ ({{(2 * SYM_W - 2 - 10) {1'b0}}, GF8_POLY} << (i - GF8_M));
+      red8 = red8 ^ ((poly8_wide << (i - GF8_M)) & {(2 * SYM_W - 1) {red8[i]}});
     end
     red10 = prod;
     for (int i = 2 * GF10_M - 2; i >= GF10_M; i--) begin
-      if (red10[i]) red10 = red10 ^ ({{(2 * SYM_W - 2 - 10) {1'b0}}, GF10_POLY} << (i - GF10_M));
+      red10 = red10 ^ ((poly10_wide << (i - GF10_M)) & {(2 * SYM_W - 1) {red10[i]}});
     end
     return (fld == FIELD_GF10) ? red10[SYM_W-1:0] : {2'b00, red8[GF8_M-1:0]};
   endfunction

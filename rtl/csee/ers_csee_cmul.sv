@@ -57,10 +57,8 @@ module ers_csee_cmul
     y8  = '0;
     y10 = '0;
     for (int i = 0; i < SYM_W; i++) begin
-      if (a[i]) begin
-        y8  = y8 ^ COLS8[i];
-        y10 = y10 ^ COLS10[i];
-      end
+      y8  = y8 ^ (COLS8[i] & {SYM_W{a[i]}});
+      y10 = y10 ^ (COLS10[i] & {SYM_W{a[i]}});
     end
   end
 

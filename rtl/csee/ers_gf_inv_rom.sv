@@ -16,6 +16,7 @@ module ers_gf_inv_rom
   sym_t inv8;
   sym_t inv10;
 
+  // verilator coverage_off
   always_comb begin : p_inv8
     unique case (addr[7:0])
       8'h00: inv8 = 10'h000;
@@ -276,7 +277,9 @@ module ers_gf_inv_rom
       8'hFF: inv8 = 10'h0FD;
     endcase
   end
+  // verilator coverage_on
 
+  // verilator coverage_off
   always_comb begin : p_inv10
     unique case (addr[9:0])
       10'h000: inv10 = 10'h000;
@@ -1305,6 +1308,7 @@ module ers_gf_inv_rom
       10'h3FF: inv10 = 10'h183;
     endcase
   end
+  // verilator coverage_on
 
   assign data = (fld == FIELD_GF10) ? inv10 : inv8;
 endmodule

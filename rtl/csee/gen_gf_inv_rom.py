@@ -52,11 +52,14 @@ def inverse_table(m, poly):
 
 def case_block(name, m, table):
     lines = [f"  always_comb begin : p_{name}", f"    unique case (addr[{m - 1}:0])"]
+    # Coverage of a constant table is a question of which data the tests used, not of code:
+    # the entries are left out of line coverage (the coverage exclusion list gives the reason).
+    lines.insert(0, "  // verilator coverage_off")
     digits = (m + 3) // 4
     # Fixed-width hexadecimal labels and values: the table is already in Verible's format.
     for x, y in enumerate(table):
         lines.append(f"      {m}'h{x:0{digits}X}: {name} = 10'h{y:03X};")
-    lines += ["    endcase", "  end", ""]
+    lines += ["    endcase", "  end", "  // verilator coverage_on", ""]
     return lines
 
 
