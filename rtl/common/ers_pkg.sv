@@ -211,20 +211,29 @@ package ers_pkg;
     return (fld == FIELD_GF10) ? red10[SYM_W-1:0] : {2'b00, red8[GF8_M-1:0]};
   endfunction
 
-  // alpha^e for a constant exponent (elaboration-time use: constant multipliers, ROM contents).
-  // The exponent is reduced modulo the group order by repeated subtraction of constants.
+  // alpha^e for a constant exponent (elaboration-time use: constant multipliers, ROM contents),
+  // by square-and-multiply after e is brought into 0..order-1 by adding or subtracting the
+  // order. It runs only at elaboration, so it is left out of line coverage.
+  // verilator coverage_off
   function automatic sym_t gf_alpha_pow(input int e, input field_e fld);
     int   ord;
     int   ee;
     sym_t acc;
+    sym_t base;
     ord = (fld == FIELD_GF10) ? GF10_ORDER : GF8_ORDER;
     ee  = e;
     while (ee < 0) ee = ee + ord;
     while (ee >= ord) ee = ee - ord;
-    acc = sym_t'(1);
-    for (int i = 0; i < ee; i++) acc = gf_mul(acc, sym_t'(2), fld);
+    acc  = sym_t'(1);
+    base = sym_t'(2);
+    while (ee > 0) begin
+      if (ee[0]) acc = gf_mul(acc, base, fld);
+      base = gf_mul(base, base, fld);
+      ee   = ee >>> 1;
+    end
     return acc;
   endfunction
+  // verilator coverage_on
 
   // ---------------------------------------------------------------- debug and performance monitor
   localparam int DBG_CNT_W = 32;  // event counters

@@ -16,36 +16,19 @@ module ers_csee_cmul
 );
   typedef logic [SYM_W-1:0][SYM_W-1:0] cols_t;
 
-  // alpha^e by square-and-multiply (elaboration only), exponent reduced to 0..order-1.
-  function automatic sym_t alpha_pow(input int e, input field_e f);
-    int   ord;
-    int   ee;
-    sym_t base;
-    sym_t acc;
-    ord = (f == FIELD_GF10) ? GF10_ORDER : GF8_ORDER;
-    ee  = e;
-    while (ee < 0) ee = ee + ord;
-    while (ee >= ord) ee = ee - ord;
-    base = sym_t'(2);
-    acc  = sym_t'(1);
-    while (ee > 0) begin
-      if (ee[0]) acc = gf_mul(acc, base, f);
-      base = gf_mul(base, base, f);
-      ee   = ee >>> 1;
-    end
-    return acc;
-  endfunction
-
   // Columns of the constant matrix: column i = alpha^e * alpha^i (zero above bit m-1 of a).
+  // Elaboration only, so left out of line coverage.
+  // verilator coverage_off
   function automatic cols_t mul_cols(input int e, input field_e f);
     cols_t c;
     int    m;
     m    = (f == FIELD_GF10) ? GF10_M : GF8_M;
     c    = '0;
-    c[0] = alpha_pow(e, f);
+    c[0] = gf_alpha_pow(e, f);
     for (int i = 1; i < m; i++) c[i] = gf_mul(c[i-1], sym_t'(2), f);
     return c;
   endfunction
+  // verilator coverage_on
 
   localparam cols_t COLS8 = mul_cols(EXP, FIELD_GF8);
   localparam cols_t COLS10 = mul_cols(EXP, FIELD_GF10);

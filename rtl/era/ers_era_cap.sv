@@ -68,30 +68,17 @@ module ers_era_cap
     $fatal(1, "ers_era_cap: RB_ROWS*P must hold 4*T_MAX+P positions");
   end
 
-  // Constant factors alpha^(-l) of the lanes and alpha^(-P) of the beat step, per field.
-  function automatic sym_t alpha_pow(input int e, input field_e fld);
-    sym_t acc;
-    sym_t base;
-    int   ee;
-    acc  = sym_t'(1);
-    base = sym_t'(2);
-    ee   = e;
-    while (ee > 0) begin
-      if (ee[0]) acc = gf_mul(acc, base, fld);
-      base = gf_mul(base, base, fld);
-      ee   = ee >> 1;
-    end
-    return acc;
-  endfunction
-
-  // alpha^(-e) for 0 <= e <= P (P < 255): alpha^(order-e).
+  // Constant factors alpha^(-e), 0 <= e <= P, of the lanes and the beat step, per field;
+  // elaboration only, so left out of line coverage.
+  // verilator coverage_off
   function automatic logic [P:0][SYM_W-1:0] inv_pows(input field_e fld);
     logic [P:0][SYM_W-1:0] c;
     for (int e = 0; e <= P; e++) begin
-      c[e] = alpha_pow(((fld == FIELD_GF10) ? GF10_ORDER : GF8_ORDER) - e, fld);
+      c[e] = gf_alpha_pow(-e, fld);
     end
     return c;
   endfunction
+  // verilator coverage_on
 
   localparam logic [P:0][SYM_W-1:0] INV_GF8 = inv_pows(FIELD_GF8);
   localparam logic [P:0][SYM_W-1:0] INV_GF10 = inv_pows(FIELD_GF10);

@@ -31,29 +31,16 @@ module ers_syn_cell
   typedef cmat_t [P-1:0] lane_mats_t;
   localparam int XW = (P + 1) * SYM_W;  // inputs of one output bit's XOR tree
 
-  // alpha^e by square-and-multiply (elaboration only), e >= 0.
-  function automatic sym_t alpha_pow(input int e, input field_e fld);
-    sym_t acc;
-    sym_t base;
-    int   ee;
-    acc  = sym_t'(1);
-    base = sym_t'(2);
-    ee   = e;
-    while (ee > 0) begin
-      if (ee[0]) acc = gf_mul(acc, base, fld);
-      base = gf_mul(base, base, fld);
-      ee   = ee >> 1;
-    end
-    return acc;
-  endfunction
-
+  // Constant matrices of the lane and Horner multipliers; elaboration only, so left out of line
+  // coverage.
+  // verilator coverage_off
   function automatic cmat_t const_mat(input int e, input field_e fld);
     cmat_t m;
     sym_t  c;
     sym_t  col;
     int    width;
     m     = '0;
-    c     = alpha_pow(e, fld);
+    c     = gf_alpha_pow(e, fld);
     width = (fld == FIELD_GF10) ? GF10_M : GF8_M;
     for (int k = 0; k < width; k++) begin
       col = gf_mul(c, sym_t'(1) << k, fld);
@@ -67,6 +54,7 @@ module ers_syn_cell
     for (int l = 0; l < P; l++) m[l] = const_mat(J * (P - 1 - l), fld);
     return m;
   endfunction
+  // verilator coverage_on
 
   localparam lane_mats_t LANE_GF8 = lane_mats(FIELD_GF8);
   localparam lane_mats_t LANE_GF10 = lane_mats(FIELD_GF10);

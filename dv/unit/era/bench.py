@@ -8,9 +8,14 @@ HERE = Path(__file__).resolve().parent
 TESTS = ["test_era_random", "test_era_edges", "test_era_full_rate", "test_era_reset"]
 SOURCES = unit_sources("era", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb_era.sv"])
 
+# The tests reach only the signals of tb_era: nothing inside the design is made public.
+PUBLIC = "dv/unit/era/tb_era_public.vlt"
+
 BENCHES = [
     {"name": "unit_era_enterprise", "toplevel": "tb_era", "sources": SOURCES,
-     "parameters": ENTERPRISE, "module": TESTS, "seed": 21, "timeout_s": 1800},
+     "parameters": ENTERPRISE, "module": TESTS, "seed": 21, "timeout_s": 1800,
+     "public": [PUBLIC]},
     {"name": "unit_era_boot", "toplevel": "tb_era", "sources": SOURCES,
-     "parameters": BOOT, "module": TESTS, "seed": 22, "timeout_s": 1800},
+     "parameters": BOOT, "module": TESTS, "seed": 22, "timeout_s": 1800,
+     "public": [PUBLIC]},
 ]

@@ -9,9 +9,14 @@ TESTS = ["test_kes_random", "test_kes_capacity", "test_kes_edges", "test_kes_eve
          "test_kes_full_rate", "test_kes_reset"]
 SOURCES = unit_sources("kes", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb_kes.sv"])
 
+# The tests reach only the signals of tb_kes: nothing inside the design is made public.
+PUBLIC = "dv/unit/kes/tb_kes_public.vlt"
+
 BENCHES = [
     {"name": "unit_kes_enterprise", "toplevel": "tb_kes", "sources": SOURCES,
-     "parameters": ENTERPRISE, "module": TESTS, "seed": 31, "timeout_s": 1800},
+     "parameters": ENTERPRISE, "module": TESTS, "seed": 31, "timeout_s": 1800,
+     "public": [PUBLIC]},
     {"name": "unit_kes_boot", "toplevel": "tb_kes", "sources": SOURCES,
-     "parameters": BOOT, "module": TESTS, "seed": 32, "timeout_s": 1800},
+     "parameters": BOOT, "module": TESTS, "seed": 32, "timeout_s": 1800,
+     "public": [PUBLIC]},
 ]
