@@ -45,7 +45,12 @@ coverage:
 	@mkdir -p $(COV)
 	@ls $(BUILD)/sim/*/coverage_*.dat > /dev/null 2>&1 \
 	  || { echo "coverage: no coverage data under $(BUILD)/sim (run make test first)"; exit 1; }
-	@verilator_coverage --write-info $(COV)/all.info $(BUILD)/sim/*/coverage_*.dat
+	@# The configuration file lists reach the sources as rtl/cfg/../<unit>/, the unit benches as
+	@# rtl/<unit>/: one path per file, so that each file's points merge into one record.
+	@rm -rf $(COV)/dat && mkdir -p $(COV)/dat
+	@for f in $(BUILD)/sim/*/coverage_*.dat; do \
+	  sed 's#/rtl/cfg/\.\./#/rtl/#g' $$f > $(COV)/dat/$$(basename $$f); done
+	@verilator_coverage --write-info $(COV)/all.info $(COV)/dat/*.dat
 	@lcov --quiet --branch-coverage --ignore-errors unused --extract $(COV)/all.info \
 	  '$(CURDIR)/rtl/*' -o $(COV)/rtl_all.info
 	@$(if $(COV_EXCL),lcov --quiet --branch-coverage --ignore-errors unused --remove \
