@@ -244,6 +244,11 @@ test_burst_4k                both   bursts at 4 KB boundaries from unaligned add
 test_reads_outstanding       both   AXI_MAX_RD read bursts outstanding at once (16 enterprise, 4
                                     boot), never more
 test_desc_check_order        both   descriptor-check failures completing in their queue's order
+test_regs_byte_lanes         both   each single-byte strobe on every read/write register of the
+                                    global range, the first and last queue and a profile: only
+                                    the strobed byte taken, refused merged values (doorbell not
+                                    below the ring size) SLVERR; W1C and enable bits in byte 0
+                                    untouched by writes that miss it
 test_irq_coalesce            both   completion-interrupt coalescing by count and timeout against
                                     the coalescing model
 test_irq_error_halt          both   error causes, IRQ_STATUS, IRQ_ENABLE mask, W1C, irq_error and
@@ -318,6 +323,8 @@ Registers and clocks
 * accesses at several clock ratios and phases, back-to-back accesses: test_regs_clock_ratio,
   test_regs_global
 * byte and half-word writes: test_regs_strobes
+* byte strobes on every writable register, W1C and enable bits outside the strobe:
+  test_regs_byte_lanes
 * queue and profile registers, profile commit and STATE: test_regs_queue, test_regs_profile,
   test_regs_irq_events
 * core-domain reset during a register access: test_reg_core_reset

@@ -51,6 +51,10 @@ REG_TESTS = [
     "tests.test_regs_irq_events",
     "tests.test_regs_irq_crossing",
 ]
+# Byte strobes on every writable register, W1C bits under strobes.
+REG_TESTS += [
+    "tests.test_regs_byte_lanes",
+]
 TRAFFIC_TESTS = [
     "tests.test_desc_checks",
     "tests.test_enc_single",
