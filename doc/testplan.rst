@@ -249,6 +249,11 @@ test_regs_byte_lanes         both   each single-byte strobe on every read/write 
                                     the strobed byte taken, refused merged values (doorbell not
                                     below the ring size) SLVERR; W1C and enable bits in byte 0
                                     untouched by writes that miss it
+test_err_late                both   SLVERR/DECERR late in 3- to 6-codeword jobs of two queues:
+                                    last data burst, burst of the last codeword, last status
+                                    burst, last beat of copy 0, copy 1 or the bitmap, last
+                                    encode burst, with long stalls: outcome from the errors
+                                    given, jobs without error exact, whole memory image
 test_irq_coalesce            both   completion-interrupt coalescing by count and timeout against
                                     the coalescing model
 test_irq_error_halt          both   error causes, IRQ_STATUS, IRQ_ENABLE mask, W1C, irq_error and
@@ -377,6 +382,8 @@ Encoding, combining, errors
 * SLVERR on the third copy's last burst (corner case): test_err_combine_last
 * RRESP and BRESP SLVERR and DECERR on each stream and channel: test_err_read, test_err_write,
   test_err_desc, test_err_cpl_write, test_err_mid_burst
+* an error late in a multi-codeword job, with its status records waiting in the status
+  channel: test_err_late
 * random errors and aborts, one completion per descriptor, whole memory image: test_err_random
 
 Monitor

@@ -96,6 +96,10 @@ ERROR_TESTS = [
     "tests.test_abort_solver",
     "tests.test_abort_cq_full",
 ]
+# Errors late in multi-codeword jobs: the write engine cut in every state of its channels.
+ERROR_TESTS += [
+    "tests.test_err_late",
+]
 PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf",
