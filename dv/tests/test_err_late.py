@@ -12,12 +12,15 @@ order with the outcome the model derives from the errors the memory gave (the er
 response, stream and write flag, zero counts; the failed job's bytes each as before or as the
 model says); jobs without an error are correct to the byte, and the whole memory image is
 checked at the end (no taken-back beat reaches memory). Random stalls on every channel, with
-runs long enough to hold AW while B responses come back."""
+runs long enough to hold AW while B responses come back (AW up to 64 cycles)."""
+
+import random
 
 import pyuvm
 from cocotbext.axi.constants import AxiResp
 
 from env.base_test import ErsBaseTest
+from env.axi_mem import pause_pattern
 from env.config import DECODE_UNITS, ENCODE_UNITS, require_units
 from env.err_tools import (RS_BITMAP, RS_COPY, WC_DATA, WC_STATUS, attach_error_prediction,
                            check_completed, check_err_cause, read_areas, write_areas)
@@ -42,11 +45,16 @@ class LateErrorTest(ErsBaseTest):
         queues = (0, nq - 1)
         await self.bring_up(queues=queues, sq_size=16, cq_size=16)
         env.mem.set_stalls(prob=0.04, max_run=24)
+        # AW held for longer runs: a burst queued behind them sees its job fail meanwhile.
+        env.mem.ram.write_if.aw_channel.set_pause_generator(
+            pause_pattern(random.Random(env.seed ^ 0xA3), 0.03, 64))
         prof = env.profiles[0]
         jobs = {q: [] for q in queues}
         rules = []
-        # Every kind at least once over the two queues, the rest drawn at random.
-        kinds = list(KINDS[1:]) + [rng.choice(KINDS) for _ in
+        # Every kind at least once over the two queues, the rest drawn at random with the
+        # write-side kinds (the channels' cut states) twice as likely.
+        pool = KINDS + ("data_last", "data_cw", "status_last", "enc_last")
+        kinds = list(KINDS[1:]) + [rng.choice(pool) for _ in
                                    range(len(queues) * self.jobs_per_queue - len(KINDS) + 1)]
         rng.shuffle(kinds)
         for i, kind in enumerate(kinds):
