@@ -181,3 +181,9 @@ BENCHES += [dict(b, name=b["name"].replace("_traffic", "_dbg"), module=DBG_TESTS
                  timeout_s=3000) for b in BENCHES if b["name"].endswith("_traffic")]
 next(b for b in BENCHES if b["name"] == "top_static")["module"].append(
     "tests.test_static_dbg_model")
+
+# The static bench's carrier cell is never clocked (its tests need no simulation of the
+# engine): it is built without line coverage, so that an instance no test exercises does not
+# count against the cell in the RTL coverage figure (the common-cell bench tests the cell).
+next(b for b in BENCHES if b["name"] == "top_static").setdefault("build_args", []).append(
+    "--no-coverage-line")
