@@ -1,18 +1,18 @@
 """AXI errors late in multi-codeword jobs (the error table of the architecture; the data mover's
 "Failed jobs"): on two queues, decode, bitmap-decode, combine and encode jobs of three to six
-codewords, each job drawn with one error kind or none: SLVERR or DECERR on the last data burst,
-on the data burst that starts the last codeword, on the status-record burst that holds the last
-record, on the read beat that holds the last byte of copy 0, of copy 1 (combine) or of the
-bitmap, or on an encode job's last data burst. The error then comes when most of the job has
-gone through: earlier codewords' data are written or being written and their status records
-wait in the status channel for the end of the command, so the write engine must cut the
-command in every state of its channels (issued bursts completed with zero strobes, records
-written but not issued taken back, a closing marker). Every job completes once in its queue's
-order with the outcome the model derives from the errors the memory gave (the error's status,
-response, stream and write flag, zero counts; the failed job's bytes each as before or as the
-model says); jobs without an error are correct to the byte, and the whole memory image is
-checked at the end (no taken-back beat reaches memory). Random stalls on every channel, with
-runs long enough to hold AW while B responses come back (AW up to 64 cycles)."""
+codewords (six to twelve at 16 symbols a cycle), each job drawn with one error kind or none: SLVERR
+or DECERR on the last data burst, on the data burst that starts the last codeword, on the
+status-record burst that holds the last record, on the read beat that holds the last byte of copy
+0, of copy 1 (combine) or of the bitmap, or on an encode job's last data burst. The error then
+comes when most of the job has gone through: earlier codewords' data are written or being written
+and their status records wait in the status channel for the end of the command, so the write engine
+must cut the command in every state of its channels (issued bursts completed with zero strobes,
+records written but not issued taken back, a closing marker). Every job completes once in its
+queue's order with the outcome the model derives from the errors the memory gave (the error's
+status, response, stream and write flag, zero counts; the failed job's bytes each as before or as
+the model says); jobs without an error are correct to the byte, and the whole memory image is
+checked at the end (no taken-back beat reaches memory). Random stalls on every channel, with runs
+long enough to hold AW while B responses come back (AW up to 64 cycles)."""
 
 import random
 
@@ -49,6 +49,9 @@ class LateErrorTest(ErsBaseTest):
         env.mem.ram.write_if.aw_channel.set_pause_generator(
             pause_pattern(random.Random(env.seed ^ 0xA3), 0.03, 64))
         prof = env.profiles[0]
+        # At 16 symbols a cycle the pipeline holds more codewords behind the last read: longer
+        # jobs, so that earlier codewords' records are out when the last one's read fails.
+        n_max = 6 if env.params["P"] < 16 else 12
         jobs = {q: [] for q in queues}
         rules = []
         # Every kind at least once over the two queues, the rest drawn at random with the
@@ -60,7 +63,7 @@ class LateErrorTest(ErsBaseTest):
         for i, kind in enumerate(kinds):
             q = queues[i % len(queues)]
             tag = (q << 8) | (0x40 + i)
-            n = rng.randint(3, 6)
+            n = rng.randint(n_max // 2, n_max)
             resp = rng.choice((int(AxiResp.SLVERR), int(AxiResp.DECERR)))
             if kind == "enc_last":
                 job = encode_job(env, q, tag, 0, n)
