@@ -382,8 +382,8 @@ Encoding, combining, errors
 * SLVERR on the third copy's last burst (corner case): test_err_combine_last
 * RRESP and BRESP SLVERR and DECERR on each stream and channel: test_err_read, test_err_write,
   test_err_desc, test_err_cpl_write, test_err_mid_burst
-* an error late in a multi-codeword job, with its status records waiting in the status
-  channel: test_err_late
+* an error late in a multi-codeword job, its earlier data and status records in the write
+  channels: test_err_late
 * random errors and aborts, one completion per descriptor, whole memory image: test_err_random
 
 Monitor

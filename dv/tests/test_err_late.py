@@ -4,10 +4,10 @@ codewords (six to twelve at 16 symbols a cycle), each job drawn with one error k
 or DECERR on the last data burst, on the data burst that starts the last codeword, on the
 status-record burst that holds the last record, on the read beat that holds the last byte of copy
 0, of copy 1 (combine) or of the bitmap, or on an encode job's last data burst. The error then
-comes when most of the job has gone through: earlier codewords' data are written or being written
-and their status records wait in the status channel for the end of the command, so the write engine
-must cut the command in every state of its channels (issued bursts completed with zero strobes,
-records written but not issued taken back, a closing marker). Every job completes once in its
+comes when most of the job has gone through: earlier codewords' data and status records are written
+or on their way through the write channels (a burst queued behind a stalled AW), so the write
+engine must cut the command in whatever state its channels are (issued bursts completed with zero
+strobes, beats written but not issued taken back, a closing marker). Every job completes once in its
 queue's order with the outcome the model derives from the errors the memory gave (the error's
 status, response, stream and write flag, zero counts; the failed job's bytes each as before or as
 the model says); jobs without an error are correct to the byte, and the whole memory image is
