@@ -305,6 +305,8 @@ Verilator under random stimulus with resets under traffic (``dv/formal/tb_fv.sv`
 Coverage (``make coverage``, after ``make test``): every bench is built with Verilator's line
 coverage; the RTL's statement and branch figures come from the merged data through lcov; every
 cover point below must name tests that passed in the same run.
+``top_static`` is the exception: its carrier cell is never clocked, so it is built without
+line coverage.
 
 Mutants (``make mutants``): the thirty planted bugs of ``dv/mutants/mutants.tsv``, each in its
 own copy of the repository against the test named in its row.
