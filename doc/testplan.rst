@@ -244,6 +244,16 @@ test_burst_4k                both   bursts at 4 KB boundaries from unaligned add
 test_reads_outstanding       both   AXI_MAX_RD read bursts outstanding at once (16 enterprise, 4
                                     boot), never more
 test_desc_check_order        both   descriptor-check failures completing in their queue's order
+test_regs_byte_lanes         both   each single-byte strobe on every read/write register of the
+                                    global range, the first and last queue and a profile: only
+                                    the strobed byte taken, refused merged values (doorbell not
+                                    below the ring size) SLVERR; W1C and enable bits in byte 0
+                                    untouched by writes that miss it
+test_err_late                both   SLVERR/DECERR late in 3- to 6-codeword jobs of two queues:
+                                    last data burst, burst of the last codeword, last status
+                                    burst, last beat of copy 0, copy 1 or the bitmap, last
+                                    encode burst, with long stalls: outcome from the errors
+                                    given, jobs without error exact, whole memory image
 test_irq_coalesce            both   completion-interrupt coalescing by count and timeout against
                                     the coalescing model
 test_irq_error_halt          both   error causes, IRQ_STATUS, IRQ_ENABLE mask, W1C, irq_error and
@@ -295,6 +305,8 @@ Verilator under random stimulus with resets under traffic (``dv/formal/tb_fv.sv`
 Coverage (``make coverage``, after ``make test``): every bench is built with Verilator's line
 coverage; the RTL's statement and branch figures come from the merged data through lcov; every
 cover point below must name tests that passed in the same run.
+``top_static`` is the exception: its carrier cell is never clocked, so it is built without
+line coverage.
 
 Mutants (``make mutants``): the thirty planted bugs of ``dv/mutants/mutants.tsv``, each in its
 own copy of the repository against the test named in its row.
@@ -318,6 +330,8 @@ Registers and clocks
 * accesses at several clock ratios and phases, back-to-back accesses: test_regs_clock_ratio,
   test_regs_global
 * byte and half-word writes: test_regs_strobes
+* byte strobes on every writable register, W1C and enable bits outside the strobe:
+  test_regs_byte_lanes
 * queue and profile registers, profile commit and STATE: test_regs_queue, test_regs_profile,
   test_regs_irq_events
 * core-domain reset during a register access: test_reg_core_reset
@@ -370,6 +384,8 @@ Encoding, combining, errors
 * SLVERR on the third copy's last burst (corner case): test_err_combine_last
 * RRESP and BRESP SLVERR and DECERR on each stream and channel: test_err_read, test_err_write,
   test_err_desc, test_err_cpl_write, test_err_mid_burst
+* an error late in a multi-codeword job, its earlier data and status records in the write
+  channels: test_err_late
 * random errors and aborts, one completion per descriptor, whole memory image: test_err_random
 
 Monitor

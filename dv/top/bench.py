@@ -51,6 +51,10 @@ REG_TESTS = [
     "tests.test_regs_irq_events",
     "tests.test_regs_irq_crossing",
 ]
+# Byte strobes on every writable register, W1C bits under strobes.
+REG_TESTS += [
+    "tests.test_regs_byte_lanes",
+]
 TRAFFIC_TESTS = [
     "tests.test_desc_checks",
     "tests.test_enc_single",
@@ -91,6 +95,10 @@ ERROR_TESTS = [
     "tests.test_desc_check_order",
     "tests.test_abort_solver",
     "tests.test_abort_cq_full",
+]
+# Errors late in multi-codeword jobs: the write engine cut in every state of its channels.
+ERROR_TESTS += [
+    "tests.test_err_late",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
@@ -173,3 +181,9 @@ BENCHES += [dict(b, name=b["name"].replace("_traffic", "_dbg"), module=DBG_TESTS
                  timeout_s=3000) for b in BENCHES if b["name"].endswith("_traffic")]
 next(b for b in BENCHES if b["name"] == "top_static")["module"].append(
     "tests.test_static_dbg_model")
+
+# The static bench's carrier cell is never clocked (its tests need no simulation of the
+# engine): it is built without line coverage, so that an instance no test exercises does not
+# count against the cell in the RTL coverage figure (the common-cell bench tests the cell).
+next(b for b in BENCHES if b["name"] == "top_static").setdefault("build_args", []).append(
+    "--no-coverage-line")
