@@ -251,8 +251,45 @@ address          contents (read-only; writes answer SLVERR)
 0xC200 + 4j      erasure locator coefficient Gamma_j (zero for j > 2*T_MAX)
 0xC300 + 4j      errata locator coefficient Lambda_j (zero for j > 2*T_MAX)
 0xC400 + 4j      errata evaluator coefficient Omega_j (zero for j >= 2*T_MAX)
-0xC500-0xFFFF    not built (profile constants are not readable): SLVERR
+0xC500-0xDFFF    unmapped: SLVERR
+0xE000 + 0x400p  profile constants of profile p (p < N_PROFILES; below); profiles from
+                 N_PROFILES on and the offsets of a profile's block not listed below answer
+                 SLVERR
 ===============  ============================================================================
+
+Profile constants, one word per constant of profile ``p`` at ``0xE000 + 0x400 x p + offset``,
+the values of the profile unit's constant table (the profile unit's chapter, "Constants"), with
+``z = (-n) mod P``, ``e = n+z-1``, ``c = fcr+n-k``, ``m`` the field's symbol bits and ``alpha``
+the field's primitive element. Counts are unsigned in the low bits; symbols are in bits 9:0
+(7:0 in GF(2^8)); unused bits read as zero.
+
+=============  ==============  ===============================================================
+offset         name            value
+=============  ==============  ===============================================================
+0x000          NK              ``n-k``
+0x004          PAD             ``z``, the front-pad symbols of a decode codeword
+0x008          BEATS           ``(n+z)/P``, beats of a decode codeword
+0x00C          ENC_BEATS       ``ceil(k/P)``, beats of an encode message
+0x010          CW_BYTES        ``ceil(m(n-p)/8)``, bytes of a stored codeword
+0x014          MSG_BYTES       ``ceil(mk/8)``, bytes of an encode message
+0x018          BMP_BYTES       ``ceil((n-p)/8)``, bytes of a codeword's erasure bitmap
+0x01C          SYN_STEP        ``alpha^(-fcr P)``, per-beat factor of the syndrome input scales
+0x020          POS_TOP         ``alpha^e``, the locator of lane 0 of beat 0
+0x024          FORNEY_STEP     ``alpha^(cP)``, per-row factor of the Forney factors
+0x100 + 4l     SYN_SCALE0[l]   ``alpha^(fcr(e-l))``, first-beat syndrome input scale of lane
+                               ``l < P``
+0x180 + 4l     FORNEY0[l]      ``alpha^(-c(e-l))``, first-row Forney factor of lane ``l < P``
+0x200 + 4j     CHIEN_OFF[j]    ``alpha^(-je)``, Chien start offset of coefficient
+                               ``j <= 2*T_MAX``
+0x300 + 4j     GEN[j]          coefficient ``j <= 2*T_MAX`` of
+                               ``g(x) = prod_{i<n-k} (x - alpha^(fcr+i))`` (``GEN[n-k]`` = 1,
+                               zero above)
+=============  ==============  ===============================================================
+
+The constants are defined while the profile is VALID; while it is COMPUTING they read as the
+table holds them at that moment (some entries of the new profile, some of the previous one),
+and before the profile's first computation their value is undefined. The tables are registers
+of the profile unit: a window read selects from them and never delays the datapath or a commit.
 
 Interrupts and coalescing
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -263,6 +263,8 @@ test_dbg_inject              both   error injection at the first and last lanes 
 test_dbg_halt                both   halt on failure: snapshot of syndromes, modified syndromes,
                                     locators and evaluator against galois; resume with nothing
                                     lost, duplicated or reordered
+test_dbg_prof_const          both   profile constants in the debug window, shipped profiles and
+                                    a committed random one, against galois; SLVERR holes
 test_dbg_perf                ent.   decode rate of test_dec_perf unchanged with every trace event
                                     and counter snapshots running
 static_dbg_model             -      the monitor model's halt snapshot and injection lane map
@@ -381,6 +383,7 @@ Monitor
 * error injection: test_dbg_inject
 * halt, readout, resume: test_dbg_halt
 * monitor registers and window: test_dbg_regs
+* profile constants through the window: test_dbg_prof_const
 
 Performance
 

@@ -97,6 +97,7 @@ dbg/ers_dbg_tap.sv
 dbg/ers_dbg_trace.sv
 dbg/ers_dbg_inj.sv
 dbg/ers_dbg_halt.sv
+dbg/ers_dbg_pconst.sv
 dbg/ers_dbg_regs.sv
 dbg/ers_dbg.sv
 ers_top.sv

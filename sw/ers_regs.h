@@ -294,10 +294,29 @@
 #define ERS_W_GAMMA 0xC200u /* Gamma_j at +4j */
 #define ERS_W_LAMBDA 0xC300u /* Lambda_j at +4j */
 #define ERS_W_OMEGA 0xC400u /* Omega_j at +4j */
+/* Profile constants of profile p at ERS_W_PCONST + p * ERS_PCONST_STRIDE, one word each
+ * (symbols in bits 9:0); readable while the profile is VALID. */
+#define ERS_W_PCONST 0xE000u
+#define ERS_PCONST_STRIDE 0x400u
+#define ERS_PC_NK 0x000u           /* n-k */
+#define ERS_PC_PAD 0x004u          /* z = (-n) mod P front-pad symbols */
+#define ERS_PC_BEATS 0x008u        /* (n+z)/P beats of a decode codeword */
+#define ERS_PC_ENC_BEATS 0x00Cu    /* ceil(k/P) beats of an encode message */
+#define ERS_PC_CW_BYTES 0x010u     /* ceil(m(n-p)/8) bytes of a stored codeword */
+#define ERS_PC_MSG_BYTES 0x014u    /* ceil(mk/8) bytes of an encode message */
+#define ERS_PC_BMP_BYTES 0x018u    /* ceil((n-p)/8) bytes of a codeword's erasure bitmap */
+#define ERS_PC_SYN_STEP 0x01Cu     /* alpha^(-fcr*P) */
+#define ERS_PC_POS_TOP 0x020u      /* alpha^(n+z-1) */
+#define ERS_PC_FORNEY_STEP 0x024u  /* alpha^((fcr+n-k)*P) */
+#define ERS_PC_SYN_SCALE0 0x100u   /* lane l at +4l: alpha^(fcr*(n+z-1-l)) */
+#define ERS_PC_FORNEY0 0x180u      /* lane l at +4l: alpha^(-(fcr+n-k)*(n+z-1-l)) */
+#define ERS_PC_CHIEN_OFF 0x200u    /* j at +4j, j <= 2*T_MAX: alpha^(-j*(n+z-1)) */
+#define ERS_PC_GEN 0x300u          /* j at +4j, j <= 2*T_MAX: generator coefficient j */
 
 #define ERS_CNT_SNAP_LO(i) (ERS_R_CNT_SNAP + (unsigned)(i) * ERS_CNT_STRIDE)
 #define ERS_CNT_SNAP_HI(i) (ERS_R_CNT_SNAP + (unsigned)(i) * ERS_CNT_STRIDE + 4u)
 #define ERS_TRC_ENTRY(i, w) (ERS_W_TRACE + (unsigned)(i) * ERS_TRC_ENTRY_BYTES + 4u * (w))
+#define ERS_PCONST(p, off) (ERS_W_PCONST + (unsigned)(p) * ERS_PCONST_STRIDE + (off))
 #define ERS_TRC_PTR_MASK 0xFFFFu
 #define ERS_TRC_EVENT_MASK_BITS 0xFFu
 #define ERS_WIN_SYM_MASK 0x3FFu

@@ -34,6 +34,7 @@ ers_dbg_cnt      counter bank: live counters, snapshot registers, saturation
 ers_dbg_trace    trace event sources, arbitration, timestamp, trace RAM and its control
 ers_dbg_inj      error-injection stage on the decode stream (registered, full rate)
 ers_dbg_halt     capture rings, halt snapshot, halt state and the release gate
+ers_dbg_pconst   window read of the profile constants (two register stages)
 ===============  ============================================================================
 
 Event taps
@@ -246,6 +247,21 @@ interface in the solver's chapter). The monitor registers ``HALT_CTX``, ``HALT_D
 holds until the next halt; ``SNAP_VALID`` says one was taken; before the first halt the
 snapshot registers and window read as zero.
 
+Profile constants
+-----------------
+
+The window reads the profile unit's constant table at ``0xE000 + 0x400 x p`` (register map,
+"Debug window"): one word per constant of profile ``p``, the counts (``n-k``, pad, beats,
+message beats, codeword, message and bitmap bytes), the syndrome input scales and step, the top
+position, the Chien start offsets, the Forney factors and step and the generator coefficients.
+The table is made of registers on the profile interface (profile unit chapter, "Constants"),
+which the monitor reads through the interface's user modport: a window read takes no port of a
+RAM and no cycle from any unit, so there is nothing to arbitrate and the datapath is never
+delayed. ``ers_dbg_pconst`` selects the word in two register stages (the entry inside each
+constant group of every profile, then the group and the profile) from the bus address, which
+the register bus holds for the whole access. The values are those of a VALID profile; a read
+while the profile is COMPUTING returns the table as it stands.
+
 Latency and throughput
 ----------------------
 
@@ -254,7 +270,7 @@ Latency and throughput
   entry is written two to eight cycles after its event.
 * Release gate, armed: a codeword's first beat waits until two cycles after its decision.
 * Register answers: monitor registers two cycles after ``req``; window reads of the snapshot two
-  cycles; trace reads three cycles or more.
+  cycles, of a profile constant three; trace reads three cycles or more.
 
 Hazards
 -------
@@ -273,11 +289,10 @@ Built and not built
 -------------------
 
 Built as described: every counter of the table, the trace with its seven event types, the
-injection stage, the halt gate and snapshot, both register ranges. ``EVENT_MASK`` bit 16 (type
-0, no event) is writable and has no effect. Not built: the profile constants are not readable
-through the window (``0xC500`` on answers SLVERR). The injection stage adds one cycle to the
-decode path (packer to the syndrome computer, the erasure unit and the codeword buffer), so to
-the decode latency from the last read beat to the first write.
+injection stage, the halt gate and snapshot, the profile constants in the window, both register
+ranges. ``EVENT_MASK`` bit 16 (type 0, no event) is writable and has no effect. The injection
+stage adds one cycle to the decode path (packer to the syndrome computer, the erasure unit and
+the codeword buffer), so to the decode latency from the last read beat to the first write.
 
 Measured with ``top_enterprise_perf`` (``DecPerfTest``, ``DbgPerfTest``): RS(255,239) decode of
 64 codewords at 16.0 input bytes per cycle with AXI read busy 100%, the same with every counter,

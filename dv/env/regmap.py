@@ -268,3 +268,8 @@ def monitor_unmapped():
     holes = [0x300C, 0x3024, 0x302C, 0x3048, 0x304C, 0x306C, 0x3100, 0x33FC, 0x3700, 0x3FFC,
              0xC500, 0xFFFC]
     return holes
+
+
+def pconst_addr(p, name, j=0):
+    """Debug-window word of profile p's constant NAME (ERS_PC_<NAME>), entry j of a table."""
+    return R["ERS_W_PCONST"] + p * R["ERS_PCONST_STRIDE"] + R[f"ERS_PC_{name}"] + 4 * j

@@ -111,6 +111,10 @@ DBG_TESTS = [
     "tests.test_dbg_halt",
     "tests.test_irq_error_halt",
 ]
+# Profile constants read through the debug window.
+DBG_TESTS += [
+    "tests.test_dbg_prof_const",
+]
 DBG_PERF_TESTS = [
     "tests.test_dbg_perf",
 ]

@@ -175,5 +175,22 @@ package ers_reg_pkg;
   localparam logic [15:0] W_GAMMA = 16'hC200;  // Gamma_j at +4j
   localparam logic [15:0] W_LAMBDA = 16'hC300;  // Lambda_j at +4j
   localparam logic [15:0] W_OMEGA = 16'hC400;  // Omega_j at +4j
+  // Profile constants: profile p at W_PCONST + p*PCONST_STRIDE, one word per constant.
+  localparam logic [15:0] W_PCONST = 16'hE000;
+  localparam int PCONST_STRIDE = 'h400;
+  localparam logic [9:0] PC_NK = 10'h000;  // n-k
+  localparam logic [9:0] PC_PAD = 10'h004;  // z = (-n) mod P
+  localparam logic [9:0] PC_BEATS = 10'h008;  // (n+z)/P
+  localparam logic [9:0] PC_ENC_BEATS = 10'h00C;  // ceil(k/P)
+  localparam logic [9:0] PC_CW_BYTES = 10'h010;  // ceil(m(n-p)/8)
+  localparam logic [9:0] PC_MSG_BYTES = 10'h014;  // ceil(mk/8)
+  localparam logic [9:0] PC_BMP_BYTES = 10'h018;  // ceil((n-p)/8)
+  localparam logic [9:0] PC_SYN_STEP = 10'h01C;  // alpha^(-fcr*P)
+  localparam logic [9:0] PC_POS_TOP = 10'h020;  // alpha^(n+z-1)
+  localparam logic [9:0] PC_FORNEY_STEP = 10'h024;  // alpha^((fcr+n-k)*P)
+  localparam logic [9:0] PC_SYN_SCALE0 = 10'h100;  // lane l at +4l, l < P
+  localparam logic [9:0] PC_FORNEY0 = 10'h180;  // lane l at +4l, l < P
+  localparam logic [9:0] PC_CHIEN_OFF = 10'h200;  // coefficient j at +4j, j <= 2*T_MAX
+  localparam logic [9:0] PC_GEN = 10'h300;  // coefficient j at +4j, j <= 2*T_MAX
 
 endpackage

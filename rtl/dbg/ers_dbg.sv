@@ -130,6 +130,8 @@ module ers_dbg
   logic        [           31:0]                s_tag_word;
   logic        [           31:0]                s_dec_word;
   logic        [           31:0]                s_era_word;
+  logic                                         pc_hit;
+  logic        [           31:0]                pc_rdata;
 
   // ---------------------------------------------------------------- tapped events
   logic        [            7:0]                stall;
@@ -231,7 +233,23 @@ module ers_dbg
       .s_ctx_word   (s_ctx_word),
       .s_tag_word   (s_tag_word),
       .s_dec_word   (s_dec_word),
-      .s_era_word   (s_era_word)
+      .s_era_word   (s_era_word),
+      .pc_hit       (pc_hit),
+      .pc_rdata     (pc_rdata)
+  );
+
+  // ---------------------------------------------------------------- profile constants
+  ers_dbg_pconst #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_pconst (
+      .clk  (clk),
+      .prof (prof),
+      .addr (bus.addr[15:2]),
+      .en   (bus.req),
+      .hit  (pc_hit),
+      .rdata(pc_rdata)
   );
 
   // ---------------------------------------------------------------- taps

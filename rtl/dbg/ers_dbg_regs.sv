@@ -1,13 +1,14 @@
 // ers_dbg_regs: register answer of the monitor range and the debug window.
 // Holds the monitor's control registers (snapshot, trace, injection and halt control), the
 // snapshot count and the trace drop count, and reads the counter snapshots, the trace RAM (one
-// RAM read through the trace block) and the halt snapshot. Writes take effect at the edge of the
+// RAM read through the trace block), the halt snapshot and the profile constants (read by
+// ers_dbg_pconst). Writes take effect at the edge of the
 // request's first cycle; reads register their candidates in the next cycle and answer one cycle
 // later; a trace read answers one cycle after its RAM data. Self-clearing bits (snapshot, trace
 // clear, resume) give one-cycle pulses; the arm bits clear when injection or halt fires (a
 // write in the same cycle wins).
-// Latency: ack one cycle after req for a write, two for a register or snapshot read, three or
-// more for a trace read. Handshake: ers_regbus_if (req held until the one-cycle ack).
+// Latency: ack one cycle after req for a write, two for a register or snapshot read, three for
+// a profile constant, three or more for a trace read. Handshake: ers_regbus_if (req held until the one-cycle ack).
 module ers_dbg_regs
   import ers_pkg::*;
   import ers_reg_pkg::*;
@@ -69,7 +70,10 @@ module ers_dbg_regs
     input  logic              [           31:0]                s_ctx_word,     // HALT_CTX
     input  logic              [           31:0]                s_tag_word,     // HALT_TAG
     input  logic              [           31:0]                s_dec_word,     // HALT_DEC
-    input  logic              [           31:0]                s_era_word      // HALT_ERA
+    input  logic              [           31:0]                s_era_word,     // HALT_ERA
+    // profile constants: address decode and the read two edges after the address
+    input  logic                                               pc_hit,
+    input  logic              [           31:0]                pc_rdata
 );
   localparam int CI_W = $clog2(N_CNT_SLOTS);
   localparam logic [11:0] OFF_CNT_LO = 12'h400;
@@ -78,10 +82,11 @@ module ers_dbg_regs
 
   typedef enum logic [2:0] {
     ST_IDLE,
-    ST_READ,   // candidates registered, answer next
+    ST_READ,  // candidates registered, answer next
     ST_TRACE,  // waiting for the trace RAM
+    ST_PCONST,  // profile constant: second stage of its read multiplexer
     ST_ACK,
-    ST_DONE    // ack given, wait for req to fall
+    ST_DONE  // ack given, wait for req to fall
   } acc_state_e;
 
   acc_state_e          state;
@@ -103,7 +108,7 @@ module ers_dbg_regs
   logic       [  31:0] cnt_q;
   logic       [  31:0] reg_q;
   logic       [  31:0] blk_q;
-  logic       [   1:0] rsel_q;  // 0 register, 1 counter, 2 snapshot block, 3 trace
+  logic       [   2:0] rsel_q;  // 0 register, 1 counter, 2 snapshot block, 3 trace, 4 constant
   logic       [   1:0] tword_q;
   logic       [  31:0] rdata_d;
   logic                err_d;
@@ -265,7 +270,7 @@ module ers_dbg_regs
           3'd4: if (blk_j < 6'(NS)) blk_q <= 32'(s_omega[blk_j]);
           default: ;
         endcase
-      rsel_q <= trc_hit ? 2'd3 : blk_hit ? 2'd2 : cnt_hit ? 2'd1 : 2'd0;
+      rsel_q <= pc_hit ? 3'd4 : trc_hit ? 3'd3 : blk_hit ? 3'd2 : cnt_hit ? 3'd1 : 3'd0;
       tword_q <= bus.addr[3:2];
       trc_rd_idx <= TA_W'(bus.addr[13:4]);
     end
@@ -279,16 +284,18 @@ module ers_dbg_regs
       unique case (state)
         ST_IDLE: begin
           if (acc) begin
-            if (bus.we || !(mon_hit || cnt_hit || trc_hit || blk_hit)) state <= ST_ACK;
+            if (bus.we || !(mon_hit || cnt_hit || trc_hit || blk_hit || pc_hit)) state <= ST_ACK;
             else if (trc_hit) state <= ST_TRACE;
+            else if (pc_hit) state <= ST_PCONST;
             else state <= ST_READ;
           end
         end
-        ST_READ:  state <= ST_ACK;
+        ST_READ: state <= ST_ACK;
         ST_TRACE: if (trc_rd_ack) state <= ST_ACK;
-        ST_ACK:   state <= ST_DONE;
-        ST_DONE:  if (!bus.req) state <= ST_IDLE;
-        default:  state <= ST_IDLE;
+        ST_PCONST: state <= ST_READ;
+        ST_ACK: state <= ST_DONE;
+        ST_DONE: if (!bus.req) state <= ST_IDLE;
+        default: state <= ST_IDLE;
       endcase
     end
   end
@@ -298,10 +305,11 @@ module ers_dbg_regs
   // Answer registers: error decided in the request's first cycle, data when available.
   always_ff @(posedge clk) begin
     if (acc) begin
-      err_d   <= bus.addr[15] ? (bus.we || !(trc_hit || blk_hit)) : !(mon_hit || cnt_hit);
+      err_d   <= bus.addr[15] ? (bus.we || !(trc_hit || blk_hit || pc_hit)) : !(mon_hit || cnt_hit);
       rdata_d <= '0;
     end else if (state == ST_READ) begin
-      rdata_d <= (rsel_q == 2'd2) ? blk_q : (rsel_q == 2'd1) ? cnt_q : reg_q;
+      rdata_d <= (rsel_q == 3'd4) ? pc_rdata : (rsel_q == 3'd2) ? blk_q :
+          (rsel_q == 3'd1) ? cnt_q : reg_q;
     end else if (state == ST_TRACE && trc_rd_ack) begin
       rdata_d <= trc_rd_data[32*tword_q+:32];
     end
