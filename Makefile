@@ -62,6 +62,7 @@ mutants: venv
 # SymbiYosys proofs of the common control cells (dv/formal/*.sby; each task must end in PASS),
 # then the same properties as concurrent SVA in Verilator under random stimulus (tb_fv).
 FV_RTL := $(addprefix rtl/common/,ers_fifo.sv ers_skid.sv ers_rr_arb.sv ers_wrr_arb.sv)
+FV_RTL += rtl/dbg/ers_dbg_cnt.sv
 formal:
 	@mkdir -p $(BUILD)/formal
 	@set -e; for s in dv/formal/*.sby; do \

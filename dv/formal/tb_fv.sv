@@ -24,6 +24,8 @@ module tb_fv;
   logic [3:0] wrr_req;
   logic wrr_accept;
   logic [3:0][1:0] wrr_weight;
+  logic [1:0][1:0] cnt_inc;
+  logic cnt_snap;
 
   always #1 clk = ~clk;
 
@@ -42,6 +44,8 @@ module tb_fv;
     rr4_accept     <= ($urandom % 4) != 0;
     wrr_req        <= 4'($urandom) | 4'($urandom);
     wrr_accept     <= ($urandom % 4) != 0;
+    cnt_inc        <= 4'($urandom);
+    cnt_snap       <= ($urandom % 40) == 0;  // periods long enough to saturate, some not
     // Weights change only inside a reset, as the proof assumes.
     if (cycle % RESET_EVERY == 0) wrr_weight <= 8'($urandom);
     if (cycle == CYCLES) begin
@@ -123,5 +127,18 @@ module tb_fv;
       .weight(wrr_weight),
       .accept(wrr_accept),
       .grant ()
+  );
+
+  ers_fv_dbg_cnt #(
+      .N    (2),
+      .LO_W (3),
+      .HI_W (2),
+      .INC_W(2)
+  ) u_dbg_cnt (
+      .clk     (clk),
+      .rst     (rst),
+      .inc     (cnt_inc),
+      .snap    (cnt_snap),
+      .snap_val()
   );
 endmodule
