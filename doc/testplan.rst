@@ -265,6 +265,9 @@ test_dbg_halt                both   halt on failure: snapshot of syndromes, modi
                                     lost, duplicated or reordered
 test_dbg_prof_const          both   profile constants in the debug window, shipped profiles and
                                     a committed random one, against galois; SLVERR holes
+test_dbg_stalls              both   stall counters predicted exactly: zero when idle and for an
+                                    isolated codeword up to the codeword buffer, STALL_CBUF
+                                    against HALT_CYCLES for a halted codeword
 test_dbg_perf                ent.   decode rate of test_dec_perf unchanged with every trace event
                                     and counter snapshots running
 static_dbg_model             -      the monitor model's halt snapshot and injection lane map
@@ -293,6 +296,15 @@ and flags, order with no loss or duplication (numbered entries), valid and data 
 taken, one-hot grant to a requester, work conservation, bounded waiting (the weighted arbiter
 with constant weights). The same single-expression properties run as concurrent SVA in
 Verilator under random stimulus with resets under traffic (``dv/formal/tb_fv.sv``).
+
+Counter saturation: the monitor's counters are 32 and 48 bits wide in every shipped
+configuration, beyond any simulation's reach, and the specification allows no narrower
+configuration. The counter bank ``ers_dbg_cnt`` is proved instead at narrow widths (two
+counters of 3+2 and 2+3 bits, increments up to 3, ``dv/formal/dbg_cnt.sby``): every snapshot
+equals the saturating sum of its period's increments (exact below the maximum, all ones from the
+first overflow on, an increment in the snapshot cycle counted in the next period), and the same
+property runs in ``tb_fv`` with periods that saturate. That the shipped widths behave alike
+rests on the bank being one parameterized design (the argument is by reasoning, not a run).
 
 Coverage (``make coverage``, after ``make test``): every bench is built with Verilator's line
 coverage; the RTL's statement and branch figures come from the merged data through lcov; every
@@ -384,6 +396,8 @@ Monitor
 * halt, readout, resume: test_dbg_halt
 * monitor registers and window: test_dbg_regs
 * profile constants through the window: test_dbg_prof_const
+* stall counters beyond the CYCLES bound: test_dbg_stalls; counter saturation: the formal
+  proof of the counter bank (section "Formal")
 
 Performance
 

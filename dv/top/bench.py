@@ -114,6 +114,7 @@ DBG_TESTS = [
 # Profile constants read through the debug window.
 DBG_TESTS += [
     "tests.test_dbg_prof_const",
+    "tests.test_dbg_stalls",
 ]
 DBG_PERF_TESTS = [
     "tests.test_dbg_perf",
