@@ -18,7 +18,7 @@ window (``0x8000-0xFFFF``) of the register map. It holds:
 
 Nothing in the monitor back-pressures the datapath unless a halt is armed: the counters and the
 trace observe handshakes and never drive a ready, trace events that cannot be written are dropped
-and counted, and the injection stage is a registered stage at full rate. The register layout is
+and counted, and the injection stage passes valid and ready through at full rate. The register layout is
 in the "Register map" chapter (section "Monitor range and debug window"); this chapter gives the
 behaviour.
 
@@ -32,7 +32,7 @@ ers_dbg          register answer of both ranges, read multiplexers, sub-block wi
 ers_dbg_tap      event taps: every observed handshake registered into one-cycle pulses
 ers_dbg_cnt      counter bank: live counters, snapshot registers, saturation
 ers_dbg_trace    trace event sources, arbitration, timestamp, trace RAM and its control
-ers_dbg_inj      error-injection stage on the decode stream (registered, full rate)
+ers_dbg_inj      error-injection stage on the decode stream (no register stage, full rate)
 ers_dbg_halt     capture rings, halt snapshot, halt state and the release gate
 ers_dbg_pconst   window read of the profile constants (two register stages)
 ===============  ============================================================================
@@ -186,8 +186,17 @@ Error injection
 
 ``ers_dbg_inj`` sits between the packer's decode output and the decode fork (syndrome computer,
 erasure unit, codeword buffer), so the injected symbols are stored, corrected and counted like
-any other error. It is a two-entry skid stage (registered valid, ready and payload, one beat per
-cycle, one cycle of latency).
+any other error. It has no register stage of its own and adds no cycle: valid and ready pass
+through, and the XOR and the erasure flags are applied between the packer's output register and
+the input registers of the three units (the syndrome computer's input-scaling stage, the erasure
+unit's capture, the codeword buffer's fill). The lane select is computed from registers only
+(the packer's output beat, the stage's own selection state and beat count, and shadow copies of
+the injection registers), so the symbol path gains one XOR level and the erasure flags an AND
+and an OR in front of those registers; no stage gains a multiplier (the syndrome computer's
+first stage keeps one variable multiply). The shadow copies take
+the register values in every cycle in which no beat is held (offered and not taken), so a held
+beat keeps its payload whatever software writes: the decode fork releases its three branches
+one by one, and all three must see the same beat.
 
 A codeword is selected at its first beat when ``INJ_CTRL.ARM`` is set, the codeword is not
 discarded, and, if ``BY_TAG``, its job's tag equals ``INJ_TAG``, and, if ``BY_INDEX``, its
@@ -198,7 +207,8 @@ set and holding a codeword position (lane valid) gets its symbol XORed with ``IN
 codeword into which at least one lane was injected counts in ``CW_INJECTED``. With
 ``INJ_CTRL.EVERY`` = 0 (one-shot) ``ARM`` clears at the first selected codeword's first beat;
 with ``EVERY`` = 1 every selected codeword is injected until software clears ``ARM``. Register
-writes take effect for codewords whose first beat passes after the write.
+writes take effect for codewords whose first beat passes two cycles or more after the write (the
+cycle into the shadow copies).
 
 Lane ``l`` of beat ``b`` holds codeword position ``n+z-1-b*P-l`` (``z = (-n) mod P`` front-pad
 lanes), as in the symbol stream of the architecture chapter; position ``n-1`` is the first
@@ -265,7 +275,7 @@ while the profile is COMPUTING returns the table as it stands.
 Latency and throughput
 ----------------------
 
-* Injection stage: one cycle on the decode path, one beat per cycle.
+* Injection stage: no cycle on the decode path, one beat per cycle.
 * Counters and trace: an event is counted one cycle after its handshake (tap register); a trace
   entry is written two to eight cycles after its event.
 * Release gate, armed: a codeword's first beat waits until two cycles after its decision.
@@ -290,18 +300,16 @@ Built and not built
 
 Built as described: every counter of the table, the trace with its seven event types, the
 injection stage, the halt gate and snapshot, the profile constants in the window, both register
-ranges. ``EVENT_MASK`` bit 16 (type 0, no event) is writable and has no effect. The injection
-stage adds one cycle to the decode path (packer to the syndrome computer, the erasure unit and
-the codeword buffer), so to the decode latency from the last read beat to the first write.
+ranges. ``EVENT_MASK`` bit 16 (type 0, no event) is writable and has no effect.
 
 Measured with ``top_enterprise_perf`` (``DecPerfTest``, ``DbgPerfTest``): RS(255,239) decode of
 64 codewords at 16.0 input bytes per cycle with AXI read busy 100%, the same with every counter,
-the trace and eight snapshots running (1020 cycles either way); decode latency 54 cycles for an
-isolated codeword and 75 for the worst of the 64 (one cycle more than without the injection
-stage; the target of 48 was already missed). Run: the boot configuration's register, traffic
-and monitor benches and the enterprise configuration's traffic, performance and monitor benches.
-Not run: synthesis
-and timing of the monitor; the capture rings (``N_SLOTS + 2`` entries of about 1,700 bits in the
+the trace and eight snapshots running (1020 cycles either way); decode latency 48 cycles for an
+isolated codeword (the target of 48 is met) and 81 for the worst of the 64 (missed: the latency
+grows by about one cycle every two codewords of the job). Run: the boot and enterprise
+configurations' monitor and decode benches and the enterprise performance bench. Not run:
+synthesis and timing of the monitor, so the injection path in front of the three units' input
+registers is not timed; the capture rings (``N_SLOTS + 2`` entries of about 1,700 bits in the
 enterprise configuration) and the trace RAM (1024 x 128, which needs a single-port macro in the
 layout flow) have not been through the flow.
 

@@ -4,9 +4,9 @@
 // (ers_dbg_trace); injects errors into the decode stream between the packer and the decode fork
 // (ers_dbg_inj); halts the release of a failing codeword and holds its decoder state
 // (ers_dbg_halt). Keeps the queue and tag of each job slot from the dispatch events.
-// Nothing here drives a ready of the datapath except the injection stage (a full-rate
-// registered stage) and the release gate, which holds only while a halt is armed or in effect.
-// Latency: injection stage one cycle; release gate none; events counted one cycle after the
+// Nothing here drives a ready of the datapath except the release gate, which holds only while
+// a halt is armed or in effect; the injection stage passes valid and ready through.
+// Latency: injection stage and release gate none; events counted one cycle after the
 // handshake. Handshakes: valid/ready on pk_dec/dec_out and rel_in/rel_out; the rest observed.
 module ers_dbg
   import ers_pkg::*;
@@ -91,6 +91,7 @@ module ers_dbg
   logic                                         trc_rd_ack;
   logic        [  DBG_TRC_W-1:0]                trc_rd_data;
   logic                                         inj_arm;
+  logic                                         inj_every;
   logic                                         inj_by_tag;
   logic                                         inj_by_index;
   logic                                         inj_erase;
@@ -209,6 +210,7 @@ module ers_dbg
       .trc_rd_ack   (trc_rd_ack),
       .trc_rd_data  (trc_rd_data),
       .inj_arm      (inj_arm),
+      .inj_every    (inj_every),
       .inj_by_tag   (inj_by_tag),
       .inj_by_index (inj_by_index),
       .inj_erase    (inj_erase),
@@ -517,6 +519,7 @@ module ers_dbg
       .out           (dec_out),
       .prof          (prof),
       .arm           (inj_arm),
+      .every         (inj_every),
       .by_tag        (inj_by_tag),
       .by_index      (inj_by_index),
       .erase         (inj_erase),

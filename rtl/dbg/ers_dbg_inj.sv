@@ -5,8 +5,17 @@
 // with erase, its erasure flag set. One-shot mode: fired pulses at the selected codeword's first
 // beat and the monitor clears the arm bit. injected pulses (registered) for a codeword that got
 // at least one symbol changed.
-// Latency: one cycle (ers_skid: valid, ready and payload registered), one beat per cycle.
-// Handshake: valid/ready on both sides; in.ready is a register.
+// The controls are sampled into shadow registers in every cycle that holds no stalled beat, so
+// a beat offered and not yet taken keeps its payload whatever software writes (the decode fork
+// releases its branches one by one: every branch must see the same beat). A register write
+// reaches the stage one cycle after it lands.
+// Latency: none. The stage has no register of its own: the XOR and the erasure flags are
+// applied between the packer's output register and the input registers of the decode fork's
+// units, and valid and ready pass through unchanged. Timing: the symbol path gains one XOR
+// level; the lane select is computed from registers only (packer output, selection state,
+// injection control) in parallel with the syndrome computer's profile lookup, so no stage gains
+// a multiplier and the erasure unit's flag prefix gains a select and an OR.
+// Handshake: valid/ready on both sides, passed through.
 module ers_dbg_inj
   import ers_pkg::*;
 #(
@@ -22,6 +31,7 @@ module ers_dbg_inj
            ers_prof_if.user                prof,
     // injection control (monitor registers)
     input  logic                           arm,
+    input  logic                           every,           // one-shot when low
     input  logic                           by_tag,
     input  logic                           by_index,
     input  logic                           erase,
@@ -34,39 +44,75 @@ module ers_dbg_inj
     output logic                           fired,           // a codeword was selected
     output logic                           injected         // registered: a codeword changed
 );
-  localparam int CTX_W = $bits(cw_ctx_t);
   localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
-  localparam int BEAT_DW = P * SYM_W + 2 * P + 2 + CTX_W;
 
-  logic                          in_fire;
-  logic                          sel_first;  // this first beat selects its codeword
-  logic                          sel_q;  // the codeword in progress is selected
-  logic                          sel_now;
-  logic [ BEAT_W-1:0]            beat_q;
-  logic [ BEAT_W-1:0]            beat_now;
-  logic                          hit;  // this beat is the injected one
-  logic [      P-1:0]            lane_hit;
-  logic [  SYM_W-1:0]            sym_mask;
-  logic [      P-1:0][SYM_W-1:0] sym_d;
-  logic [      P-1:0]            era_d;
-  logic [BEAT_DW-1:0]            skid_in;
-  logic [BEAT_DW-1:0]            skid_out;
-  logic                          skid_in_ready;
+  logic                           in_fire;
+  logic                           sel_first;  // this first beat selects its codeword
+  logic                           sel_q;  // the codeword in progress is selected
+  logic                           sel_now;
+  logic [  BEAT_W-1:0]            beat_q;
+  logic [  BEAT_W-1:0]            beat_now;
+  logic                           hit;  // this beat is the injected one
+  logic [       P-1:0]            lane_hit;
+  logic [   SYM_W-1:0]            sym_mask;
+  logic [       P-1:0][SYM_W-1:0] sym_d;
+  logic [       P-1:0]            era_d;
+  logic                           ctl_upd;  // no beat is held: the shadows may take new values
+  logic                           arm_s;
+  logic                           by_tag_s;
+  logic                           by_index_s;
+  logic                           erase_s;
+  logic [  N_JOBS-1:0]            tag_match_s;
+  logic [CW_IDX_W-1:0]            index_s;
+  logic [  BEAT_W-1:0]            beat_s;
+  logic [       P-1:0]            lanes_s;
+  logic [   SYM_W-1:0]            sym_s;
 
-  assign in_fire = in.valid && skid_in_ready;
-  assign sel_first = arm && !in.ctx.discard && (!by_tag || slot_tag_match[in.ctx.slot]) &&
-      (!by_index || in.ctx.cw_idx == inj_index);
+  assign in_fire = in.valid && out.ready;
+  assign ctl_upd = !in.valid || out.ready;
+
+  // Shadow controls. A one-shot selection clears the armed shadow at once, as the monitor
+  // register clears in the same edge.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      arm_s       <= 1'b0;
+      by_tag_s    <= 1'b0;
+      by_index_s  <= 1'b0;
+      erase_s     <= 1'b0;
+      tag_match_s <= '0;
+      index_s     <= '0;
+      beat_s      <= '0;
+      lanes_s     <= '0;
+      sym_s       <= '0;
+    end else begin
+      if (fired && !every) arm_s <= 1'b0;
+      else if (ctl_upd) arm_s <= arm;
+      if (ctl_upd) begin
+        by_tag_s    <= by_tag;
+        by_index_s  <= by_index;
+        erase_s     <= erase;
+        tag_match_s <= slot_tag_match;
+        index_s     <= inj_index;
+        beat_s      <= inj_beat;
+        lanes_s     <= inj_lanes;
+        sym_s       <= inj_sym;
+      end
+    end
+  end
+
+  assign sel_first = arm_s && !in.ctx.discard && (!by_tag_s || tag_match_s[in.ctx.slot]) &&
+      (!by_index_s || in.ctx.cw_idx == index_s);
   assign sel_now = in.sof ? sel_first : sel_q;
   assign beat_now = in.sof ? '0 : beat_q;
-  assign hit = sel_now && (beat_now == inj_beat);
-  assign lane_hit = hit ? (inj_lanes & in.lane_vld) : '0;
-  assign sym_mask = (prof.cfg[PI_W'(in.ctx.prof)].field == FIELD_GF10) ? inj_sym :
-      {2'b00, inj_sym[GF8_M-1:0]};
+  assign hit = sel_now && (beat_now == beat_s);
+  assign lane_hit = hit ? (lanes_s & in.lane_vld) : '0;
+  assign sym_mask = (prof.cfg[PI_W'(in.ctx.prof)].field == FIELD_GF10) ? sym_s :
+      {2'b00, sym_s[GF8_M-1:0]};
 
   always_comb begin
     for (int l = 0; l < P; l++) begin
       sym_d[l] = lane_hit[l] ? (in.sym[l] ^ sym_mask) : in.sym[l];
-      era_d[l] = in.era[l] || (lane_hit[l] && erase);
+      era_d[l] = in.era[l] || (lane_hit[l] && erase_s);
     end
   end
 
@@ -87,26 +133,17 @@ module ers_dbg_inj
     if (rst) begin
       injected <= 1'b0;
     end else begin
-      injected <= in_fire && (lane_hit != '0) && ((sym_mask != '0) || erase);
+      injected <= in_fire && (lane_hit != '0) && ((sym_mask != '0) || erase_s);
     end
   end
 
-  // Registered stage.
-  assign skid_in  = {sym_d, era_d, in.lane_vld, in.sof, in.eof, in.ctx};
-  assign in.ready = skid_in_ready;
-
-  ers_skid #(
-      .W(BEAT_DW)
-  ) u_skid (
-      .clk      (clk),
-      .rst      (rst),
-      .in_valid (in.valid),
-      .in_ready (skid_in_ready),
-      .in_data  (skid_in),
-      .out_valid(out.valid),
-      .out_ready(out.ready),
-      .out_data (skid_out)
-  );
-
-  assign {out.sym, out.era, out.lane_vld, out.sof, out.eof, out.ctx} = skid_out;
+  // Pass-through stage: payload changed in the selected lanes only.
+  assign out.valid = in.valid;
+  assign in.ready = out.ready;
+  assign out.sym = sym_d;
+  assign out.era = era_d;
+  assign out.lane_vld = in.lane_vld;
+  assign out.sof = in.sof;
+  assign out.eof = in.eof;
+  assign out.ctx = in.ctx;
 endmodule

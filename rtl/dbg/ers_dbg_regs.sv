@@ -45,6 +45,7 @@ module ers_dbg_regs
     input  logic              [  DBG_TRC_W-1:0]                trc_rd_data,
     // injection control
     output logic                                               inj_arm,
+    output logic                                               inj_every,
     output logic                                               inj_by_tag,
     output logic                                               inj_by_index,
     output logic                                               inj_erase,
@@ -90,7 +91,6 @@ module ers_dbg_regs
   } acc_state_e;
 
   acc_state_e          state;
-  logic                inj_every;
   logic                acc;  // first cycle of a request
   logic       [  11:0] off;
   logic       [  31:0] wmask;
