@@ -193,10 +193,10 @@ unit's capture, the codeword buffer's fill). The lane select is computed from re
 (the packer's output beat, the stage's own selection state and beat count, and shadow copies of
 the injection registers), so the symbol path gains one XOR level and the erasure flags an AND
 and an OR in front of those registers; no stage gains a multiplier (the syndrome computer's
-first stage keeps one variable multiply). The shadow copies take
-the register values in every cycle in which no beat is held (offered and not taken), so a held
-beat keeps its payload whatever software writes: the decode fork releases its three branches
-one by one, and all three must see the same beat.
+first stage keeps one variable multiply). The shadow copies take the register values in every
+cycle in which no beat is held (offered and not taken), so a held beat keeps its payload
+whatever software writes: the decode fork releases its three branches one by one, and all three
+must see the same beat.
 
 A codeword is selected at its first beat when ``INJ_CTRL.ARM`` is set, the codeword is not
 discarded, and, if ``BY_TAG``, its job's tag equals ``INJ_TAG``, and, if ``BY_INDEX``, its
