@@ -398,6 +398,13 @@ Monitor
 * profile constants through the window: test_dbg_prof_const
 * stall counters beyond the CYCLES bound: test_dbg_stalls; counter saturation: the formal
   proof of the counter bank (section "Formal")
+* trace drops: test_dbg_trace_drops drops events in the enterprise configuration only (5 of
+  160 in its last run). In boot no test drops one: a drop needs a second event of one type
+  while a lower type's entry keeps the first in its holding register, or a read and a write
+  error in the same cycle, and boot's event rates (a descriptor every eight beats of the 32-bit
+  bus, a dispatch every three cycles or more, decisions at the single solver's pace) never
+  bring two events of one type that close; the tests cannot schedule the two errors into one
+  cycle. Drop counting in boot rests on the configuration-independent trace logic.
 
 Performance
 
