@@ -307,9 +307,13 @@ Measured with ``top_enterprise_perf`` (``DecPerfTest``, ``DbgPerfTest``): RS(255
 the trace and eight snapshots running (1020 cycles either way); decode latency 48 cycles for an
 isolated codeword (the target of 48 is met) and 81 for the worst of the 64 (missed: the latency
 grows by about one cycle every two codewords of the job). Run: the boot and enterprise
-configurations' monitor and decode benches and the enterprise performance bench. Not run:
-synthesis and timing of the monitor, so the injection path in front of the three units' input
-registers is not timed; the capture rings (``N_SLOTS + 2`` entries of about 1,700 bits in the
+configurations' monitor and decode benches and the enterprise performance bench. Timing of the
+injection path, boot configuration only (``make synth CONFIG=boot``, unplaced netlist, slow
+corner, 2.0 ns): the worst path through the stage runs from the packer's context register
+through the codeword-index compare, the lane select and the XOR into the syndrome computer's
+first-stage multiplier, 1188 ps, slack +743 ps (the design's worst setup slack is +338 ps, in
+the data mover); into the erasure unit's capture +823 ps. Not run: enterprise synthesis and
+timing of the monitor; the capture rings (``N_SLOTS + 2`` entries of about 1,700 bits in the
 enterprise configuration) and the trace RAM (1024 x 128, which needs a single-port macro in the
 layout flow) have not been through the flow.
 
