@@ -270,7 +270,10 @@ RAM and no cycle from any unit, so there is nothing to arbitrate and the datapat
 delayed. ``ers_dbg_pconst`` selects the word in two register stages (the entry inside each
 constant group of every profile, then the group and the profile) from the bus address, which
 the register bus holds for the whole access. The values are those of a VALID profile; a read
-while the profile is COMPUTING returns the table as it stands.
+while the profile is COMPUTING returns the table as it stands. Boot synthesis (``make synth
+CONFIG=boot``, unplaced, slow corner): the read stages take 121 cells and their worst path has
++1358 ps of slack at 2.0 ns; the enterprise configuration (eight profiles of about 110 words)
+has not been synthesized.
 
 Latency and throughput
 ----------------------
