@@ -273,6 +273,11 @@ test_dbg_inject              both   error injection at the first and last lanes 
 test_dbg_halt                both   halt on failure: snapshot of syndromes, modified syndromes,
                                     locators and evaluator against galois; resume with nothing
                                     lost, duplicated or reordered
+test_dbg_prof_const          both   profile constants in the debug window, shipped profiles and
+                                    a committed random one, against galois; SLVERR holes
+test_dbg_stalls              both   stall counters predicted exactly: zero when idle and for an
+                                    isolated codeword up to the codeword buffer, STALL_CBUF
+                                    against HALT_CYCLES for a halted codeword
 test_dbg_perf                ent.   decode rate of test_dec_perf unchanged with every trace event
                                     and counter snapshots running
 static_dbg_model             -      the monitor model's halt snapshot and injection lane map
@@ -301,6 +306,15 @@ and flags, order with no loss or duplication (numbered entries), valid and data 
 taken, one-hot grant to a requester, work conservation, bounded waiting (the weighted arbiter
 with constant weights). The same single-expression properties run as concurrent SVA in
 Verilator under random stimulus with resets under traffic (``dv/formal/tb_fv.sv``).
+
+Counter saturation: the monitor's counters are 32 and 48 bits wide in every shipped
+configuration, beyond any simulation's reach, and the specification allows no narrower
+configuration. The counter bank ``ers_dbg_cnt`` is proved instead at narrow widths (two
+counters of 3+2 and 2+3 bits, increments up to 3, ``dv/formal/dbg_cnt.sby``): every snapshot
+equals the saturating sum of its period's increments (exact below the maximum, all ones from the
+first overflow on, an increment in the snapshot cycle counted in the next period), and the same
+property runs in ``tb_fv`` with periods that saturate. That the shipped widths behave alike
+rests on the bank being one parameterized design (the argument is by reasoning, not a run).
 
 Coverage (``make coverage``, after ``make test``): every bench is built with Verilator's line
 coverage; the RTL's statement and branch figures come from the merged data through lcov; every
@@ -397,6 +411,16 @@ Monitor
 * error injection: test_dbg_inject
 * halt, readout, resume: test_dbg_halt
 * monitor registers and window: test_dbg_regs
+* profile constants through the window: test_dbg_prof_const
+* stall counters beyond the CYCLES bound: test_dbg_stalls; counter saturation: the formal
+  proof of the counter bank (section "Formal")
+* trace drops: test_dbg_trace_drops drops events in the enterprise configuration only (5 of
+  160 in its last run). In boot no test drops one: a drop needs a second event of one type
+  while a lower type's entry keeps the first in its holding register, or a read and a write
+  error in the same cycle, and boot's event rates (a descriptor every eight beats of the 32-bit
+  bus, a dispatch every three cycles or more, decisions at the single solver's pace) never
+  bring two events of one type that close; the tests cannot schedule the two errors into one
+  cycle. Drop counting in boot rests on the configuration-independent trace logic.
 
 Performance
 

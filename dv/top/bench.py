@@ -119,6 +119,11 @@ DBG_TESTS = [
     "tests.test_dbg_halt",
     "tests.test_irq_error_halt",
 ]
+# Profile constants read through the debug window.
+DBG_TESTS += [
+    "tests.test_dbg_prof_const",
+    "tests.test_dbg_stalls",
+]
 DBG_PERF_TESTS = [
     "tests.test_dbg_perf",
 ]
