@@ -5,7 +5,8 @@ from pathlib import Path
 from unit.lib.sources import BOOT, ENTERPRISE, ROOT, unit_sources
 
 HERE = Path(__file__).resolve().parent
-TESTS = ["test_era_random", "test_era_edges", "test_era_full_rate", "test_era_reset"]
+TESTS = ["test_era_random", "test_era_edges", "test_era_full_rate", "test_era_reset",
+         "test_era_stalls"]
 SOURCES = unit_sources("era", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb_era.sv"])
 
 BENCHES = [
