@@ -126,6 +126,11 @@ DECODE_TESTS = [
     "tests.test_dec_paired_solvers",
     "tests.test_random_profiles",
 ]
+# Coverage of the datapath units: short codewords back to back.
+DP_COVER_TESTS = [
+    "tests.test_dec_short_codewords",
+]
+DECODE_TESTS += DP_COVER_TESTS
 DEC_PERF_TESTS = [
     "tests.test_dec_perf_gf10",
     "tests.test_combine_perf",
