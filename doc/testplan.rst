@@ -194,6 +194,11 @@ test_dec_paired_solvers      both   n-k = 2*T_MAX: 24 back-to-back t-error codew
 test_random_profiles         both   random field, n, k, fcr, p over the legal range with the
                                     edges k = 1, n-k = 2, n = 2^m-1 with p = n-k-1; encode and
                                     bitmap decode jobs; out-of-order reads
+test_dec_short_codewords     both   random profiles of one beat (n <= P), up to three beats, and
+                                    n-k = 2*T_MAX in up to three beats: long bitmap decode jobs
+                                    mixing no errata, errors, erasures, 2v+e+p = n-k, n-k+1 and
+                                    overflow back to back; one-codeword bitmap jobs back to back;
+                                    encode of one-beat messages; three-copy combine
 test_dec_perf_gf10           ent.   RS(528,514) decode rate over 64 codewords with at most 7
                                     errors (target >= 12 input B/cycle); a miss fails
 test_combine_perf            ent.   three-read combine-and-decode rate of RS(255,239) over 64
@@ -209,6 +214,11 @@ test_err_mid_burst           both   a read error in mid-burst: the codeword fini
                                     beats, jobs behind it correct
 test_err_combine_last        both   SLVERR on the third copy's last burst of a combine job
                                     (corner case of the requirements)
+test_err_stream_drain        both   read error in an early burst of copy 0 of a bitmap decode
+                                    job and of a random copy of a three-copy combine job, one-beat
+                                    codewords, the other streams still open; an error on the
+                                    first beat of a job queued behind one still framed (W
+                                    stalled)
 test_err_cpl_write           both   a completion entry's own write error: Q_STATUS.CQ_ERROR,
                                     ERR_CAUSE.JOB, queue held disabled until cleared
 test_err_random              both   random SLVERR/DECERR on every read stream and write channel,
@@ -355,6 +365,8 @@ Decoding
   test_gf10_profiles
 * GF(2^10) encode and decode, shortened and punctured: test_gf10_jobs, test_gf10_profiles
 * random profiles over the legal range: test_random_profiles
+* one-beat and few-beat codewords back to back, codewords faster than the solver:
+  test_dec_short_codewords
 * profile rewrite while its jobs are in flight (corner case): test_prof_rewrite
 * a job on a computing profile not blocking other queues: test_prof_wait
 * back-to-back t = 16 codewords, both solvers busy, W stalled (corner case):
@@ -368,6 +380,8 @@ Encoding, combining, errors
   test_enc_dec_mix, test_gf10_jobs, test_dec_puncture
 * three-read combine: majority, disagreement erasures, copies out of order: test_dec_combine
 * SLVERR on the third copy's last burst (corner case): test_err_combine_last
+* read error with the job's other streams still open, error on a job's first beat while the
+  job before it is framed: test_err_stream_drain
 * RRESP and BRESP SLVERR and DECERR on each stream and channel: test_err_read, test_err_write,
   test_err_desc, test_err_cpl_write, test_err_mid_burst
 * random errors and aborts, one completion per descriptor, whole memory image: test_err_random

@@ -92,6 +92,11 @@ ERROR_TESTS = [
     "tests.test_abort_solver",
     "tests.test_abort_cq_full",
 ]
+# Coverage of the datapath units: read errors with other streams still open.
+DP_COVER_ERROR_TESTS = [
+    "tests.test_err_stream_drain",
+]
+ERROR_TESTS += DP_COVER_ERROR_TESTS
 PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf",
