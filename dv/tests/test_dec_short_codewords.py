@@ -7,7 +7,7 @@ to three beats, and n-k = 2*T_MAX codewords of at most three beats, which arrive
 one solver takes them (boot: two rounds of two profiles in profiles 0 and 1; enterprise: one
 round in profiles 2 to 5). On each profile: a decode job of many codewords with an erasure
 bitmap, mixing no errata, random errors and erasures within the radius, exactly
-2v+e+p = n-k, one past it and erasure overflow (on the solver-bound profile mostly one or two
+2v+e+p = n-k, one past it and erasure overflow (on the solver-bound profile mostly one to four
 erasures), so that codewords with and without erasures follow each other faster than the
 solver takes them and the stages queue behind one another; six one-codeword decode jobs with
 bitmaps back to back (a stream of the next job complete before the current job ends); an
@@ -42,13 +42,13 @@ def short_profile(rng, p_lanes, t_max, kind):
 
 def cw_cases(rng, prof, count, few_erasures=False):
     """(changed, flagged) per codeword: a mix over the radius and past it; with few_erasures
-    mostly one or two bitmap erasures (short errata-syndrome steps, long solver runs)."""
+    mostly one to four bitmap erasures (short errata-syndrome steps, long solver runs)."""
     room = prof.nk - prof.punct
     out = []
     for _ in range(count):
         kind = rng.random()
         if few_erasures and kind < 0.7:
-            e = rng.randint(1, min(2, room))
+            e = rng.randint(1, min(4, room))
             v = rng.randint(0, (room - e) // 2)
         elif kind < 0.25:
             v, e = 0, 0
