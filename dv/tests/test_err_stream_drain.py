@@ -1,17 +1,19 @@
 """Read errors that end a job while its other read streams are still open, and an error on a
 job's first beat while the job before it is still being framed (the error table of the
 architecture: RRESP SLVERR/DECERR fails the job, no new traffic for it, its issued reads are
-drained, the codeword cut short is finished with dummy beats). The memory takes AXI_MAX_RD read
-requests ahead, with random R stalls. On a random one-beat profile (n <= P) written through
-the profile registers, where a cut codeword ends at once: a decode job of many codewords with
-an erasure bitmap whose copy-0 read fails in one of its first bursts, and a three-copy
-combine-and-decode job whose read of a random copy fails in one of its first bursts. On the
-shipped GF(2^10) profile: a bitmap decode job whose bitmap read fails in its first beat while
-its copy-0 bursts are outstanding; a long bitmap decode job followed at once by a one-codeword
-bitmap decode job whose first bitmap beat fails (taken while the long job is still being
-framed), and a correct job; an encode job last. Each failed job completes once with the
-read-error status naming the stream and the response; every other job completes with correct
-data and records; the whole memory is checked at the end."""
+drained, the codeword cut short is finished with dummy beats; the packer's chapter: a beat
+with an error response may be stored ahead of its job's start).
+The memory takes AXI_MAX_RD read requests ahead, with random R stalls. On a random one-beat
+profile (n <= P) written through the profile registers, where a cut codeword ends at once: a
+decode job of many codewords with an erasure bitmap whose copy-0 read fails in one of its first
+bursts, and a three-copy combine-and-decode job whose read of a random copy fails in one of its
+first bursts. On the shipped GF(2^10) profile: a bitmap decode job whose bitmap read fails in
+its first beat while its copy-0 bursts are outstanding; then, with the write channel mostly
+stalled, a four-codeword decode job without a bitmap followed at once by a one-codeword bitmap
+decode job whose first bitmap beat fails (taken while the first job is still being framed),
+a correct job and an encode job. Each failed job completes once with the read-error status
+naming the stream and the response; every other job completes with correct data and records;
+the whole memory is checked at the end."""
 
 import pyuvm
 from cocotbext.axi.constants import AxiResp
@@ -19,7 +21,7 @@ from cocotbext.axi.constants import AxiResp
 from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, ENCODE_UNITS, require_units
 from env.err_tools import RS_BITMAP, RS_COPY, check_completed, read_areas
-from env.stimulus import combine_job, encode_job, stream_job, three_copies
+from env.stimulus import combine_job, decode_job, encode_job, stream_job, three_copies
 from model.top_model import Profile, error_outcome, profile_commit_ok
 
 
@@ -79,25 +81,29 @@ class ErrStreamDrainTest(ErsBaseTest):
         await env.drv.submit(0, jobs)
         await env.drv.run_until_done([0])
         # Shipped GF(2^10) profile: a bitmap decode job whose bitmap fails in its first beat
-        # while its copy-0 reads are outstanding; a long bitmap decode job, then a one-codeword
-        # bitmap job whose first bitmap beat fails (taken while the long job is framed), then
-        # a correct one.
+        # while its copy-0 reads are outstanding.
         prof = env.profiles[1]
         env.mem.set_stalls(prob=0.1, max_run=4, channels=("r",))
         g = stream_job(env, 0, 0x302, 1, errs(prof, 8), erasures=errs(prof, 8))
         lo, hi = next((x, y) for sid, x, y in read_areas(g) if sid == RS_BITMAP)
         rules.append(env.mem.add_error("r", lo, hi, resp, ids=RS_BITMAP, beats="first"))
         g.outcomes = [error_outcome("r", RS_BITMAP, resp)]
-        c = stream_job(env, 0, 0x303, 1, errs(prof, 6), erasures=errs(prof, 6))
+        c = decode_job(env, 0, 0x303, 1, errs(prof, 4))
         d = stream_job(env, 0, 0x304, 1, errs(prof, 1), erasures=[2])
         lo, hi = next((x, y) for sid, x, y in read_areas(d) if sid == RS_BITMAP)
         rules.append(env.mem.add_error("r", lo, hi, resp, ids=RS_BITMAP, beats="first"))
         d.outcomes = [error_outcome("r", RS_BITMAP, resp)]
         e = stream_job(env, 0, 0x305, 1, errs(prof, 2), erasures=[1, 2])
         f = encode_job(env, 0, 0x306, 0, 4)
-        more = [g, c, d, e, f]
+        await env.drv.submit(0, [g])
+        await env.drv.run_until_done([0])
+        # The write channel mostly stalled: the long job's codewords wait in the buffer, so its
+        # framing is held while the next job's bitmap beats arrive.
+        env.mem.set_stalls(prob=0.6, max_run=24, channels=("w", "b"))
+        more = [c, d, e, f]
         await env.drv.submit(0, more)
         await self.finish()
+        more = [g] + more
         jobs += more
         if any(r.hits != 1 for r in rules):
             raise AssertionError(f"error rules not hit once: {[r.hits for r in rules]}")
