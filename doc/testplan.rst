@@ -215,10 +215,11 @@ test_err_mid_burst           both   a read error in mid-burst: the codeword fini
 test_err_combine_last        both   SLVERR on the third copy's last burst of a combine job
                                     (corner case of the requirements)
 test_err_stream_drain        both   read error in an early burst of copy 0 of a bitmap decode
-                                    job and of a random copy of a three-copy combine job, one-beat
-                                    codewords, the other streams still open; an error on the
-                                    first beat of a job queued behind one still framed (W
-                                    stalled)
+                                    job and of a random copy of a three-copy combine job of
+                                    one-beat codewords, and on the first bitmap beat of a bitmap
+                                    job with its copy-0 bursts outstanding: the other streams
+                                    still open; an error on the first bitmap beat of a job queued
+                                    behind one still framed (W stalled)
 test_err_cpl_write           both   a completion entry's own write error: Q_STATUS.CQ_ERROR,
                                     ERR_CAUSE.JOB, queue held disabled until cleared
 test_err_random              both   random SLVERR/DECERR on every read stream and write channel,
