@@ -100,6 +100,11 @@ ERROR_TESTS = [
 ERROR_TESTS += [
     "tests.test_err_late",
 ]
+# Coverage of the datapath units: read errors with other streams still open.
+DP_COVER_ERROR_TESTS = [
+    "tests.test_err_stream_drain",
+]
+ERROR_TESTS += DP_COVER_ERROR_TESTS
 PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf",
@@ -139,6 +144,11 @@ DECODE_TESTS = [
     "tests.test_dec_paired_solvers",
     "tests.test_random_profiles",
 ]
+# Coverage of the datapath units: short codewords back to back.
+DP_COVER_TESTS = [
+    "tests.test_dec_short_codewords",
+]
+DECODE_TESTS += DP_COVER_TESTS
 DEC_PERF_TESTS = [
     "tests.test_dec_perf_gf10",
     "tests.test_combine_perf",
