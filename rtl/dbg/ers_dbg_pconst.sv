@@ -3,8 +3,8 @@
 // ers_reg_pkg. The tables are registers of the profile unit, read here through the interface's
 // user modport, so a read shares no RAM port with the datapath and never delays it.
 // hit decodes addr combinationally (a listed constant of a present profile). The read is a
-// multiplexer in two register stages: the first selects the entry inside each constant group of
-// every profile, the second the group and the profile.
+// multiplexer in two register stages: the first selects, for each constant group, the entry of
+// the addressed profile (an entry select and an 8:1 profile select), the second the group.
 // Latency: rdata holds the addressed constant two clock edges after addr is stable with en
 // high (the register bus holds addr for the whole request). Handshake: none (en, addr in).
 module ers_dbg_pconst
@@ -41,16 +41,15 @@ module ers_dbg_pconst
     $fatal(1, "ers_dbg_pconst: the window layout holds P <= 32, 2*T_MAX+1 <= 64, 8 profiles");
   end
 
-  logic [           7:0]                  woff;  // word offset in the profile's block
-  logic [           2:0]                  pidx;
-  logic [           3:0]                  sc_idx;
-  logic [           4:0]                  lane_idx;
-  logic [           5:0]                  coef_idx;
-  grp_e                                   grp;
-  logic                                   entry_ok;
-  logic [N_PROFILES-1:0][N_GRP-1:0][31:0] word_q;  // stage 1: entry of each group
-  grp_e                                   grp_q;
-  logic [           2:0]                  pidx_q;
+  logic [      7:0]       woff;  // word offset in the profile's block
+  logic [      2:0]       pidx;
+  logic [      3:0]       sc_idx;
+  logic [      4:0]       lane_idx;
+  logic [      5:0]       coef_idx;
+  grp_e                   grp;
+  logic                   entry_ok;
+  logic [N_GRP-1:0][31:0] word_q;  // stage 1: entry of each group
+  grp_e                   grp_q;
 
   // ---------------------------------------------------------------- address decode
   assign woff = addr[9:2];
@@ -85,47 +84,46 @@ module ers_dbg_pconst
   // ---------------------------------------------------------------- stage 1: entry per group
   always_ff @(posedge clk) begin
     if (en) begin
+      word_q <= '0;
       for (int p = 0; p < N_PROFILES; p++) begin
-        word_q[p] <= '0;
-        unique case (sc_idx)
-          4'd0: word_q[p][GRP_SCALAR] <= 32'(prof.nk[p]);
-          4'd1: word_q[p][GRP_SCALAR] <= 32'(prof.pad[p]);
-          4'd2: word_q[p][GRP_SCALAR] <= 32'(prof.beats[p]);
-          4'd3: word_q[p][GRP_SCALAR] <= 32'(prof.enc_beats[p]);
-          4'd4: word_q[p][GRP_SCALAR] <= 32'(prof.cw_bytes[p]);
-          4'd5: word_q[p][GRP_SCALAR] <= 32'(prof.msg_bytes[p]);
-          4'd6: word_q[p][GRP_SCALAR] <= 32'(prof.bmp_bytes[p]);
-          4'd7: word_q[p][GRP_SCALAR] <= 32'(prof.syn_step[p]);
-          4'd8: word_q[p][GRP_SCALAR] <= 32'(prof.pos_top[p]);
-          4'd9: word_q[p][GRP_SCALAR] <= 32'(prof.forney_step[p]);
-          default: ;
-        endcase
-        for (int l = 0; l < P; l++) begin
-          if (lane_idx == 5'(l)) begin
-            word_q[p][GRP_SYN_SCALE0] <= 32'(prof.syn_scale0[p][l]);
-            word_q[p][GRP_FORNEY0] <= 32'(prof.forney0[p][l]);
+        if (pidx == 3'(p)) begin
+          unique case (sc_idx)
+            4'd0: word_q[GRP_SCALAR] <= 32'(prof.nk[p]);
+            4'd1: word_q[GRP_SCALAR] <= 32'(prof.pad[p]);
+            4'd2: word_q[GRP_SCALAR] <= 32'(prof.beats[p]);
+            4'd3: word_q[GRP_SCALAR] <= 32'(prof.enc_beats[p]);
+            4'd4: word_q[GRP_SCALAR] <= 32'(prof.cw_bytes[p]);
+            4'd5: word_q[GRP_SCALAR] <= 32'(prof.msg_bytes[p]);
+            4'd6: word_q[GRP_SCALAR] <= 32'(prof.bmp_bytes[p]);
+            4'd7: word_q[GRP_SCALAR] <= 32'(prof.syn_step[p]);
+            4'd8: word_q[GRP_SCALAR] <= 32'(prof.pos_top[p]);
+            4'd9: word_q[GRP_SCALAR] <= 32'(prof.forney_step[p]);
+            default: ;
+          endcase
+          for (int l = 0; l < P; l++) begin
+            if (lane_idx == 5'(l)) begin
+              word_q[GRP_SYN_SCALE0] <= 32'(prof.syn_scale0[p][l]);
+              word_q[GRP_FORNEY0] <= 32'(prof.forney0[p][l]);
+            end
           end
-        end
-        for (int j = 0; j < L; j++) begin
-          if (coef_idx == 6'(j)) begin
-            word_q[p][GRP_CHIEN_OFF] <= 32'(prof.chien_off[p][j]);
-            word_q[p][GRP_GEN] <= 32'(prof.gen[p][j]);
+          for (int j = 0; j < L; j++) begin
+            if (coef_idx == 6'(j)) begin
+              word_q[GRP_CHIEN_OFF] <= 32'(prof.chien_off[p][j]);
+              word_q[GRP_GEN] <= 32'(prof.gen[p][j]);
+            end
           end
         end
       end
-      grp_q  <= grp;
-      pidx_q <= pidx;
+      grp_q <= grp;
     end
   end
 
-  // ---------------------------------------------------------------- stage 2: group and profile
+  // ---------------------------------------------------------------- stage 2: group
   always_ff @(posedge clk) begin
     if (en) begin
       rdata <= '0;
-      for (int p = 0; p < N_PROFILES; p++) begin
-        for (int g = 0; g < N_GRP; g++) begin
-          if (pidx_q == 3'(p) && grp_q == grp_e'(g)) rdata <= word_q[p][g];
-        end
+      for (int g = 0; g < N_GRP; g++) begin
+        if (grp_q == grp_e'(g)) rdata <= word_q[g];
       end
     end
   end
