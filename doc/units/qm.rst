@@ -391,15 +391,10 @@ burst of a combine job, a read error in mid-burst, profile rewrite in flight, pr
 core reset during a register access, ring wrap, doorbell races, CQ credit, queue interleaving,
 4 KB bursts, reads outstanding, abort with traffic in flight, abort of prefetched jobs, abort
 while a solver holds a codeword, abort with a full CQ, random errors and aborts,
-descriptor-check order). All 21 error tests pass in boot. In enterprise 19 of 21 pass: the
-reads-outstanding test saw 15 read bursts outstanding where it expects 16 (copy 0 at 9, the
-bitmap and copies 1 and 2 at their caps of 2; a slot stays allocated until its data are
-consumed, so 16 needs all sixteen unfilled at once; not analysed further), and the abort-in-solver test did not hit
-its timing corner in its eight attempts (the test reports the corner as not reached, not a
-wrong completion). The enterprise register bench hit its wall-clock limit on a loaded machine
-(its queue-register test alone took 508 s); its tests were then run on their own and pass. The
-performance figures are unchanged (decode 16.0 input bytes per cycle, AXI read busy 100%,
-encode 15.94 bytes per cycle, latency 53 and 74 cycles).
+descriptor-check order). Last run of the whole error bench: 21 of 21 pass in enterprise, 20 of
+21 in boot, where the abort-in-solver test does not reach its corner (below). In an earlier
+run the enterprise register bench hit its wall-clock limit on a loaded machine (its
+queue-register test alone took 508 s); its tests were then run on their own and pass.
 
 Stress test with long stalls (``test_stress_stalls``, traffic bench): up to three queues with
 4-entry CQs, mixed encode, decode, bitmap decode and combine jobs, every AXI channel stalled at
@@ -411,3 +406,27 @@ with it the boot traffic bench passes 11 of 11 and the boot error bench 19 of 21
 errors test (no abort done within 60,100 cycles, three writes open) fails the same way on the
 design before this change, and the abort-in-solver test cannot reach the solver state through
 the bench's public signals. Enterprise runs of the test and of the traffic bench are pending.
+
+Reads outstanding and abort with traffic, last run: ``top_<cfg>_errors`` with ``--test
+'ReadsOutstandingTest|AbortInflightTest'``, each test alone on a fresh build, in both
+configurations: all four pass. Enterprise: 16 read bursts outstanding at most (copy 0 at 10,
+the bitmap and copies 1 and 2 at their caps of 2); the abort ends 8 jobs of queue 0, all 8 as
+aborted, at least one of them cut short, 4 descriptors left in the ring. The simulated times
+(31,170 ns and 7,830 ns) and the figures are the same as in a CI run of the whole error bench
+on a fresh clone, where the tests run after thirteen others: the results depend neither on the
+tests run before nor on the machine (the seeds are fixed per test name, no wall-clock time or
+unseeded random number reaches the stimulus). Both tests had failed on the design before the
+read pacing's idle count restarted at each clear (a copy-0 hold then lasted until the next data
+W beat, however long): with only that change taken back, the same runs give 11 read bursts
+outstanding (copy 0 at 7) and no aborted job cut short.
+
+Abort while a codeword sits in a solver: the enterprise configuration reaches the corner by
+timing (the test's pair of codewords in the two solvers, proven from the trace and the AXI
+handshakes); boot does not (one solver of n-k = 8 iterations, whose window the bounds do not
+resolve). Holding the codeword at the solver bank's output by stopping the write port does not
+work in either configuration: with WREADY held low (and opened one cycle at a time, 64 times)
+the pipeline stops at the Chien search, never at the solver bank (STALL_CSEE and STALL_PACK
+equal CYCLES in every period, STALL_KES and STALL_ERA stay 0), because the codeword buffer's
+slots bound the codewords past the packer and the Chien search's start, shadow and output
+registers take them all before the solver bank would have to wait. This trial is not part of
+the suite.
