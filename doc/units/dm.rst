@@ -325,6 +325,10 @@ Checkers
   starts before its AW. The burst buffers never over- or underflow. The data channel never takes
   a byte that was not promised, and the promised count never overflows. Each channel's issue
   lag stays in its range. The internal byte streams carry full beats but the last.
+* Read pacing: a copy-0 AR held back by the pacing waits at most 64 cycles without a data W
+  beat (the count's clear above). With the clear taken only once per pause, as in an earlier
+  state of the design, the check fires in the reads-outstanding test, where the R channel is
+  stopped and no data W beat comes.
 * The merge inputs' valid lanes are contiguous. Every internal valid/ready stream passes
   ``ers_chk_vr``, and every arbiter passes ``ers_chk_onehot``.
 
