@@ -56,11 +56,11 @@ Bursts. A command covers the bus-aligned range from its address rounded down to
 a 4 KB page, never beyond the command. The next burst follows in the cycle it is taken.
 
 Scheduling. One burst a cycle is granted round robin among the streams whose burst is ready, of
-the current job (or the descriptor stream), whose list is below its cap, with a free
-reorder-buffer slot and room in the AR skid buffer. The grant allocates the lowest free slot and
-pushes the entry on the stream's list. The burst leaves on AR with ``ARID`` = stream number,
-``ARSIZE`` = bus width and ``ARBURST`` = INCR. AR goes through a skid buffer, so ``ARREADY``
-reaches no scheduling logic.
+the current job (or the descriptor stream; copy 0 only while the read pacing does not hold it),
+whose list is below its cap, with a free reorder-buffer slot and room in the AR skid buffer.
+The grant allocates the lowest free slot and pushes the entry on the stream's list. The burst
+leaves on AR with ``ARID`` = stream number, ``ARSIZE`` = bus width and ``ARBURST`` = INCR. AR
+goes through a skid buffer, so ``ARREADY`` reaches no scheduling logic.
 
 Reorder buffer. One ``ers_ram_1r1w`` of ``AXI_MAX_RD`` slots x 16 beats of ``AXI_DW + 2`` bits,
 data and RRESP (256 x 130 bits at the enterprise set, 64 x 34 at boot). Every outstanding read
@@ -224,25 +224,38 @@ profile last promised by the packer (``4 x cw_bytes / (DW/8)`` beats, 63 for RS(
 the enterprise set; four codewords of 256 bytes before the first promise). Four codewords hold
 the read rate a little below the write port's, so that the W channel is not saturated and no
 queue forms ahead of it (at four and a half, measured, the input rate rose to 15.7 bytes per
-cycle and the latency of a long job's codewords by 2 to 4 cycles). The count rises by
-``ARLEN+1`` at each copy-0 AR handshake and falls by one at each data-channel W beat; W beats are matched to their
-channel by a FIFO of the AW IDs in handshake order (W follows AW order), ``AXI_MAX_WR + 2``
-entries. It is held at zero from below (an encode job writes more beats than it reads, so
-encode jobs are never held). The hold acts at the AR port: an AR of copy 0 is not offered
-while the count is at the limit, and an AR once offered stays offered until taken (AXI4). The
-AR skid buffer's other entry and the scheduler wait behind a held AR. Holding back reads is
-needed here and not at the symbol packer: a read whose data wait in the reorder buffer has
-already had its R handshake, so only a read not yet issued keeps the backlog in memory.
+cycle and the latency of a long job's codewords by 2 to 4 cycles). The count rises by the
+burst's length when the read engine's scheduler grants a copy-0 burst and falls by one at each
+data-channel W beat; W beats are matched to their channel by a FIFO of the AW IDs in handshake
+order (W follows AW order), ``AXI_MAX_WR + 2`` entries. It is held at zero from below (an
+encode job writes more beats than it reads, so encode jobs are never held). The hold acts at
+the scheduler: while the count is at the limit the copy-0 stream requests no grant (a cut,
+which issues nothing, still does), and the other streams, descriptor fetches included, are
+scheduled meanwhile. A held burst has no reorder-buffer slot and no AR yet, so a job that fails
+or is aborted while its copy-0 reads are held is cut like any other: none of its remaining
+bursts is issued. Holding back reads is needed here and not at the symbol packer: a read whose
+data wait in the reorder buffer has already had its R handshake, so only a read not yet issued
+keeps the backlog in memory. (An earlier state of the design held the AR at the port, behind
+the skid buffer: the two bursts scheduled into it were issued after their job's abort, which
+then read its whole source in the top-level abort test.)
 
 Freedom from deadlock of the pacing. The count is approximate: the R and W beats of one job
 differ by up to one beat (the alignments of source and destination), failed jobs write fewer
 beats than they read, and a held read may be the one that the data ahead of the write port
 wait for (an encode codeword's next message beat, the bitmap or a second copy behind a held
-AR). The count is therefore cleared whenever 64 cycles pass without a data W beat, again after
-every further 64 such cycles (the idle count restarts at each clear). While a hold lasts,
-either data W beats flow, each lowering the count, or within 64 cycles the count is cleared: no
-hold outlasts the data ahead of it, whatever the codeword sizes of the jobs in flight. A W stall longer than 64 cycles so returns the
-engine to unpaced reads, with the backlog inside the engine, as without pacing.
+burst). The count is therefore cleared whenever 64 cycles pass without a data W beat or a
+granted copy-0 burst, again after every further 64 such cycles (the idle count restarts at each
+clear). While a hold lasts no copy-0 burst is granted, so either data W beats flow, each
+lowering the count, or within 64 cycles the count is cleared: no hold outlasts the data ahead
+of it, whatever the codeword sizes of the jobs in flight. A W stall longer than 64 cycles so
+returns the engine to unpaced reads, with the backlog inside the engine, as without pacing.
+The idle count also restarts at each granted copy-0 burst because a job's first reads reach
+the write port only after the pipeline's latency (about 50 cycles for RS(255,239)): counted
+from the last data W beat alone, which may lie far back, the clear fell inside a job's first
+hold at a random point and took its beats out of the count for good (the count is held at
+zero from below), so that the reads then ran up to eight codewords ahead and the latency of a
+64-codeword job rose from 52 to 82 cycles (``DecPerfTest``, in an earlier state of the
+design).
 
 B tracking. Per channel, a FIFO holds every arbitrated burst or marker in order, and a FIFO holds
 the B responses (``BID`` = channel; the B responses of one ID come in order). ``BREADY`` is high
@@ -286,13 +299,14 @@ By construction (cycles; a figure counts from the cycle of the named handshake):
   P = 16 (GF(2^10): ``DW/8`` bytes per cycle out of ``P*10/8`` per beat).
 
 Measured at the top level (bench ``top_enterprise_perf``, test ``DecPerfTest``, RS(255,239),
-no backpressure): 50 cycles from an isolated codeword's last data R handshake to the W
-handshake of its first byte, 64 for the worst codeword of a 64-codeword job (codewords 40 to
-43, behind the status channel's 16-beat burst; 50 to 52 elsewhere), 14.39 input bytes per cycle
-with AXI read busy 90.0%; encode 15.92 bytes per cycle. Before the read pacing and the shorter
-output path the same bench gave 53 and 74 cycles. In a scratch run with the status channel
-issuing bursts from one beat (not part of the design), the worst codeword of the 64 took 52
-cycles at 14.51 input bytes per cycle.
+no backpressure), last run with the pacing hold at the scheduler: 49 cycles from an isolated
+codeword's last data R handshake to the W handshake of its first byte, 52 for the worst codeword
+of a 64-codeword job (49 to 52 for every codeword), 14.47 input bytes per cycle with AXI read
+busy 90.4%; encode 15.92 bytes per cycle; RS(528,514) 15.98 input bytes per cycle; three-read
+combine 5.06 output bytes per cycle. With the pacing's clear counted from the last data W beat
+alone (the state before), the same bench gave 82 cycles for the worst codeword, 16.0 input
+bytes per cycle and read busy 100%: the pacing had no effect on that job. Before the read
+pacing and the shorter output path it gave 53 and 74 cycles.
 
 No testbench of the data mover alone is part of the project: the unit is tested at the top
 level, where the throughput and latency targets are measured. The error paths (read errors in
@@ -325,7 +339,7 @@ Checkers
   starts before its AW. The burst buffers never over- or underflow. The data channel never takes
   a byte that was not promised, and the promised count never overflows. Each channel's issue
   lag stays in its range. The internal byte streams carry full beats but the last.
-* Read pacing: a copy-0 AR held back by the pacing waits at most 64 cycles without a data W
+* Read pacing: a copy-0 burst held back by the pacing waits at most 64 cycles without a data W
   beat (the count's clear above). With the clear taken only once per pause, as in an earlier
   state of the design, the check fires in the reads-outstanding test, where the R channel is
   stopped and no data W beat comes.

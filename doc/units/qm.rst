@@ -407,18 +407,26 @@ errors test (no abort done within 60,100 cycles, three writes open) fails the sa
 design before this change, and the abort-in-solver test cannot reach the solver state through
 the bench's public signals. Enterprise runs of the test and of the traffic bench are pending.
 
-Reads outstanding and abort with traffic, last run: ``top_<cfg>_errors`` with ``--test
-'ReadsOutstandingTest|AbortInflightTest'``, each test alone on a fresh build, in both
-configurations: all four pass. Enterprise: 16 read bursts outstanding at most (copy 0 at 10,
-the bitmap and copies 1 and 2 at their caps of 2); the abort ends 8 jobs of queue 0, all 8 as
-aborted, at least one of them cut short, 4 descriptors left in the ring. The simulated times
-(31,170 ns and 7,830 ns) and the figures are the same as in a CI run of the whole error bench
-on a fresh clone, where the tests run after thirteen others: the results depend neither on the
-tests run before nor on the machine (the seeds are fixed per test name, no wall-clock time or
-unseeded random number reaches the stimulus). Both tests had failed on the design before the
-read pacing's idle count restarted at each clear (a copy-0 hold then lasted until the next data
-W beat, however long): with only that change taken back, the same runs give 11 read bursts
-outstanding (copy 0 at 7) and no aborted job cut short.
+Reads outstanding and abort with traffic. On the design before the read pacing moved to the
+read engine's scheduler, both tests passed (16 read bursts outstanding at most, copy 0 at 10;
+the abort ended 8 jobs of queue 0, all as aborted, some cut short), each alone and in the whole
+error bench, with the same simulated times and figures as a CI run on a fresh clone: the results
+depend neither on the tests run before nor on the machine (the seeds are fixed per test name,
+no wall-clock time or unseeded random number reaches the stimulus). They passed only because
+the pacing had no effect there: its clear, counted from the last data W beat, fell inside each
+job's first hold and took those beats out of the count. With the clear also restarted by each
+copy-0 burst the pacing works (data mover chapter), and the abort test then failed: every
+aborted job that had read its source had read all of it. By the design, the hold then acted at
+the AR port, and the bursts already scheduled into the AR skid buffer (two) waited there and
+were issued after the abort (not traced). With the hold at the scheduler both tests pass again
+(enterprise: 16 outstanding, copy 0 at 10; 8 jobs aborted, at least one cut short). The
+earlier local failures (11 bursts outstanding with copy 0 at 7, no job cut short) came from
+the design before the pacing's idle count restarted at each clear: with only that change taken
+back the same runs give those figures again, and the data mover's pacing checker fires.
+
+Last run (design with the hold at the scheduler): ``top_enterprise_errors``,
+``top_enterprise_traffic`` and ``top_enterprise_perf`` 37 of 37; ``top_boot_errors`` and
+``top_boot_traffic`` 31 of 32, the abort-in-solver test in boot not reaching its corner.
 
 Abort while a codeword sits in a solver: the enterprise configuration reaches the corner by
 timing (the test's pair of codewords in the two solvers, proven from the trace and the AXI

@@ -75,7 +75,8 @@ bind ers_dm ers_dm_chk #(
     .pend(u_wr.u_data.pend_q),
     .dw_take(data_wdata.valid && data_wdata.ready),
     .kill_data(u_wr.u_data.kill_now),
-    .pace_held(rd_arvalid && ar_block),
+    .pace_held(u_rd.g_valid[ers_pkg::RS_COPY0] && u_rd.ord_valid &&
+               u_rd.g_slot[ers_pkg::RS_COPY0] == u_rd.cur_slot && u_rd.c0_paced),
     .data_w(data_w),
     .dw_valid(data_wdata.valid),
     .dw_ready(data_wdata.ready),

@@ -8,9 +8,9 @@
 // carry full beats but the last; the data channel never takes a byte that the packer has not
 // promised, and its count of promised bytes never overflows; the issue lag of every channel
 // stays in its range; the issued beats of a failed job's data command are written (zero beats)
-// within a bound while W is not held. Read pacing: a copy-0 AR held back by the pacing waits at
-// most PACE_IDLE cycles after the last data W beat. Merge: the valid lanes of an input beat are
-// contiguous.
+// within a bound while W is not held. Read pacing: a copy-0 burst held back by the pacing waits
+// at most PACE_IDLE cycles after the last data W beat. Merge: the valid lanes of an input beat
+// are contiguous.
 // After a data beat with an error response no burst of that job is issued. Every internal
 // valid/ready stream is checked with ers_chk_vr, every arbiter grant with ers_chk_onehot.
 module ers_dm_chk #(
@@ -83,7 +83,7 @@ module ers_dm_chk #(
     input logic                  dw_take,           // data channel takes a stream beat
     input logic                  kill_data,         // data channel: its command's job failed
     // read pacing
-    input logic                  pace_held,         // a copy-0 AR waits, held by the pacing
+    input logic                  pace_held,         // a copy-0 burst waits, held by the pacing
     input logic                  data_w,            // a W beat of the data channel
     // internal byte streams (data, status)
     input logic                  dw_valid,
@@ -292,10 +292,10 @@ module ers_dm_chk #(
     );
 
   // Read pacing: the count of beats ahead of the write port is cleared after PACE_IDLE cycles
-  // without a data W beat, so a held copy-0 AR never waits longer than that for one (the
+  // without a data W beat, so a held copy-0 burst never waits longer than that for one (the
   // specification's freedom from deadlock of the pacing: no hold outlasts the data ahead).
   localparam int PACE_IDLE = 64;
-  logic [6:0] pace_wait_q;  // consecutive cycles of a held copy-0 AR without a data W beat
+  logic [6:0] pace_wait_q;  // consecutive cycles of a held copy-0 burst without a data W beat
 
   always_ff @(posedge clk) begin
     if (rst || !pace_held || data_w) pace_wait_q <= '0;
@@ -306,7 +306,7 @@ module ers_dm_chk #(
   assert property (@(posedge clk) disable iff (chk_off) pace_wait_q <= 7'(PACE_IDLE))
   else
     $error(
-        "ers_dm: copy-0 AR held by the read pacing for over %0d cycles without a data W beat",
+        "ers_dm: copy-0 burst held by the read pacing over %0d cycles without a data W beat",
         PACE_IDLE
     );
 

@@ -112,8 +112,8 @@ module ers_dm #(
   assign m_axi_arcache = AXI_CACHE;
   assign m_axi_arprot  = AXI_PROT;
 
-  logic rd_arvalid;  // AR of the read engine, before the read pacing
-  logic rd_arready;
+  logic       pace_hold;  // read pacing: no copy-0 burst is scheduled
+  logic [4:0] c0_beats;  // beats of the copy-0 burst scheduled in this cycle, or 0
 
   // ---------------------------------------------------------------- read engine
   ers_dm_rd #(
@@ -125,8 +125,8 @@ module ers_dm #(
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arvalid(rd_arvalid),
-      .m_axi_arready(rd_arready),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
       .m_axi_rid    (m_axi_rid),
@@ -140,7 +140,9 @@ module ers_dm #(
       .copy1_rd     (copy1_rd),
       .copy2_rd     (copy2_rd),
       .rddone       (rddone),
-      .failed       (jobstat.failed)
+      .failed       (jobstat.failed),
+      .copy0_hold   (pace_hold),
+      .copy0_beats  (c0_beats)
   );
 
   // ---------------------------------------------------------------- output merge and packer
@@ -225,10 +227,15 @@ module ers_dm #(
   // take more W beats than its data take R beats). Copy-0 reads are held back while the copy-0
   // beats read and not yet written out on the data channel reach four codewords of the
   // profile last promised by the packer (of 256 bytes before the first promise), so that the
-  // backlog stays in memory and not in the engine. The count is approximate (R and W beats of
-  // one job differ by the alignments) and is cleared after PACE_IDLE cycles without a data W
-  // beat, so a hold never outlasts the data ahead of it. An AR on offer is never withdrawn
-  // (ar_shown_q). W beats are matched to their channel through the AW order, which W follows.
+  // backlog stays in memory and not in the engine. The hold acts at the read engine's burst
+  // scheduler, not at the AR port: a held burst is not yet scheduled, so a job that fails or is
+  // aborted while its copy-0 reads are held is cut there, and the other read streams are
+  // scheduled meanwhile. The count rises by a copy-0 burst's beats when it is scheduled and is
+  // approximate (R and W beats of one job differ by the alignments); it is cleared after
+  // PACE_IDLE cycles without a data W beat or a scheduled copy-0 burst, so a hold never
+  // outlasts the data ahead of it, and a job's first reads, whose data reach the write port
+  // only after the pipeline's latency, are not cleared from the count before their W beats
+  // come. W beats are matched to their channel through the AW order, which W follows.
   localparam int PACE_CW2 = 8;  // twice the codewords read ahead of the write port (4)
   localparam int PACE_IDLE = 64;  // cycles without a data W beat that clear the count
   localparam int BEAT_LG = $clog2(AXI_DW / 8);
@@ -236,18 +243,14 @@ module ers_dm #(
   localparam int PI_W = $clog2(PACE_IDLE + 1);
   localparam int AWQ_DEPTH = AXI_MAX_WR + 2;  // AWs whose W burst is not complete
 
-  logic                           ar_fire;
   logic                           aw_fire;
   logic                           w_fire;
-  logic                           ar_block;
-  logic                           ar_shown_q;  // the AR on offer was not taken: it stays on offer
-  logic                           pace_hold;
   logic                           data_w;  // a W beat of the data channel
   logic [               PC_W-1:0] pace_q;  // copy-0 read beats not yet written out, approximately
   logic [               PC_W-1:0] pace_lim_q;
   logic [               PC_W-1:0] pace_inc;
   logic [                 PC_W:0] pace_sum;
-  logic [               PI_W-1:0] idle_q;  // cycles since the last data W beat or clear
+  logic [               PI_W-1:0] idle_q;  // cycles since a data W beat, copy-0 burst or clear
   logic                           pace_clear;
   logic [               PC_W+3:0] pace_lim_x2;  // twice the limit in bytes
   logic [               PC_W-1:0] pace_lim_nx;
@@ -256,13 +259,9 @@ module ers_dm #(
   logic                           awq_ready_unused;  // never full: AWs outstanding <= AXI_MAX_WR
   logic [$clog2(AWQ_DEPTH+1)-1:0] awq_count_unused;
 
-  assign ar_fire   = m_axi_arvalid && m_axi_arready;
   assign aw_fire   = m_axi_awvalid && m_axi_awready;
   assign w_fire    = m_axi_wvalid && m_axi_wready;
   assign pace_hold = (pace_q >= pace_lim_q);
-  assign ar_block  = (m_axi_arid == AXI_ID_W'(RS_COPY0)) && pace_hold && !ar_shown_q;
-  assign m_axi_arvalid = rd_arvalid && !ar_block;
-  assign rd_arready    = m_axi_arready && !ar_block;
 
   ers_fifo #(
       .W    (1),
@@ -281,26 +280,25 @@ module ers_dm #(
 
   assign data_w = w_fire && awq_valid && awq_head_data;
   assign pace_clear = (idle_q == PI_W'(PACE_IDLE - 1)) && !data_w;
-  assign pace_inc   = (ar_fire && m_axi_arid == AXI_ID_W'(RS_COPY0)) ?
-                      PC_W'({1'b0, m_axi_arlen} + 9'd1) : '0;
+  assign pace_inc = PC_W'(c0_beats);
   assign pace_lim_x2 = (PC_W + 4)'(prom_bytes) * (PC_W + 4)'(PACE_CW2);
   assign pace_lim_nx = PC_W'(pace_lim_x2 >> (BEAT_LG + 1));
   assign pace_sum = {1'b0, pace_q} + {1'b0, pace_inc} - (PC_W + 1)'(data_w);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      ar_shown_q <= 1'b0;
       pace_q     <= '0;
       idle_q     <= '0;
       pace_lim_q <= PC_W'((256 * PACE_CW2 / 2) >> BEAT_LG);
     end else begin
-      ar_shown_q <= m_axi_arvalid && !m_axi_arready;
       // Held at zero from below: the data W beats of an encode job outnumber its R beats.
       if (pace_clear) pace_q <= pace_inc;
       else if (!pace_sum[PC_W]) pace_q <= pace_sum[PC_W-1:0];
       // The idle count restarts after each clear too, so that a hold can never outlast
-      // PACE_IDLE cycles without a data W beat, whatever the codeword sizes.
-      if (data_w || pace_clear) idle_q <= '0;
+      // PACE_IDLE cycles without a data W beat, whatever the codeword sizes (no copy-0 burst
+      // is scheduled during a hold). It restarts at each copy-0 burst, so that the beats of a
+      // job's first reads are not cleared while they are still on their way to the write port.
+      if (data_w || pace_clear || pace_inc != '0) idle_q <= '0;
       else if (idle_q != PI_W'(PACE_IDLE)) idle_q <= idle_q + PI_W'(1);
       if (prom_valid) pace_lim_q <= pace_lim_nx;
     end

@@ -11,7 +11,9 @@
 // SLVERR or DECERR (kept until the queue manager's failed flag of the slot falls), so a read error
 // cuts the rest of the job without waiting for the command's end. Latency: a command at the FIFO
 // head gives its first AR two cycles later (AR leaves through a skid buffer). Throughput: one AR
-// per cycle; R every cycle (the slots bound the outstanding reads to MAX_RD).
+// per cycle; R every cycle (the slots bound the outstanding reads to MAX_RD). Read pacing: while
+// copy0_hold is high no copy-0 burst is scheduled (a cut, which issues nothing, still is);
+// copy0_beats gives the length of each copy-0 burst scheduled.
 module ers_dm_rd #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_RD = 16,  // reads outstanding = reorder-buffer slots
@@ -43,7 +45,10 @@ module ers_dm_rd #(
     // command completions
            ers_rddone_if.src                         rddone,
     // failed job slots (queue manager)
-    input  logic             [  ers_pkg::N_JOBS-1:0] failed
+    input  logic             [  ers_pkg::N_JOBS-1:0] failed,
+    // read pacing (ers_dm): no copy-0 burst is scheduled while held; the beats of each one
+    input  logic                                     copy0_hold,
+    output logic             [                  4:0] copy0_beats
 );
   import ers_pkg::*;
 
@@ -202,6 +207,7 @@ module ers_dm_rd #(
   logic ar_ready;  // the AR skid buffer has room (a register)
   logic sgo;
   logic s_cut;
+  logic c0_paced;  // the copy-0 stream's next burst is held by the read pacing
 
   always_comb begin
     for (int s = 0; s < N_S; s++) begin
@@ -211,9 +217,13 @@ module ers_dm_rd #(
       in_job = !is_data || (ord_valid && (g_slot[s] == cur_slot));
       g_cut[s] = is_data && cut_slot[g_slot[s]];
       sreq[s] = g_valid[s] && in_job && !list_full[s] && ar_ready
-                && (g_cut[s] || (free_any && !dummy_pend[s]));
+                && (g_cut[s] || (free_any && !dummy_pend[s]))
+                && !(s == int'(RS_COPY0) && c0_paced);
     end
   end
+
+  // A data stream's cut is cut_slot of its slot (g_cut), read here from cut_slot directly.
+  assign c0_paced = copy0_hold && !cut_slot[g_slot[RS_COPY0]];
 
   ers_rr_arb #(
       .N(N_S)
@@ -235,6 +245,7 @@ module ers_dm_rd #(
   assign sgo    = (sgrant != '0);
   assign s_cut  = g_cut[sg];
   assign g_take = sgrant;
+  assign copy0_beats = (sgrant[RS_COPY0] && !s_cut) ? g_blen[RS_COPY0] : '0;
 
   // AR through a skid buffer: ARREADY reaches no scheduling logic.
   ers_skid #(
