@@ -419,7 +419,8 @@ copy-0 burst the pacing works (data mover chapter), and the abort test then fail
 aborted job that had read its source had read all of it. By the design, the hold then acted at
 the AR port, and the bursts already scheduled into the AR skid buffer (two) waited there and
 were issued after the abort (not traced). With the hold at the scheduler both tests pass again
-(enterprise: 16 outstanding, copy 0 at 10; 8 jobs aborted, at least one cut short). The
+(enterprise: 16 outstanding, copy 0 at 10; 8 jobs aborted, at least one cut short; 31,290 ns
+and 7,830 ns simulated, alone and in the whole bench alike; boot passes both too). The
 earlier local failures (11 bursts outstanding with copy 0 at 7, no job cut short) came from
 the design before the pacing's idle count restarted at each clear: with only that change taken
 back the same runs give those figures again, and the data mover's pacing checker fires.
