@@ -391,15 +391,10 @@ burst of a combine job, a read error in mid-burst, profile rewrite in flight, pr
 core reset during a register access, ring wrap, doorbell races, CQ credit, queue interleaving,
 4 KB bursts, reads outstanding, abort with traffic in flight, abort of prefetched jobs, abort
 while a solver holds a codeword, abort with a full CQ, random errors and aborts,
-descriptor-check order). All 21 error tests pass in boot. In enterprise 19 of 21 pass: the
-reads-outstanding test saw 15 read bursts outstanding where it expects 16 (copy 0 at 9, the
-bitmap and copies 1 and 2 at their caps of 2; a slot stays allocated until its data are
-consumed, so 16 needs all sixteen unfilled at once; not analysed further), and the abort-in-solver test did not hit
-its timing corner in its eight attempts (the test reports the corner as not reached, not a
-wrong completion). The enterprise register bench hit its wall-clock limit on a loaded machine
-(its queue-register test alone took 508 s); its tests were then run on their own and pass. The
-performance figures are unchanged (decode 16.0 input bytes per cycle, AXI read busy 100%,
-encode 15.94 bytes per cycle, latency 53 and 74 cycles).
+descriptor-check order). Last run of the whole error bench: 21 of 21 pass in enterprise, 20 of
+21 in boot, where the abort-in-solver test does not reach its corner (below). In an earlier
+run the enterprise register bench hit its wall-clock limit on a loaded machine (its
+queue-register test alone took 508 s); its tests were then run on their own and pass.
 
 Stress test with long stalls (``test_stress_stalls``, traffic bench): up to three queues with
 4-entry CQs, mixed encode, decode, bitmap decode and combine jobs, every AXI channel stalled at
@@ -411,3 +406,36 @@ with it the boot traffic bench passes 11 of 11 and the boot error bench 19 of 21
 errors test (no abort done within 60,100 cycles, three writes open) fails the same way on the
 design before this change, and the abort-in-solver test cannot reach the solver state through
 the bench's public signals. Enterprise runs of the test and of the traffic bench are pending.
+
+Reads outstanding and abort with traffic. On the design before the read pacing moved to the
+read engine's scheduler, both tests passed (16 read bursts outstanding at most, copy 0 at 10;
+the abort ended 8 jobs of queue 0, all as aborted, some cut short), each alone and in the whole
+error bench, with the same simulated times and figures as a CI run on a fresh clone: the results
+depend neither on the tests run before nor on the machine (the seeds are fixed per test name,
+no wall-clock time or unseeded random number reaches the stimulus). They passed only because
+the pacing had no effect there: its clear, counted from the last data W beat, fell inside each
+job's first hold and took those beats out of the count. With the clear also restarted by each
+copy-0 burst the pacing works (data mover chapter), and the abort test then failed: every
+aborted job that had read its source had read all of it. By the design, the hold then acted at
+the AR port, and the bursts already scheduled into the AR skid buffer (two) waited there and
+were issued after the abort (not traced). With the hold at the scheduler both tests pass again
+(enterprise: 16 outstanding, copy 0 at 10; 8 jobs aborted, at least one cut short; 31,290 ns
+and 7,830 ns simulated, alone and in the whole bench alike; boot passes both too). The
+earlier local failures (11 bursts outstanding with copy 0 at 7, no job cut short) came from
+the design before the pacing's idle count restarted at each clear: with only that change taken
+back the same runs give those figures again, and the data mover's pacing checker fires.
+
+Last run (design with the hold at the scheduler): ``top_enterprise_errors``,
+``top_enterprise_traffic`` and ``top_enterprise_perf`` 37 of 37; ``top_boot_errors`` and
+``top_boot_traffic`` 31 of 32, the abort-in-solver test in boot not reaching its corner.
+
+Abort while a codeword sits in a solver: the enterprise configuration reaches the corner by
+timing (the test's pair of codewords in the two solvers, proven from the trace and the AXI
+handshakes); boot does not (one solver of n-k = 8 iterations, whose window the bounds do not
+resolve). Holding the codeword at the solver bank's output by stopping the write port does not
+work in either configuration: with WREADY held low (and opened one cycle at a time, 64 times)
+the pipeline stops at the Chien search, never at the solver bank (STALL_CSEE and STALL_PACK
+equal CYCLES in every period, STALL_KES and STALL_ERA stay 0), because the codeword buffer's
+slots bound the codewords past the packer and the Chien search's start, shadow and output
+registers take them all before the solver bank would have to wait. This trial is not part of
+the suite.
