@@ -162,7 +162,7 @@ Write engine
 channel   AWID          buffer       burst from       promise    cut on failure
 ========  ============  ===========  ===============  =========  ===============
 data      0             32 beats     8 beats          packer     yes
-status    1             16 beats     16 beats         no         yes
+status    1             16 beats     1 beat           no         yes
 cpl       2             4 beats      4 beats          no         no
 ========  ============  ===========  ===============  =========  ===============
 
@@ -183,8 +183,8 @@ that is written into the buffer or, on the data channel, covered by promised byt
 beat but the last is full, so ``floor(pend / (DW/8))`` promised and not yet taken bytes guarantee
 as many beats beyond the written ones. Once the promised bytes reach the end of the command, all
 its beats are guaranteed. A burst goes when its full length is guaranteed, when at least the
-channel's minimum is guaranteed (8 beats on data; status and completion wait for the full
-length), or at the end of the command. A promise counts in the cycle it is made: its whole beats
+channel's minimum is guaranteed (8 beats on data, one gathered beat on status, 4 on
+completion), or at the end of the command. A promise counts in the cycle it is made: its whole beats
 (``floor(prom_bytes / (DW/8))``, never more than the exact count) are added to the guaranteed
 beats, and the command is covered when the promise reaches its end (one compare of
 ``prom_bytes`` with ``bl - pend``, a difference of registers). The registered decision is the
