@@ -24,7 +24,9 @@ build run one after another.
 Every bench is built with Verilator's line coverage (--coverage-line: statements and the
 branches of every if and case) and writes build/sim/<build>/coverage_<bench>.dat, which `make
 coverage` merges. "--test NAME" runs only the test cases of that name (regular expression) in
-the selected benches; it is what the mutant runner uses.
+the selected benches; it is what the mutant runner uses, with "--quick": a build without line
+coverage and with the C++ model compiled at -O1, which costs a fraction of the default build's
+compile time (same RTL, same Verilator optimisation, same assertions).
 Tests named in dv/known_failures.txt are reported as known failures (listed in the known-issues
 list of the documentation); they count as failed in the summary but do not fail the run.
 """
@@ -98,7 +100,10 @@ def bench_files(bench, build_root):
     return build_dir, build_dir / f"results_{name}.xml", build_dir / f"run_{name}.log"
 
 
-def build_and_test(bench, build_root, test_filter=None):
+QUICK_ARGS = ["-CFLAGS", "-O1"]
+
+
+def build_and_test(bench, build_root, test_filter=None, quick=False):
     """Build and run one bench in this process (the child of run_bench)."""
     build_dir, xml, log = bench_files(bench, build_root)
     cov = build_dir / f"coverage_{bench['name']}.dat"
@@ -106,6 +111,11 @@ def build_and_test(bench, build_root, test_filter=None):
         cov.unlink()
     build_dir.mkdir(parents=True, exist_ok=True)
     args, files = source_args(bench["sources"])
+    sim_args = SIM_ARGS
+    cov_plusargs = [f"+verilator+coverage+file+{cov}"]
+    if quick:
+        sim_args = [a for a in SIM_ARGS if a != "--coverage-line"] + QUICK_ARGS
+        cov_plusargs = []
     public = os.environ.get("ERS_PUBLIC") or bench.get("public", "all")
     if public == "all":
         runner, public_args = get_runner("verilator"), []
@@ -114,7 +124,7 @@ def build_and_test(bench, build_root, test_filter=None):
     runner.build(
         sources=files,
         hdl_toplevel=bench["toplevel"],
-        build_args=SIM_ARGS + bench.get("build_args", []) + public_args + args,
+        build_args=sim_args + bench.get("build_args", []) + public_args + args,
         parameters=bench.get("parameters", {}),
         build_dir=build_dir,
         log_file=build_dir / "build.log",
@@ -126,8 +136,8 @@ def build_and_test(bench, build_root, test_filter=None):
         test_dir=bench["dir"],
         build_dir=build_dir,
         seed=bench.get("seed", 1),
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.get('seed', 1)}",
-                  f"+verilator+coverage+file+{cov}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.get('seed', 1)}"]
+        + cov_plusargs,
         test_filter=test_filter,
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(bench["dir"])])},
         results_xml=str(xml),
@@ -135,7 +145,7 @@ def build_and_test(bench, build_root, test_filter=None):
     )
 
 
-def run_bench(bench, build_root, test_filter=None):
+def run_bench(bench, build_root, test_filter=None, quick=False):
     """Build and run one bench in a child process under its wall-clock limit; return a list of
     (test name, passed, message). A build error, crash or time-out fails the bench."""
     name = bench["name"]
@@ -145,6 +155,8 @@ def run_bench(bench, build_root, test_filter=None):
     cmd = [sys.executable, __file__, "--build", str(build_root), "--child", name]
     if test_filter:
         cmd += ["--test", test_filter]
+    if quick:
+        cmd.append("--quick")
     # The child runs in a session of its own, so that a time-out ends the build or the
     # simulator it started too, not only the child.
     proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
@@ -181,12 +193,14 @@ def main():
     parser.add_argument("--only", action="append", help="run benches whose name contains this")
     parser.add_argument("-j", type=int, default=min(8, os.cpu_count() or 2))
     parser.add_argument("--test", help="run only the test cases matching this expression")
+    parser.add_argument("--quick", action="store_true",
+                        help="build without line coverage, C++ at -O1 (mutant runs)")
     parser.add_argument("--child", help=argparse.SUPPRESS)
     opts = parser.parse_args()
     build_root = Path(opts.build).resolve()
     if opts.child:
         bench = next(b for b in load_benches() if b["name"] == opts.child)
-        build_and_test(bench, build_root, opts.test)
+        build_and_test(bench, build_root, opts.test, opts.quick)
         return 0
     known_file = ROOT / "dv" / "known_failures.txt"
     known = set()
@@ -211,7 +225,7 @@ def main():
     def run_group(group):
         """Benches of one build folder, one after another (the first one builds)."""
         for b in group:
-            for name, ok, msg in run_bench(b, build_root, opts.test):
+            for name, ok, msg in run_bench(b, build_root, opts.test, opts.quick):
                 with lock:
                     results.append((name, ok, msg))
                     state = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")
