@@ -54,7 +54,9 @@ coverage:
 	@$(PYTHON_SYS) dv/coverage_check.py $(COV)/summary.txt $(BUILD)/sim
 
 # Planted bugs of dv/mutants/mutants.tsv, each in its own copy of the repository against the
-# test that must catch it; fails unless every one is killed (or proved equivalent).
+# one test case that must catch it (a quick build of its bench: no line coverage, C++ at -O1),
+# or its eqy proof for a row proved equivalent; fails unless every row not waived is killed or
+# proved, and when a mutant's build breaks (never a kill).
 MUT_JOBS ?= $(JOBS)
 mutants: venv
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants -j $(MUT_JOBS)

@@ -97,6 +97,8 @@ test_regs_global             both   reset value of every global register, CONFIG
                                     mixed reads and writes, an SLVERR inside a pipelined burst
 test_regs_strobes            both   byte and half-word writes as a processor issues them (AWADDR
                                     = first byte, WSTRB = bytes)
+test_regs_w1c_strobes        both   W1C status bits (ERR_CAUSE, IRQ_STATUS) written with ones:
+                                    WSTRB without byte 0 clears nothing, with byte 0 clears
 test_regs_clock_ratio        both   ten clock settings: core faster (5x, 1.67x, 1.5x), equal in
                                     phase, inverted and skewed, core slower (0.71x, 0.25x,
                                     0.15x); after reset: reads, SCRATCH patterns, pipelined
@@ -180,6 +182,8 @@ test_dec_puncture            both   punctured, shortened, fcr != 0 profiles thro
                                     with punctured parity as erasures plus errors and bitmap
                                     erasures at n-k and n-k+1, overflow, a root in the shortened
                                     region (reason 3), combine on these profiles
+test_dec_puncture_one_beat   both   punctured codes of one beat (n = P): the placeholders in the
+                                    first beat of every codeword of a job flagged as erasures
 test_dec_combine             both   two- and three-copy combine: outvoted symbol, two copies
                                     agreeing on a wrong symbol, three-way disagreement and two-
                                     copy disagreement as erasures, with and without a bitmap,
@@ -297,7 +301,10 @@ coverage; the RTL's statement and branch figures come from the merged data throu
 cover point below must name tests that passed in the same run.
 
 Mutants (``make mutants``): the thirty planted bugs of ``dv/mutants/mutants.tsv``, each in its
-own copy of the repository against the test named in its row.
+own copy of the repository against the one test case named in its row, in a quick build of the
+bench (no line coverage, C++ at -O1; the RTL is the product's with one line changed, assertions
+on); a row proved equivalent re-runs its eqy proof instead, and a waived row (at most two)
+carries its reason. A build error or a wall-clock time-out is not a kill.
 
 Cover points
 ------------

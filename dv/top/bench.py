@@ -51,6 +51,12 @@ REG_TESTS = [
     "tests.test_regs_irq_events",
     "tests.test_regs_irq_crossing",
 ]
+# Tests written for the mutant table (dv/mutants/mutants.tsv): each catches a planted bug that
+# the other tests let through.
+MUTANT_REG_TESTS = [
+    "tests.test_regs_w1c_strobes",
+]
+REG_TESTS += MUTANT_REG_TESTS
 TRAFFIC_TESTS = [
     "tests.test_desc_checks",
     "tests.test_enc_single",
@@ -126,6 +132,10 @@ DECODE_TESTS = [
     "tests.test_dec_paired_solvers",
     "tests.test_random_profiles",
 ]
+MUTANT_DECODE_TESTS = [
+    "tests.test_dec_puncture_one_beat",
+]
+DECODE_TESTS += MUTANT_DECODE_TESTS
 DEC_PERF_TESTS = [
     "tests.test_dec_perf_gf10",
     "tests.test_combine_perf",

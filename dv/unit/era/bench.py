@@ -6,6 +6,8 @@ from unit.lib.sources import BOOT, ENTERPRISE, ROOT, unit_sources
 
 HERE = Path(__file__).resolve().parent
 TESTS = ["test_era_random", "test_era_edges", "test_era_full_rate", "test_era_reset"]
+# Written for the mutant table (dv/mutants/mutants.tsv): the build stall behind the hold register.
+TESTS += ["test_era_hold_stall"]
 SOURCES = unit_sources("era", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb_era.sv"])
 
 BENCHES = [
