@@ -304,7 +304,10 @@ Mutants (``make mutants``): the thirty planted bugs of ``dv/mutants/mutants.tsv`
 own copy of the repository against the one test case named in its row, in a quick build of the
 bench (no line coverage, C++ at -O1; the RTL is the product's with one line changed, assertions
 on); a row proved equivalent re-runs its eqy proof instead, and a waived row (at most two)
-carries its reason. A build error or a wall-clock time-out is not a kill.
+carries its reason. A build error or a wall-clock time-out is not a kill. Last full run
+(``run_mutants.py -j 2``): 27 killed, one proved equivalent by eqy, two waived; 31 minutes on a
+shared eight-core machine under load, 51 CPU-minutes with ccache (which saves about 100 of the
+170 CPU-seconds of a boot top-level mutant build).
 
 Cover points
 ------------
