@@ -55,6 +55,12 @@ REG_TESTS = [
 REG_TESTS += [
     "tests.test_regs_byte_lanes",
 ]
+# Tests written for the mutant table (dv/mutants/mutants.tsv): each catches a planted bug that
+# the other tests let through.
+MUTANT_REG_TESTS = [
+    "tests.test_regs_w1c_strobes",
+]
+REG_TESTS += MUTANT_REG_TESTS
 TRAFFIC_TESTS = [
     "tests.test_desc_checks",
     "tests.test_enc_single",
@@ -149,6 +155,10 @@ DP_COVER_TESTS = [
     "tests.test_dec_short_codewords",
 ]
 DECODE_TESTS += DP_COVER_TESTS
+MUTANT_DECODE_TESTS = [
+    "tests.test_dec_puncture_one_beat",
+]
+DECODE_TESTS += MUTANT_DECODE_TESTS
 DEC_PERF_TESTS = [
     "tests.test_dec_perf_gf10",
     "tests.test_combine_perf",
