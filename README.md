@@ -80,7 +80,7 @@ reedsolo and galois); OpenROAD-flow-scripts in `$FLOW_HOME` for synthesis.
 Test command (what CI runs):
 
 ```
-make lint elab formal test coverage
+make lint elab formal test coverage mutants
 ```
 
 * `make lint`: Verilator -Wall and slang on both configurations, Verible format check.
@@ -94,8 +94,9 @@ make lint elab formal test coverage
 * `make coverage`: RTL line and branch coverage of the last `make test` run and the test
   plan's cover points; ends with its own `N passed, N failed` line.
 * `make mutants`: the planted bugs of `dv/mutants/mutants.tsv` (deliberate test bugs, each in
-  its own copy), each against the test that must catch it. Not in the CI command: see the
-  known-issues list.
+  its own copy), each against the test that must catch it, in a quick build of the smallest
+  bench where the line has an effect (no line coverage, C++ at -O1, through ccache where
+  installed); equivalence proofs with eqy; ends with its own summary line.
 * `make synth CONFIG=enterprise|boot`: stock-flow synthesis and timing on ASAP7 (not in CI).
 
 Documentation (reStructuredText) is in `doc/`: architecture, memory formats, register map, unit
