@@ -175,6 +175,8 @@ def main():
     print(f"mutants: {killed} killed, {proved} proved equivalent, "
           f"{len(results) - killed - proved} neither, {len(waived)} waived, of {len(rows)}, "
           f"in {time.monotonic() - start:.0f} s")
+    # The plain summary line that ends every check of the test command.
+    print(f"{killed + proved} passed, {len(results) - killed - proved} failed")
     return 0 if killed + proved == len(results) else 1
 
 
