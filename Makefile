@@ -79,7 +79,8 @@ formal:
 	@echo "formal: all proofs passed, properties hold in simulation"
 
 # Synthesis of one configuration (CONFIG=enterprise or boot) by the stock OpenROAD flow, then
-# static timing and area at the slow corner; results under $(BUILD)/syn/<config>.
+# static timing and area (setup at the slow corner, hold at both); results under
+# $(BUILD)/syn/<config>.
 CONFIG ?= enterprise
 SYN_JOBS ?= 2
 SYN_WORK = $(abspath $(BUILD))/syn/$(CONFIG)
@@ -97,6 +98,7 @@ sta:
 	@mkdir -p $(SYN_WORK)/sta
 	cd $(SYN_WORK)/sta && ERS_ROOT=$(CURDIR) ERS_WORK=$(SYN_WORK) CONFIG=$(CONFIG) \
 	  ERS_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  ERS_BC_LIBS="$$($(SYN_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	  sta -no_init -exit $(CURDIR)/syn/sta.tcl > sta.log
 	$(PYTHON_SYS) syn/summary.py $(SYN_WORK)/sta
 

@@ -24,8 +24,21 @@ set_clock_groups -asynchronous -allow_paths -name core_reg \
 # that the settling time of the synchronizer and the data's skew against its toggle stay
 # within a cycle of the faster clock; hold is not timed on them (the source holds its value).
 set cdc_limit $core_period
-set sync_d [get_pins -hierarchical -quiet *meta*/D]
-set hs_d [get_pins -hierarchical -quiet *dst_data*/D]
+# The D pins of the registers named exactly REG (any bit), in flattened (".") or kept ("/")
+# hierarchy: a plain *meta* pattern would also take registers such as the Chien search's
+# sh_meta, and lift the clock constraint and hold check from core-domain paths.
+proc ers_cdc_pins { reg } {
+  set re [string map [list @R $reg] {(^|[./])@R(\\?\[[0-9]+\\?\])?(\$[^/]*)?/D$}]
+  set pins {}
+  foreach pin [get_pins -hierarchical -quiet *${reg}*/D] {
+    if { [regexp $re [get_full_name $pin]] } {
+      lappend pins $pin
+    }
+  }
+  return $pins
+}
+set sync_d [ers_cdc_pins meta]
+set hs_d [ers_cdc_pins dst_data]
 foreach {from to} {core_clk reg_clk reg_clk core_clk} {
   if { [llength $sync_d] > 0 } {
     set_max_delay $cdc_limit -ignore_clock_latency -from [get_clocks $from] -to $sync_d

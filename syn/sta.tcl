@@ -1,15 +1,27 @@
-# Static timing and area of the synthesized netlist at the slow corner (OpenSTA).
+# Static timing and area of the synthesized netlist (OpenSTA): setup and hold at the slow
+# corner, hold also at the fast corner when its libraries are given.
 # Environment: ERS_WORK (the configuration's flow folder), ERS_ROOT, CONFIG, ERS_LIBS (the
-# flow's LIB_FILES of the slow corner). Writes timing.rpt, paths.json and area.rpt in the
-# current folder; syn/summary.py reads them.
+# flow's LIB_FILES of the slow corner), ERS_BC_LIBS (those of the fast corner, optional).
+# Writes timing.rpt, paths.json and area.rpt in the current folder; syn/summary.py reads them.
 set work $::env(ERS_WORK)
 set nick ers_$::env(CONFIG)
 set netlist $work/results/asap7/$nick/base/1_synth.v
 if { ![file exists $netlist] } {
   set netlist $work/results/asap7/$nick/base/1_2_yosys.v
 }
+set fast [expr { [info exists ::env(ERS_BC_LIBS)] && [string trim $::env(ERS_BC_LIBS)] ne "" }]
+if { $fast } {
+  define_corners WC BC
+} else {
+  define_corners WC
+}
 foreach lib $::env(ERS_LIBS) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+if { $fast } {
+  foreach lib $::env(ERS_BC_LIBS) {
+    read_liberty -corner BC $lib
+  }
 }
 read_verilog $netlist
 link_design ers_top
@@ -28,7 +40,7 @@ set rst_cells [get_cells -hierarchical -quiet *rst_sync*rst_out*]
 file delete -force timing.rpt paths.json area.rpt
 mark timing.rpt reset_paths
 if { [llength $rst_cells] > 0 } {
-  report_checks -from $rst_cells -path_delay max -format end -group_path_count 3 \
+  report_checks -corner WC -from $rst_cells -path_delay max -format end -group_path_count 3 \
     -endpoint_path_count 1 -digits 1 >> timing.rpt
   set_false_path -from $rst_cells
 } else {
@@ -41,21 +53,28 @@ foreach g {core_clk reg_clk} {
   set fp [open timing.rpt a]
   puts $fp "group $g setup"
   close $fp
-  report_checks -path_group $g -path_delay max -format end -group_path_count 1 -digits 1 \
-    >> timing.rpt
+  report_checks -corner WC -path_group $g -path_delay max -format end -group_path_count 1 \
+    -digits 1 >> timing.rpt
   set fp [open timing.rpt a]
   puts $fp "group $g hold"
   close $fp
-  report_checks -path_group $g -path_delay min -format end -group_path_count 1 -digits 1 \
-    >> timing.rpt
+  report_checks -corner WC -path_group $g -path_delay min -format end -group_path_count 1 \
+    -digits 1 >> timing.rpt
+  if { $fast } {
+    set fp [open timing.rpt a]
+    puts $fp "group $g hold_fast"
+    close $fp
+    report_checks -corner BC -path_group $g -path_delay min -format end -group_path_count 1 \
+      -digits 1 >> timing.rpt
+  }
 }
 mark timing.rpt worst_paths_full
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+report_checks -corner WC -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout capacitance slew} -digits 1 >> timing.rpt
 mark timing.rpt end
 
 # The 40 worst endpoints of each group, one path each, with start and end points.
-report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
+report_checks -corner WC -path_delay max -group_path_count 40 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -format json > paths.json
 
 # Area: every leaf cell with its hierarchical name, library cell and area.

@@ -52,10 +52,11 @@ def main():
     paths = json.loads(pj.read_text()).get("checks", [])
     if not paths:
         sys.exit("summary: paths.json holds no path")
-    lines = ["worst slack per path group at the slow corner (ps; hold is signed off at the fast corner):"]
+    lines = ["worst slack per path group (ps): setup and hold at the slow corner, hold_fast at the fast"
+             " corner"]
     worst_by_group, cur = {}, None
     for ln in timing["worst_slack_per_group"]:
-        m = re.match(r"group (\w+) (setup|hold)", ln)
+        m = re.match(r"group (\w+) (setup|hold_fast|hold)$", ln)
         if m:
             cur = f"{m.group(1)} {m.group(2)}"
             worst_by_group[cur] = "no path"
