@@ -52,8 +52,8 @@ def main():
     paths = json.loads(pj.read_text()).get("checks", [])
     if not paths:
         sys.exit("summary: paths.json holds no path")
-    lines = ["worst slack per path group (ps): setup and hold at the slow corner, hold_fast at the fast"
-             " corner"]
+    lines = ["worst slack per path group (ps): setup and hold at the slow corner,"
+             " hold_fast at the fast corner"]
     worst_by_group, cur = {}, None
     for ln in timing["worst_slack_per_group"]:
         m = re.match(r"group (\w+) (setup|hold_fast|hold)$", ln)
