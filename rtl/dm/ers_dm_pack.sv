@@ -4,9 +4,10 @@
 // valid lanes of a beat are contiguous (front pad lanes first, punctured or unused lanes last).
 // A codeword is discarded whole, as its first beat says (discard can rise later within a cut
 // codeword; its bytes are then still written, the write engine clears them for the failed job),
-// so every codeword gives cw_bytes of its profile or none. Stage 2 adds the codeword's bits left
-// from its previous beat, takes the whole bytes (the last beat rounded up to a byte with zero
-// bits) and appends them to a byte accumulator, which offers the job's bytes densely in bus
+// so every codeword gives cw_bytes of its profile or none. Stage 1 also counts the codeword's bits
+// left over from its previous beat and the whole bytes of this one (the last beat rounded up to
+// a byte with zero bits), so that stage 2 only shifts: it adds the left-over bits, takes those
+// bytes and appends them to a byte accumulator, which offers the job's bytes densely in bus
 // beats and ends the job's byte stream with last (the final beat may be partial, and is empty
 // when no byte is left for it).
 // Promise: with the first beat of a codeword that is not discarded, prom_valid / prom_bytes
@@ -91,9 +92,12 @@ module ers_dm_pack #(
   logic [CWB_W-1:0] cw_bytes;
   logic [CK_W-1:0] chunk;
   logic [NB_W-1:0] nbits;
+  logic [2:0] r1_q;  // bits of the codeword left over from its previous beat (stage 1 count)
+  logic [TB_W-1:0] tbits;
+  logic [CN_W-1:0] nb;  // whole bytes that this beat completes
   logic [CK_W-1:0] a_chunk;
-  logic [NB_W-1:0] a_nbits;
-  logic a_eof;
+  logic [2:0] a_r;
+  logic [CN_W-1:0] a_nb;
   logic a_jend;  // ends the job's last codeword
 
   assign discard = in_sof ? in_discard : disc_q;
@@ -149,51 +153,51 @@ module ers_dm_pack #(
   // nvalid x 10 or x 8 as shifts and one add.
   assign nbits = gf10 ? ((NB_W'(nvalid) << 3) + (NB_W'(nvalid) << 1)) : (NB_W'(nvalid) << 3);
 
+  // The byte count of the beat, from the bits left over by the codeword's previous beat. The
+  // count runs in stage 1, beats in the same order as stage 2 takes them, so that stage 2 holds
+  // no adder between the skid register and the accumulator.
+  assign tbits = TB_W'(r1_q) + TB_W'(nbits);
+  assign nb    = in_eof ? CN_W'((tbits + TB_W'(7)) >> 3) : CN_W'(tbits >> 3);
+
+  always_ff @(posedge clk) begin
+    if (rst) r1_q <= '0;
+    else if (in_fire) r1_q <= in_eof ? 3'd0 : tbits[2:0];
+  end
+
   ers_skid #(
-      .W(CK_W + NB_W + 2)
+      .W(CK_W + 3 + CN_W + 1)
   ) u_s1 (
       .clk      (clk),
       .rst      (rst),
       .in_valid (in_valid),
       .in_ready (in_ready),
-      .in_data  ({chunk, nbits, in_eof, in_eof && in_last_cw}),
+      .in_data  ({chunk, r1_q, nb, in_eof && in_last_cw}),
       .out_valid(a_valid),
       .out_ready(a_ready),
-      .out_data ({a_chunk, a_nbits, a_eof, a_jend})
+      .out_data ({a_chunk, a_r, a_nb, a_jend})
   );
 
   assign prom_valid = in_fire && in_sof && !in_discard;
   assign prom_bytes = cw_bytes;
 
   // ---------------------------------------------------------------- stage 2: bytes to beats
-  logic [2:0] r_q;  // bits of the codeword left over from its previous beat
+  // The left-over bits (a_r of them, the codeword's previous beat's last partial byte) sit
+  // below the chunk; the byte after the a_nb whole ones keeps the new left-over bits.
   logic [7:0] res_q;
   logic [7:0] res_mask;
   logic [CB_W-1:0] comb;
-  logic [TB_W-1:0] tbits;
-  logic [CN_W-1:0] nb;
   logic [7:0] res_next;
   logic [CB_W-1:0] bytes_out;
 
-  assign res_mask = (8'd1 << r_q) - 8'd1;
-  assign comb  = ({8'b0, a_chunk} << r_q) | CB_W'(res_q & res_mask);
-  assign tbits = TB_W'(r_q) + TB_W'(a_nbits);
-  assign nb    = a_eof ? CN_W'((tbits + TB_W'(7)) >> 3) : CN_W'(tbits >> 3);
+  assign res_mask = (8'd1 << a_r) - 8'd1;
+  assign comb = ({8'b0, a_chunk} << a_r) | CB_W'(res_q & res_mask);
 
   always_comb begin
     res_next  = '0;
     bytes_out = '0;
     for (int i = 0; i < CH_BYTES; i++) begin
-      if (CN_W'(i) == nb) res_next = comb[8*i+:8];
-      if (CN_W'(i) < nb) bytes_out[8*i+:8] = comb[8*i+:8];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      r_q <= '0;
-    end else if (a_take) begin
-      r_q <= a_eof ? 3'd0 : tbits[2:0];
+      if (CN_W'(i) == a_nb) res_next = comb[8*i+:8];
+      if (CN_W'(i) < a_nb) bytes_out[8*i+:8] = comb[8*i+:8];
     end
   end
 
@@ -231,7 +235,7 @@ module ers_dm_pack #(
   // The beat on offer is the first BW bytes of the window. It stays unchanged until taken: no
   // chunk is taken while a full beat is held, and after the job's last chunk none at all.
   assign window     = held | added;
-  assign total      = f_q + (a_take ? F_W'(nb) : '0);
+  assign total      = f_q + (a_take ? F_W'(a_nb) : '0);
   assign endp       = endp_q || (a_take && a_jend);
   assign have_last  = endp && (total <= F_W'(BW));
   assign have_full  = (total >= F_W'(BW));
