@@ -40,3 +40,16 @@ export ADDER_MAP_FILE :=
 # Layout settings (make pnr): a loose core so that the macros place.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# make pnr lays the configuration out one unit at a time: UNIT names the unit's module
+# (ers_enc, ...), DESIGN_NAME becomes that module, and the flow starts from UNIT_NETLIST, the
+# module and its submodules with the configuration's parameters, taken from the hierarchical
+# netlist of the whole top by syn/pnr/unit.tcl. The final report hook adds the figures per
+# corner, the routed nets and the port delays that syn/pnr/summary.py checks.
+UNIT ?=
+ifneq ($(UNIT),)
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)_$(CONFIG)
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export POST_FINAL_REPORT_TCL = $(ERS_ROOT)/syn/pnr/final_report.tcl
+endif

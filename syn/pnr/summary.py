@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+"""Summary of make pnr: reads each unit's final layout reports and checks them.
+
+Usage: summary.py WORK CONFIG UNIT...
+
+For each unit, WORK/UNIT holds the flow's work area (reports/asap7/UNIT_CONFIG/base). Read
+there: 6_ers_pnr.rpt (written by syn/pnr/final_report.tcl: routed and unrouted nets, worst
+setup and hold slack per corner, OpenSTA's constraint check) and 5_route_drc.rpt (the
+detailed router's violations). A unit passes with every net routed, no DRC violation, no
+negative slack at WC or BC and no port without a delay. A unit whose reports or sections are
+missing did not finish its layout (or was not run) and fails. Exit status 1 unless all pass.
+"""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+# OpenSTA's check_setup warnings that mean a port or register without constraints.
+PORT_WARNINGS = re.compile(r"missing set_input_delay|missing set_output_delay|no clock")
+
+
+def read_unit(base):
+    """Figures of one unit as a dict; 'error' names what is missing."""
+    figs = {}
+    rpt = base / "6_ers_pnr.rpt"
+    drc = base / "5_route_drc.rpt"
+    if not rpt.is_file():
+        return {"error": "no final report (layout not finished)"}
+    text = rpt.read_text()
+    for key in ("routed", "unrouted"):
+        m = re.search(rf"^nets {key} (\d+)$", text, re.M)
+        if not m:
+            return {"error": f"no 'nets {key}' line in {rpt.name}"}
+        figs[key] = int(m.group(1))
+    for corner in CORNERS:
+        for check in CHECKS:
+            m = re.search(rf"^slack {corner} {check} (\S+)", text, re.M)
+            if not m or m.group(1) == "none":
+                return {"error": f"no {check} slack at {corner} in {rpt.name}"}
+            figs[f"{corner} {check}"] = float(m.group(1))
+    m = re.search(r"^check_setup begin$(.*?)^check_setup end$", text, re.M | re.S)
+    if not m:
+        return {"error": f"no constraint check section in {rpt.name}"}
+    figs["port warnings"] = [
+        line.strip() for line in m.group(1).splitlines() if PORT_WARNINGS.search(line)
+    ]
+    unconstrained = re.search(r"There (?:is|are) (\d+) unconstrained endpoint", m.group(1))
+    figs["unconstrained endpoints"] = int(unconstrained.group(1)) if unconstrained else 0
+    if not drc.is_file():
+        return {"error": f"no {drc.name} (detailed route not finished)"}
+    figs["drc"] = len(re.findall(r"^\s*violation type", drc.read_text(), re.M))
+    return figs
+
+
+def failures(figs):
+    """Figures not met."""
+    out = []
+    if figs["unrouted"] > 0:
+        out.append(f"{figs['unrouted']} nets unrouted")
+    if figs["drc"] > 0:
+        out.append(f"{figs['drc']} DRC violations")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if figs[f"{corner} {check}"] < 0:
+                out.append(f"negative {check} slack at {corner}")
+    out.extend(figs["port warnings"])
+    return out
+
+
+def main():
+    if len(sys.argv) < 4:
+        print(__doc__)
+        return 2
+    work, config, units = Path(sys.argv[1]), sys.argv[2], sys.argv[3:]
+    header = "unit            nets routed  unrouted  DRC  WC setup  WC hold  BC setup  BC hold"
+    print(header)
+    passed = 0
+    for unit in units:
+        base = work / unit / "reports" / "asap7" / f"{unit}_{config}" / "base"
+        if not (work / unit).is_dir():
+            print(f"{unit:<16}FAIL: not run")
+            continue
+        figs = read_unit(base)
+        if "error" in figs:
+            print(f"{unit:<16}FAIL: {figs['error']}")
+            continue
+        row = (
+            f"{unit:<16}{figs['routed']:>11}  {figs['unrouted']:>8}  {figs['drc']:>3}"
+            + "".join(f"  {figs[f'{c} {k}']:>7.1f}" for c in CORNERS for k in CHECKS)
+        )
+        bad = failures(figs)
+        print(row + ("  FAIL: " + "; ".join(bad) if bad else "  pass"))
+        if figs["unconstrained endpoints"]:
+            print(f"{'':<16}({figs['unconstrained endpoints']} unconstrained endpoints)")
+        passed += not bad
+    print(f"pnr: {passed} of {len(units)} units pass (slack in ps)")
+    return 0 if passed == len(units) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
