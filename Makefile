@@ -10,7 +10,7 @@ TOP := ers_top
 JOBS ?= $(shell n=$$(nproc); echo $$((n > 8 ? 8 : n)))
 SV_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: all lint test elab coverage formal mutants synth sta format venv clean
+.PHONY: all lint test elab coverage formal mutants synth sta pnr gate format venv clean
 
 all: lint test elab
 
@@ -99,6 +99,55 @@ sta:
 	  ERS_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  sta -no_init -exit $(CURDIR)/syn/sta.tcl > sta.log
 	$(PYTHON_SYS) syn/summary.py $(SYN_WORK)/sta
+
+# Layout of the smallest configuration (boot) by the stock OpenROAD flow, unit by unit (the
+# design is past 40,000 cells): the flow's synthesis of the whole top (as make synth), then each
+# unit of PNR_UNITS, smallest first, taken from that hierarchical netlist (syn/pnr/unit.tcl) and
+# laid out from syn/config.mk (UNIT) and syn/ers.sdc, one at a time on PNR_JOBS cores; then the
+# summary of every unit's final reports (syn/pnr/summary.py: all nets routed, no DRC violation,
+# no negative setup or hold slack at WC and BC, every port with a delay; a unit that did not
+# finish fails), and the gate-level reset test of the netlist (make gate).
+PNR_CONFIG := boot
+PNR_UNITS ?= ers_regs ers_prof ers_enc ers_syn ers_era ers_kes_bank ers_dbg ers_csee ers_qm \
+  ers_rc ers_cbuf ers_dm
+PNR_JOBS ?= 2
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_SYN = $(abspath $(BUILD))/syn/$(PNR_CONFIG)
+PNR_NETLIST = $(PNR_SYN)/results/asap7/ers_$(PNR_CONFIG)/base/1_2_yosys.v
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  CONFIG=$(PNR_CONFIG) NUM_CORES=$(PNR_JOBS)
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) WORK_HOME=$(PNR_SYN) synth
+	@for u in $(PNR_UNITS); do \
+	  echo "pnr: $$u"; mkdir -p $(PNR_WORK)/$$u; \
+	  ERS_NETLIST=$(PNR_NETLIST) ERS_UNIT=$$u ERS_UNIT_NETLIST=$(PNR_WORK)/$$u/$$u.v \
+	    yosys -q -l $(PNR_WORK)/$$u/unit.log -c syn/pnr/unit.tcl \
+	  && $(PNR_FLOW) WORK_HOME=$(PNR_WORK)/$$u UNIT=$$u UNIT_NETLIST=$(PNR_WORK)/$$u/$$u.v \
+	    > $(PNR_WORK)/$$u/flow.log 2>&1 \
+	  || echo "pnr: $$u: not laid out (see unit.log and flow.log in $(PNR_WORK)/$$u)"; \
+	done
+	@status=0; $(PYTHON_SYS) syn/pnr/summary.py $(PNR_WORK) $(PNR_CONFIG) $(PNR_UNITS) \
+	  || status=1; $(MAKE) --no-print-directory gate || status=1; exit $$status
+
+# Gate-level reset test (dv/gate/tb_gate_reset.sv) of the boot netlist of the flow's synthesis
+# in Icarus, with the platform's cell models where they lie and the RAM macros' views on the
+# behavioural models of rtl/common: from X, reset, then every control output known.
+GATE_WORK = $(abspath $(BUILD))/gate
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_MODELS = rtl/common/ers_ram_rf_macro.sv rtl/common/ers_ram_sp_macro.sv \
+  $(sort $(wildcard dv/gate/fake*.sv))
+gate:
+	@test -f $(PNR_NETLIST) || { echo "gate: no netlist $(PNR_NETLIST) (run make pnr)"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	iverilog -g2012 -s tb_gate_reset -o $(GATE_WORK)/tb_gate_reset.vvp $(PNR_NETLIST) \
+	  $(GATE_CELLS) $(GATE_MODELS) dv/gate/tb_gate_reset.sv > $(GATE_WORK)/build.log 2>&1 \
+	  || { grep -v '^.*: sorry: ifnone' $(GATE_WORK)/build.log | tail -20; exit 1; }
+	@vvp -n $(GATE_WORK)/tb_gate_reset.vvp > $(GATE_WORK)/tb_gate_reset.log 2>&1; \
+	  grep '^tb_gate_reset' $(GATE_WORK)/tb_gate_reset.log; \
+	  grep -q '^tb_gate_reset: PASS' $(GATE_WORK)/tb_gate_reset.log
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/requirements.txt
