@@ -48,3 +48,41 @@ Bring-up
    entries by their phase bit and return them with ``CQ_HEAD``.
 
 See ``sw/ers_regs.h`` and ``sw/ers_drv.c`` for the same sequence in C.
+
+Layout (make pnr)
+-----------------
+
+``make pnr`` runs outside the per-landing CI and needs the OpenROAD flow in ``$FLOW_HOME``. It
+takes the smallest shipped configuration (boot), which synthesizes to about 200,000 cells, and
+lays it out unit by unit:
+
+1. The flow's synthesis of the whole top (the same run as ``make synth CONFIG=boot``), which
+   keeps the unit-sized modules of the hierarchy.
+2. For each unit of ``PNR_UNITS`` (``ers_regs``, ``ers_prof``, ``ers_enc``, ``ers_syn``,
+   ``ers_era``, ``ers_kes_bank``, ``ers_dbg``, ``ers_csee``, ``ers_qm``, ``ers_rc``, ``ers_cbuf``,
+   ``ers_dm``; the boot configuration has one solver, so the solver bank is laid out once):
+   ``syn/pnr/unit.tcl`` takes the unit's module, with the configuration's parameters, out of
+   that netlist, and the stock flow lays it out from the one ``syn/config.mk`` (``UNIT``
+   selects the design) and the one ``syn/ers.sdc``, through floorplan, placement, clock tree,
+   global and detailed routing and the final report. The flow runs one unit at a time on
+   ``PNR_JOBS`` cores (default 2); a unit whose layout does not finish is reported and the
+   next one starts.
+3. ``syn/pnr/summary.py`` reads each unit's final reports (``6_ers_pnr.rpt``, written by the
+   final-report hook ``syn/pnr/final_report.tcl``, and the router's ``5_route_drc.rpt``) and
+   passes a unit only with every signal net routed, no detailed-router DRC violation, no
+   negative setup or hold slack at the slow (WC) or the fast (BC) corner, and no port without
+   an input or output delay. A missing report or section, or a unit not run, fails.
+4. ``make gate``: the reset test of the boot netlist in Icarus (``dv/gate/tb_gate_reset.sv``),
+   with the platform's RVT cell models and ``empty.v`` read from ``$FLOW_HOME`` and simulation
+   views of the RAM macros on the behavioural models of ``rtl/common``. Every register starts
+   at X; the test checks that the start is unknown, applies both resets, and then checks that
+   every control output of ``ers_top`` (the AXI4 and AXI4-Lite valid and ready outputs and the
+   interrupts) is 0 or 1 on each core-clock cycle for 400 cycles.
+
+The constraints are those of the top: core_clk at 500 MHz, reg_clk at 100 MHz. A unit has its
+core clock on port ``clk``; only the register block has both clocks, so the other units skip
+the reg_clk constraints (the SDC says why). Every port of a unit but its clocks has an input or
+output delay of 30 % of its clock's period, the same budget as the top's ports: the AXI4-Lite,
+interrupt and register-reset ports of the register block on reg_clk, all others on core_clk.
+``make pnr`` fails unless every unit and the gate-level test pass. A unit takes about an hour
+per 30,000 cells; run the target in the background.
