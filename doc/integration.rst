@@ -58,9 +58,10 @@ lays it out unit by unit:
 
 1. The flow's synthesis of the whole top (the same run as ``make synth CONFIG=boot``), which
    keeps the unit-sized modules of the hierarchy.
-2. For each unit of ``PNR_UNITS`` (``ers_regs``, ``ers_prof``, ``ers_enc``, ``ers_syn``,
-   ``ers_era``, ``ers_kes_bank``, ``ers_dbg``, ``ers_csee``, ``ers_qm``, ``ers_rc``, ``ers_cbuf``,
-   ``ers_dm``; the boot configuration has one solver, so the solver bank is laid out once):
+2. For each unit of ``PNR_UNITS``, smallest first (``ers_syn``, ``ers_prof``, ``ers_regs``,
+   ``ers_rc``, ``ers_kes_bank``, ``ers_enc``, ``ers_era``, ``ers_csee``, ``ers_cbuf``, ``ers_qm``,
+   ``ers_dm``, ``ers_dbg``; the boot configuration has one solver, so the solver bank is laid
+   out once):
    ``syn/pnr/unit.tcl`` takes the unit's module, with the configuration's parameters, out of
    that netlist, and the stock flow lays it out from the one ``syn/config.mk`` (``UNIT``
    selects the design) and the one ``syn/ers.sdc``, through floorplan, placement, clock tree,
