@@ -107,7 +107,6 @@ module ers_rc_ring #(
   logic take;  // a beat is taken
   logic store;  // the taken beat is stored
   logic ready_d;
-  logic [WCW-1:0] occ_d;
   logic [WCW-1:0] need_gap;
   logic fwd;  // the beat stored in this cycle counts for the current job
   logic [NR-1:0][8*P-1:0] mem_q;
@@ -142,6 +141,10 @@ module ers_rc_ring #(
   assign wr_cnt_d = wr_cnt_q + WCW'(store);
 
   // ---------------------------------------------------------------- address tracker
+  logic [AW-1:0] dstart_adv;  // data start after a beat within the codeword
+
+  assign dstart_adv = endm1_q + AW'(1);
+
   always_comb begin
     cws_d = cws_q;
     dstart_d = dstart_q;
@@ -158,7 +161,7 @@ module ers_rc_ring #(
       base_d = cws_q + stride_pad;
       endm1_d = cws_q + stride_db0m1;
     end else if (adv && cur_use_q) begin
-      dstart_d = endm1_q + AW'(1);
+      dstart_d = dstart_adv;
       base_d   = base_q + step;
       endm1_d  = endm1_q + dbits_next;
     end
@@ -166,12 +169,30 @@ module ers_rc_ring #(
 
   // Occupancy after this cycle: beats written minus the slot index of the next data bit. The
   // data start never passes the written beats (a beat leaves only when its data is present),
-  // so the difference is 0..NR.
-  assign occ_d = wr_cnt_d - dstart_d[AW-1:L8P];
+  // so the difference is 0..NR. adv arrives late (it depends on every stream's avail, so on
+  // the read data valid of this cycle): the free-slot test is made for each of the four values
+  // that the data start can take, and adv only selects among the results.
+  logic [WCW-1:0] occ_start;
+  logic [WCW-1:0] occ_cw;
+  logic [WCW-1:0] occ_adv;
+  logic [WCW-1:0] occ_hold;
+  logic room_d;  // a slot is free after this cycle
+
+  assign occ_start = wr_cnt_d - j0[AW-1:L8P];
+  assign occ_cw    = wr_cnt_d - next_cws[AW-1:L8P];
+  assign occ_adv   = wr_cnt_d - dstart_adv[AW-1:L8P];
+  assign occ_hold  = wr_cnt_d - dstart_q[AW-1:L8P];
+
+  always_comb begin
+    if (start) room_d = (occ_start < WCW'(NR));
+    else if (adv && cur_use_q && adv_cw) room_d = (occ_cw < WCW'(NR));
+    else if (adv && cur_use_q) room_d = (occ_adv < WCW'(NR));
+    else room_d = (occ_hold < WCW'(NR));
+  end
 
   always_comb begin
     unique case (st_d)
-      RG_OPEN, RG_NEXT: ready_d = (occ_d < WCW'(NR));
+      RG_OPEN, RG_NEXT: ready_d = room_d;
       RG_DRAIN: ready_d = 1'b1;
       default: ready_d = 1'b0;
     endcase
