@@ -80,10 +80,11 @@ formal:
 
 # Synthesis of one configuration (CONFIG=enterprise or boot) by the stock OpenROAD flow, then
 # static timing and area (setup at the slow corner, hold at both); results under
-# $(BUILD)/syn/<config>.
+# $(BUILD)/syn/<config>. UNIT=<module> (ers_enc, ers_dm, ...) synthesizes and times one unit on
+# its own from the same configuration and SDC, under $(BUILD)/syn/<config>/<module>.
 CONFIG ?= enterprise
 SYN_JOBS ?= 2
-SYN_WORK = $(abspath $(BUILD))/syn/$(CONFIG)
+SYN_WORK = $(abspath $(BUILD))/syn/$(CONFIG)$(if $(UNIT),/$(UNIT))
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   CONFIG=$(CONFIG) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_JOBS)
 synth:
@@ -96,7 +97,7 @@ synth:
 # or a section of one is missing).
 sta:
 	@mkdir -p $(SYN_WORK)/sta
-	cd $(SYN_WORK)/sta && ERS_ROOT=$(CURDIR) ERS_WORK=$(SYN_WORK) CONFIG=$(CONFIG) \
+	cd $(SYN_WORK)/sta && ERS_ROOT=$(CURDIR) ERS_WORK=$(SYN_WORK) CONFIG=$(CONFIG) ERS_UNIT=$(UNIT) \
 	  ERS_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  ERS_BC_LIBS="$$($(SYN_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	  sta -no_init -exit $(CURDIR)/syn/sta.tcl > sta.log

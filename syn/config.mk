@@ -19,8 +19,10 @@ export SDC_FILE = $(ERS_ROOT)/syn/ers.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # The GF multiplier loops unroll past slang's default limit; the processes are converted by
-# syn/canonicalize.tcl without proc_prune (as in make elab).
-export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --no-proc
+# syn/canonicalize.tcl without proc_prune (as in make elab). A unit synthesized on its own (make
+# synth UNIT=...) has its interface ports as top-level ports; the configuration's parameters
+# that the unit lacks are ignored.
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --no-proc --allow-toplevel-iface-ports
 export SYNTH_CANONICALIZE_TCL = $(ERS_ROOT)/syn/canonicalize.tcl
 # Keep unit-sized modules so that area and paths can be reported per unit.
 export SYNTH_HIERARCHICAL = 1

@@ -1,10 +1,16 @@
 # Static timing and area of the synthesized netlist (OpenSTA): setup and hold at the slow
 # corner, hold also at the fast corner when its libraries are given.
-# Environment: ERS_WORK (the configuration's flow folder), ERS_ROOT, CONFIG, ERS_LIBS (the
-# flow's LIB_FILES of the slow corner), ERS_BC_LIBS (those of the fast corner, optional).
+# Environment: ERS_WORK (the configuration's flow folder), ERS_ROOT, CONFIG, ERS_UNIT (a unit
+# synthesized on its own, optional), ERS_LIBS (the flow's LIB_FILES of the slow corner),
+# ERS_BC_LIBS (those of the fast corner, optional).
 # Writes timing.rpt, paths.json and area.rpt in the current folder; syn/summary.py reads them.
 set work $::env(ERS_WORK)
+set top ers_top
 set nick ers_$::env(CONFIG)
+if { [info exists ::env(ERS_UNIT)] && $::env(ERS_UNIT) ne "" } {
+  set top $::env(ERS_UNIT)
+  set nick ${top}_$::env(CONFIG)
+}
 set netlist $work/results/asap7/$nick/base/1_synth.v
 if { ![file exists $netlist] } {
   set netlist $work/results/asap7/$nick/base/1_2_yosys.v
@@ -24,7 +30,7 @@ if { $fast } {
   }
 }
 read_verilog $netlist
-link_design ers_top
+link_design $top
 read_sdc $::env(ERS_ROOT)/syn/ers.sdc
 
 proc mark { file name } {
@@ -37,6 +43,10 @@ proc mark { file name } {
 # of flops from one cell. Their paths are reported apart (the layout buffers them) and left out
 # of the data-path reports.
 set rst_cells [get_cells -hierarchical -quiet *rst_sync*rst_out*]
+if { $top ne "ers_top" } {
+  # A unit on its own: its reset input stands for the synchronizer's output.
+  set rst_cells [get_ports -quiet rst]
+}
 file delete -force timing.rpt paths.json area.rpt
 mark timing.rpt reset_paths
 if { [llength $rst_cells] > 0 } {
@@ -50,6 +60,10 @@ if { [llength $rst_cells] > 0 } {
 }
 mark timing.rpt worst_slack_per_group
 foreach g {core_clk reg_clk} {
+  # A unit on its own has the core clock only.
+  if { [llength [get_clocks -quiet $g]] == 0 } {
+    continue
+  }
   set fp [open timing.rpt a]
   puts $fp "group $g setup"
   close $fp

@@ -64,7 +64,7 @@ def main():
         m = re.match(r"(\S+) .* (-?\d+(?:\.\d+)?) \((MET|VIOLATED)\)\s*$", ln)
         if cur and m and worst_by_group[cur] == "no path":
             worst_by_group[cur] = f"{m.group(2)} at {m.group(1)}"
-    if len(worst_by_group) < 4:
+    if not {"core_clk setup", "core_clk hold"} <= set(worst_by_group):
         sys.exit("summary: a path group is missing in timing.rpt")
     for g, v in worst_by_group.items():
         lines.append(f"  {g:16} {v}")
@@ -73,7 +73,7 @@ def main():
     worst = sorted(paths, key=lambda p: float(p["slack"]))[:20]
     by_unit = defaultdict(list)
     for p in worst:
-        by_unit[unit_of(p["endpoint"])].append(p)
+        by_unit[unit_of(p["endpoint"].rsplit("/", 1)[0])].append(p)
     lines.append("20 worst paths by unit of the endpoint (slack ps, startpoint -> endpoint):")
     for unit, ps in sorted(by_unit.items(), key=lambda kv: float(kv[1][0]["slack"])):
         lines.append(f"  {unit}:")
