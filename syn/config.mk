@@ -19,8 +19,10 @@ export SDC_FILE = $(ERS_ROOT)/syn/ers.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # The GF multiplier loops unroll past slang's default limit; the processes are converted by
-# syn/canonicalize.tcl without proc_prune (as in make elab).
-export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --no-proc
+# syn/canonicalize.tcl without proc_prune (as in make elab). A unit synthesized on its own (make
+# synth UNIT=...) has its interface ports as top-level ports; the configuration's parameters
+# that the unit lacks are ignored.
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --no-proc --allow-toplevel-iface-ports
 export SYNTH_CANONICALIZE_TCL = $(ERS_ROOT)/syn/canonicalize.tcl
 # Keep unit-sized modules so that area and paths can be reported per unit.
 export SYNTH_HIERARCHICAL = 1
@@ -40,3 +42,16 @@ export ADDER_MAP_FILE :=
 # Layout settings (make pnr): a loose core so that the macros place.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# make pnr lays the configuration out one unit at a time: UNIT names the unit's module
+# (ers_enc, ...), DESIGN_NAME becomes that module, and the flow starts from UNIT_NETLIST, the
+# module and its submodules with the configuration's parameters, taken from the hierarchical
+# netlist of the whole top by syn/pnr/unit.tcl. The final report hook adds the figures per
+# corner, the routed nets and the port delays that syn/pnr/summary.py checks.
+UNIT ?=
+ifneq ($(UNIT),)
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)_$(CONFIG)
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export POST_FINAL_REPORT_TCL = $(ERS_ROOT)/syn/pnr/final_report.tcl
+endif

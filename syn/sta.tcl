@@ -1,18 +1,36 @@
-# Static timing and area of the synthesized netlist at the slow corner (OpenSTA).
-# Environment: ERS_WORK (the configuration's flow folder), ERS_ROOT, CONFIG, ERS_LIBS (the
-# flow's LIB_FILES of the slow corner). Writes timing.rpt, paths.json and area.rpt in the
-# current folder; syn/summary.py reads them.
+# Static timing and area of the synthesized netlist (OpenSTA): setup and hold at the slow
+# corner, hold also at the fast corner when its libraries are given.
+# Environment: ERS_WORK (the configuration's flow folder), ERS_ROOT, CONFIG, ERS_UNIT (a unit
+# synthesized on its own, optional), ERS_LIBS (the flow's LIB_FILES of the slow corner),
+# ERS_BC_LIBS (those of the fast corner, optional).
+# Writes timing.rpt, paths.json and area.rpt in the current folder; syn/summary.py reads them.
 set work $::env(ERS_WORK)
+set top ers_top
 set nick ers_$::env(CONFIG)
+if { [info exists ::env(ERS_UNIT)] && $::env(ERS_UNIT) ne "" } {
+  set top $::env(ERS_UNIT)
+  set nick ${top}_$::env(CONFIG)
+}
 set netlist $work/results/asap7/$nick/base/1_synth.v
 if { ![file exists $netlist] } {
   set netlist $work/results/asap7/$nick/base/1_2_yosys.v
 }
+set fast [expr { [info exists ::env(ERS_BC_LIBS)] && [string trim $::env(ERS_BC_LIBS)] ne "" }]
+if { $fast } {
+  define_corners WC BC
+} else {
+  define_corners WC
+}
 foreach lib $::env(ERS_LIBS) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+if { $fast } {
+  foreach lib $::env(ERS_BC_LIBS) {
+    read_liberty -corner BC $lib
+  }
 }
 read_verilog $netlist
-link_design ers_top
+link_design $top
 read_sdc $::env(ERS_ROOT)/syn/ers.sdc
 
 proc mark { file name } {
@@ -25,10 +43,14 @@ proc mark { file name } {
 # of flops from one cell. Their paths are reported apart (the layout buffers them) and left out
 # of the data-path reports.
 set rst_cells [get_cells -hierarchical -quiet *rst_sync*rst_out*]
+if { $top ne "ers_top" } {
+  # A unit on its own: its reset input stands for the synchronizer's output.
+  set rst_cells [get_ports -quiet rst]
+}
 file delete -force timing.rpt paths.json area.rpt
 mark timing.rpt reset_paths
 if { [llength $rst_cells] > 0 } {
-  report_checks -from $rst_cells -path_delay max -format end -group_path_count 3 \
+  report_checks -corner WC -from $rst_cells -path_delay max -format end -group_path_count 3 \
     -endpoint_path_count 1 -digits 1 >> timing.rpt
   set_false_path -from $rst_cells
 } else {
@@ -38,24 +60,35 @@ if { [llength $rst_cells] > 0 } {
 }
 mark timing.rpt worst_slack_per_group
 foreach g {core_clk reg_clk} {
+  # A unit on its own has the core clock only.
+  if { [llength [get_clocks -quiet $g]] == 0 } {
+    continue
+  }
   set fp [open timing.rpt a]
   puts $fp "group $g setup"
   close $fp
-  report_checks -path_group $g -path_delay max -format end -group_path_count 1 -digits 1 \
-    >> timing.rpt
+  report_checks -corner WC -path_group $g -path_delay max -format end -group_path_count 1 \
+    -digits 1 >> timing.rpt
   set fp [open timing.rpt a]
   puts $fp "group $g hold"
   close $fp
-  report_checks -path_group $g -path_delay min -format end -group_path_count 1 -digits 1 \
-    >> timing.rpt
+  report_checks -corner WC -path_group $g -path_delay min -format end -group_path_count 1 \
+    -digits 1 >> timing.rpt
+  if { $fast } {
+    set fp [open timing.rpt a]
+    puts $fp "group $g hold_fast"
+    close $fp
+    report_checks -corner BC -path_group $g -path_delay min -format end -group_path_count 1 \
+      -digits 1 >> timing.rpt
+  }
 }
 mark timing.rpt worst_paths_full
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+report_checks -corner WC -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout capacitance slew} -digits 1 >> timing.rpt
 mark timing.rpt end
 
 # The 40 worst endpoints of each group, one path each, with start and end points.
-report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
+report_checks -corner WC -path_delay max -group_path_count 40 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -format json > paths.json
 
 # Area: every leaf cell with its hierarchical name, library cell and area.
