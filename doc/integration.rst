@@ -87,3 +87,11 @@ output delay of 30 % of its clock's period, the same budget as the top's ports: 
 interrupt and register-reset ports of the register block on reg_clk, all others on core_clk.
 ``make pnr`` fails unless every unit and the gate-level test pass. A unit takes about an hour
 per 30,000 cells; run the target in the background.
+
+What has been run: the steps of ``make pnr`` one by one (not the target as a whole), on a boot
+netlist synthesized before every unit was kept as a module of its own, in which ``ers_regs``,
+``ers_dm``, ``ers_cbuf`` and ``ers_kes_bank`` were merged into the top. ``ers_syn`` (4,479
+cells) passed: 4,699 signal nets all routed, no DRC violation, worst setup slack +516.8 ps at
+WC and +985.5 ps at BC, worst hold slack +52.7 ps at WC and +0.4 ps at BC. The other units
+have not been laid out. ``make gate`` passed on that netlist (14 control outputs known for 400
+core cycles after reset). No functional top-level test has been run on the netlist.
