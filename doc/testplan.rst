@@ -465,7 +465,7 @@ list. The performance figures are in the README with the bench that measured the
 top-level benches build with only the ports of ``ers_top`` public to cocotb
 (``dv/top/ers_top_public.vlt``); the internal checkers start once the synchronized reset has
 been seen asserted. ``make formal`` passes. The mutant table's notes give the last
-``make mutants`` result per planted bug; the run is outside CI (known-issues list).
+``make mutants`` result per planted bug; the run is part of the CI command.
 
 Weaknesses of the environment
 -----------------------------

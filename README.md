@@ -54,22 +54,36 @@ Measured by `make test` (bench `top_enterprise_perf`), enterprise:
 |---|---|---|
 | RS(255,239) decode input, 64 codewords, at most 8 errors each | 14.66 B/cycle, AXI read busy 91.6% | at least 14 B/cycle, 85% |
 | RS(255,239) encode, 64 codewords | 15.92 B/cycle | at least 15 B/cycle |
-| RS(255,239) last R to first W of a codeword, isolated / worst of 64 | 49 / 52 cycles | at most 48 (missed) |
-| RS(528,514) decode input, 64 codewords, at most 7 errors each | 15.76 B/cycle, AXI read busy 98.5% | at least 12 B/cycle |
-| three-read combine-and-decode of RS(255,239), output | 4.92 B/cycle | at least 4.5 B/cycle |
+| RS(255,239) last R to first W of a codeword, isolated / worst of 64 | 48 / 51 cycles | at most 48 (worst of 64 missed) |
+| RS(528,514) decode input, 64 codewords, at most 7 errors each | 15.98 B/cycle, AXI read busy 99.9% | at least 12 B/cycle |
+| three-read combine-and-decode of RS(255,239), output | 5.06 B/cycle | at least 4.5 B/cycle |
 | RS(255,239) decode with every trace event and counter snapshots running | 14.69 B/cycle either way (1111 cycles) | unchanged |
 
-Measured by `make synth CONFIG=boot` (stock flow synthesis on ASAP7, OpenSTA at the slow
-corner, before placement) on the design as it stood before the monitor, the error and abort
-paths, the solver rework and the write-path changes were merged; not repeated since: core_clk 2.0 ns met with +733 ps worst setup slack (queue manager
-dispatch), reg_clk 10 ns met with +3783 ps, hold +17.6 ps; 200,923 cells, 29,418 um2, eight
-fakeregfile 128x64 macros (codeword buffer). The enterprise configuration's synthesis has not
-finished (known-issues list).
+Measured by `make synth` (stock-flow synthesis on ASAP7, OpenSTA at the slow corner for setup,
+both corners for hold, before placement), on the design as it stood at the start of the last
+round of changes (before the monitor's injection was folded into the next registers, the read
+pacing moved to the read scheduler, and the byte-packer and combiner-ring retiming); not
+repeated since:
 
-Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer and both arbiters; the same
-properties hold in Verilator. `make coverage` on a partial run (every unit bench, the boot
-benches, part of the enterprise benches): RTL lines 97.5%, branches 68.7% against the 90%
-limit (branches missed, known-issues list).
+| | enterprise | boot |
+|---|---|---|
+| core_clk 2.0 ns, worst setup slack | +390.6 ps (byte packer to write channel) | +338.4 ps (release gate to write burst decision) |
+| reg_clk 10 ns, worst setup slack | +3783.3 ps | +3783.3 ps |
+| hold, slow / fast corner | -2.1 / -51.9 ps (macro inputs, before hold repair) | +17.6 / -42.5 ps (same) |
+| cells, area | 853,252, 122,690 um2 | 263,487, 38,025 um2 |
+| RAM macros | fakeregfile_128x64 x15, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
+
+Largest units (enterprise cells / um2): encoder 172,298 / 21,921; Chien search 153,838 /
+19,122; monitor 107,340 / 20,979; solver bank 100,495 / 12,252; data mover 78,662 / 12,637.
+`make pnr` (boot, unit by unit) has laid out the syndrome computer only (every net routed, no
+DRC violation, setup +516.8 / +985.5 ps and hold +52.7 / +0.4 ps at the slow / fast corner);
+`make gate` passes (the boot netlist leaves reset in Icarus with every control output known).
+
+Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters and the
+monitor's saturating counter bank; the same properties hold in Verilator. Measured by `make
+coverage` after `make test`: RTL lines 99.1%, branches 99.1% (limit 90%), every cover point of
+the test plan met but the one of the known failing test. Measured by `make mutants`: of the 30
+planted bugs, 27 killed, one proved equivalent with eqy, two waived with a reason.
 
 ## Build and test
 
