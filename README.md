@@ -59,18 +59,18 @@ Measured by `make test` (bench `top_enterprise_perf`), enterprise:
 | three-read combine-and-decode of RS(255,239), output | 5.06 B/cycle | at least 4.5 B/cycle |
 | RS(255,239) decode with every trace event and counter snapshots running | 14.69 B/cycle either way (1111 cycles) | unchanged |
 
-Measured by `make synth` (stock-flow synthesis on ASAP7, OpenSTA at the slow corner for setup,
-both corners for hold, before placement), on the design as it stood at the start of the last
-round of changes (before the monitor's injection was folded into the next registers, the read
-pacing moved to the read scheduler, and the byte-packer and combiner-ring retiming); not
-repeated since:
+Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
+corner for setup, both corners for hold, before placement). Boot is of the design as it lands;
+enterprise (about two hours of synthesis) is of the design before the last round of changes
+(the monitor's injection folded into the next registers, the read pacing moved to the read
+scheduler, the byte-packer and combiner-ring retiming) and was not repeated:
 
 | | enterprise | boot |
 |---|---|---|
-| core_clk 2.0 ns, worst setup slack | +390.6 ps (byte packer to write channel) | +338.4 ps (release gate to write burst decision) |
-| reg_clk 10 ns, worst setup slack | +3783.3 ps | +3783.3 ps |
+| core_clk 2.0 ns, worst setup slack | +390.6 ps (byte packer to write channel) | +464.3 ps (dispatch to profile lock) |
+| reg_clk 10 ns, worst setup slack | +3783.3 ps | +3783.1 ps |
 | hold, slow / fast corner | -2.1 / -51.9 ps (macro inputs, before hold repair) | +17.6 / -42.5 ps (same) |
-| cells, area | 853,252, 122,690 um2 | 263,487, 38,025 um2 |
+| cells, area | 853,252, 122,690 um2 | 248,512, 36,000 um2 |
 | RAM macros | fakeregfile_128x64 x15, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
 Largest units (enterprise cells / um2): encoder 172,298 / 21,921; Chien search 153,838 /
@@ -78,6 +78,8 @@ Largest units (enterprise cells / um2): encoder 172,298 / 21,921; Chien search 1
 `make pnr` (boot, unit by unit) has laid out the syndrome computer only (every net routed, no
 DRC violation, setup +516.8 / +985.5 ps and hold +52.7 / +0.4 ps at the slow / fast corner);
 `make gate` passes (the boot netlist leaves reset in Icarus with every control output known).
+Both ran on the boot netlist of the same earlier design state; the other layout units have not
+run (known-issues list).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters and the
 monitor's saturating counter bank; the same properties hold in Verilator. Measured by `make
