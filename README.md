@@ -73,8 +73,24 @@ scheduler, the byte-packer and combiner-ring retiming) and was not repeated:
 | cells, area | 853,252, 122,690 um2 | 248,512, 36,000 um2 |
 | RAM macros | fakeregfile_128x64 x15, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
-Largest units (enterprise cells / um2): encoder 172,298 / 21,921; Chien search 153,838 /
-19,122; monitor 107,340 / 20,979; solver bank 100,495 / 12,252; data mover 78,662 / 12,637.
+Cells and area by unit (same runs; the codeword buffer's area is mostly its RAM macros):
+
+| unit | enterprise cells, um2 | boot cells, um2 |
+|---|---|---|
+| encoder (ers_enc) | 172,298, 21,921 | 14,239, 1,851 |
+| monitor (ers_dbg) | 107,340, 20,979 | 44,607, 6,450 |
+| Chien search (ers_csee) | 153,838, 19,122 | 29,129, 3,391 |
+| data mover (ers_dm) | 78,662, 12,637 | 58,564, 8,077 |
+| solver bank (ers_kes_bank) | 100,495, 12,252 | 13,568, 1,678 |
+| queue manager (ers_qm) | 58,152, 8,405 | 42,721, 6,147 |
+| erasure unit (ers_era) | 59,680, 7,753 | 16,903, 2,164 |
+| profile unit (ers_prof) | 38,401, 6,154 | 7,254, 1,055 |
+| packer and combiner (ers_rc) | 33,923, 4,351 | 11,107, 1,556 |
+| syndrome (ers_syn) | 30,758, 4,317 | 4,479, 610 |
+| codeword buffer (ers_cbuf) | 4,358, 3,272 | 4,148, 2,741 |
+| top-level glue | 14,891, 1,361 | 34, 5 |
+| register block (ers_regs) | 449, 164 | 1,759, 274 |
+
 `make pnr` (boot, unit by unit) has laid out the syndrome computer only (every net routed, no
 DRC violation, setup +516.8 / +985.5 ps and hold +52.7 / +0.4 ps at the slow / fast corner);
 `make gate` passes (the boot netlist leaves reset in Icarus with every control output known).
