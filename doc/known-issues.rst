@@ -25,7 +25,11 @@ Missed targets
   The 64-codeword figure varies between 48 and 51 with the read pacing's backlog of up to four
   codewords. Two attempts were made (the Chien decision on time; the solver's last iteration
   into the bank register, the early AW, the one-stage byte packer, the read pacing; then the
-  monitor's injection folded into the next registers).
+  monitor's injection folded into the next registers). The AXI write channel carries about
+  16.45 beats per codeword (data and status records) against 16 read beats, so the read pacing's
+  backlog sets the worst figure; a tighter pacing limit was measured with the same bench (three
+  and three and a half codewords instead of four): worst 50 and 51 cycles, with the decode rate
+  falling to 11.0 and 13.2 B/cycle, below its target, so the limit stays at four.
 * The solver has 4t+1 processing elements, not the requirements' 3t: with erasures up to n-k
   the errata evaluator has up to 2t coefficients, which the 3t+1-cell RiBM cannot hold when
   v+e > t (a scratch model broke 263 of 400 RS(255,223) codewords); the array is t cells
