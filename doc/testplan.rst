@@ -97,6 +97,9 @@ test_regs_global             both   reset value of every global register, CONFIG
                                     mixed reads and writes, an SLVERR inside a pipelined burst
 test_regs_strobes            both   byte and half-word writes as a processor issues them (AWADDR
                                     = first byte, WSTRB = bytes)
+test_regs_aw_w_order         both   AW before W and W before AW by 1 to 20 cycles; a read while a
+                                    write waits for its other half; W first to an unmapped
+                                    address (SLVERR) and as a byte store (AWADDR bits 1:0 set)
 test_regs_w1c_strobes        both   W1C status bits (ERR_CAUSE, IRQ_STATUS) written with ones:
                                     WSTRB without byte 0 clears nothing, with byte 0 clears
 test_regs_clock_ratio        both   ten clock settings: core faster (5x, 1.67x, 1.5x), equal in

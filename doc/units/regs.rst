@@ -13,12 +13,21 @@ Structure
 ---------
 
 ``ers_regs_axil`` (reg_clk)
-  Accepts one access at a time. A write needs AWVALID and WVALID together (the subordinate
-  may wait for both); a read needs ARVALID; when both wait they take turns. The request
+  AW, W and AR each have a one-entry holding register, and each READY is a register that is
+  high while its entry is empty (from reset on): a handshake that does not start an access at
+  once fills the entry and lowers READY, which rises again when the access is taken. AW and W
+  may so arrive in either order or together. One access crosses at a time: a write starts once
+  its AW and W are held or arrive in that cycle, a read once its AR is; when both wait they take
+  turns. An access that finds the block idle starts in the cycle of its last handshake; one
+  that arrives while another is crossing waits in its entries and starts in the cycle after
+  that one's response handshake, so the port's rate is the crossing's. The request
   ``{we, addr, wdata, wstrb}`` is registered and crosses through ``ers_cdc_handshake``: the
   data register is held stable while a request toggle crosses a two-flop synchronizer; the
-  response ``{rdata, err}`` returns through a second handshake. ``err`` gives SLVERR. A
-  core-domain reset during an access answers it SLVERR (hazards below).
+  response ``{rdata, err}`` returns through a second handshake. ``err`` gives SLVERR. BVALID
+  and RVALID are registers set with the response state, and RDATA, BRESP and RRESP are the
+  response registers, so every AXI4-Lite output of the block comes from a register and no
+  path runs from an input port to an output port. A core-domain reset during an access
+  answers it SLVERR (hazards below).
 
 ``ers_regs_file`` (core_clk)
   Decodes the address: ``0x0000-0x0FFF`` global (answered the next cycle), ``0x1000`` queue
@@ -31,7 +40,9 @@ Latency
 -------
 
 An access takes about three core cycles to cross in, the owner's answer time (one cycle for
-global registers), and about three reg cycles back, plus the AXI4-Lite handshakes. Interrupt
+global registers), and about three reg cycles back, plus the AXI4-Lite handshakes: the access
+starts in the cycle of its last request handshake, and BVALID or RVALID rises in the cycle
+after its answer arrives. Interrupt
 levels follow the core-domain status by one core cycle and two reg cycles.
 
 Hazards
@@ -49,8 +60,12 @@ Hazards
   not have taken effect before the reset, and a register it reached is reset anyway. The port
   never hangs. The core reset must be held for at least three ``reg_clk`` cycles (the reset
   synchronizer's input rule); a shorter pulse may be missed by the register clock domain.
-* ``reg_rst`` alone resets the AXI4-Lite side; an access in flight is dropped with it, as the
-  AXI4-Lite manager is reset with the same reset.
+* ``reg_rst`` alone resets the AXI4-Lite side; an access in flight, or held in the entries, is
+  dropped with it, as the AXI4-Lite manager is reset with the same reset. AWREADY, WREADY and
+  ARREADY are high during and after the reset (the entries are empty; the manager holds its
+  VALIDs low in reset), BVALID and RVALID low.
+* An access held in the entries while the core-domain reset is seen starts as any other and is
+  answered SLVERR.
 
 Checkers
 --------
@@ -59,9 +74,34 @@ Checkers
 being sent or waiting for its answer is answered within 256 reg cycles (no hang, whatever the
 core domain does); while the core-domain reset is seen no request enters the crossing, and an
 access in flight is answered SLVERR in the next cycle; a response leaves the crossing only
-while an access waits for it. The AXI4-Lite protocol checker is bound at the top level.
+while an access waits for it. Of the handshake registers: each READY falls only at a handshake
+that does not start its access in that cycle and rises only when its access starts; an access
+starts only while the block is idle, one at a time, with its requests held or arriving; BVALID
+and RVALID equal the response state of a write and of a read. The AXI4-Lite protocol checker
+is bound at the top level.
 
-Run at the top level in both configurations: the register bench, and the error bench's test of
-a core-domain reset during a register access in flight (reads and writes caught at several
-points of the crossing, and accesses during the reset: each completes, with SLVERR where the
-reset caught it, and the port answers normally afterwards); both pass.
+Tests
+-----
+
+The register bench (``make test``, benches ``top_boot_regs`` and ``top_enterprise_regs``) and, in
+boot, the traffic and error benches (``top_boot_traffic``, ``top_boot_errors``) were run with the
+registered handshakes; all pass except ``top_boot_errors.AbortSolverTest``, the known failure of
+the known-issues list. ``RegsAwWOrderTest`` sends AW before W and W before AW by 1 to 20 cycles, a
+read while a write waits for its other half (answered meanwhile), a W-first write to an unmapped
+address (SLVERR, nothing written) and a W-first byte store with AWADDR bits 1:0 set (only the
+strobed byte written). The error bench's ``RegCoreResetTest`` resets the core domain during a read
+and a write in flight and issues accesses during the reset: each completes, with SLVERR where the
+reset caught it, and the port answers normally afterwards.
+
+Timing
+------
+
+``make synth CONFIG=boot UNIT=ers_regs`` (before placement, ideal clocks): worst setup slack
+core_clk +1044.8 ps (a unit's answer into the response register), reg_clk +1291.3 ps (the core_rst
+input, timed on core_clk, into its reset synchronizer on reg_clk: a path between the clocks of the
+unit run) and, with the reset inputs' paths left out, +6652.8 ps (AXI4-Lite inputs into the
+request register); hold +45.6 ps (core_clk) and +49.8 ps (reg_clk) at the slow corner, -2.6 ps
+(core_clk, the error interrupt level) and -1.1 ps (reg_clk, the interrupt synchronizer) at the
+fast corner, left to the layout's hold repair. In that netlist no path leads from an input port to
+an output port: OpenSTA finds none from any input to any output, unconstrained paths included, and
+every AXI4-Lite output but the constant bit 0 of BRESP and RRESP starts at a register.

@@ -3,7 +3,10 @@
 // is answered within RSP_LIMIT reg cycles, whatever the core domain does (no hang through a
 // core-domain reset); while the core-domain reset is seen, no access leaves towards the core
 // and an access in flight is answered SLVERR in the next cycle; a response from the core is
-// only taken while an access waits for it.
+// only taken while an access waits for it. Handshake registers: each READY falls only at a
+// handshake whose access is not taken in that cycle and rises only when its access is taken;
+// an access is taken only in ST_IDLE, one at a time, with its requests held or arriving;
+// BVALID and RVALID are exactly the response state of a write or a read.
 module ers_regs_chk #(
     parameter int RSP_LIMIT = 256  // reg cycles from the address handshake to the answer
 ) (
@@ -13,7 +16,18 @@ module ers_regs_chk #(
     input logic       core_down,  // core-domain reset seen in reg_clk
     input logic       req_send,   // request handed to the crossing
     input logic       rsp_valid,  // response out of the crossing
-    input logic       rsp_err     // registered error of the answer
+    input logic       rsp_err,    // registered error of the answer
+    input logic       cur_we,     // the access in progress is a write
+    input logic       awready,    // READY registers: high while their entry is empty
+    input logic       wready,
+    input logic       arready,
+    input logic       aw_hs,      // request handshakes
+    input logic       w_hs,
+    input logic       ar_hs,
+    input logic       take_wr,    // a write or read access starts
+    input logic       take_rd,
+    input logic       bvalid,     // BVALID and RVALID registers
+    input logic       rvalid
 );
 
   // The checks start once the synchronized reset has been seen asserted: before it every
@@ -23,6 +37,7 @@ module ers_regs_chk #(
   initial rst_seen = 1'b0;
   always @(posedge clk) if (rst) rst_seen <= 1'b1;
   assign chk_off = rst || !rst_seen;
+  localparam logic [1:0] ST_IDLE = 2'd0;
   localparam logic [1:0] ST_SEND = 2'd1;
   localparam logic [1:0] ST_WAIT = 2'd2;
   localparam logic [1:0] ST_RESP = 2'd3;
@@ -51,4 +66,37 @@ module ers_regs_chk #(
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (chk_off) rsp_valid |-> state == ST_WAIT)
   else $error("ers_regs: response from the core domain with no access waiting");
+
+  // READY of AW, W and AR in the previous cycle, its handshakes not taken at once (the entry
+  // fills) and its accesses taken (the entry empties).
+  logic [2:0] rdy_q;
+  logic [2:0] fill_q;
+  logic [2:0] take_q;
+  logic [2:0] rdy;
+  assign rdy = {awready, wready, arready};
+  always_ff @(posedge clk) begin
+    rdy_q  <= rdy;
+    fill_q <= {aw_hs && !take_wr, w_hs && !take_wr, ar_hs && !take_rd};
+    take_q <= {take_wr, take_wr, take_rd};
+  end
+
+  a_ready_fall :
+  assert property (@(posedge clk) disable iff (chk_off) (rdy_q & ~rdy & ~fill_q) == '0)
+  else $error("ers_regs: READY fell without a handshake held in its entry");
+
+  a_ready_rise :
+  assert property (@(posedge clk) disable iff (chk_off) (~rdy_q & rdy & ~take_q) == '0)
+  else $error("ers_regs: READY rose (entry dropped) without its access being taken");
+
+  a_take :
+  assert property (@(posedge clk) disable iff (chk_off) take_wr || take_rd |->
+      state == ST_IDLE && !(take_wr && take_rd)
+      && (!take_wr || ((!awready || aw_hs) && (!wready || w_hs)))
+      && (!take_rd || !arready || ar_hs))
+  else $error("ers_regs: access taken outside ST_IDLE, twice, or without its requests");
+
+  a_resp_valid :
+  assert property (@(posedge clk) disable iff (chk_off)
+      bvalid == (state == ST_RESP && cur_we) && rvalid == (state == ST_RESP && !cur_we))
+  else $error("ers_regs: BVALID or RVALID differs from the response state");
 endmodule

@@ -55,6 +55,10 @@ REG_TESTS = [
 REG_TESTS += [
     "tests.test_regs_byte_lanes",
 ]
+# Write address and data in either order.
+REG_TESTS += [
+    "tests.test_regs_aw_w_order",
+]
 # Tests written for the mutant table (dv/mutants/mutants.tsv): each catches a planted bug that
 # the other tests let through.
 MUTANT_REG_TESTS = [

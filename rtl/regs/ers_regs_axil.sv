@@ -1,13 +1,17 @@
 // ers_regs_axil: AXI4-Lite subordinate on reg_clk, bridging each access to the core domain.
-// One access at a time: a write needs AWVALID and WVALID together, a read ARVALID; reads and
-// writes take turns when both wait. The request {we, addr, wdata, wstrb} crosses to core_clk
-// through ers_cdc_handshake (held stable, toggle through a two-flop synchronizer) and the
-// response {rdata, err} comes back the same way; err gives SLVERR, else OKAY.
+// AW, W and AR each have a one-entry holding register; their READY is a register, high while
+// it is empty, so AW and W are taken in either order or together. One access crosses at a time:
+// a write once its AW and W are in (or arrive in that cycle), a read its AR; reads and writes
+// take turns when both wait. The request {we, addr, wdata, wstrb} crosses to core_clk through
+// ers_cdc_handshake (held stable, toggle through a two-flop synchronizer) and the response
+// {rdata, err} comes back the same way; err gives SLVERR, else OKAY. Every AXI4-Lite output
+// is a register (no path from an input port to an output port).
 // Core-domain reset: core_rst is taken into reg_clk by a reset synchronizer (one reg cycle to
 // assert, before any toggle the reset changes can cross). While it is seen, the reg-side halves
 // of both crossings are held in reset with the core-side halves, and an access being sent or
 // waiting for its answer, or arriving meanwhile, is answered SLVERR: the port never hangs.
-// Latency: about 3 core cycles forward, the register owner's time, 3 reg cycles back.
+// Latency: the access starts in the cycle of its last request handshake; about 3 core cycles
+// forward, the register owner's time, 3 reg cycles back; BVALID or RVALID the cycle after.
 module ers_regs_axil (
     // register clock domain
     input  logic        reg_clk,
@@ -72,22 +76,97 @@ module ers_regs_axil (
   logic cdc_rst;  // reg-side reset of the crossings
   logic acc_abort;  // the access in progress is answered SLVERR (core reset)
 
+  // Request holding registers: READY is high exactly while the entry is empty.
+  logic awready_q;
+  logic awready_n;
+  logic wready_q;
+  logic wready_n;
+  logic arready_q;
+  logic arready_n;
+  logic aw_hs;
+  logic w_hs;
+  logic ar_hs;
+  logic aw_avail;  // a write address is held or arrives in this cycle
+  logic w_avail;
+  logic ar_avail;
+  logic [15:0] aw_addr_q;
+  logic [31:0] w_data_q;
+  logic [3:0] w_strb_q;
+  logic [15:0] ar_addr_q;
+  logic [15:0] wr_addr;  // the write taken: held entry, else the handshake of this cycle
+  logic [31:0] wr_data;
+  logic [3:0] wr_strb;
+  logic [15:0] rd_addr;
+  logic bvalid_q;
+  logic rvalid_q;
+
+  assign aw_hs    = s_axil_awvalid && awready_q;
+  assign w_hs     = s_axil_wvalid && wready_q;
+  assign ar_hs    = s_axil_arvalid && arready_q;
+  assign aw_avail = !awready_q || aw_hs;
+  assign w_avail  = !wready_q || w_hs;
+  assign ar_avail = !arready_q || ar_hs;
+
   // Arbitration between a pending write and a pending read.
   always_comb begin
     take_write = 1'b0;
     take_read  = 1'b0;
     if (state == ST_IDLE) begin
-      if (s_axil_awvalid && s_axil_wvalid && (!s_axil_arvalid || !last_was_write)) begin
+      if (aw_avail && w_avail && (!ar_avail || !last_was_write)) begin
         take_write = 1'b1;
-      end else if (s_axil_arvalid) begin
+      end else if (ar_avail) begin
         take_read = 1'b1;
       end
     end
   end
 
-  assign s_axil_awready = take_write;
-  assign s_axil_wready  = take_write;
-  assign s_axil_arready = take_read;
+  // An entry empties when its access is taken (or is taken in its handshake cycle) and fills
+  // at a handshake that is not taken at once.
+  always_comb begin
+    awready_n = awready_q;
+    wready_n  = wready_q;
+    arready_n = arready_q;
+    if (take_write) begin
+      awready_n = 1'b1;
+      wready_n  = 1'b1;
+    end else begin
+      if (aw_hs) awready_n = 1'b0;
+      if (w_hs) wready_n = 1'b0;
+    end
+    if (take_read) arready_n = 1'b1;
+    else if (ar_hs) arready_n = 1'b0;
+  end
+
+  // READY is high from reset: the entries are empty and the manager holds VALID low in reset.
+  always_ff @(posedge reg_clk) begin
+    if (reg_rst) begin
+      awready_q <= 1'b1;
+      wready_q  <= 1'b1;
+      arready_q <= 1'b1;
+    end else begin
+      awready_q <= awready_n;
+      wready_q  <= wready_n;
+      arready_q <= arready_n;
+    end
+  end
+
+  always_ff @(posedge reg_clk) begin
+    if (aw_hs) aw_addr_q <= s_axil_awaddr;
+    if (w_hs) begin
+      w_data_q <= s_axil_wdata;
+      w_strb_q <= s_axil_wstrb;
+    end
+    if (ar_hs) ar_addr_q <= s_axil_araddr;
+  end
+
+  assign wr_addr        = awready_q ? s_axil_awaddr : aw_addr_q;
+  assign wr_data        = wready_q ? s_axil_wdata : w_data_q;
+  assign wr_strb        = wready_q ? s_axil_wstrb : w_strb_q;
+  assign rd_addr        = arready_q ? s_axil_araddr : ar_addr_q;
+
+  assign s_axil_awready = awready_q;
+  assign s_axil_wready  = wready_q;
+  assign s_axil_arready = arready_q;
 
   always_comb begin
     state_next = state;
@@ -102,13 +181,18 @@ module ers_regs_axil (
     endcase
   end
 
+  // BVALID and RVALID are registered copies of the response state (ST_RESP and the access kind).
   always_ff @(posedge reg_clk) begin
     if (reg_rst) begin
       state <= ST_IDLE;
       cur_we <= 1'b0;
       last_was_write <= 1'b0;
+      bvalid_q <= 1'b0;
+      rvalid_q <= 1'b0;
     end else begin
       state <= state_next;
+      bvalid_q <= (state_next == ST_RESP) && cur_we;
+      rvalid_q <= (state_next == ST_RESP) && !cur_we;
       if (take_write || take_read) begin
         cur_we <= take_write;
         last_was_write <= take_write;
@@ -116,13 +200,13 @@ module ers_regs_axil (
     end
   end
 
-  // Request payload, captured at the address handshake and held until the next access.
+  // Request payload, captured when the access is taken and held until the next access.
   // Address bits 1:0 are cleared: a byte or half-word store to AWADDR with bits 1:0 set writes
   // the strobed bytes of the addressed register (the specification's access rules).
   localparam logic [15:0] WORD_MASK = 16'hFFFC;
   always_ff @(posedge reg_clk) begin
-    if (take_write) req_data <= {1'b1, s_axil_awaddr & WORD_MASK, s_axil_wdata, s_axil_wstrb};
-    else if (take_read) req_data <= {1'b0, s_axil_araddr & WORD_MASK, 32'h0, 4'h0};
+    if (take_write) req_data <= {1'b1, wr_addr & WORD_MASK, wr_data, wr_strb};
+    else if (take_read) req_data <= {1'b0, rd_addr & WORD_MASK, 32'h0, 4'h0};
   end
 
   // Core reset during the access (or before its answer): no answer will come, SLVERR instead.
@@ -149,8 +233,9 @@ module ers_regs_axil (
 
   assign cdc_rst = reg_rst || core_down;
 
-  assign s_axil_bvalid = (state == ST_RESP) && cur_we;
-  assign s_axil_rvalid = (state == ST_RESP) && !cur_we;
+  // The response codes are the error register itself (SLVERR 2'b10, OKAY 2'b00).
+  assign s_axil_bvalid = bvalid_q;
+  assign s_axil_rvalid = rvalid_q;
   assign s_axil_bresp = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
   assign s_axil_rresp = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
   assign s_axil_rdata = rsp_rdata_q;
