@@ -158,13 +158,28 @@ at 32 bits, is far above one per codeword.
 Write engine
 ------------
 
-========  ============  ===========  ===============  =========  ===============
-channel   AWID          buffer       burst from       promise    cut on failure
-========  ============  ===========  ===============  =========  ===============
-data      0             32 beats     8 beats          packer     yes
-status    1             16 beats     1 beat           no         yes
-cpl       2             4 beats      4 beats          no         no
-========  ============  ===========  ===============  =========  ===============
+========  ============  ===========  ===============  =========  ===============  ==========
+channel   AWID          buffer       burst from       promise    cut on failure   bursts
+========  ============  ===========  ===============  =========  ===============  ==========
+data      0             32 beats     8 beats          packer     yes              many
+status    1             16 beats     1 beat           no         yes              many
+cpl       2             4 beats      4 beats          no         no               one
+========  ============  ===========  ===============  =========  ===============  ==========
+
+The channels are one module (``ers_dm_wr_chan``) whose parameters choose, at elaboration, the
+logic each channel has: the promise count (``PROMISE``, data channel only), the failed-job cut
+with its zero beats, take-back, drain and marker (``KILL``, data and status), and the burst
+cutting with its address advance and 4 KB carry, which the completion channel does without
+(``ONE_BURST``): a completion entry is 16 bytes at a 16-byte aligned address (the CQ base is
+16-byte aligned), so it never crosses 4 KB and is one burst of at most four beats, whose
+address is the command's. A channel has none of the logic of a feature it does not use.
+Measured with the boot register, traffic and error benches (``top_boot_regs``,
+``top_boot_traffic``, ``top_boot_errors``; their line coverage merged): the completion channel's
+instance has 71 line and branch points, of which 2 are never reached (the closing-beat branch
+and the floor at zero of the bytes still to come, which aligned 16-byte entries never need),
+against 103 and 21 with the same features switched off at run time only; the status channel's
+has 92 and 2 (98 and 4), the data channel's 101 and 1 (103 and 1). The three benches pass as
+they did with the run-time switches (42 tests, and ``AbortSolverTest``, the known failure).
 
 Writer (per channel). A command (slot, byte address, byte length) is taken from a two-entry
 FIFO. Its output beats number ``ceil((off + len) / (DW/8))``, ``off`` being the destination's byte

@@ -116,7 +116,8 @@ module ers_dm_wr #(
       .MAX_BURST(AXI_MAX_BURST),
       .MIN_BURST(AXI_MAX_BURST / 2),
       .KILL     (KILL_MASK[WC_DATA]),
-      .PROMISE  (1'b1)
+      .PROMISE  (1'b1),
+      .ONE_BURST(1'b0)
   ) u_data (
       .clk        (clk),
       .rst        (rst),
@@ -148,7 +149,8 @@ module ers_dm_wr #(
       .MAX_BURST(AXI_MAX_BURST),
       .MIN_BURST(1),
       .KILL     (KILL_MASK[WC_STATUS]),
-      .PROMISE  (1'b0)
+      .PROMISE  (1'b0),
+      .ONE_BURST(1'b0)
   ) u_status (
       .clk        (clk),
       .rst        (rst),
@@ -171,14 +173,17 @@ module ers_dm_wr #(
       .rd_data    (buf_data[WC_STATUS])
   );
 
-  // Completion entries are 16 bytes: bursts of at most 4 beats (one entry at 32-bit data).
+  // Completion entries are 16 bytes at 16-byte aligned addresses (the CQ base is 16-byte
+  // aligned): each entry is one burst of at most 4 beats inside its page (4 beats at 32-bit
+  // data), so the channel has no address advance; entries are never cut, so no kill logic.
   ers_dm_wr_chan #(
       .DW       (DW),
       .BUF_DEPTH(4),
       .MAX_BURST(4),
       .MIN_BURST(4),
       .KILL     (KILL_MASK[WC_CPL]),
-      .PROMISE  (1'b0)
+      .PROMISE  (1'b0),
+      .ONE_BURST(1'b1)
   ) u_cpl (
       .clk        (clk),
       .rst        (rst),

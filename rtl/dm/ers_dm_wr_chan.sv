@@ -1,5 +1,4 @@
-// ers_dm_wr_chan: one channel of the write engine: command FIFO, byte realigner, burst buffer
-// and burst issuer.
+// ers_dm_wr_chan: one channel of the write engine: command FIFO, realigner, burst buffer, issuer.
 // Writer: the dense byte stream (full beats but the last of a command) is rotated to the
 // destination's byte offset and written with its WSTRB into a burst buffer (1R1W RAM of
 // BUF_DEPTH beats), one beat per input beat; a closing beat holds the bytes past the last input
@@ -12,10 +11,11 @@
 // Failed job (KILL): no more bursts (a queued one still goes); issued beats not yet written are
 // written as zero beats, written beats beyond the issued ones are taken back, the rest of the
 // stream is drained, and a marker closes the command when its last burst was not issued.
+// ONE_BURST: each command is one burst, its address never advanced. KILL, PROMISE and ONE_BURST
+// select their logic at elaboration: a channel without one has none of its logic.
 // Latency: a command starts one cycle after it reaches the FIFO head; a beat is in the buffer
-// one cycle after its handshake (and offered to the W engine in that cycle when the buffer is
-// empty); a burst is offered to the AW arbiter the cycle after its beats are guaranteed (the
-// cycle after the promise that guarantees them, on a promise channel).
+// one cycle after its handshake (offered to the W engine in that cycle when the buffer is
+// empty); a burst is offered to the AW arbiter the cycle after its beats are guaranteed.
 // Throughput: one beat per cycle, one burst per two cycles; one idle cycle between commands.
 // Handshakes: valid/ready; the queued burst is a register, held until bq_ready.
 module ers_dm_wr_chan #(
@@ -25,6 +25,8 @@ module ers_dm_wr_chan #(
     parameter int MIN_BURST = 8,  // shortest burst issued before the end of a command
     parameter bit KILL = 1'b1,  // commands of failed jobs are cut
     parameter bit PROMISE = 1'b0,  // the producer promises bytes ahead of the stream
+    parameter bit ONE_BURST = 1'b0,  // every command is one burst of at most MAX_BURST beats,
+                                     // not crossing 4 KB (a guarantee of the producer)
     localparam int BW = DW / 8,
     localparam int BUF_AW = $clog2(BUF_DEPTH),
     localparam int PW = BUF_AW + 1
@@ -78,6 +80,9 @@ module ers_dm_wr_chan #(
   end
   if (stream.DW != DW) begin : g_bad_param3
     $fatal(1, "ers_dm_wr_chan: byte stream must be DW wide");
+  end
+  if (ONE_BURST && MIN_BURST < MAX_BURST) begin : g_bad_param4
+    $fatal(1, "ers_dm_wr_chan: ONE_BURST needs MIN_BURST >= MAX_BURST (no partial bursts)");
   end
 
   typedef enum logic [1:0] {
@@ -135,15 +140,12 @@ module ers_dm_wr_chan #(
   logic                      run;
   logic                      src_done;  // no more bytes of the command will come
   logic                      cmd_end;
-  logic                      kill_enter;
-  logic                      kill_done;  // failed job: issued beats written, stream drained
 
   assign load_off                     = {{(LEN_W + 1 - BEAT_LG) {1'b0}}, c_addr[BEAT_LG-1:0]};
   assign {load_beats, load_lo_unused} = load_off + {1'b0, c_len} + (LEN_W + 1)'(BW - 1);
 
   assign count                        = wp_q - rp_q;
   assign rd_avail                     = (count != '0);
-  assign kill_now                     = KILL && failed[slot_q];
   assign run                          = (st_q == ST_RUN) && !kill_now;
   assign src_done                     = in_done_q || (bl_q == '0);
 
@@ -153,6 +155,7 @@ module ers_dm_wr_chan #(
   logic          wr_in;  // writes a beat that takes an input beat
   logic          wr_close;  // writes a closing beat (no input bytes)
   logic          wr_kill;  // writes a zero beat of an issued burst
+  logic          drain;  // failed job: the rest of the stream is taken without a write
   logic          go;
   logic          consume;
   logic [DW-1:0] rot;
@@ -169,16 +172,14 @@ module ers_dm_wr_chan #(
   assign w_need    = (wleft_q != '0);
   assign wr_in     = run && w_need && can_write && !src_done && stream.valid;
   assign wr_close  = run && w_need && can_write && src_done;
-  assign wr_kill   = (st_q == ST_KILL) && (lag_q > 0) && can_write;
   assign go        = wr_in || wr_close || wr_kill;
   assign wr_now    = go;
   assign wr_word   = {strb, beat};
 
   // Input beats are taken with a write while bytes of the command remain, and drained after.
   always_comb begin
-    stream.ready = 1'b0;
+    stream.ready = drain;
     if (run && !in_done_q) stream.ready = src_done || !w_need || can_write;
-    if (st_q == ST_KILL && !in_done_q) stream.ready = 1'b1;
   end
 
   assign consume = stream.valid && stream.ready;
@@ -220,7 +221,7 @@ module ers_dm_wr_chan #(
   assign rot = rotl_bytes(stream.data, off_q);
   assign rot_mask = rotl_lanes(in_mask, off_q);
   assign cur_mask = wr_in ? rot_mask : '0;
-  assign strb = wr_kill ? '0 : ((lo_lanes & prev_mask_q) | (~lo_lanes & cur_mask));
+  assign strb = ((lo_lanes & prev_mask_q) | (~lo_lanes & cur_mask)) & {BW{!wr_kill}};
   assign beat = ((prev_q & lanes_to_bits(
       lo_lanes
   )) | (rot & ~lanes_to_bits(
@@ -242,8 +243,6 @@ module ers_dm_wr_chan #(
 
   // ---------------------------------------------------------------- issuer
   logic        [               4:0] full;  // length of the next burst without data limit
-  logic        [          PB_W-1:0] nb_unused;  // the issuer adds the chosen length itself
-  logic                             nc_unused;
   logic                             covered;  // every remaining beat is guaranteed
   logic signed [           LAG_W:0] g_avail;  // guaranteed beats not yet issued
   logic                             enough_full;
@@ -256,29 +255,17 @@ module ers_dm_wr_chan #(
   logic                             iss_take;  // the arbiter takes it
   logic        [               4:0] iss_blen_q;
   logic                             iss_last_q;
+  logic        [               4:0] iss_beats;  // beats of the burst taken in this cycle
   logic        [ADDR_W-BEAT_LG-1:0] addr_q;  // start of the next burst, in beats
-  logic        [            PB_W:0] page_sum;
   logic                             mark_push;
-
-  ers_dm_burst #(
-      .BEAT_LG  (BEAT_LG),
-      .MAX_BURST(MAX_BURST),
-      .REM_W    (REM_W)
-  ) u_burst (
-      .page_beat     (addr_q[PB_W-1:0]),
-      .rem           (ileft_q),
-      .blen          (full),
-      .next_page_beat(nb_unused),
-      .page_carry    (nc_unused)
-  );
 
   // Output beat j is written when input beat j is taken (or, the closing beat, once the
   // command's bytes are in); every input beat but the last is full, so floor(pend / BW)
   // promised bytes guarantee as many beats beyond the written ones.
-  logic signed [LAG_W:0] full_s;
-  logic signed [LAG_W:0] min_s;
-  logic signed [LAG_W:0] lag_s;
-  logic signed [LAG_W:0] lag_limit_s;
+  logic signed [           LAG_W:0] full_s;
+  logic signed [           LAG_W:0] min_s;
+  logic signed [           LAG_W:0] lag_s;
+  logic signed [           LAG_W:0] lag_limit_s;
 
   assign full_s      = $signed({{(LAG_W - 4) {1'b0}}, full});
   assign min_s       = (LAG_W + 1)'(MIN_B);
@@ -320,68 +307,69 @@ module ers_dm_wr_chan #(
   // state (beats left, address, lag) advancing with the take.
   assign iss_take = iss_pend_q && bq_ready;
 
+  assign iss_beats = iss_blen_q & {5{iss_take}};
+
   always_ff @(posedge clk) begin
-    if (rst) begin
-      iss_pend_q <= 1'b0;
-      iss_mark_q <= 1'b0;
-    end else if (decide || mark_push) begin
-      iss_pend_q <= 1'b1;
-      iss_mark_q <= mark_push;
-    end else if (iss_take) begin
-      iss_pend_q <= 1'b0;
-      iss_mark_q <= 1'b0;
-    end
+    if (rst) iss_pend_q <= 1'b0;
+    else if (decide || mark_push) iss_pend_q <= 1'b1;
+    else if (iss_take) iss_pend_q <= 1'b0;
   end
 
+  // A decision and a marker never coincide (ST_RUN against ST_KILL): a marker has length 0
+  // and closes its command.
   always_ff @(posedge clk) begin
     if (rst) begin
       iss_blen_q <= '0;
       iss_last_q <= 1'b0;
-    end else if (decide) begin
-      iss_blen_q <= dec_blen;
-      iss_last_q <= dec_last;
-    end else if (mark_push) begin
-      iss_blen_q <= '0;
-      iss_last_q <= 1'b1;
+    end else if (decide || mark_push) begin
+      iss_blen_q <= dec_blen & {5{!mark_push}};
+      iss_last_q <= dec_last || mark_push;
     end
   end
 
-  // The burst never crosses the page: the page-local sum carries exactly at the boundary.
-  assign page_sum = {1'b0, addr_q[PB_W-1:0]} + (PB_W + 1)'(iss_blen_q);
+  if (ONE_BURST) begin : g_one_burst
+    // The command is one burst (at most MAX_BURST beats, inside its page): all its beats.
+    assign full = ileft_q[4:0];
 
-  always_ff @(posedge clk) begin
-    if (c_pop) begin
-      addr_q <= c_addr[ADDR_W-1:BEAT_LG];
-    end else if (iss_take && !iss_mark_q) begin
-      addr_q[PB_W-1:0] <= page_sum[PB_W-1:0];
-      if (page_sum[PB_W]) addr_q[ADDR_W-BEAT_LG-1:PB_W] <= addr_q[ADDR_W-BEAT_LG-1:PB_W] + UA_W'(1);
+    always_ff @(posedge clk) begin
+      if (c_pop) addr_q <= c_addr[ADDR_W-1:BEAT_LG];
+    end
+  end else begin : g_bursts
+    logic [PB_W-1:0] nb_unused;  // the issuer adds the chosen length itself
+    logic            nc_unused;
+    logic [  PB_W:0] page_sum;
+
+    ers_dm_burst #(
+        .BEAT_LG  (BEAT_LG),
+        .MAX_BURST(MAX_BURST),
+        .REM_W    (REM_W)
+    ) u_burst (
+        .page_beat     (addr_q[PB_W-1:0]),
+        .rem           (ileft_q),
+        .blen          (full),
+        .next_page_beat(nb_unused),
+        .page_carry    (nc_unused)
+    );
+
+    // The burst never crosses the page: the page-local sum carries exactly at the boundary.
+    assign page_sum = {1'b0, addr_q[PB_W-1:0]} + (PB_W + 1)'(iss_blen_q);
+
+    always_ff @(posedge clk) begin
+      if (c_pop) begin
+        addr_q <= c_addr[ADDR_W-1:BEAT_LG];
+      end else if (iss_take && !iss_mark_q) begin
+        addr_q[PB_W-1:0] <= page_sum[PB_W-1:0];
+        if (page_sum[PB_W]) begin
+          addr_q[ADDR_W-BEAT_LG-1:PB_W] <= addr_q[ADDR_W-BEAT_LG-1:PB_W] + UA_W'(1);
+        end
+      end
     end
   end
 
   // ---------------------------------------------------------------- state machine
-  assign cmd_end    = (st_q == ST_RUN) && !w_need && in_done_q && (ileft_q == '0) && !iss_pend_q;
-  // A kill does not wait for a queued burst: the burst may wait for the AW arbiter behind
-  // writes outstanding whose W beats are the ones the kill writes as zero beats. A burst taken
-  // in ST_KILL raises the lag, and its beats are written as zero beats too.
-  assign kill_enter = (st_q == ST_RUN) && !cmd_end && kill_now;
-  assign c_pop      = c_valid && ((st_q == ST_IDLE) || cmd_end);
-  assign kill_done  = (st_q == ST_KILL) && (lag_q == '0) && in_done_q && !iss_pend_q;
-  assign mark_push  = kill_done && (ileft_q != '0);
-
-  always_comb begin
-    st_n = st_q;
-    case (st_q)
-      ST_IDLE: if (c_valid) st_n = ST_RUN;
-      ST_RUN: begin
-        if (cmd_end) st_n = c_valid ? ST_RUN : ST_IDLE;
-        else if (kill_enter) st_n = ST_KILL;
-      end
-      ST_KILL: begin
-        if (kill_done) st_n = (ileft_q != '0) ? ST_MARK : ST_IDLE;
-      end
-      default: if (iss_take) st_n = ST_IDLE;
-    endcase
-  end
+  // The next state st_n is computed with the kill logic (below), by KILL.
+  assign cmd_end = (st_q == ST_RUN) && !w_need && in_done_q && (ileft_q == '0) && !iss_pend_q;
+  assign c_pop   = c_valid && ((st_q == ST_IDLE) || cmd_end);
 
   always_ff @(posedge clk) begin
     if (rst) st_q <= ST_IDLE;
@@ -390,12 +378,8 @@ module ers_dm_wr_chan #(
 
   // ---------------------------------------------------------------- counters
   logic [LEN_W:0] bl_sub;
-  logic [PEND_W-1:0] pend_add;
-  logic [PEND_W-1:0] pend_sub;
 
-  assign bl_sub   = {1'b0, bl_q} - (LEN_W + 1)'(stream.nbytes);
-  assign pend_add = prom_valid ? PEND_W'(prom_bytes) : '0;
-  assign pend_sub = consume ? PEND_W'(stream.nbytes) : '0;
+  assign bl_sub = {1'b0, bl_q} - (LEN_W + 1)'(stream.nbytes);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -422,6 +406,11 @@ module ers_dm_wr_chan #(
 
   // Promised bytes: raised by the producer's promises, lowered by every byte taken.
   if (PROMISE) begin : g_pend
+    logic [PEND_W-1:0] pend_add;
+    logic [PEND_W-1:0] pend_sub;
+    assign pend_add = prom_valid ? PEND_W'(prom_bytes) : '0;
+    assign pend_sub = consume ? PEND_W'(stream.nbytes) : '0;
+
     always_ff @(posedge clk) begin
       if (rst) pend_q <= '0;
       else pend_q <= pend_q + pend_add - pend_sub;
@@ -429,24 +418,93 @@ module ers_dm_wr_chan #(
   end else begin : g_no_pend
     logic prom_unused;
     assign pend_q = '0;
-    assign prom_unused = prom_valid ^ (^prom_bytes) ^ (^pend_add) ^ (^pend_sub) ^ (^pend_q);
+    assign prom_unused = prom_valid ^ (^prom_bytes) ^ (^pend_q);
   end
 
+  // ---------------------------------------------------------------- kill and pointers
   // Buffer pointers and the issue lag; a kill takes back the beats written beyond the issued.
+  // The kill logic, the next state and the write pointer and lag follow, by KILL.
+  logic signed [LAG_W-1:0] lag_step;
+  assign lag_step = lag_q + LAG_W'(iss_beats) - LAG_W'(go);
+
   always_ff @(posedge clk) begin
-    if (rst) begin
-      wp_q  <= '0;
-      rp_q  <= '0;
-      lag_q <= '0;
-    end else begin
-      if (kill_enter && lag_q < 0) begin
+    if (rst) rp_q <= '0;
+    else rp_q <= rp_q + PW'(rd_beat);
+  end
+
+  if (KILL) begin : g_kill
+    // A kill does not wait for a queued burst: the burst may wait for the AW arbiter behind
+    // writes outstanding whose W beats are the ones the kill writes as zero beats. A burst
+    // taken in ST_KILL raises the lag, and its beats are written as zero beats too.
+    logic kill_enter;
+    logic kill_done;  // issued beats written, stream drained
+    assign kill_now   = failed[slot_q];
+    assign kill_enter = (st_q == ST_RUN) && !cmd_end && kill_now;
+    assign kill_done  = (st_q == ST_KILL) && (lag_q == '0) && in_done_q && !iss_pend_q;
+    assign mark_push  = kill_done && (ileft_q != '0);
+    assign wr_kill    = (st_q == ST_KILL) && (lag_q > 0) && can_write;
+    assign drain      = (st_q == ST_KILL) && !in_done_q;
+
+    always_ff @(posedge clk) begin
+      if (rst) iss_mark_q <= 1'b0;
+      else if (decide || mark_push) iss_mark_q <= mark_push;
+      else if (iss_take) iss_mark_q <= 1'b0;
+    end
+
+    always_comb begin
+      st_n = st_q;
+      case (st_q)
+        ST_IDLE: if (c_valid) st_n = ST_RUN;
+        ST_RUN: begin
+          if (cmd_end) st_n = c_valid ? ST_RUN : ST_IDLE;
+          else if (kill_enter) st_n = ST_KILL;
+        end
+        ST_KILL: begin
+          if (kill_done) st_n = (ileft_q != '0) ? ST_MARK : ST_IDLE;
+        end
+        default: if (iss_take) st_n = ST_IDLE;
+      endcase
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        wp_q  <= '0;
+        lag_q <= '0;
+      end else if (kill_enter && lag_q < 0) begin
         wp_q  <= wp_q + PW'(lag_q);
-        lag_q <= LAG_W'(iss_take ? iss_blen_q : 5'd0);
+        lag_q <= LAG_W'(iss_beats);
       end else begin
         wp_q  <= wp_q + PW'(go);
-        lag_q <= lag_q + LAG_W'(iss_take ? iss_blen_q : 5'd0) - LAG_W'(go);
+        lag_q <= lag_step;
       end
-      rp_q <= rp_q + PW'(rd_beat);
+    end
+  end else begin : g_no_kill
+    // Commands are never cut: the channel only runs them (ST_KILL and ST_MARK are not used).
+    logic failed_unused;
+    assign failed_unused = ^failed;
+    assign kill_now      = 1'b0;
+    assign mark_push     = 1'b0;
+    assign wr_kill       = 1'b0;
+    assign drain         = 1'b0;
+    assign iss_mark_q    = 1'b0;
+
+    always_comb begin
+      st_n = st_q;
+      if (st_q == ST_IDLE) begin
+        if (c_valid) st_n = ST_RUN;
+      end else if (cmd_end && !c_valid) begin
+        st_n = ST_IDLE;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        wp_q  <= '0;
+        lag_q <= '0;
+      end else begin
+        wp_q  <= wp_q + PW'(go);
+        lag_q <= lag_step;
+      end
     end
   end
 
@@ -467,7 +525,7 @@ module ers_dm_wr_chan #(
   // ---------------------------------------------------------------- queued burst
   // A marker carries no address or length; its slot and command-last flag close the command.
   assign bq_valid    = iss_pend_q;
-  assign bq_addr     = iss_mark_q ? '0 : {addr_q, {BEAT_LG{1'b0}}};
+  assign bq_addr     = {addr_q, {BEAT_LG{1'b0}}} & {ADDR_W{!iss_mark_q}};
   assign bq_blen     = iss_blen_q;
   assign bq_slot     = slot_q;
   assign bq_cmd_last = iss_last_q;
