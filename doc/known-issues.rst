@@ -91,8 +91,6 @@ Known weaknesses
 * Monitor: injection register writes take effect one cycle after the write, through shadow
   registers that change only while no beat waits at the decoder input; the profile constants
   in the debug window are undefined while the profile is not VALID (the specification says so).
-* Register block: s_axil_wvalid to s_axil_wready is a combinational input-to-output path; it
-  meets reg_clk with +3783 ps before placement.
 * Timing figures are from the unplaced, unbuffered netlist with ideal clocks (``make synth``);
   paths from the reset synchronizers are reported apart. Hold at the fast corner is negative
   there: -51.9 ps at the queue manager's prefetch macro data input (enterprise), -42.5 ps at the
@@ -103,9 +101,7 @@ Known weaknesses
   mostly ABC): the encoder's 16 x 32 matrix of variable multipliers is one module of about
   130,000 gates that no hierarchy setting splits.
 * Coverage: the figures include the cycles before the first synchronized reset, which start
-  from random state; the completion channel's instance of the write channel carries the kill,
-  promise and page-carry logic that it never uses (its parameters switch them off at run time,
-  not by generate), so those points stay uncovered.
+  from random state.
 * Test environment: ``RegsW1cStrobeTest`` drives narrow stores through cocotbext-axi's
   internals (its register agent zeroes the lanes that are not strobed), so a cocotbext-axi
   update could break it.
