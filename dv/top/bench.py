@@ -100,6 +100,7 @@ ERROR_TESTS = [
     "tests.test_err_random",
     "tests.test_desc_check_order",
     "tests.test_abort_solver",
+    "tests.test_abort_solver_halt",
     "tests.test_abort_cq_full",
 ]
 # Errors late in multi-codeword jobs: the write engine cut in every state of its channels.
