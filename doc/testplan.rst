@@ -239,6 +239,14 @@ test_abort_cq_full           both   abort with a full CQ: nothing dropped, abort
 test_abort_solver            both   queue abort while a codeword sits in a solver, the other
                                     solver busy with another queue's codeword (corner case of the
                                     requirements)
+test_abort_solver_halt       both   queue abort while a codeword sits in a solver (corner case
+                                    of the requirements): the abort aimed at the first codeword
+                                    after an idle engine, its solver cycles from its traced
+                                    decision and the specification's latencies; no byte of a
+                                    codeword decided after the abort written, aborted jobs in
+                                    order, the other queue's job correct, re-enable. Abort while
+                                    halt-on-failure holds the aborted job's codeword: halt kept,
+                                    no ABORT_DONE until the resume, the held codeword not written
 test_prof_rewrite            both   profile rewrite with its jobs in flight: SLVERR,
                                     ERR_CAUSE.PROF_LOCKED, old values used, the write taken after
                                     (corner case of the requirements)
@@ -382,7 +390,10 @@ Queues and ordering
 * CQ full handled by credit: test_cq_credit
 * queue abort with jobs in flight and prefetched, abort done, re-enable: test_abort_inflight,
   test_abort_prefetch, test_abort_cq_full
-* queue abort while a codeword sits in a solver (corner case): test_abort_solver
+* queue abort while a codeword sits in a solver (corner case): test_abort_solver,
+  test_abort_solver_halt
+* queue abort while halt-on-failure holds the aborted job's codeword:
+  test_abort_solver_halt
 * address extension on every AXI address: test_dec_jobs, test_enc_jobs
 * interrupt coalescing by count and timeout, descriptor IRQ flag: test_irq_coalesce
 * descriptor checks, completing in order: test_desc_checks, test_desc_check_order
