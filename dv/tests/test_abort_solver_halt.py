@@ -6,10 +6,11 @@ while halt-on-failure holds the aborted job's codeword.
 Halt phase. HALT_CTRL armed in its "any codeword" mode, a six-codeword job of queue 0 and one
 behind it: the first decision halts (HALT_CTX: codeword 0 of that job). A job of the other
 queue is submitted behind it. Over two snapshot periods while halted HALT_CYCLES and
-STALL_CBUF equal CYCLES and no data beat is written; the stall counters are logged (STALL_KES
-stays 0: behind the held codeword the buffer's slots hold at most N_SLOTS codewords whose
-release has not started, and the Chien search takes all of them, so the halt never backs the
-pipeline up into the solver bank). Q_CTRL.ABORT is written while halted: the halt stays in
+STALL_CBUF equal CYCLES and no data beat is written; the stall counters are logged (in
+top_boot_errors and top_enterprise_errors STALL_KES read 0 and STALL_CSEE equalled CYCLES:
+behind the held codeword the buffer's slots hold at most N_SLOTS codewords whose release has
+not started and the Chien search takes all of them, so a halt does not back the pipeline up
+into the solver bank, and the solver part below does not use it). Q_CTRL.ABORT is written while halted: the halt stays in
 effect, ABORT_DONE stays clear (the held codeword's job is in flight). The specification gives
 the held codeword's release on HALT_RESUME and the abort's rule for codewords already past the
 packer (released without a data write); read together, the test accepts only this: after the
