@@ -10,8 +10,9 @@ STALL_CBUF equal CYCLES and no data beat is written; the stall counters are logg
 top_boot_errors and top_enterprise_errors STALL_KES read 0 and STALL_CSEE equalled CYCLES:
 behind the held codeword the buffer's slots hold at most N_SLOTS codewords whose release has
 not started and the Chien search takes all of them, so a halt does not back the pipeline up
-into the solver bank, and the solver part below does not use it). Q_CTRL.ABORT is written while halted: the halt stays in
-effect, ABORT_DONE stays clear (the held codeword's job is in flight). The specification gives
+into the solver bank, and the solver part below does not use it). Q_CTRL.ABORT is written
+while halted: the halt stays in effect, ABORT_DONE stays clear (the held codeword's job is in
+flight). The specification gives
 the held codeword's release on HALT_RESUME and the abort's rule for codewords already past the
 packer (released without a data write); read together, the test accepts only this: after the
 resume the held codeword leaves and is not written, both accepted jobs of queue 0 complete as
