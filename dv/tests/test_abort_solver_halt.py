@@ -12,12 +12,12 @@ behind the held codeword the buffer's slots hold at most N_SLOTS codewords whose
 not started and the Chien search takes all of them, so a halt does not back the pipeline up
 into the solver bank, and the solver part below does not use it). Q_CTRL.ABORT is written
 while halted: the halt stays in effect, ABORT_DONE stays clear (the held codeword's job is in
-flight). The specification gives
-the held codeword's release on HALT_RESUME and the abort's rule for codewords already past the
-packer (released without a data write); read together, the test accepts only this: after the
-resume the held codeword leaves and is not written, both accepted jobs of queue 0 complete as
-aborted, none of their data bytes is written and a status record only for a codeword decided
-before the abort; ABORT_DONE, re-enable, a new job and the other queue's job complete OK.
+flight). The specification gives the held codeword's release on HALT_RESUME and the abort's
+rule for codewords already past the packer (released without a data write); read together,
+the test accepts only this: after the resume the held codeword leaves and is not written, both
+accepted jobs of queue 0 complete as aborted, none of their data bytes is written and a status
+record only for a codeword decided before the abort; ABORT_DONE, re-enable, a new job and the
+other queue's job complete OK.
 
 Aimed attempts. Each starts with the engine idle (STATUS.IDLE, both queues' Q_STATUS.ACTIVE
 clear), so the first codeword of queue 0's job J has nothing ahead of it in the pipeline: the
