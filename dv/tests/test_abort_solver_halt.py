@@ -99,7 +99,6 @@ class AbortSolverHaltTest(ErsBaseTest):
     async def body(self):
         require_units(*DECODE_UNITS, "dbg")
         env = self.env
-        rng = env.rng
         await fast_registers(env)
         nq = env.params["N_QUEUES"]
         p = env.params["P"]
