@@ -52,14 +52,16 @@ proc ers_cdc_pins { reg } {
 }
 set sync_d [ers_cdc_pins meta]
 set hs_d [ers_cdc_pins dst_data]
+# Only paths that cross (launched by one clock, captured by the other) get the limit: a
+# synchronizer's own-domain inputs (its reset, a reset port of the register block laid out on
+# its own) stay timed at their clock's period.
 foreach {from to} [expr {$ers_has_reg_clk ? {core_clk reg_clk reg_clk core_clk} : {}}] {
-  if { [llength $sync_d] > 0 } {
-    set_max_delay $cdc_limit -ignore_clock_latency -from [get_clocks $from] -to $sync_d
-    set_false_path -hold -from [get_clocks $from] -to $sync_d
-  }
-  if { [llength $hs_d] > 0 } {
-    set_max_delay $cdc_limit -ignore_clock_latency -from [get_clocks $from] -to $hs_d
-    set_false_path -hold -from [get_clocks $from] -to $hs_d
+  foreach cdc_d [list $sync_d $hs_d] {
+    if { [llength $cdc_d] > 0 } {
+      set_max_delay $cdc_limit -ignore_clock_latency -from [get_clocks $from] -through $cdc_d \
+        -to [get_clocks $to]
+      set_false_path -hold -from [get_clocks $from] -through $cdc_d -to [get_clocks $to]
+    }
   }
 }
 
