@@ -179,15 +179,24 @@ syndrome input scale ``alpha^(fcr*i)``, the erasure locator of the top position,
 offsets ``alpha^(-j(n+z-1))`` and the Forney position factors. The encoder is the one place
 with a matrix of variable multipliers (``P x 2*T_MAX``), because its generator is run-time.
 
-Solver result and Forney's formula: the solver delivers the errata locator ``lambda`` and the
-RiBM high-order evaluator ``omega`` (coefficients ``n-k..2(n-k)-1`` of ``lambda(x) S(x)``),
-with one common scale factor. The error value at position ``i``, ``X = alpha^i``, is
-``X^(-(fcr+n-k)) omega(X^-1) / lambda_odd(X^-1)`` with ``lambda_odd`` the odd-degree part of
-``lambda``; this equals the classic ``X^(1-fcr) omega_low(X^-1) / lambda'(X^-1)``.
+Solver result and Forney's formula: the solver's RiBM array of ``3t+1`` cells runs on the
+errata syndromes (the coefficients from ``e`` up of ``Gamma(x) S(x)``) with its locator part
+seeded with 1, so that it delivers the error locator ``sigma`` (the errors' part of the errata
+locator, degree at most ``t``) and the high-order errata evaluator ``omega`` (coefficients
+``n-k..2(n-k)-1`` of ``psi(x) S(x)``, ``psi = sigma Gamma`` the errata locator), with one
+common scale factor; the erasure locator ``Gamma`` passes through the solver bank unchanged.
+Position ``i``, ``X = alpha^i``, is an error where ``sigma(X^-1) = 0`` and an erasure where
+``Gamma(X^-1) = 0``; its value is ``X^(-(fcr+n-k)) omega(X^-1) / psi_odd(X^-1)`` with
+``psi_odd = sigma_odd Gamma + sigma Gamma_odd`` (``p_odd`` the odd-degree part of ``p``); this
+equals the classic ``X^(1-fcr) omega_low(X^-1) / psi'(X^-1)``. This is the specification's
+settlement of the architecture's erasure-seeded RiBM, whose ``3t+1`` cells cannot hold both the
+errata locator (up to ``2t+1`` coefficients) and the errata evaluator (up to ``2t``) once
+``v+e > t``: the error locator needs at most ``t+1`` cells, and the evaluator part ``2t``.
 
 Success is reported only when there is no erasure overflow, no solver degree failure, and the
-roots found in valid positions (positions ``< n``; punctured positions count, pad positions do
-not) equal the locator degree. Otherwise the codeword is uncorrectable and written back
+roots of ``sigma`` found in valid positions that are not erasures (positions ``< n``;
+punctured positions count, pad positions do not) equal the degree of ``sigma``: the errata
+locator ``psi`` then has ``deg psi`` distinct roots inside the shortened length. Otherwise the codeword is uncorrectable and written back
 unmodified.
 
 RAMs and macros

@@ -223,7 +223,7 @@ offset   name             access  reset       fields
 0x3064   HALT_DEC         RO      0x0         0 OK; 3:1 reason; 4 FAIL (solver degree
                                               failure); 5 OVERFLOW (more erasures than
                                               n-k); 13:8 n_err; 21:16 n_era (decision);
-                                              29:24 locator degree
+                                              29:24 error locator degree (sigma)
 0x3068   HALT_ERA         RO      0x0         5:0 erasure count of the erasure unit; 8
                                               overflow
 0x3400   CNT_SNAP         RO      0x0         counter i: 0x3400 + 8i bits 31:0, 0x3404 +
@@ -249,8 +249,10 @@ address          contents (read-only; writes answer SLVERR)
 0xC000 + 4j      halt snapshot: syndrome S_j, bits 9:0 (j < 64; zero for j >= 2*T_MAX)
 0xC100 + 4j      errata syndrome T_j: coefficient e+j of Gamma(x)S(x) (zero for j >= n-k)
 0xC200 + 4j      erasure locator coefficient Gamma_j (zero for j > 2*T_MAX)
-0xC300 + 4j      errata locator coefficient Lambda_j (zero for j > 2*T_MAX)
-0xC400 + 4j      errata evaluator coefficient Omega_j (zero for j >= 2*T_MAX)
+0xC300 + 4j      error locator coefficient sigma_j (zero for j > T_MAX); the errata locator is
+                 sigma(x)*Gamma(x)
+0xC400 + 4j      errata evaluator coefficient Omega_j: coefficient n-k+j of
+                 sigma(x)*Gamma(x)*S(x), same scale as sigma (zero for j >= 2*T_MAX)
 0xC500-0xDFFF    unmapped: SLVERR
 0xE000 + 0x400p  profile constants of profile p (p < N_PROFILES; below); profiles from
                  N_PROFILES on and the offsets of a profile's block not listed below answer

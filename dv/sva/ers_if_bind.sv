@@ -35,14 +35,14 @@ bind ers_kes_if ers_chk_vr #(
 );
 
 bind ers_loc_if ers_chk_vr #(
-    .W($bits({lambda, omega, lam_deg, n_era, fail, overflow, ctx})),
+    .W($bits({sigma, gamma, omega, sig_deg, n_era, fail, overflow, ctx})),
     .NAME("ers_loc_if")
 ) u_chk_loc_vr (
     .clk    (clk),
     .rst    (rst),
     .valid  (valid),
     .ready  (ready),
-    .payload({lambda, omega, lam_deg, n_era, fail, overflow, ctx})
+    .payload({sigma, gamma, omega, sig_deg, n_era, fail, overflow, ctx})
 );
 
 bind ers_errata_if ers_chk_vr #(

@@ -1,12 +1,15 @@
 // ers_loc_if: key-equation result of one codeword, solver bank to Chien search / evaluator.
-// lambda is the errata locator (errors and erasures). omega is the high-order errata evaluator of
-// the RiBM: omega[j] = coefficient (n-k)+j of lambda(x)*S(x), S(x) = sum_{j<n-k} synd[j] x^j
-// (the plain syndromes). lambda and omega may carry one common nonzero scale factor. Error
-// value at position i, X = alpha^i: X^(-(fcr+n-k)) * omega(X^-1) / lambda_odd(X^-1), where
-// lambda_odd holds the odd-degree terms of lambda (equal to X^(1-fcr) * omega_low(X^-1) /
-// lambda'(X^-1) with the classic evaluator omega_low = lambda*S mod x^(n-k)).
-// lam_deg is the degree of lambda; fail is the solver's degree failure (lambda degree differs
-// from its BM length L, or 2L-e > n-k); overflow is passed on from the erasure unit.
+// sigma is the error locator (the errors' part of the errata locator; degree sig_deg, at most
+// T_MAX when fail = 0); gamma is the erasure locator of the erasure unit, passed on unchanged
+// (gamma[0] = 1, degree n_era); the errata locator is psi(x) = sigma(x)*gamma(x). omega is the
+// high-order errata evaluator: omega[j] = coefficient (n-k)+j of psi(x)*S(x), S(x) = sum over
+// j < n-k of synd[j] x^j (the plain syndromes). sigma and omega carry one common nonzero scale
+// factor; gamma carries none. Position i, X = alpha^i, is an error when sigma(X^-1) = 0 and an
+// erasure when gamma(X^-1) = 0; its errata value is X^(-(fcr+n-k)) * omega(X^-1) / psi_odd(X^-1)
+// with psi_odd = sigma_odd*gamma + sigma*gamma_odd, where p_odd holds the odd-degree terms of p
+// (psi_odd(X^-1) = X^-1 psi'(X^-1)). fail is the solver's degree failure (sigma's degree differs
+// from its BM length L, or 2L+e > n-k); overflow (e > n-k) is passed on from the erasure unit;
+// with overflow set, sigma = 1, omega = 0 and gamma is not defined.
 // Handshake: valid/ready, one transfer per codeword, payload stable while valid and not ready.
 interface ers_loc_if #(
     parameter int T_MAX = 16
@@ -18,9 +21,10 @@ interface ers_loc_if #(
 
   logic valid;
   logic ready;
-  logic [2*T_MAX:0][SYM_W-1:0] lambda;  // lambda[0..n-k]
+  logic [T_MAX:0][SYM_W-1:0] sigma;  // sigma[0..T_MAX], zero above sig_deg
+  logic [2*T_MAX:0][SYM_W-1:0] gamma;  // gamma[0..n_era], zero above
   logic [2*T_MAX-1:0][SYM_W-1:0] omega;  // omega[0..n-k-1], zero above
-  logic [CNT_W-1:0] lam_deg;
+  logic [CNT_W-1:0] sig_deg;
   logic [CNT_W-1:0] n_era;
   logic fail;
   logic overflow;
@@ -28,9 +32,10 @@ interface ers_loc_if #(
 
   modport src(
       output valid,
-      output lambda,
+      output sigma,
+      output gamma,
       output omega,
-      output lam_deg,
+      output sig_deg,
       output n_era,
       output fail,
       output overflow,
@@ -39,9 +44,10 @@ interface ers_loc_if #(
   );
   modport dst(
       input valid,
-      input lambda,
+      input sigma,
+      input gamma,
       input omega,
-      input lam_deg,
+      input sig_deg,
       input n_era,
       input fail,
       input overflow,
@@ -50,9 +56,10 @@ interface ers_loc_if #(
   );
   modport mon(
       input valid,
-      input lambda,
+      input sigma,
+      input gamma,
       input omega,
-      input lam_deg,
+      input sig_deg,
       input n_era,
       input fail,
       input overflow,

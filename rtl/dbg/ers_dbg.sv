@@ -111,7 +111,7 @@ module ers_dbg
   logic        [         NS-1:0][    SYM_W-1:0] s_synd;
   logic        [         NS-1:0][    SYM_W-1:0] s_tsyn;
   logic        [           NS:0][    SYM_W-1:0] s_gamma;
-  logic        [           NS:0][    SYM_W-1:0] s_lambda;
+  logic        [        T_MAX:0][    SYM_W-1:0] s_sigma;
   logic        [         NS-1:0][    SYM_W-1:0] s_omega;
   logic        [      JOB_W-1:0]                s_slot;
   logic        [   CW_IDX_W-1:0]                s_cw_idx;
@@ -120,7 +120,7 @@ module ers_dbg
   unc_reason_e                                  s_reason;
   logic        [      CNT_W-1:0]                s_nerr;
   logic        [      CNT_W-1:0]                s_nera;
-  logic        [      CNT_W-1:0]                s_lam_deg;
+  logic        [      CNT_W-1:0]                s_sig_deg;
   logic                                         s_fail;
   logic                                         s_overflow;
   logic        [      CNT_W-1:0]                s_era_n;
@@ -230,7 +230,7 @@ module ers_dbg
       .s_synd       (s_synd),
       .s_tsyn       (s_tsyn),
       .s_gamma      (s_gamma),
-      .s_lambda     (s_lambda),
+      .s_sigma      (s_sigma),
       .s_omega      (s_omega),
       .s_ctx_word   (s_ctx_word),
       .s_tag_word   (s_tag_word),
@@ -563,7 +563,7 @@ module ers_dbg
       .s_synd     (s_synd),
       .s_tsyn     (s_tsyn),
       .s_gamma    (s_gamma),
-      .s_lambda   (s_lambda),
+      .s_sigma    (s_sigma),
       .s_omega    (s_omega),
       .s_slot     (s_slot),
       .s_cw_idx   (s_cw_idx),
@@ -572,7 +572,7 @@ module ers_dbg
       .s_reason   (s_reason),
       .s_nerr     (s_nerr),
       .s_nera     (s_nera),
-      .s_lam_deg  (s_lam_deg),
+      .s_sig_deg  (s_sig_deg),
       .s_fail     (s_fail),
       .s_overflow (s_overflow),
       .s_era_n    (s_era_n),
@@ -593,7 +593,7 @@ module ers_dbg
   assign s_ctx_word = !snap_valid ? '0 : {5'd0, s_queue, 1'b0, s_prof, 2'd0, s_slot, s_cw_idx};
   assign s_tag_word = !snap_valid ? '0 : {16'd0, s_tag};
   assign s_dec_word = !snap_valid ? '0 : {
-    2'd0, s_lam_deg, 2'd0, s_nera, 2'd0, s_nerr, 2'd0, s_overflow, s_fail, s_reason, s_ok
+    2'd0, s_sig_deg, 2'd0, s_nera, 2'd0, s_nerr, 2'd0, s_overflow, s_fail, s_reason, s_ok
   };
   assign s_era_word = !snap_valid ? '0 : {23'd0, s_era_ovf, 2'd0, s_era_n};
 endmodule

@@ -49,7 +49,7 @@ module ers_dbg_halt
     output logic           [      NS-1:0][SYM_W-1:0] s_synd,
     output logic           [      NS-1:0][SYM_W-1:0] s_tsyn,
     output logic           [        NS:0][SYM_W-1:0] s_gamma,
-    output logic           [        NS:0][SYM_W-1:0] s_lambda,
+    output logic           [     T_MAX:0][SYM_W-1:0] s_sigma,
     output logic           [      NS-1:0][SYM_W-1:0] s_omega,
     output logic           [   JOB_W-1:0]            s_slot,
     output logic           [CW_IDX_W-1:0]            s_cw_idx,
@@ -58,7 +58,7 @@ module ers_dbg_halt
     output unc_reason_e                              s_reason,
     output logic           [   CNT_W-1:0]            s_nerr,
     output logic           [   CNT_W-1:0]            s_nera,
-    output logic           [   CNT_W-1:0]            s_lam_deg,
+    output logic           [   CNT_W-1:0]            s_sig_deg,
     output logic                                     s_fail,
     output logic                                     s_overflow,
     output logic           [   CNT_W-1:0]            s_era_n,
@@ -81,9 +81,9 @@ module ers_dbg_halt
   logic [RING_DEPTH-1:0] r_era_ovf;
   logic [RING_DEPTH-1:0][JOB_W-1:0] r_era_slot;
   logic [RING_DEPTH-1:0][CW_IDX_W-1:0] r_era_idx;
-  logic [RING_DEPTH-1:0][NS:0][SYM_W-1:0] r_lambda;
+  logic [RING_DEPTH-1:0][T_MAX:0][SYM_W-1:0] r_sigma;
   logic [RING_DEPTH-1:0][NS-1:0][SYM_W-1:0] r_omega;
-  logic [RING_DEPTH-1:0][CNT_W-1:0] r_lam_deg;
+  logic [RING_DEPTH-1:0][CNT_W-1:0] r_sig_deg;
   logic [RING_DEPTH-1:0] r_fail;
   logic [RING_DEPTH-1:0] r_overflow;
   logic [RING_DEPTH-1:0][JOB_W-1:0] r_kes_slot;
@@ -139,9 +139,9 @@ module ers_dbg_halt
       r_era_idx[wp_era] <= era.ctx.cw_idx;
     end
     if (kes_fire) begin
-      r_lambda[wp_kes] <= kes.lambda;
+      r_sigma[wp_kes] <= kes.sigma;
       r_omega[wp_kes] <= kes.omega;
-      r_lam_deg[wp_kes] <= kes.lam_deg;
+      r_sig_deg[wp_kes] <= kes.sig_deg;
       r_fail[wp_kes] <= kes.fail;
       r_overflow[wp_kes] <= kes.overflow;
       r_kes_slot[wp_kes] <= kes.ctx.slot;
@@ -167,9 +167,9 @@ module ers_dbg_halt
       s_gamma <= r_gamma[rp];
       s_era_n <= r_era_n[rp];
       s_era_ovf <= r_era_ovf[rp];
-      s_lambda <= r_lambda[rp];
+      s_sigma <= r_sigma[rp];
       s_omega <= r_omega[rp];
-      s_lam_deg <= r_lam_deg[rp];
+      s_sig_deg <= r_sig_deg[rp];
       s_fail <= r_fail[rp];
       s_overflow <= r_overflow[rp];
       s_slot <= dec_slot;

@@ -66,7 +66,7 @@ module ers_dbg_regs
     input  logic              [         NS-1:0][    SYM_W-1:0] s_synd,
     input  logic              [         NS-1:0][    SYM_W-1:0] s_tsyn,
     input  logic              [           NS:0][    SYM_W-1:0] s_gamma,
-    input  logic              [           NS:0][    SYM_W-1:0] s_lambda,
+    input  logic              [        T_MAX:0][    SYM_W-1:0] s_sigma,
     input  logic              [         NS-1:0][    SYM_W-1:0] s_omega,
     input  logic              [           31:0]                s_ctx_word,     // HALT_CTX
     input  logic              [           31:0]                s_tag_word,     // HALT_TAG
@@ -79,7 +79,7 @@ module ers_dbg_regs
   localparam int CI_W = $clog2(N_CNT_SLOTS);
   localparam logic [11:0] OFF_CNT_LO = 12'h400;
   localparam logic [11:0] OFF_CNT_HI = 12'h700;
-  localparam int N_BLK = 5;  // snapshot blocks: synd, tsyn, gamma, lambda, omega
+  localparam int N_BLK = 5;  // snapshot blocks: synd, tsyn, gamma, sigma, omega
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -266,7 +266,7 @@ module ers_dbg_regs
           3'd0: if (blk_j < 6'(NS)) blk_q <= 32'(s_synd[blk_j]);
           3'd1: if (blk_j < 6'(NS)) blk_q <= 32'(s_tsyn[blk_j]);
           3'd2: if (blk_j <= 6'(NS)) blk_q <= 32'(s_gamma[blk_j]);
-          3'd3: if (blk_j <= 6'(NS)) blk_q <= 32'(s_lambda[blk_j]);
+          3'd3: if (blk_j <= 6'(T_MAX)) blk_q <= 32'(s_sigma[blk_j]);
           3'd4: if (blk_j < 6'(NS)) blk_q <= 32'(s_omega[blk_j]);
           default: ;
         endcase
