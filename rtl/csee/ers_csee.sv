@@ -1,13 +1,14 @@
-// ers_csee: P-parallel Chien search and error evaluator (peCSEE) with Forney magnitudes.
-// Takes the errata locator lambda and the RiBM high-order evaluator omega of one codeword, scans
-// the positions n+z-1 down to 0, P a row (lane l of row b is position n+z-1-b*P-l), and emits one
-// errata row per row (error value where lambda(X^-1) = 0, else 0) and then the decision: ok when
-// there is no erasure overflow, no degree failure and the roots in the valid positions (pad lanes
-// excluded, punctured positions included) number lam_deg.
+// ers_csee: P-parallel Chien search and errata evaluator (peCSEE) with Forney magnitudes.
+// Takes the error locator sigma, the erasure locator gamma and the high-order errata evaluator
+// omega of one codeword, scans the positions n+z-1 down to 0, P a row (lane l of row b is
+// position n+z-1-b*P-l), and emits one errata row per row (the errata value where sigma(X^-1) = 0
+// or gamma(X^-1) = 0, else 0) and then the decision: ok when there is no erasure overflow, no
+// degree failure and the roots of sigma that are not erasures in the valid positions (pad lanes
+// excluded, punctured positions included) number sig_deg.
 // Pipeline: start values (loc handshake) -> scan set (row register) -> stage 1 lane sums ->
-// stage 2 root flags, inverse ROM, F*omega -> stage 3 error values and decision into the output
-// FIFOs. A result taken while the scan set is free goes straight to row 0; one taken while a
-// codeword is scanned waits in the shadow set, and its row 0 follows the previous codeword's
+// stage 2 flags, psi_odd, F*omega -> stage 3 inverse ROM and errata values, decision, into the
+// output FIFOs. A result taken while the scan set is free goes straight to row 0; one taken while
+// a codeword is scanned waits in the shadow set, and its row 0 follows the previous codeword's
 // last row in the next cycle.
 // Latency: loc handshake in cycle c (scan set free), row b issued at c+1+b, errata row b valid
 // at c+4+b; the decision is offered in the cycle after its last errata row is taken, c+B+4 at
@@ -25,12 +26,13 @@ module ers_csee
 ) (
     input logic             clk,
     input logic             rst,
-          ers_loc_if.dst    in,      // locator, evaluator and flags of one codeword
+          ers_loc_if.dst    in,      // locators, evaluator and flags of one codeword
           ers_prof_if.user  prof,    // profile constants
           ers_errata_if.src errata,  // errata rows
           ers_dec_if.src    dec      // codeword decisions
 );
-  localparam int N_LAM = 2 * T_MAX + 1;
+  localparam int N_SIG = T_MAX + 1;
+  localparam int N_GAM = 2 * T_MAX + 1;
   localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
   // Rows issued and not yet popped: stage 1, stage 2 and the FIFO; a row issued in cycle t is
   // popped at the earliest at the end of t+3, so 4 entries sustain one row per cycle.
@@ -102,8 +104,9 @@ module ers_csee
   logic                  issue;
   logic                  row_credit;
   logic                  dec_credit;
-  sym_t     [ N_LAM-1:0] lam;
-  sym_t     [ N_LAM-2:0] om;
+  sym_t     [ N_SIG-1:0] sig;
+  sym_t     [ N_GAM-1:0] gam;
+  sym_t     [ N_GAM-2:0] om;
   logic     [     P-1:0] issue_pad;
 
   assign sc_pidx = sc_meta.ctx.prof[PI_W-1:0];
@@ -170,7 +173,7 @@ module ers_csee
     end
   end
 
-  assign in_meta.deg  = in.lam_deg;
+  assign in_meta.deg  = in.sig_deg;
   assign in_meta.era  = in.n_era;
   assign in_meta.fail = in.fail;
   assign in_meta.ovf  = in.overflow;
@@ -192,19 +195,21 @@ module ers_csee
       .P    (P),
       .T_MAX(T_MAX)
   ) u_coef (
-      .clk        (clk),
-      .load       (load_shadow),
-      .direct     (load_direct),
-      .load_fld   (prof.cfg[in_pidx].field),
-      .load_nk    (prof.nk[in_pidx]),
-      .load_lambda(in.lambda),
-      .load_omega (in.omega),
-      .load_off   (prof.chien_off[in_pidx]),
-      .start      (start),
-      .step       (issue && !sc_last),
-      .scan_fld   (sc_fld),
-      .lam        (lam),
-      .om         (om)
+      .clk       (clk),
+      .load      (load_shadow),
+      .direct    (load_direct),
+      .load_fld  (prof.cfg[in_pidx].field),
+      .load_nk   (prof.nk[in_pidx]),
+      .load_sigma(in.sigma),
+      .load_gamma(in.gamma),
+      .load_omega(in.omega),
+      .load_off  (prof.chien_off[in_pidx]),
+      .start     (start),
+      .step      (issue && !sc_last),
+      .scan_fld  (sc_fld),
+      .sig       (sig),
+      .gam       (gam),
+      .om        (om)
   );
 
   // ---------------------------------------------------------------- lanes
@@ -219,7 +224,8 @@ module ers_csee
         .issue_first(sc_row == '0),
         .issue_pad  (issue_pad[l]),
         .issue_fld  (sc_fld),
-        .lam        (lam),
+        .sig        (sig),
+        .gam        (gam),
         .om         (om),
         .forney0    (prof.forney0[sc_pidx][l]),
         .forney_step(prof.forney_step[sc_pidx]),
@@ -254,6 +260,8 @@ module ers_csee
   end
 
   // ---------------------------------------------------------------- stage 3: root count, decision
+  // s2_root marks a root of sigma that is not a root of gamma, in a valid lane: the count equals
+  // sig_deg exactly when psi = sigma*gamma has deg psi distinct roots in the shortened length.
   logic        [ROOT_W-1:0] root_row;
   logic        [ROOT_W-1:0] root_acc;
   logic        [ROOT_W-1:0] root_total;
@@ -273,7 +281,7 @@ module ers_csee
 
   always_comb begin : p_decision
     dec_ok    = !s2.meta.ovf && !s2.meta.fail && (root_total == ROOT_W'(s2.meta.deg));
-    dec_n_err = dec_ok ? (s2.meta.deg - s2.meta.era) : '0;
+    dec_n_err = dec_ok ? s2.meta.deg : '0;
     if (s2.meta.ovf) dec_reason = UNC_ERASURE_OVF;
     else if (s2.meta.fail) dec_reason = UNC_DEGREE_FAIL;
     else if (!dec_ok) dec_reason = UNC_ROOT_COUNT;

@@ -1,12 +1,14 @@
 // ers_csee_lane: one lane of the P-parallel Chien search and Forney evaluator (position
 // X = alpha^i of lane LANE in the row being issued).
-// Stage 1: lane sums of the even and odd halves of lambda and omega at X^-1, each term a
-// coefficient times the constant alpha^(j*LANE) (constant multipliers and an XOR tree); the
-// Forney factor F = X^(-(fcr+n-k)) of the row (forney0 on row 0, times forney_step per row).
-// Stage 2: root flag lambda_even + lambda_odd = 0 (valid positions only), the inverse of
-// lambda_odd from the ROM, and the numerator F * omega (one variable multiply).
-// Stage 3 (combinational, written by the caller): error value numerator * 1/lambda_odd where
-// the root flag is set, else 0 (one variable multiply).
+// Stage 1: lane sums at X^-1 of the even and odd halves of sigma and gamma and of omega, each
+// term a coefficient times the constant alpha^(j*LANE) (constant multipliers and an XOR tree);
+// the Forney factor F = X^(-(fcr+n-k)) of the row (forney0 on row 0, times forney_step a row).
+// Stage 2: error flag sigma = 0 and erasure flag gamma = 0 (valid positions only), the root flag
+// of the count (error and not erasure), the denominator psi_odd = sigma_odd*gamma +
+// sigma*gamma_odd (two multiplies in parallel and an XOR), and the numerator F * omega where
+// the position is an error or an erasure, else 0 (one multiply in parallel).
+// Stage 3 (combinational, written by the caller): errata value numerator * 1/psi_odd, the
+// inverse from the ROM (inverse ROM and one multiply in series).
 // Latency: issue -> stage 1 registers -> stage 2 registers (s2_root) -> s3_val in the same cycle.
 // No handshake: the stages never stall; the controller issues a row only when the output FIFO
 // has room for it, and s1_valid marks a row in stage 1.
@@ -23,7 +25,8 @@ module ers_csee_lane
     input  logic                 issue_first,
     input  logic                 issue_pad,
     input  field_e               issue_fld,
-    input  sym_t   [  2*T_MAX:0] lam,
+    input  sym_t   [    T_MAX:0] sig,
+    input  sym_t   [  2*T_MAX:0] gam,
     input  sym_t   [2*T_MAX-1:0] om,
     input  sym_t                 forney0,
     input  sym_t                 forney_step,
@@ -35,40 +38,59 @@ module ers_csee_lane
     output logic                 s2_root,
     output sym_t                 s3_val
 );
-  localparam int N_LAM = 2 * T_MAX + 1;
+  localparam int N_SIG = T_MAX + 1;
+  localparam int N_GAM = 2 * T_MAX + 1;
   localparam int N_OM = 2 * T_MAX;
 
   if (LANE < 0 || LANE >= P) begin : g_bad_param0
     $fatal(1, "ers_csee_lane: LANE must be in 0..P-1");
   end
 
-  sym_t [N_LAM-1:0] lam_term;
+  sym_t [N_SIG-1:0] sig_term;
+  sym_t [N_GAM-1:0] gam_term;
   sym_t [ N_OM-1:0] om_term;
-  sym_t             lam_even;
-  sym_t             lam_odd;
-  sym_t             om_even;
-  sym_t             om_odd;
+  sym_t             sig_even;
+  sym_t             sig_odd;
+  sym_t             gam_even;
+  sym_t             gam_odd;
+  sym_t             om_sum;
   sym_t             forney_next;
-  sym_t             inv_odd;
   // stage 1 registers
-  sym_t             s1_lam_even;
-  sym_t             s1_lam_odd;
-  sym_t             s1_om_even;
-  sym_t             s1_om_odd;
+  sym_t             s1_sig_even;
+  sym_t             s1_sig_odd;
+  sym_t             s1_gam_even;
+  sym_t             s1_gam_odd;
+  sym_t             s1_om;
   sym_t             s1_forney;
   logic             s1_lane_vld;
-  // stage 2 registers
-  sym_t             s2_inv;
+  // stage 2 logic and registers
+  sym_t             sig_val;
+  sym_t             gam_val;
+  logic             is_err;
+  logic             is_era;
+  sym_t             psi_odd;
+  sym_t             num;
+  sym_t             s2_psi_odd;
   sym_t             s2_num;
+  sym_t             inv_psi;
 
   // Stage 1 terms: coefficient j times alpha^(j*LANE).
-  for (genvar j = 0; j < N_LAM; j++) begin : g_lam_term
+  for (genvar j = 0; j < N_SIG; j++) begin : g_sig_term
     ers_csee_cmul #(
         .EXP(j * LANE)
     ) u_cmul (
         .fld(issue_fld),
-        .a  (lam[j]),
-        .y  (lam_term[j])
+        .a  (sig[j]),
+        .y  (sig_term[j])
+    );
+  end
+  for (genvar j = 0; j < N_GAM; j++) begin : g_gam_term
+    ers_csee_cmul #(
+        .EXP(j * LANE)
+    ) u_cmul (
+        .fld(issue_fld),
+        .a  (gam[j]),
+        .y  (gam_term[j])
     );
   end
   for (genvar j = 0; j < N_OM; j++) begin : g_om_term
@@ -81,16 +103,19 @@ module ers_csee_lane
     );
   end
 
-  // Stage 1 sums, split into even and odd halves (lambda_odd is X^-1 times the derivative).
+  // Stage 1 sums: the locators split into even and odd halves (p_odd is X^-1 times the
+  // derivative), omega whole (at most 2*T_MAX terms, the depth of a 17-term half for T_MAX = 16).
   always_comb begin : p_half_sums
-    lam_even = '0;
-    lam_odd  = '0;
-    om_even  = '0;
-    om_odd   = '0;
-    for (int j = 0; j < N_LAM; j += 2) lam_even = lam_even ^ lam_term[j];
-    for (int j = 1; j < N_LAM; j += 2) lam_odd = lam_odd ^ lam_term[j];
-    for (int j = 0; j < N_OM; j += 2) om_even = om_even ^ om_term[j];
-    for (int j = 1; j < N_OM; j += 2) om_odd = om_odd ^ om_term[j];
+    sig_even = '0;
+    sig_odd  = '0;
+    gam_even = '0;
+    gam_odd  = '0;
+    om_sum   = '0;
+    for (int j = 0; j < N_SIG; j += 2) sig_even = sig_even ^ sig_term[j];
+    for (int j = 1; j < N_SIG; j += 2) sig_odd = sig_odd ^ sig_term[j];
+    for (int j = 0; j < N_GAM; j += 2) gam_even = gam_even ^ gam_term[j];
+    for (int j = 1; j < N_GAM; j += 2) gam_odd = gam_odd ^ gam_term[j];
+    for (int j = 0; j < N_OM; j++) om_sum = om_sum ^ om_term[j];
   end
 
   // Forney factor of the issued row: loaded on row 0, one variable multiply per row after.
@@ -99,30 +124,43 @@ module ers_csee_lane
   // Stage 1 registers.
   always_ff @(posedge clk) begin
     if (issue) begin
-      s1_lam_even <= lam_even;
-      s1_lam_odd  <= lam_odd;
-      s1_om_even  <= om_even;
-      s1_om_odd   <= om_odd;
+      s1_sig_even <= sig_even;
+      s1_sig_odd  <= sig_odd;
+      s1_gam_even <= gam_even;
+      s1_gam_odd  <= gam_odd;
+      s1_om       <= om_sum;
       s1_forney   <= forney_next;
       s1_lane_vld <= !issue_pad;
     end
   end
 
-  // Stage 2: root flag, inverse ROM of lambda_odd, Forney numerator.
-  ers_gf_inv_rom u_inv_rom (
-      .fld (s1_fld),
-      .addr(s1_lam_odd),
-      .data(inv_odd)
-  );
+  // Stage 2: flags, psi_odd = (sigma*gamma)_odd = sigma_odd*gamma + sigma*gamma_odd exactly, and
+  // the numerator. The flag gating of the numerator runs beside its multiply, so stage 3 holds
+  // only the inverse ROM and the final multiply.
+  always_comb begin : p_stage2
+    sig_val = s1_sig_even ^ s1_sig_odd;
+    gam_val = s1_gam_even ^ s1_gam_odd;
+    is_err  = s1_lane_vld && (sig_val == '0);
+    is_era  = s1_lane_vld && (gam_val == '0);
+    psi_odd = gf_mul(s1_sig_odd, gam_val, s1_fld) ^ gf_mul(sig_val, s1_gam_odd, s1_fld);
+    num     = (is_err || is_era) ? gf_mul(s1_forney, s1_om, s1_fld) : '0;
+  end
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_root <= s1_lane_vld && ((s1_lam_even ^ s1_lam_odd) == '0);
-      s2_inv  <= inv_odd;
-      s2_num  <= gf_mul(s1_forney, s1_om_even ^ s1_om_odd, s1_fld);
+      s2_root    <= is_err && !is_era;
+      s2_psi_odd <= psi_odd;
+      s2_num     <= num;
     end
   end
 
-  // Stage 3: error value where a root was found.
-  assign s3_val = s2_root ? gf_mul(s2_num, s2_inv, s2_fld) : '0;
+  // Stage 3: errata value (0 where the numerator was cleared; the inverse of 0 reads 0, so a
+  // double root of psi, an error at an erasure, gives 0).
+  ers_gf_inv_rom u_inv_rom (
+      .fld (s2_fld),
+      .addr(s2_psi_odd),
+      .data(inv_psi)
+  );
+
+  assign s3_val = gf_mul(s2_num, inv_psi, s2_fld);
 endmodule
