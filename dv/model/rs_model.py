@@ -10,6 +10,11 @@ and the interface definitions), never from the RTL. It provides:
   - syndromes, erasure locator, modified syndromes, errata locator and the RiBM high-order
     evaluator from known errata positions, error values by the evaluator form of ers_loc_if,
     a Berlekamp-Massey solver with erasure seeding (informational), Chien root search;
+  - the solver result of ers_loc_if (error locator sigma, erasure locator gamma, high-order
+    errata evaluator omega of psi = sigma*gamma, one scale factor on sigma and omega) from
+    known errata (solver_result) or by Berlekamp-Massey on the errata syndromes
+    (solver_from_syndromes), and the Chien search's decision and errata rows on it
+    (chien_decision); decode_through_model chains the two;
   - the decode framing of ers_sym_if and the packing of the interface structures.
 Polynomials are lists of coefficients, lowest degree first. A codeword or received word is a
 list indexed by position i (coefficient of x^i); position n-1 is sent first.
@@ -591,15 +596,45 @@ def berlekamp_massey(prof, synd, gamma, n_era):
     return lam, big_l
 
 
-def lambda_at_positions(prof, lam, positions):
-    """lambda(alpha^-i) for every position i given (numpy, vectorized)."""
+def poly_at_positions(prof, poly, positions):
+    """poly(alpha^-i) for every position i given (numpy, vectorized)."""
     gf = prof.gf
     pos = np.asarray(list(positions), dtype=np.int64)
     acc = np.zeros(len(pos), dtype=np.int64)
-    for j, c in enumerate(lam):
+    for j, c in enumerate(poly):
         if c:
             acc ^= gf.np_exp[(gf.log[c] - j * pos) % gf.order]
     return acc
+
+
+def lambda_at_positions(prof, lam, positions):
+    """lambda(alpha^-i) for every position i given (the errata locator's name for
+    poly_at_positions)."""
+    return poly_at_positions(prof, lam, positions)
+
+
+def _np_mul(gf, a, b):
+    """Element-wise product of two numpy arrays of field elements."""
+    a = np.asarray(a, dtype=np.int64)
+    b = np.asarray(b, dtype=np.int64)
+    out = np.zeros(len(a), dtype=np.int64)
+    nz = (a != 0) & (b != 0)
+    out[nz] = gf.np_exp[(gf.np_log[a[nz]] + gf.np_log[b[nz]]) % gf.order]
+    return out
+
+
+def errata_value(prof, sigma, gamma, omega, i):
+    """Errata value at position i by the ers_loc_if form on the error locator sigma and the
+    erasure locator gamma: X^(-(fcr+n-k)) * omega(X^-1) / psi_odd(X^-1), X = alpha^i,
+    psi_odd = sigma_odd*gamma + sigma*gamma_odd. None where psi_odd(X^-1) = 0."""
+    gf = prof.gf
+    xinv = gf.apow(-i)
+    den = gf.mul(gf.poly_eval(odd_part(sigma), xinv), gf.poly_eval(gamma, xinv)) ^ \
+        gf.mul(gf.poly_eval(sigma, xinv), gf.poly_eval(odd_part(gamma), xinv))
+    if den == 0:
+        return None
+    num = gf.poly_eval(omega, xinv)
+    return gf.mul(gf.apow(-(prof.fcr + prof.nk) * i), gf.div(num, den))
 
 
 @dataclass
@@ -608,21 +643,33 @@ class ChienResult:
 
     ok: bool
     reason: int
-    n_err: int
+    n_err: int  # sig_deg when ok, else 0
     n_era: int
-    roots: list  # valid positions i with lambda(alpha^-i) = 0
-    values: dict  # position -> error value (ok only)
+    roots: list  # valid positions i with sigma(alpha^-i) = 0 and gamma(alpha^-i) != 0
+    era_roots: list  # valid positions with gamma(alpha^-i) = 0 (empty on overflow)
+    values: dict  # position -> errata value (ok only)
     rows: list  # per row, per lane: value to XOR (ok only; zero elsewhere)
 
 
-def chien_decision(prof, p_lanes, lam, omega, lam_deg, n_era, fail, overflow):
-    """Decision and errata rows of ers_csee from its ers_loc_if input, by the specification:
-    roots are counted over the valid positions 0..n-1 only (pad lanes never, punctured
-    positions yes); ok when no overflow, no degree failure and roots == lam_deg; values by the
-    ers_loc_if evaluator form."""
-    vals = lambda_at_positions(prof, lam, range(prof.n))
-    roots = [int(i) for i in np.nonzero(vals == 0)[0]]
-    ok = (not overflow) and (not fail) and len(roots) == lam_deg
+def chien_decision(prof, p_lanes, sigma, gamma, omega, sig_deg, n_era, fail, overflow):
+    """Decision and errata rows of ers_csee from its ers_loc_if input, by the specification.
+    Position i, X = alpha^i, is an error where sigma(X^-1) = 0 and an erasure where
+    gamma(X^-1) = 0. The roots of sigma that are not erasures are counted over the valid
+    positions 0..n-1 only (pad lanes never, punctured positions yes); ok when no overflow, no
+    degree failure and that count equals sig_deg; reason is the first cause (overflow, degree
+    failure, root count); n_err = sig_deg when ok, else 0; n_era passes through. Values (ok
+    only) by the ers_loc_if errata form at every error and erasure position, zero elsewhere
+    and in the pad lanes. With overflow set gamma is not defined and is not looked at."""
+    gf = prof.gf
+    n = prof.n
+    sig_v = poly_at_positions(prof, sigma, range(n))
+    if overflow:
+        gam_v = np.ones(n, dtype=np.int64)
+    else:
+        gam_v = poly_at_positions(prof, gamma, range(n))
+    roots = [int(i) for i in np.nonzero((sig_v == 0) & (gam_v != 0))[0]]
+    era_roots = [] if overflow else [int(i) for i in np.nonzero(gam_v == 0)[0]]
+    ok = (not overflow) and (not fail) and len(roots) == sig_deg
     if overflow:
         reason = UNC_ERASURE_OVF
     elif fail:
@@ -632,21 +679,163 @@ def chien_decision(prof, p_lanes, lam, omega, lam_deg, n_era, fail, overflow):
     else:
         reason = UNC_NONE
     values = {}
-    rows = []
     if ok:
-        for i in roots:
-            v = error_value(prof, lam, omega, i)
+        for i in sorted(set(roots) | set(era_roots)):
+            v = errata_value(prof, sigma, gamma, omega, i)
             if v is None:
-                raise ModelError(f"{prof.name}: simple root at {i} with lambda_odd = 0")
+                raise ModelError(f"{prof.name}: errata position {i} with psi_odd = 0 in a "
+                                 f"decision that is ok")
             values[i] = v
+    rows = []
     for b in range(prof.beats(p_lanes)):
         row = []
         for lane in range(p_lanes):
             i = prof.position(p_lanes, b, lane)
-            row.append(values.get(i, 0) if i < prof.n else 0)
+            row.append(values.get(i, 0) if i < n else 0)
         rows.append(row)
-    return ChienResult(ok=ok, reason=reason, n_err=(lam_deg - n_era) if ok else -1,
-                       n_era=n_era, roots=roots, values=values, rows=rows)
+    return ChienResult(ok=ok, reason=reason, n_err=sig_deg if ok else 0, n_era=n_era,
+                       roots=roots, era_roots=era_roots, values=values, rows=rows)
+
+
+# ------------------------------------------------------------------ solver result model
+@dataclass
+class SolverResult:
+    """Expected ers_loc_if payload of one codeword (without ctx): sigma and omega carry the
+    common scale factor, gamma none. Lists at their natural length (callers pad them)."""
+
+    sigma: list
+    gamma: list
+    omega: list  # n-k entries
+    sig_deg: int
+    n_era: int
+    fail: int
+    overflow: int
+    big_l: int = 0  # Berlekamp-Massey length of sigma (solver_from_syndromes only)
+
+    def scaled(self, gf, scale):
+        """The same result with sigma and omega multiplied by another factor."""
+        return SolverResult(sigma=gf.poly_scale(self.sigma, scale), gamma=list(self.gamma),
+                            omega=gf.poly_scale(self.omega, scale), sig_deg=self.sig_deg,
+                            n_era=self.n_era, fail=self.fail, overflow=self.overflow,
+                            big_l=self.big_l)
+
+
+def errata_evaluator(prof, sigma, gamma, synd):
+    """omega[j] = coefficient (n-k)+j of psi(x)*S(x), psi = sigma*gamma, j < n-k."""
+    return high_order_evaluator(prof, prof.gf.poly_mul(list(sigma), list(gamma)), synd)
+
+
+def errata_syndromes(prof, synd, gamma, n_era):
+    """The solver's input sequence: coefficients e .. n-k-1 of Gamma(x)*S(x) (n-k-e values)."""
+    prod = pad_list(prof.gf.poly_mul(list(synd), list(gamma)), prof.nk)
+    return prod[n_era:prof.nk]
+
+
+def solver_result(prof, err, era, values, scale=1):
+    """What the solver bank hands on for errors at the positions err and erasures at era
+    (valid positions, disjoint; punctured positions among era), values: position -> errata
+    value (received ^ transmitted; zero allowed at an erasure, not at an error). Decodable
+    words (2v+e <= n-k): sigma = scale * prod over err (1 - X x), gamma = prod over era
+    (1 - X x), omega = scale * the high-order errata evaluator of the syndromes of the errata
+    pattern. e > n-k: overflow set, sigma = 1, omega = 0, gamma the erasure locator (the
+    interface leaves it undefined). Beyond capacity otherwise (2v+e > n-k) a solver cannot
+    give the true locator: use solver_from_syndromes."""
+    gf = prof.gf
+    err, era = sorted(set(err)), sorted(set(era))
+    if set(err) & set(era):
+        raise ValueError("error and erasure positions overlap")
+    if any(not 0 <= i < prof.n for i in err + era):
+        raise ValueError("errata position outside 0..n-1")
+    if any(values.get(i, 0) == 0 for i in err):
+        raise ValueError("an error needs a nonzero value")
+    gamma = erasure_locator(prof, era)
+    if len(era) > prof.nk:
+        return SolverResult(sigma=[scale], gamma=gamma, omega=[0] * prof.nk, sig_deg=0,
+                            n_era=len(era), fail=0, overflow=1)
+    if 2 * len(err) + len(era) > prof.nk:
+        raise ValueError("beyond capacity: the solver result is solver_from_syndromes'")
+    pattern = [0] * prof.n
+    for i in err + era:
+        pattern[i] = values.get(i, 0)
+    synd = syndromes(prof, pattern)
+    sigma = gf.poly_from_roots_inv(err)
+    omega = errata_evaluator(prof, sigma, gamma, synd)
+    return SolverResult(sigma=gf.poly_scale(sigma, scale), gamma=gamma,
+                        omega=gf.poly_scale(omega, scale), sig_deg=len(err), n_era=len(era),
+                        fail=0, overflow=0, big_l=len(err))
+
+
+def berlekamp_massey_plain(prof, seq):
+    """Berlekamp-Massey on a sequence: the shortest C (C[0] = 1) with sum_l C[l] seq[r-l] = 0
+    for r = L..len(seq)-1. Returns (C padded to len(seq)+1, L)."""
+    gf = prof.gf
+    nseq = len(seq)
+    c = [1] + [0] * nseq
+    bpoly = [1] + [0] * nseq
+    big_l = 0
+    shift = 1
+    bdelta = 1
+    for r in range(nseq):
+        delta = seq[r]
+        for j in range(1, big_l + 1):
+            delta ^= gf.mul(c[j], seq[r - j])
+        if delta == 0:
+            shift += 1
+            continue
+        coef = gf.div(delta, bdelta)
+        new = list(c)
+        for j in range(nseq + 1 - shift):
+            if bpoly[j]:
+                new[j + shift] ^= gf.mul(coef, bpoly[j])
+        if 2 * big_l <= r:
+            bpoly = c
+            big_l = r + 1 - big_l
+            bdelta = delta
+            shift = 1
+        else:
+            shift += 1
+        c = new
+    return c, big_l
+
+
+def solver_from_syndromes(prof, synd, era, scale=1):
+    """The solver's result by the specification's method, for any word (also beyond
+    capacity): Berlekamp-Massey on the errata syndromes (coefficients e.. of Gamma(x)S(x))
+    with the locator seeded with 1 gives sigma and its length L; fail when sigma's degree
+    differs from L or 2L+e > n-k; omega is the high-order errata evaluator of sigma*Gamma.
+    Erasure overflow (e > n-k): sigma = 1, omega = 0. Informational for beyond-capacity
+    words (a solver of another schedule may reach a different wrong sigma; any sigma then
+    fails the root count or miscorrects by the same rules)."""
+    gf = prof.gf
+    era = sorted(set(era))
+    gamma = erasure_locator(prof, era)
+    e = len(era)
+    if e > prof.nk:
+        return SolverResult(sigma=[scale], gamma=gamma, omega=[0] * prof.nk, sig_deg=0,
+                            n_era=e, fail=0, overflow=1)
+    sigma, big_l = berlekamp_massey_plain(prof, errata_syndromes(prof, synd, gamma, e))
+    deg = poly_degree(sigma)
+    sigma = sigma[:deg + 1]
+    fail = int(deg != big_l or 2 * big_l + e > prof.nk)
+    omega = errata_evaluator(prof, sigma, gamma, synd)
+    return SolverResult(sigma=gf.poly_scale(sigma, scale), gamma=gamma,
+                        omega=gf.poly_scale(omega, scale), sig_deg=deg, n_era=e, fail=fail,
+                        overflow=0, big_l=big_l)
+
+
+def decode_through_model(prof, p_lanes, rx, era, scale=1):
+    """Full decode of a received word through the model's solver (solver_from_syndromes) and
+    Chien search (chien_decision): the corrected word by position, or None when the decision
+    is not ok."""
+    res = solver_from_syndromes(prof, syndromes(prof, rx), era, scale)
+    dec = chien_decision(prof, p_lanes, res.sigma, res.gamma, res.omega, res.sig_deg,
+                         res.n_era, res.fail, res.overflow)
+    if not dec.ok:
+        return None
+    out = list(rx)
+    for i, v in dec.values.items():
+        out[i] ^= v
+    return out
 
 
 def irreducible_quadratic(gf, rng):
@@ -688,6 +877,19 @@ class DecodeCase:
     def errata_values(self):
         """Value to XOR into each position: received ^ transmitted (zero where equal)."""
         return {i: self.rx[i] ^ self.cw[i] for i in set(self.era) | set(self.err)}
+
+    @property
+    def sigma(self):
+        """Error locator prod over the error positions (1 - X x) (known words only)."""
+        return self.prof.gf.poly_from_roots_inv(sorted(self.err))
+
+    def loc_result(self, scale=1):
+        """The solver bank's result for this word (SolverResult): from the known errata of a
+        decodable word (solver_result), else by the solver's method on the syndromes
+        (solver_from_syndromes, also for erasure overflow)."""
+        if self.decodable:
+            return solver_result(self.prof, self.err, self.era, self.errata_values(), scale)
+        return solver_from_syndromes(self.prof, self.synd, self.era, scale)
 
 
 def make_case(prof, rng, n_err, n_era_extra=0, era_pos=None, err_pos=None, check_decode=True,
@@ -758,6 +960,22 @@ def self_check_case(case, check_decode=True):
     if pad_list([prof.gf.mul(c, norm) for c in lam_bm], prof.nk + 1) != \
             pad_list(case.lam, prof.nk + 1):
         raise ModelError(f"{prof.name}: Berlekamp-Massey locator differs from the errata locator")
+    # The result of the sigma/gamma interface: psi = sigma*gamma is the errata locator, omega
+    # the same evaluator, the errata form gives every value, and the solver's method on the
+    # errata syndromes reaches the same sigma.
+    gf = prof.gf
+    res = case.loc_result()
+    if pad_list(gf.poly_mul(res.sigma, res.gamma), prof.nk + 1) != pad_list(case.lam, prof.nk + 1) \
+            or res.omega != case.omega:
+        raise ModelError(f"{prof.name}: sigma*gamma or omega differs from the errata locator's")
+    for i, v in vals.items():
+        if errata_value(prof, res.sigma, res.gamma, res.omega, i) != v:
+            raise ModelError(f"{prof.name}: sigma/gamma errata form gives a wrong value at {i}")
+    bm = solver_from_syndromes(prof, case.synd, case.era)
+    if bm.fail or bm.sig_deg != case.n_err or bm.big_l != case.n_err or \
+            gf.poly_scale(bm.sigma, gf.inv(bm.sigma[0])) != res.sigma:
+        raise ModelError(f"{prof.name}: Berlekamp-Massey on the errata syndromes does not give "
+                         f"the error locator")
     if check_decode:
         out = Codec(prof).decode(case.rx, case.era)
         if out != case.cw:
@@ -858,10 +1076,56 @@ def cross_check_libraries(prof, rng, trials=8, p_lanes=(16, 4), t_max=16):
             value = x ** ((1 - prof.fcr) % gf.order) * omega_low(x ** -1) / deriv(x ** -1)
             if int(value) != case.rx[i] ^ case.cw[i]:
                 fail(f"Forney value at position {i}")
-        res = chien_decision(prof, p_lanes[0], case.lam, case.omega, len(case.lam) - 1,
-                             case.n_era, 0, 0)
-        if not res.ok or res.values != case.errata_values():
+        # The sigma/gamma solver result against galois: sigma's roots are the errors, gamma's
+        # the erasures, omega the high part of sigma*gamma*S; the Chien model corrects the word.
+        scale = gf.rand_nonzero(rng)
+        loc = case.loc_result(scale)
+        sig = galois.Poly(fld(loc.sigma[::-1]))
+        if sorted(int(x) for x in sig.roots()) != sorted(int(apow(-i)) for i in case.err) or \
+                sig.degree != case.n_err or int(sig.coeffs[-1]) != scale:
+            fail("error locator sigma")
+        if loc.gamma != case.gamma:
+            fail("erasure locator passed on")
+        prod = (sig * gamma * synd).coeffs[::-1]
+        want = [int(prod[prof.nk + j]) if prof.nk + j < len(prod) else 0
+                for j in range(prof.nk)]
+        if loc.omega != want:
+            fail("errata evaluator of sigma*gamma")
+        res = chien_decision(prof, p_lanes[0], loc.sigma, loc.gamma, loc.omega, loc.sig_deg,
+                             loc.n_era, 0, 0)
+        if not res.ok or res.values != case.errata_values() or res.n_err != case.n_err or \
+                sorted(res.roots) != case.err or sorted(res.era_roots) != sorted(case.era):
             raise ModelError(f"{prof.name}: chien_decision does not correct a decodable word")
+        if decode_through_model(prof, p_lanes[0], case.rx, case.era, scale) != case.cw:
+            raise ModelError(f"{prof.name}: the model's solver and Chien search do not decode "
+                             f"a decodable word")
+    # Past the radius and with erasure overflow: what the model's solver and Chien search
+    # correct, reedsolo corrects the same way (miscorrection into a codeword within the
+    # radius); what the model fails, reedsolo fails or puts farther than the radius.
+    for trial in range(trials):
+        e = rng.randrange(prof.punct, prof.nk + 2)
+        v = max(0, (prof.nk - e) // 2 + 1 + rng.randrange(0, 3))
+        v = min(v, prof.n - e)
+        case = make_case(prof, rng, v, e - prof.punct, check_decode=False)
+        with_galois = _GALOIS["codec"]
+        use_galois(False)  # past the radius the two libraries need not agree with each other
+        try:
+            want = Codec(prof).decode(case.rx, case.era)
+        finally:
+            use_galois(with_galois)
+        got = decode_through_model(prof, p_lanes[0], case.rx, case.era,
+                                   gf.rand_nonzero(rng))
+        if got is None and want is not None:
+            # reedsolo also accepts a codeword farther than the radius (2v'+e > n-k, v' its
+            # changes outside the erasures); the specification fails those (2L+e > n-k).
+            changed = sum(1 for i in range(prof.n) if want[i] != case.rx[i] and
+                          i not in set(case.era))
+            if 2 * changed + e <= prof.nk:
+                raise ModelError(f"{prof.name}: the model fails a word reedsolo corrects "
+                                 f"within the radius (v {v}, e {e})")
+        elif got != want:
+            raise ModelError(f"{prof.name}: model decode and library decode differ past the "
+                             f"radius (v {v}, e {e})")
     for lanes in p_lanes:
         consts = prof_constants(prof, lanes, t_max)
         top = prof.top(lanes)

@@ -16,7 +16,7 @@ module ers_csee_chk
     // loc (in)
     input logic                                in_valid,
     input logic                                in_ready,
-    input logic        [(4*T_MAX+1)*SYM_W-1:0] in_coef,
+    input logic        [(5*T_MAX+2)*SYM_W-1:0] in_coef,
     input logic        [        2*CNT_W+2-1:0] in_flags,
     input cw_ctx_t                             in_ctx,
     // errata
@@ -52,7 +52,8 @@ module ers_csee_chk
   always @(posedge clk) if (rst) rst_seen <= 1'b1;
   assign chk_off = rst || !rst_seen;
 
-  localparam int IN_W = (4 * T_MAX + 1) * SYM_W + 2 * CNT_W + 2 + $bits(cw_ctx_t);
+  // in_coef: sigma (T_MAX+1), gamma (2*T_MAX+1) and omega (2*T_MAX) coefficients.
+  localparam int IN_W = (5 * T_MAX + 2) * SYM_W + 2 * CNT_W + 2 + $bits(cw_ctx_t);
   localparam int E_W = BEAT_W + P * SYM_W + 1 + $bits(cw_ctx_t);
   localparam int D_W = 1 + $bits(unc_reason_e) + 2 * CNT_W + $bits(cw_ctx_t);
 

@@ -10,7 +10,8 @@ module tb_csee
     parameter  int N_PROFILES = 8,
     localparam int CFG_W      = $bits(prof_cfg_t),
     localparam int CTX_W      = $bits(cw_ctx_t),
-    localparam int NC         = 2 * T_MAX + 1
+    localparam int NC         = 2 * T_MAX + 1,
+    localparam int NS         = T_MAX + 1
 ) (
     input  logic                           clk,
     input  logic                           rst,
@@ -39,9 +40,10 @@ module tb_csee
     // solver result in (ers_loc_if)
     input  logic                           in_valid,
     output logic                           in_ready,
-    input  logic [           NC*SYM_W-1:0] in_lambda,
+    input  logic [           NS*SYM_W-1:0] in_sigma,
+    input  logic [           NC*SYM_W-1:0] in_gamma,
     input  logic [      2*T_MAX*SYM_W-1:0] in_omega,
-    input  logic [              CNT_W-1:0] in_lam_deg,
+    input  logic [              CNT_W-1:0] in_sig_deg,
     input  logic [              CNT_W-1:0] in_n_era,
     input  logic                           in_fail,
     input  logic                           in_overflow,
@@ -129,9 +131,10 @@ module tb_csee
   );
 
   assign in_if.valid     = in_valid;
-  assign in_if.lambda    = in_lambda;
+  assign in_if.sigma     = in_sigma;
+  assign in_if.gamma     = in_gamma;
   assign in_if.omega     = in_omega;
-  assign in_if.lam_deg   = in_lam_deg;
+  assign in_if.sig_deg   = in_sig_deg;
   assign in_if.n_era     = in_n_era;
   assign in_if.fail      = in_fail;
   assign in_if.overflow  = in_overflow;
@@ -167,14 +170,14 @@ module tb_csee
   );
 
   ers_chk_vr #(
-      .W   (NC * SYM_W + 2 * T_MAX * SYM_W + 2 * CNT_W + 2 + CTX_W),
+      .W   ((NS + NC + 2 * T_MAX) * SYM_W + 2 * CNT_W + 2 + CTX_W),
       .NAME("csee.in")
   ) u_chk_in (
       .clk    (clk),
       .rst    (dut_rst),
       .valid  (in_valid),
       .ready  (in_ready),
-      .payload({in_lambda, in_omega, in_lam_deg, in_n_era, in_fail, in_overflow, in_ctx})
+      .payload({in_sigma, in_gamma, in_omega, in_sig_deg, in_n_era, in_fail, in_overflow, in_ctx})
   );
   ers_chk_vr #(
       .W   (BEAT_W + P * SYM_W + 1 + CTX_W),

@@ -1,8 +1,9 @@
 """ers_csee: real codewords at the edge of the capacity, on every profile of every table
-(both fields, odd n-k, shortened, punctured): 2v+e exactly n-k (correctable: every errata
-value exact, n_err = v) and 2v+e = n-k+1 (beyond capacity: the solver result of the model's
-Berlekamp-Massey, with the decision and rows the specification gives for it), for e = p
-(punctured only), p+1, n-k-1, n-k and one random e of each parity, with random stalls."""
+(both fields, odd n-k, shortened, punctured, fcr values): 2v+e exactly n-k (correctable: every
+errata value exact, n_err = v) and 2v+e = n-k+1 (beyond capacity: the solver result the
+model's solver gives, Berlekamp-Massey on the errata syndromes, with the decision and rows the
+specification gives for it), for e = p (punctured only), p+1, n-k-1, n-k and one random e of
+each parity, with random stalls. sigma and omega carry a random common scale factor."""
 
 import pyuvm
 
@@ -20,7 +21,11 @@ class CseeCapacityTest(CseeBaseTest):
             for pi in self.prof.valid_indices():
                 prof = rows[pi]
                 nk, p = prof.nk, prof.punct
-                es = {p, min(p + 1, nk), max(p, nk - 1), nk, rng.randrange(p, nk + 1)}
+                es = {p, min(p + 1, nk), max(p, nk - 1), nk}
+                for par in (0, 1):
+                    pick = [e for e in range(p, nk + 1) if e % 2 == par]
+                    if pick:
+                        es.add(rng.choice(pick))
                 for e in sorted(es):
                     # 2v+e = n-k when n-k-e is even, else the next v gives n-k+1; the other
                     # edge comes from e+1 or e-1 in the same set.
@@ -34,4 +39,4 @@ class CseeCapacityTest(CseeBaseTest):
                         else:
                             self.send_beyond(case, pi, desc=tag)
             await self.drain()
-        self.logger.info(f"checked {self.sb_dec.matched} codewords ({self.stats})")
+        self.report_stats()

@@ -1,14 +1,16 @@
 """ers_csee: random solver results for every table's profiles, back to back with random
 valid/ready stalls on all three interfaces: decodable codewords (0..t errors, 0..n-k
-erasures, punctured positions), beyond-capacity codewords through the model's
-Berlekamp-Massey, locators with random valid roots and random evaluators, degree failures,
-erasure overflows and locators with a root in the pad or shortened region."""
+erasures, punctured positions, erasures on correct symbols), words past the radius through
+the model's solver (wrong sigma: flags, root count or miscorrection), error locators with
+random valid roots and random evaluators, random polynomials as sigma, degree failures,
+erasure overflows, a sigma root in the pad or shortened region and a sigma root at an
+erasure position (a double root of psi)."""
 
 import pyuvm
 
 from csee_base_test import CseeBaseTest
 from csee_stimulus import CseeStimulus
-from model.rs_model import profile_sets
+from model.rs_model import erasure_locator, profile_sets
 
 
 @pyuvm.test()
@@ -24,27 +26,44 @@ class CseeRandomTest(CseeBaseTest):
             for _ in range(count):
                 pi = rng.choice(idx)
                 prof = rows[pi]
+                gf = prof.gf
                 roll = rng.random()
-                if roll < 0.55:
+                e = rng.randrange(prof.punct, prof.nk + 1)
+                dmax = stim.max_deg(prof, e)
+                if roll < 0.36:
                     self.send_case(self.random_decodable(prof), pi)
-                elif roll < 0.7:
+                elif roll < 0.42:
+                    self.send_case(self.random_decodable(prof, keep=1.0), pi,
+                                   desc="erased symbols all correct")
+                elif roll < 0.54:
                     self.send_beyond(self.random_beyond(prof), pi)
-                elif roll < 0.8:
-                    d = rng.randrange(0, prof.nk + 1)
+                elif roll < 0.64:
+                    d = rng.randrange(0, dmax + 1)
                     stim.send_roots(prof, pi, stim.valid_roots(prof, d), "random roots")
-                elif roll < 0.87:
-                    case = self.random_decodable(prof)
-                    self.send(prof, pi, case.lam, case.omega, case.n_era + case.n_err,
-                              case.n_era, fail=1, desc="degree failure")
-                elif roll < 0.94:
-                    case = self.random_decodable(prof)
-                    self.send(prof, pi, case.lam, case.omega, case.n_era + case.n_err,
-                              rng.randrange(64), overflow=1, desc="erasure overflow")
-                else:
+                elif roll < 0.70:
+                    d = rng.randrange(0, dmax + 1)
+                    sigma = [rng.randrange(gf.size) for _ in range(d)] + [gf.rand_nonzero(rng)]
+                    era = stim.erasures(prof, e)
+                    self.send(prof, pi, sigma, erasure_locator(prof, era),
+                              stim.random_omega(prof), d, e, desc="random polynomial sigma")
+                elif roll < 0.77:
+                    self.send_loc(prof, pi, self.loc_with_fail(self.random_decodable(prof)),
+                                  desc="degree failure")
+                elif roll < 0.84:
+                    self.send_overflow(prof, pi, fail=int(rng.random() < 0.3))
+                elif roll < 0.92:
                     out = stim.pad_positions(prof) + stim.shortened_positions(prof)
-                    if out:
-                        d = rng.randrange(1, prof.nk + 1)
+                    if out and dmax >= 1:
+                        d = rng.randrange(1, dmax + 1)
                         pos = stim.valid_roots(prof, d - 1) + [rng.choice(out)]
                         stim.send_roots(prof, pi, pos, "one root outside the valid positions")
+                else:
+                    e = max(e, 1)
+                    dmax = stim.max_deg(prof, e)
+                    if e >= 1 and dmax >= 1:
+                        era = stim.erasures(prof, e)
+                        d = rng.randrange(1, dmax + 1)
+                        pos = stim.valid_roots(prof, d - 1, avoid=era) + [rng.choice(era)]
+                        stim.send_roots(prof, pi, pos, "sigma root at an erasure", era=era)
             await self.drain()
-        self.logger.info(f"checked {self.sb_dec.matched} codewords ({self.stats})")
+        self.report_stats()

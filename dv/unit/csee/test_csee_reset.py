@@ -1,6 +1,7 @@
 """ers_csee: synchronous reset while a codeword is being scanned, the next one waits in the
 start-value set and rows and decisions sit in the output queues; then fresh traffic that must
-be exact, with nothing from before the reset."""
+be exact, with nothing from before the reset (an output of an old codeword fails the in-order
+scoreboards by its context)."""
 
 import pyuvm
 
@@ -18,14 +19,18 @@ class CseeResetTest(CseeBaseTest):
         self.prof.load(rows)
         await self.engine.cycles(2)
         idx = self.prof.valid_indices()
-        for _ in range(3):
+        for _ in range(4):
             for _ in range(5):
                 pi = self.rng.choice(idx)
                 self.send_case(self.random_decodable(rows[pi]), pi)
-            await self.engine.cycles(self.rng.randrange(10, 80))
+            await self.engine.cycles(self.rng.randrange(3, 80))
             self.flush_all()
             await self.engine.apply_reset(self.rng.randrange(1, 5))
             for _ in range(8):
                 pi = self.rng.choice(idx)
-                self.send_case(self.random_decodable(rows[pi]), pi)
+                if self.rng.random() < 0.8:
+                    self.send_case(self.random_decodable(rows[pi]), pi)
+                else:
+                    self.send_overflow(rows[pi], pi)
             await self.drain()
+        self.report_stats()
