@@ -42,7 +42,10 @@ class CseeRandomTest(CseeBaseTest):
                     stim.send_roots(prof, pi, stim.valid_roots(prof, d), "random roots")
                 elif roll < 0.70:
                     d = rng.randrange(0, dmax + 1)
-                    sigma = [rng.randrange(gf.size) for _ in range(d)] + [gf.rand_nonzero(rng)]
+                    # sigma[0] nonzero, as every solver result has it (x = 0 is no X^-1)
+                    sigma = [gf.rand_nonzero(rng)] + \
+                        [rng.randrange(gf.size) for _ in range(d - 1)] + [gf.rand_nonzero(rng)]
+                    sigma = sigma[:d + 1]
                     era = stim.erasures(prof, e)
                     self.send(prof, pi, sigma, erasure_locator(prof, era),
                               stim.random_omega(prof), d, e, desc="random polynomial sigma")
