@@ -2,12 +2,12 @@
 // A codeword is only taken while the solver is idle or in the cycle of its promised last
 // iteration (in.ready only then); a result is only offered when the bank takes it (the
 // promise); the iteration counter never runs past the iteration count and the BM length never
-// exceeds the iteration index; a result without hazard has no nonzero coefficient above its
-// errata BM length L+e; a solver is idle in the cycle after its result left unless a new
-// codeword was taken in that cycle.
+// exceeds the iteration index; a result without hazard has no nonzero error locator (sigma)
+// coefficient above its BM length L; a solver is idle in the cycle after its result left
+// unless a new codeword was taken in that cycle.
 module ers_kes_chk #(
     parameter int CW = 6,
-    parameter int NL = 33
+    parameter int NS = 17
 ) (
     input logic          clk,
     input logic          rst,
@@ -20,12 +20,12 @@ module ers_kes_chk #(
     input logic [CW-1:0] left,
     input logic [CW-1:0] r_idx,
     input logic [CW-1:0] bm_len,
-    // result offered, the bank's ready, the predicted flags, hazard and final length
+    // result offered, the bank's ready, sigma's nonzero flags, hazard and final BM length L
     input logic          res_offer,
     input logic          out_ready,
-    input logic [NL-1:0] lam_flags,
+    input logic [NS-1:0] sig_flags,
     input logic          hazard,
-    input logic [CW-1:0] errata_len
+    input logic [CW-1:0] sig_len
 );
 
   // The checks start once the synchronized reset has been seen asserted: before it every
@@ -58,8 +58,8 @@ module ers_kes_chk #(
 
   a_no_coef_above_len :
   assert property (@(posedge clk) disable iff (chk_off) res_offer && !hazard |->
-      (lam_flags >> (errata_len + CW'(1))) == '0)
-  else $error("ers_kes: locator coefficient above the BM length");
+      (sig_flags >> (sig_len + CW'(1))) == '0)
+  else $error("ers_kes: sigma coefficient above the BM length");
 
   a_taken_idle :
   assert property (@(posedge clk) disable iff (chk_off) res_offer && !fire_in |=> idle)

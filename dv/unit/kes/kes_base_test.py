@@ -2,24 +2,25 @@
 in-order scoreboard (the bank collects results in its dispatch rotation) and latency
 bookkeeping (input handshake to result valid).
 
-Decodable cases (2v+e <= n-k): lambda and omega are compared with the model's errata locator
-and high-order evaluator after normalizing by lambda[0] (the one common scale factor the
-interface allows); lam_deg = e+v, fail = 0, n_era and the context pass through.
-Beyond capacity (2v+e > n-k, e <= n-k): the verdict is that of the Berlekamp-Massey
-recursion, which the specification names: the BM length L+e is the linear complexity of the
-Forney syndromes, unique for the input, and when 2L+e <= n-k the shortest recursion is unique
-up to scale. So fail must equal the model BM's degree-failure rule (degree differs from L+e,
-or 2L+e > n-k); lam_deg is the degree of the output lambda; when fail = 0, lambda[0] != 0,
-2*lam_deg - e <= n-k, lambda/lambda[0] equals the model BM's normalized locator and omega is
-the high-order evaluator of the lambda that was output. Context, n_era and overflow = 0 as
-always. (A scratch comparison of the solver chapter's RiBM recursion with the model's
-textbook BM on 12,000 random inputs found no difference in L, fail or the normalized locator.)
-Overflow: overflow = 1 and the context pass through, and (the solver chapter) lambda = 1,
-omega = 0, lam_deg = 0, fail = 0.
+The result contract is the one of ers_loc_if (checks in kes_ref.py): for every non-overflow
+codeword gamma leaves exactly as it came in, n_era = e and the context pass through.
+Correctable cases (2v+e <= n-k, error positions known): sigma/sigma[0] is the error locator of
+the v errors alone (erasures, also those on correct symbols, are only in Gamma), zero above v;
+omega/sigma[0] holds the coefficients n-k.. of sigma*Gamma*S (zero from n-k on); sig_deg = v,
+fail = 0. Other cases (beyond capacity, or given by their errata syndromes): fail is the
+verdict of an independent Berlekamp-Massey recursion on the Forney syndromes Q_0..Q_(n-k-e-1)
+(deg != L or 2L+e > n-k); with fail = 0, sigma/sigma[0] is that recursion's locator, omega its
+evaluator with the same scale, sig_deg its degree. A success (fail = 0, no overflow) with a
+sigma that is not the recursion's locator is counted as its own kind for every codeword.
+Overflow: overflow = 1, sigma = 1, omega = 0, sig_deg = 0, fail = 0 and the context pass.
+Mismatches are counted per kind (sigma, gamma, omega, sig_deg, fail, success_not_bm, ...) and
+reported as a figure at the end of each test.
 """
 
-from model.rs_model import (SYM_W, berlekamp_massey, high_order_evaluator, make_case, pack_list,
-                            pad_list, poly_degree, unpack_list)
+from collections import Counter
+
+from kes_ref import check_overflow, check_result, expect
+from model.rs_model import SYM_W, make_case, pack_list, pad_list
 from unit.lib.ordered_scoreboard import OrderedScoreboard
 from unit.lib.prof_table import ProfTable
 from unit.lib.unit_test_base import UnitTestBase
@@ -45,13 +46,6 @@ def chapter_latency(nk, e, v):
     return base
 
 
-def errata_syndromes(prof, synd, gamma, e):
-    """The solver input of the interface: coefficients e..e+(n-k)-1 of Gamma(x)*S(x), e the
-    erasure count, from the model's field arithmetic."""
-    prod = prof.gf.poly_mul(list(synd), list(gamma))
-    return pad_list(prod[e:], prof.nk)
-
-
 class KesBaseTest(UnitTestBase):
     in_stall = 0.3
     out_ready = 0.7
@@ -63,8 +57,8 @@ class KesBaseTest(UnitTestBase):
                             {"tsyn": "in_tsyn", "gamma": "in_gamma", "n_era": "in_n_era",
                              "overflow": "in_overflow", "ctx": "in_ctx"}, stall=self.in_stall)
         self.sink = VrSink(eng, "out", "out_valid", "out_ready",
-                           {"lambda": "out_lambda", "omega": "out_omega",
-                            "lam_deg": "out_lam_deg", "n_era": "out_n_era", "fail": "out_fail",
+                           {"sigma": "out_sigma", "gamma": "out_gamma", "omega": "out_omega",
+                            "sig_deg": "out_sig_deg", "n_era": "out_n_era", "fail": "out_fail",
                             "overflow": "out_overflow", "ctx": "out_ctx"},
                            ready_prob=self.out_ready)
         self.sb = OrderedScoreboard("kes_sb", self)
@@ -76,7 +70,9 @@ class KesBaseTest(UnitTestBase):
         self.in_cycle = {}
         self.case_info = {}
         self.latencies = []  # (nk, e, v or None, cycles)
-        self.notes = []
+        self.kinds = Counter()  # mismatches per kind
+        self.sent_kinds = Counter()  # codewords sent per kind of case
+        self.verdicts = Counter()  # BM verdicts of the cases without known errors
 
     def _on_in(self, cycle, item):
         self.in_cycle[item["ctx"]] = cycle
@@ -87,16 +83,25 @@ class KesBaseTest(UnitTestBase):
             nk, e, v = self.case_info.pop(ctx)
             self.latencies.append((nk, e, v, item["_first_valid"] - self.in_cycle.pop(ctx)))
 
-    def note(self, text):
-        if len(self.notes) < 20:
-            self.logger.info("NOTE " + text)
-        self.notes.append(text)
-
     def flush_all(self):
         self.src.flush()
         self.sb.flush()
         self.in_cycle.clear()
         self.case_info.clear()
+
+    def _checker(self, ctx, run):
+        """A scoreboard check: the context, then run(actual) -> [(kind, text)]; mismatches
+        are counted per kind."""
+
+        def check(actual):
+            found = []
+            if actual["ctx"] != ctx:
+                found.append(("ctx", f"ctx {actual['ctx']:#x}, expected {ctx:#x}"))
+            found += run(actual)
+            self.kinds.update({kind for kind, _ in found})
+            return [f"[{kind}] {text}" for kind, text in found]
+
+        return check
 
     def send_case(self, case, prof_idx, desc="", offer_at=None):
         """Queue the solver input of a DecodeCase (e <= n-k) and its checks. offer_at: the
@@ -104,99 +109,30 @@ class KesBaseTest(UnitTestBase):
         t2 = 2 * self.params.t_max
         nc = t2 + 1
         prof = case.prof
-        gf = prof.gf
         nk = prof.nk
         e = case.n_era
         ctx = self.next_ctx(prof_idx)
-        gamma = pad_list(list(case.gamma), e + 1)
-        qsyn = errata_syndromes(prof, case.synd, gamma, e)
-        item = {"tsyn": pack_list(qsyn + [0] * (t2 - nk), SYM_W),
-                "gamma": pack_list(list(case.gamma) + [0] * (nc - len(case.gamma)), SYM_W),
+        exp = expect(prof, case.synd, case.gamma, e, case.err if case.decodable else None)
+        gamma_in = pack_list(pad_list(exp.gamma, nc), SYM_W)
+        item = {"tsyn": pack_list(exp.qsyn + [0] * (t2 - nk), SYM_W), "gamma": gamma_in,
                 "n_era": e, "overflow": 0, "ctx": ctx}
         if offer_at is not None:
             item["_offer_at"] = offer_at
         self.src.put(item)
         self.case_info[ctx] = (nk, e, case.n_err if case.decodable else None)
-        text = (f"{prof.name} profile {prof_idx} ctx {ctx:#x} v={case.n_err} e={e} "
-                f"err={case.err[:8]} era={case.era[:8]} {desc}")
-        synd = case.synd
-
-        def common(actual):
-            out = []
-            if actual["ctx"] != ctx:
-                out.append(f"ctx {actual['ctx']:#x}, expected {ctx:#x}")
-            if actual["overflow"] != 0:
-                out.append("overflow set")
-            if actual["n_era"] != e:
-                out.append(f"n_era {actual['n_era']}, expected {e}")
-            return out
-
-        if case.decodable:
-            exp_lam = list(case.lam) + [0] * (nc - len(case.lam))
-            exp_omega = list(case.omega) + [0] * (t2 - nk)
-            exp_deg = e + case.n_err
-
-            def check(actual):
-                out = common(actual)
-                lam = unpack_list(actual["lambda"], SYM_W, nc)
-                omega = unpack_list(actual["omega"], SYM_W, t2)
-                if actual["fail"]:
-                    out.append("fail set for a decodable case")
-                if actual["lam_deg"] != exp_deg:
-                    out.append(f"lam_deg {actual['lam_deg']}, expected {exp_deg}")
-                if lam[0] == 0:
-                    out.append("lambda[0] = 0: no scale factor to normalize by")
-                    return out
-                inv = gf.inv(lam[0])
-                nlam = [gf.mul(c, inv) for c in lam]
-                nomega = [gf.mul(c, inv) for c in omega]
-                bad = [j for j in range(nc) if nlam[j] != exp_lam[j]]
-                if bad:
-                    out.append(f"lambda/lambda[0] differs at {bad[:8]}: got "
-                               f"{[hex(nlam[j]) for j in bad[:4]]} expected "
-                               f"{[hex(exp_lam[j]) for j in bad[:4]]}")
-                bad = [j for j in range(t2) if nomega[j] != exp_omega[j]]
-                if bad:
-                    out.append(f"omega/lambda[0] differs at {bad[:8]}: got "
-                               f"{[hex(nomega[j]) for j in bad[:4]]} expected "
-                               f"{[hex(exp_omega[j]) for j in bad[:4]]}")
-                return out
+        if exp.known:
+            self.sent_kinds["correctable"] += 1
         else:
-            lam_bm, big_l = berlekamp_massey(prof, synd, case.gamma, e)
-            bm_deg = poly_degree(lam_bm)
-            bm_fail = bm_deg != big_l or 2 * big_l - e > nk
-
-            def check(actual):
-                out = common(actual)
-                lam = unpack_list(actual["lambda"], SYM_W, nc)
-                omega = unpack_list(actual["omega"], SYM_W, t2)
-                deg = poly_degree(lam)
-                model = f"(model BM: L {big_l}, degree {bm_deg}, fail {int(bm_fail)})"
-                if actual["fail"] != int(bm_fail):
-                    out.append(f"fail {actual['fail']} {model}")
-                if deg >= 0 and actual["lam_deg"] != deg:
-                    out.append(f"lam_deg {actual['lam_deg']} is not the degree {deg} of lambda")
-                if actual["fail"] or bm_fail:
-                    return out
-                if lam[0] == 0:
-                    out.append("fail = 0 and lambda[0] = 0")
-                    return out
-                if 2 * actual["lam_deg"] - e > nk:
-                    out.append(f"fail = 0 with lam_deg {actual['lam_deg']}, e {e}: 2*lam_deg-e "
-                               f"= {2 * actual['lam_deg'] - e} > n-k = {nk} {model}")
-                want = high_order_evaluator(prof, lam[:nk + 1], synd) + [0] * (t2 - nk)
-                bad = [j for j in range(t2) if omega[j] != want[j]]
-                if bad:
-                    out.append(f"omega is not the high-order evaluator of the output lambda "
-                               f"(differs at {bad[:8]})")
-                inv = gf.inv(lam[0])
-                ref = gf.inv(lam_bm[0])
-                if [gf.mul(c, inv) for c in lam] != \
-                        pad_list([gf.mul(c, ref) for c in lam_bm], nc):
-                    out.append(f"lambda/lambda[0] differs from the model BM's {model}")
-                return out
-
-        self.sb.expect(text, check)
+            self.sent_kinds["beyond capacity or given by Q"] += 1
+            self.verdicts["BM fail" if exp.bm_fail else "BM success"] += 1
+        kept = sum(1 for i in case.era if case.rx is not None and case.cw is not None
+                   and i >= prof.punct and case.rx[i] == case.cw[i])
+        text = (f"{prof.name} profile {prof_idx} ctx {ctx:#x} v={case.n_err} e={e} "
+                f"({kept} erased symbols correct) err={case.err[:8]} era={case.era[:8]} "
+                f"BM L={exp.bm_len} fail={int(exp.bm_fail)} {desc}")
+        t_max = self.params.t_max
+        self.sb.expect(text, self._checker(
+            ctx, lambda actual: check_result(exp, actual, t_max, gamma_in)))
 
     def send_overflow(self, prof, prof_idx, desc="overflow"):
         t2 = 2 * self.params.t_max
@@ -205,27 +141,9 @@ class KesBaseTest(UnitTestBase):
         self.src.put({"tsyn": rng.getrandbits(t2 * SYM_W),
                       "gamma": rng.getrandbits((t2 + 1) * SYM_W),
                       "n_era": rng.getrandbits(6), "overflow": 1, "ctx": ctx})
+        self.sent_kinds["overflow"] += 1
         text = f"{prof.name} profile {prof_idx} ctx {ctx:#x} {desc}"
-
-        def check(actual):
-            out = []
-            if actual["ctx"] != ctx:
-                out.append(f"ctx {actual['ctx']:#x}, expected {ctx:#x}")
-            if actual["overflow"] != 1:
-                out.append("overflow not passed on")
-            # The solver chapter ("Degree failure"): an overflow codeword leaves with
-            # lambda = 1, omega = 0, lam_deg = 0 and fail = 0.
-            if actual["lambda"] != 1:
-                out.append(f"lambda {actual['lambda']:#x}, expected 1")
-            if actual["omega"] != 0:
-                out.append("omega not zero")
-            if actual["lam_deg"] != 0:
-                out.append(f"lam_deg {actual['lam_deg']}, expected 0")
-            if actual["fail"] != 0:
-                out.append("fail set on an overflow codeword")
-            return out
-
-        self.sb.expect(text, check)
+        self.sb.expect(text, self._checker(ctx, check_overflow))
 
     def random_case(self, prof, beyond=False):
         rng = self.rng
@@ -272,7 +190,15 @@ class KesBaseTest(UnitTestBase):
         self.figure(f"kes N_SOLVERS={self.params.n_solvers} {label}, latency in cycles per e: "
                     f"{rows}")
 
-    def report_notes(self):
-        if self.notes:
-            self.figure(f"kes: {len(self.notes)} informational differences from the model BM "
-                        f"on beyond-capacity cases (first: {self.notes[0]})")
+    def report_checks(self):
+        """Figure: codewords sent per kind, the BM verdicts, mismatches per kind."""
+        sent = ", ".join(f"{k} {n}" for k, n in sorted(self.sent_kinds.items()))
+        verdicts = ", ".join(f"{k} {n}" for k, n in sorted(self.verdicts.items()))
+        kinds = ", ".join(f"{k} {n}" for k, n in sorted(self.kinds.items())) or "none"
+        self.figure(f"kes: {self.sb.matched} results matched; sent: {sent}; verdicts of the "
+                    f"cases without known errors: {verdicts or 'none'}; codewords with "
+                    f"mismatches per kind: {kinds}")
+
+    def check_phase(self):
+        self.report_checks()
+        super().check_phase()

@@ -10,7 +10,8 @@ module tb_kes
     parameter  int N_PROFILES = 8,
     localparam int CFG_W      = $bits(prof_cfg_t),
     localparam int CTX_W      = $bits(cw_ctx_t),
-    localparam int NC         = 2 * T_MAX + 1
+    localparam int NC         = 2 * T_MAX + 1,
+    localparam int NS         = T_MAX + 1
 ) (
     input  logic                           clk,
     input  logic                           rst,
@@ -47,9 +48,10 @@ module tb_kes
     // solver result (ers_loc_if)
     output logic                           out_valid,
     input  logic                           out_ready,
-    output logic [           NC*SYM_W-1:0] out_lambda,
+    output logic [           NS*SYM_W-1:0] out_sigma,
+    output logic [           NC*SYM_W-1:0] out_gamma,
     output logic [      2*T_MAX*SYM_W-1:0] out_omega,
-    output logic [              CNT_W-1:0] out_lam_deg,
+    output logic [              CNT_W-1:0] out_sig_deg,
     output logic [              CNT_W-1:0] out_n_era,
     output logic                           out_fail,
     output logic                           out_overflow,
@@ -126,9 +128,10 @@ module tb_kes
   assign in_ready       = in_if.ready;
 
   assign out_valid      = out_if.valid;
-  assign out_lambda     = out_if.lambda;
+  assign out_sigma      = out_if.sigma;
+  assign out_gamma      = out_if.gamma;
   assign out_omega      = out_if.omega;
-  assign out_lam_deg    = out_if.lam_deg;
+  assign out_sig_deg    = out_if.sig_deg;
   assign out_n_era      = out_if.n_era;
   assign out_fail       = out_if.fail;
   assign out_overflow   = out_if.overflow;
@@ -158,13 +161,15 @@ module tb_kes
       .payload({in_tsyn, in_gamma, in_n_era, in_overflow, in_ctx})
   );
   ers_chk_vr #(
-      .W   (NC * SYM_W + 2 * T_MAX * SYM_W + 2 * CNT_W + 2 + CTX_W),
+      .W   (NS * SYM_W + NC * SYM_W + 2 * T_MAX * SYM_W + 2 * CNT_W + 2 + CTX_W),
       .NAME("kes.out")
   ) u_chk_out (
       .clk    (clk),
       .rst    (dut_rst),
       .valid  (out_valid),
       .ready  (out_ready),
-      .payload({out_lambda, out_omega, out_lam_deg, out_n_era, out_fail, out_overflow, out_ctx})
+      .payload({
+        out_sigma, out_gamma, out_omega, out_sig_deg, out_n_era, out_fail, out_overflow, out_ctx
+      })
   );
 endmodule

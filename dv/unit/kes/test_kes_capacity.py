@@ -1,6 +1,8 @@
-"""ers_kes_bank: for every profile of every table, every split of the capacity: 2v+e exactly
-n-k (decodable, full checks; odd n-k included) and 2v+e = n-k+1 (beyond capacity, only what
-the specification fixes), punctured positions counted as erasures."""
+"""ers_kes_bank: for every profile of every table and every e, the two sides of the capacity
+edge: the most errors that are still correctable (2v+e = n-k, or n-k-1 when the parity does
+not allow n-k; full checks of sigma, gamma and omega; odd n-k included) and one error more
+(2v+e = n-k+1 or n-k+2: beyond capacity, the verdict of the independent Berlekamp-Massey
+recursion), punctured positions counted as erasures."""
 
 import pyuvm
 
@@ -18,16 +20,12 @@ class KesCapacityTest(KesBaseTest):
             for pi in self.prof.valid_indices():
                 prof = rows[pi]
                 for e in range(prof.punct, prof.nk + 1):
-                    if (prof.nk - e) % 2 == 0:
-                        v = (prof.nk - e) // 2
-                        tag = "2v+e = n-k"
-                    else:
-                        v = (prof.nk + 1 - e) // 2
-                        tag = "2v+e = n-k+1"
-                    v = min(v, prof.n - e)
-                    case = make_case(prof, rng, v, e - prof.punct,
-                                     check_decode=rng.random() < 0.5)
-                    self.send_case(case, pi, desc=f"{tag} table {set_name}")
+                    edge = (prof.nk - e) // 2
+                    for v in (edge, edge + 1):
+                        v = min(v, prof.n - e)
+                        tag = f"2v+e = {2 * v + e}, n-k = {prof.nk}"
+                        case = make_case(prof, rng, v, e - prof.punct,
+                                         check_decode=rng.random() < 0.5)
+                        self.send_case(case, pi, desc=f"{tag} table {set_name}")
                 await self.drain()
-        self.report_notes()
         self.logger.info(f"checked {self.sb.matched} codewords")

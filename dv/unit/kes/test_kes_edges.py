@@ -1,7 +1,8 @@
-"""ers_kes_bank: directed cases on every profile: no errata (zero syndromes: lambda a
-constant, omega zero, lam_deg 0); one error; erasures only (e = n-k, v = 0); errata at the
-first and last positions; overflow between decodable codewords; a word with as many errors as
-symbols can hold (far beyond capacity)."""
+"""ers_kes_bank: directed cases on every profile: no errata (sigma a constant, omega zero
+unless punctured, sig_deg 0); one error; erasures only (e = n-k, v = 0: sigma a constant,
+omega the coefficients n-k.. of Gamma*S); erasures flagged on correct symbols (in gamma, not in
+sigma), alone and with errors; errata at the first and last positions; overflow between
+decodable codewords; a word with as many errors as symbols can hold (far beyond capacity)."""
 
 import pyuvm
 
@@ -24,6 +25,15 @@ class KesEdgesTest(KesBaseTest):
                     self.send_case(make_case(prof, rng, 1, 0), pi, desc="one error")
                 self.send_case(make_case(prof, rng, 0, free), pi, desc="erasures only, e = n-k")
                 self.send_overflow(prof, pi)
+                self.send_case(make_case(prof, rng, 0, free, erased_keep_prob=1.0), pi,
+                               desc="e = n-k, every erased symbol correct")
+                e_half = free // 2
+                self.send_case(make_case(prof, rng, (free - e_half) // 2, e_half,
+                                         erased_keep_prob=1.0), pi,
+                               desc="errors at capacity with correct erased symbols")
+                self.send_case(make_case(prof, rng, (free - e_half) // 2 + 1, e_half,
+                                         erased_keep_prob=1.0, check_decode=False), pi,
+                               desc="one error beyond capacity, correct erased symbols")
                 if free >= 4:
                     self.send_case(make_case(prof, rng, 1, era_pos=[0],
                                              err_pos=[prof.n - 1]), pi,
@@ -34,5 +44,4 @@ class KesEdgesTest(KesBaseTest):
                 self.send_case(make_case(prof, rng, prof.n - prof.punct, 0, check_decode=False),
                                pi, desc="every symbol in error")
             await self.drain()
-        self.report_notes()
         self.logger.info(f"checked {self.sb.matched} codewords")

@@ -32,5 +32,4 @@ class KesEveryETest(KesBaseTest):
                         fails += not case.decodable
                         self.send_case(case, pi, desc=f"e={e} {tag} table {set_name}")
                 await self.drain()
-        self.report_notes()
         self.logger.info(f"checked {self.sb.matched} codewords ({fails} beyond capacity)")

@@ -26,5 +26,4 @@ class KesRandomTest(KesBaseTest):
                     self.send_case(self.random_case(prof, beyond=roll > 0.85), pi,
                                    desc=f"table {set_name}")
             await self.drain()
-        self.report_notes()
         self.logger.info(f"checked {self.sb.matched} codewords")
