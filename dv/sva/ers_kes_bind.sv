@@ -20,10 +20,10 @@ bind ers_kes ers_chk_vr #(
     .W((5 * T_MAX + 2) * ers_pkg::SYM_W + 2 * ers_pkg::CNT_W + 2 + $bits(ers_pkg::cw_ctx_t)),
     .NAME("ers_kes.out")
 ) u_chk_kes_out (
-    .clk    (clk),
-    .rst    (rst),
-    .valid  (out.valid),
-    .ready  (out.ready),
+    .clk(clk),
+    .rst(rst),
+    .valid(out.valid),
+    .ready(out.ready),
     .payload({
       out.sigma, out.gamma, out.omega, out.sig_deg, out.n_era, out.fail, out.overflow, out.ctx
     })
@@ -64,10 +64,10 @@ bind ers_kes_bank ers_chk_vr #(
     .W((5 * T_MAX + 2) * ers_pkg::SYM_W + 2 * ers_pkg::CNT_W + 2 + $bits(ers_pkg::cw_ctx_t)),
     .NAME("ers_kes_bank.out")
 ) u_chk_bank_out (
-    .clk    (clk),
-    .rst    (rst),
-    .valid  (out.valid),
-    .ready  (out.ready),
+    .clk(clk),
+    .rst(rst),
+    .valid(out.valid),
+    .ready(out.ready),
     .payload({
       out.sigma, out.gamma, out.omega, out.sig_deg, out.n_era, out.fail, out.overflow, out.ctx
     })

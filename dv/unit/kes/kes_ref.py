@@ -13,9 +13,10 @@ interface definition and the architecture chapter's "Solver result and Forney's 
 
 The Berlekamp-Massey solver here is the textbook (Massey) recursion with inverses, started
 from 1, independent of the solver's inversionless form and of the model's erasure-seeded one.
-Field arithmetic and the syndromes come from the model (dv/model/rs_model.py). Run this file to
-self-test the checks (PYTHONPATH=dv python dv/unit/kes/kes_ref.py): results by the contract pass, the errata locator in
-place of sigma, a missing gamma, a wrong scale and a false success are caught.
+Field arithmetic and the syndromes come from the model (dv/model/rs_model.py). Run this file
+to self-test the checks (PYTHONPATH=dv python dv/unit/kes/kes_ref.py): the results of a scratch
+RiBM of the errors' part pass them; the errata locator in place of sigma, a missing gamma, a
+wrong omega scale and a success claimed with a wrong locator are caught.
 """
 
 from collections import Counter
@@ -121,7 +122,7 @@ def expect(prof, synd, gamma, e, err=None):
     return exp
 
 
-def _diff(got, want, gf=None):
+def _diff(got, want):
     bad = [j for j in range(len(want)) if got[j] != want[j]]
     return (f"at {bad[:8]}: got {[hex(got[j]) for j in bad[:4]]} expected "
             f"{[hex(want[j]) for j in bad[:4]]}") if bad else ""
@@ -180,7 +181,8 @@ def check_result(exp, actual, t_max, gamma_in):
         out.append(("sig_deg", f"sig_deg {sig_deg} is not the degree {poly_degree(sigma)} of "
                     f"sigma"))
     if 2 * sig_deg + e > nk:
-        out.append(("fail", f"fail = 0 with 2*sig_deg+e = {2 * sig_deg + e} > n-k = {nk}"))
+        out.append(("fail_vs_deg", f"fail = 0 with 2*sig_deg+e = {2 * sig_deg + e} > n-k = "
+                    f"{nk}"))
     ref = exp.sigma if exp.known else exp.bm_sigma
     want_sig = pad_list(ref, ns)
     if nsig != want_sig:

@@ -164,10 +164,10 @@ module tb_kes
       .W   (NS * SYM_W + NC * SYM_W + 2 * T_MAX * SYM_W + 2 * CNT_W + 2 + CTX_W),
       .NAME("kes.out")
   ) u_chk_out (
-      .clk    (clk),
-      .rst    (dut_rst),
-      .valid  (out_valid),
-      .ready  (out_ready),
+      .clk(clk),
+      .rst(dut_rst),
+      .valid(out_valid),
+      .ready(out_ready),
       .payload({
         out_sigma, out_gamma, out_omega, out_sig_deg, out_n_era, out_fail, out_overflow, out_ctx
       })

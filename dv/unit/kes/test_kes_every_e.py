@@ -1,8 +1,9 @@
 """ers_kes_bank: every erasure count e from the punctured count to n-k on every profile of
 every table, back to back with random valid/ready stalls on both sides: for each e a random
 decodable case, one at 2v+e = n-k (or n-k-1 when the parity does not allow n-k), one at
-2v+e = n-k+1 (or n-k+2), beyond capacity and so a degree failure or a wrong locator that the
-specification's checks catch."""
+2v+e = n-k+1 (or n-k+2), beyond capacity: the verdict of the independent Berlekamp-Massey
+recursion, and with fail = 0 its locator and evaluator. Erased symbols are kept correct at
+random (make_case), so erasures on correct symbols occur for every e."""
 
 import pyuvm
 
