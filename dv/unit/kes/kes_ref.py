@@ -258,7 +258,8 @@ def _pack_result(prof, t_max, sigma, gamma, omega, e, fail, overflow=0):
             "overflow": overflow}
 
 
-def _self_test(count=300, seed=5):
+def self_test(count=300, seed=5, log=print):
+    """The checks on a scratch RiBM's results (must pass) and on wrong results (must fail)."""
     import random
 
     from model.rs_model import Profile, make_case, pack_list, use_galois
@@ -318,16 +319,16 @@ def _self_test(count=300, seed=5):
             tally["false_ok"].update(tag for tag, _ in check_result(
                 exp, dict(res, sigma=pack_list(pad_list(alt, t_max + 1), SYM_W)), t_max, g_in))
     ovf = check_overflow({"overflow": 1, "sigma": 1, "omega": 0, "sig_deg": 0, "fail": 0})
-    print(f"reference RiBM: {runs['ribm']} results, mismatches {dict(tally['ribm'])}")
+    log(f"reference RiBM: {runs['ribm']} results, mismatches {dict(tally['ribm'])}")
     for key in ("errata", "no_gamma", "scale", "false_ok"):
-        print(f"{key}: {runs[key]} results, mismatches {dict(tally[key])}")
-    print(f"overflow by the contract: {ovf}")
+        log(f"{key}: {runs[key]} results, mismatches {dict(tally[key])}")
+    log(f"overflow by the contract: {ovf}")
     ok = not tally["ribm"] and not ovf and tally["no_gamma"]["gamma"] == runs["no_gamma"] \
         and sum(tally["scale"].values()) > 0 and tally["errata"]["sigma"] > 0
-    print("self-test", "passed" if ok else "FAILED")
+    log("self-test " + ("passed" if ok else "FAILED"))
     return ok
 
 
 if __name__ == "__main__":
     import sys
-    sys.exit(0 if _self_test() else 1)
+    sys.exit(0 if self_test() else 1)

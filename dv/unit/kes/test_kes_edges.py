@@ -2,11 +2,15 @@
 unless punctured, sig_deg 0); one error; erasures only (e = n-k, v = 0: sigma a constant,
 omega the coefficients n-k.. of Gamma*S); erasures flagged on correct symbols (in gamma, not in
 sigma), alone and with errors; errata at the first and last positions; overflow between
-decodable codewords; a word with as many errors as symbols can hold (far beyond capacity)."""
+decodable codewords; a word with as many errors as symbols can hold (far beyond capacity).
+First the bench's checks are run on a scratch RiBM's results (kes_ref.self_test): they must
+accept those and reject the errata locator in place of sigma, a missing gamma, a wrong omega
+scale and a success with a wrong locator."""
 
 import pyuvm
 
 from kes_base_test import KesBaseTest
+from kes_ref import self_test
 from model.rs_model import make_case, profile_sets
 
 
@@ -14,6 +18,8 @@ from model.rs_model import make_case, profile_sets
 class KesEdgesTest(KesBaseTest):
     async def body(self):
         rng = self.rng
+        if not self_test(count=60, seed=rng.randrange(1 << 30), log=self.logger.info):
+            self.engine.error("the bench's result checks failed their self-test")
         for set_name, rows in profile_sets(self.params.config).items():
             self.prof.load(rows)
             await self.engine.cycles(2)
