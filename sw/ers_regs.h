@@ -292,8 +292,8 @@
 #define ERS_W_SYND 0xC000u /* S_j at +4j */
 #define ERS_W_TSYN 0xC100u /* T_j at +4j */
 #define ERS_W_GAMMA 0xC200u /* Gamma_j at +4j */
-#define ERS_W_LAMBDA 0xC300u /* Lambda_j at +4j */
-#define ERS_W_OMEGA 0xC400u /* Omega_j at +4j */
+#define ERS_W_SIGMA 0xC300u /* error locator sigma_j at +4j (zero for j > T_MAX) */
+#define ERS_W_OMEGA 0xC400u /* errata evaluator Omega_j at +4j, in the scale of sigma */
 /* Profile constants of profile p at ERS_W_PCONST + p * ERS_PCONST_STRIDE, one word each
  * (symbols in bits 9:0); readable while the profile is VALID. */
 #define ERS_W_PCONST 0xE000u

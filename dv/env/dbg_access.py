@@ -116,7 +116,7 @@ class MonitorAccess:
     async def halt_snapshot(self):
         t2 = 2 * self.params["T_MAX"]
         snap = {}
-        for kind, n in (("SYND", t2), ("TSYN", t2), ("GAMMA", t2 + 1), ("LAMBDA", t2 + 1),
+        for kind, n in (("SYND", t2), ("TSYN", t2), ("GAMMA", t2 + 1), ("SIGMA", t2 + 1),
                         ("OMEGA", t2)):
             snap[kind] = [await self.rd(window_addr(kind, j)) for j in range(n)]
         ctx = await self.rd(M["R_HALT_CTX"])

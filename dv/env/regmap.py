@@ -224,7 +224,8 @@ def trace_addr(i, word=0):
 
 
 def window_addr(kind, j):
-    """Halt snapshot coefficient j of kind SYND, TSYN, GAMMA, LAMBDA or OMEGA."""
+    """Halt snapshot coefficient j of kind SYND (syndromes), TSYN (errata syndromes), GAMMA
+    (erasure locator), SIGMA (error locator) or OMEGA (errata evaluator)."""
     return M[f"W_{kind}"] + 4 * j
 
 

@@ -325,21 +325,38 @@ OPCODES = {"encode": OP_ENCODE, "decode": OP_DECODE, "combine": OP_COMBINE}
 @dataclass
 class HaltExpect:
     syndromes: list  # S_0..S_{n-k-1}
-    modified: list  # errata syndromes: coefficients e..e+n-k-1 of S(x) Gamma(x)
-    erasure_locator: list  # Gamma(x), coefficients 0..e
-    locator: list  # errata locator Lambda(x) = Gamma(x) prod(1 + X x), coefficients 0..v+e
-    evaluator: list  # Omega(x) = S(x) Lambda(x) mod x^(n-k), coefficients 0..n-k-1
-    evaluator_high: list  # high-order evaluator: coefficient n-k+j of Lambda(x) S(x)
-    n_erasures: int
-    degree: int
+    modified: list  # errata syndromes T_j: coefficients e..e+n-k-1 of S(x) Gamma(x)
+    erasure_locator: list  # Gamma(x) = prod over erasures (1 + X x), coefficients 0..e
+    n_erasures: int  # e, punctured positions included
+    bm_length: int  # L: length of the shortest LFSR of T_0..T_{n-k-e-1} (None: overflow)
+    # The solver's result, None where the specification does not define it (a degree failure
+    # or an erasure overflow):
+    error_locator: list  # sigma(x), sigma_0 = 1, coefficients 0..deg
+    errata_locator: list  # psi(x) = sigma(x) Gamma(x)
+    evaluator: list  # classic Omega(x) = S(x) psi(x) mod x^(n-k), coefficients 0..n-k-1
+    evaluator_high: list  # the window's Omega_j: coefficient n-k+j of psi(x) S(x), j < n-k
+    degree: int  # degree of sigma (the number of errors of a correctable codeword)
+
+    @property
+    def defined(self):
+        return self.error_locator is not None
 
 
-def halt_expect(prof, received, era_flags, err_positions):
+def halt_expect(prof, received, era_flags, err_positions=None):
     """The decoder quantities of one codeword computed with galois from the received word
     (transmission order), its erasure flags and the transmission indices of its errors (the
     symbols that differ from the transmitted codeword outside the erasures); punctured parity
-    positions are erasures. Only meaningful for a correctable codeword (2v+e <= n-k): the
-    locator is then the unique errata locator, whatever the solver's route to it."""
+    positions are erasures.
+
+    The solver runs on the errata syndromes T_0..T_{N-1}, N = n-k-e (the Forney syndromes: the
+    erasures cancel out of them), with its locator seeded with 1. For a correctable codeword
+    (2v+e <= n-k, `err_positions` given) the error locator is prod over the error positions
+    (not the erasures) of (1 + X x), and galois's Berlekamp-Massey on T_0..T_{N-1} must give
+    the same polynomial (checked here). For any other codeword without an erasure overflow, the
+    shortest LFSR of T_0..T_{N-1} is unique when its length L satisfies 2L <= N and its
+    connection polynomial has degree L (no degree failure); sigma is then that polynomial and
+    the evaluator follows from it. Otherwise (degree failure, overflow) sigma, psi, the
+    evaluators and the degree are None."""
     from model.top_model import galois  # the hook-safe import of the top model
 
     field = galois.GF(2 ** prof.m, irreducible_poly=PKGC_POLY[prof.m])
@@ -354,7 +371,7 @@ def halt_expect(prof, received, era_flags, err_positions):
     rpoly = galois.Poly(field(r[::-1]))  # highest degree first
     synd = [int(rpoly(alpha ** (prof.fcr + j))) for j in range(nk)]
     era = [n - 1 - s for s, f in enumerate(era_flags) if f] + list(range(prof.punct))
-    errs = [n - 1 - s for s in err_positions]
+    e = len(era)
     one = galois.Poly([1], field=field)
 
     def locator_of(positions):
@@ -372,17 +389,39 @@ def halt_expect(prof, received, era_flags, err_positions):
     spoly = galois.Poly(field(synd[::-1]), field=field)
     xnk = galois.Poly.Degrees([nk], field=field)
     gamma = locator_of(era)
-    lam = gamma * locator_of(errs)
-    return HaltExpect(
-        syndromes=synd,
-        modified=coeffs(spoly * gamma, len(era) + nk)[len(era):],
-        erasure_locator=coeffs(gamma, len(era) + 1),
-        locator=coeffs(lam, len(era) + len(errs) + 1),
-        evaluator=coeffs((spoly * lam) % xnk, nk),
-        evaluator_high=coeffs(spoly * lam, 2 * nk + len(era) + len(errs) + 1)[nk:],
-        n_erasures=len(era),
-        degree=len(era) + len(errs),
-    )
+    modified = coeffs(spoly * gamma, e + nk)[e:]
+    out = dict(syndromes=synd, modified=modified, erasure_locator=coeffs(gamma, e + 1),
+               n_erasures=e, bm_length=None, error_locator=None, errata_locator=None,
+               evaluator=None, evaluator_high=None, degree=None)
+    if e > nk:
+        return HaltExpect(**out)
+    seq = modified[:nk - e]
+    if any(seq):
+        # galois returns the monic characteristic polynomial x^L C(1/x) (degree L) and the
+        # connection polynomial C(x), C(0) = 1, whose degree is below L when c(0) = 0.
+        big_l = galois.berlekamp_massey(field(seq)).degree
+        conn = galois.berlekamp_massey(field(seq), output="connection")
+    else:
+        big_l, conn = 0, one
+    out["bm_length"] = big_l
+    sigma = None
+    if err_positions is not None and 2 * len(err_positions) + e <= nk:
+        errs = [n - 1 - s for s in err_positions]
+        sigma = locator_of(errs)
+        if sigma != conn or big_l != len(errs):
+            raise ValueError(f"{prof.name()}: Berlekamp-Massey on the errata syndromes gives "
+                             f"{conn} (L {big_l}), the error positions {sigma}")
+    elif conn.degree == big_l and 2 * big_l + e <= nk:
+        sigma = conn
+    if sigma is None:
+        return HaltExpect(**out)
+    psi = sigma * gamma
+    out.update(error_locator=coeffs(sigma, sigma.degree + 1),
+               errata_locator=coeffs(psi, psi.degree + 1),
+               evaluator=coeffs((spoly * psi) % xnk, nk),
+               evaluator_high=coeffs(spoly * psi, 2 * nk)[nk:],
+               degree=sigma.degree)
+    return HaltExpect(**out)
 
 
 def same_up_to_scale(got, want, gf_mul, gf_inv):
@@ -396,6 +435,69 @@ def same_up_to_scale(got, want, gf_mul, gf_inv):
     g = list(got) + [0] * (width - len(got))
     w = list(want) + [0] * (width - len(want))
     return c if all(gi == gf_mul(c, wi) for gi, wi in zip(g, w)) else None
+
+
+def same_common_scale(got_sigma, want_sigma, got_omega, want_omega, gf_mul, gf_inv):
+    """One non-zero constant c with got_sigma = c * want_sigma and got_omega = c * want_omega,
+    coefficient by coefficient (the ratio is the same for every coefficient of both; the
+    shorter of got and want is padded with zeros, so a coefficient beyond the expected
+    polynomial must read zero). Returns c, or None."""
+    ws = max(len(got_sigma), len(want_sigma))
+    wo = max(len(got_omega), len(want_omega))
+
+    def pad(v, w):
+        return list(v) + [0] * (w - len(v))
+
+    return same_up_to_scale(pad(got_sigma, ws) + pad(got_omega, wo),
+                            pad(want_sigma, ws) + pad(want_omega, wo), gf_mul, gf_inv)
+
+
+def check_halt_snapshot(snap, h, rec, want_ok, n_err, t_max, gf_mul, gf_inv):
+    """The halt snapshot as MonitorAccess.halt_snapshot returns it (window blocks SYND, TSYN,
+    GAMMA, SIGMA, OMEGA and the decoded HALT_DEC and HALT_ERA) against galois (`h`, from
+    halt_expect) and the model's status record `rec` of the codeword, which has `n_err` errors
+    (the test's injection) and is correctable when `want_ok`. Syndromes, errata syndromes,
+    Gamma and the erasure count exactly; HALT_DEC's decision, counts (correctable) and its FAIL
+    and OVERFLOW bits (a degree failure, an erasure overflow); sigma and Omega, where the
+    specification defines them, up to one common nonzero factor (the same ratio for every
+    coefficient of both; coefficients above the degree read zero), and the error locator
+    degree. Returns a list of mismatches."""
+    errs = []
+    t2 = 2 * t_max
+    pad = [0] * (t2 + 1)
+    d = snap["dec"]
+    if d["ok"] != int(want_ok) or d["reason"] != rec.reason or \
+            (want_ok and (d["n_err"], d["n_era"]) != (rec.n_errors, rec.n_erasures)):
+        errs.append(f"HALT_DEC {d}, model record {rec}")
+    ovf = rec.reason == UNC_ERASURE_OVF
+    if (d["overflow"], d["fail"] if not ovf else 0) != \
+            (int(ovf), int(rec.reason == UNC_DEGREE_FAIL)):
+        errs.append(f"HALT_DEC FAIL {d['fail']} OVERFLOW {d['overflow']} for reason "
+                    f"{rec.reason}")
+    if snap["SYND"] != (h.syndromes + pad)[:t2]:
+        errs.append(f"syndromes {snap['SYND']}, galois {h.syndromes}")
+    if snap["TSYN"] != (h.modified + pad)[:t2]:
+        errs.append(f"errata syndromes {snap['TSYN']}, galois {h.modified}")
+    if snap["GAMMA"] != (h.erasure_locator + pad)[:t2 + 1]:
+        errs.append(f"erasure locator {snap['GAMMA']}, galois {h.erasure_locator}")
+    if snap["era"]["count"] != h.n_erasures or snap["era"]["overflow"]:
+        errs.append(f"HALT_ERA {snap['era']}, {h.n_erasures} erasures")
+    # sigma is defined for a correctable codeword and, beyond the radius, when the solver
+    # reports no degree failure (halt_expect); the model's decision must agree.
+    if h.defined != (want_ok or rec.reason == UNC_ROOT_COUNT) or \
+            (want_ok and h.degree != n_err):
+        errs.append(f"galois error locator {h.error_locator} against the model's decision "
+                    f"{rec} with {n_err} errors")
+    if h.defined:
+        c = same_common_scale(snap["SIGMA"], h.error_locator, snap["OMEGA"], h.evaluator_high,
+                              gf_mul, gf_inv)
+        if c is None:
+            errs.append(f"error locator {snap['SIGMA']} and evaluator {snap['OMEGA']} are not "
+                        f"one multiple of galois sigma {h.error_locator} and evaluator "
+                        f"{h.evaluator_high}")
+        if d["degree"] != h.degree:
+            errs.append(f"error locator degree {d['degree']}, galois {h.degree}")
+    return errs
 
 
 def job_last_b(monitor, job, after=0):

@@ -5,16 +5,23 @@
     (enabled) rise, HALT_CTRL.ARM clears; while halted no data beat of the halting codeword
     or any later one is written. The snapshot is compared with galois, computed from the
     codeword the test built (never from the design): syndromes S_j = r(alpha^(fcr+j)) (zero
-    from n-k on), errata syndromes (coefficients e..e+n-k-1 of S*Gamma), the erasure locator Gamma, the
-    errata locator Lambda and the high-order evaluator (coefficient n-k+j of Lambda*S), those
-    two up to one common nonzero factor; HALT_CTX, HALT_TAG, HALT_DEC and HALT_ERA against the
+    from n-k on), errata syndromes (coefficients e..e+n-k-1 of S*Gamma) and the erasure
+    locator Gamma exactly; the error locator sigma (prod over the error positions, not the
+    erasures, of 1 + X x; zero above its degree up to 2*T_MAX) and the errata evaluator
+    (coefficient n-k+j of sigma*Gamma*S) up to one common nonzero factor, the same ratio for
+    every coefficient of both; HALT_DEC (decision, counts, FAIL and OVERFLOW clear, the error
+    locator degree = the number of errors), HALT_CTX, HALT_TAG and HALT_ERA against the
     model's decision. HALT_RESUME releases it: every codeword is written once, correct, and
     the data writes leave in codeword order (no codeword lost, duplicated or reordered);
     HALT_CYCLES counted the halt.
-  * uncorrectable mode: a job whose second codeword has t+1 errors halts on that codeword
-    only (the first, correctable, passes): syndromes, modified syndromes and erasure locator
-    against galois, decision and reason against the model; after the resume the codeword is
-    written unmodified and the job completes with its uncorrectable count."""
+  * uncorrectable mode: a job whose second codeword has t+1 errors and two erasures halts on
+    that codeword only (the first, correctable, passes): syndromes, errata syndromes and
+    erasure locator against galois, decision, reason and the FAIL and OVERFLOW bits against
+    the model. Sigma and the evaluator are checked only where the specification defines them:
+    without a degree failure sigma is the unique shortest recurrence of the errata syndromes
+    (galois's Berlekamp-Massey), with its degree in HALT_DEC; after a degree failure they are
+    not checked. After the resume the codeword is written unmodified and the job completes
+    with its uncorrectable count."""
 
 import pyuvm
 
@@ -24,7 +31,7 @@ from env.dbg_access import MonitorAccess, fast_registers, normal_clocks
 from env.dbg_traffic import codeword_plan, decode_era_job, enc_job
 from env.reg_checks import settle_irq
 from env.regmap import M, R
-from model.dbg_model import halt_expect, same_up_to_scale
+from model.dbg_model import check_halt_snapshot, halt_expect
 from model.top_model import GF, PKGC
 
 
@@ -44,7 +51,6 @@ class DbgHaltTest(ErsBaseTest):
         await fast_registers(env)
         await self.bring_up(queues=(0,), sq_size=8, cq_size=8)
         mon = MonitorAccess(env)
-        t2 = 2 * env.params["T_MAX"]
         prof = env.profiles[0]
         t = prof.t
         gf = GF(prof.m)
@@ -85,35 +91,10 @@ class DbgHaltTest(ErsBaseTest):
                     snap["ctx"]["prof"] != job.desc.prof or snap["tag"] != job.tag:
                 errs.append(f"{what}: HALT_CTX {snap['ctx']} tag 0x{snap['tag']:x}, expected "
                             f"codeword {c} of job 0x{job.tag:x}")
-            d = snap["dec"]
-            if d["ok"] != int(want_ok) or d["reason"] != rec.reason or \
-                    (want_ok and (d["n_err"], d["n_era"]) != (rec.n_errors, rec.n_erasures)):
-                errs.append(f"{what}: HALT_DEC {d}, model record {rec}")
-            errs_pos = job.injected[c]
-            h = halt_expect(prof, job.received[c], job.erasure_flags[c], errs_pos)
-            pad = [0] * t2
-            if snap["SYND"] != (h.syndromes + pad)[:t2]:
-                errs.append(f"{what}: syndromes {snap['SYND']}, galois {h.syndromes}")
-            if snap["TSYN"] != (h.modified + pad)[:t2]:
-                errs.append(f"{what}: modified syndromes {snap['TSYN']}, galois {h.modified}")
-            if snap["GAMMA"] != (h.erasure_locator + pad)[:t2 + 1]:
-                errs.append(f"{what}: erasure locator {snap['GAMMA']}, galois "
-                            f"{h.erasure_locator}")
-            if snap["era"]["count"] != h.n_erasures or snap["era"]["overflow"]:
-                errs.append(f"{what}: HALT_ERA {snap['era']}, {h.n_erasures} erasures")
-            if want_ok:
-                c_l = same_up_to_scale(snap["LAMBDA"], h.locator, gf.mul, gf.inv)
-                high = h.evaluator_high
-                c_o = same_up_to_scale(snap["OMEGA"], (high + pad)[:t2], gf.mul, gf.inv) \
-                    if any(high) else (0 if not any(snap["OMEGA"]) else None)
-                if c_l is None:
-                    errs.append(f"{what}: locator {snap['LAMBDA']} is not a multiple of the "
-                                f"galois errata locator {h.locator}")
-                if c_o is None or (c_o and c_l and c_o != c_l):
-                    errs.append(f"{what}: evaluator {snap['OMEGA']}, galois high-order "
-                                f"evaluator {high} (locator factor {c_l}, evaluator {c_o})")
-                if d["degree"] != h.degree:
-                    errs.append(f"{what}: degree {d['degree']}, galois {h.degree}")
+            h = halt_expect(prof, job.received[c], job.erasure_flags[c], job.injected[c])
+            errs.extend(f"{what}: {m}" for m in check_halt_snapshot(
+                snap, h, rec, want_ok, len(job.injected[c]), env.params["T_MAX"], gf.mul,
+                gf.inv))
             return snap
 
         # ANY: the first decision halts.
@@ -156,10 +137,10 @@ class DbgHaltTest(ErsBaseTest):
 
         # Uncorrectable only: the second codeword of the job halts.
         job4 = decode_era_job(env, 0, 0x4200, 0, [codeword_plan(rng, prof, 1, 0),
-                                                  codeword_plan(rng, prof, t + 1, 0),
+                                                  codeword_plan(rng, prof, t + 1, 2),
                                                   codeword_plan(rng, prof, 0, 0)])
         if not job4.records[1].uncorrectable or job4.records[0].uncorrectable:
-            env.logger.info("model decodes t+1 errors within the radius: part skipped")
+            env.logger.info("model decodes t+1 errors and 2 erasures: part skipped")
         else:
             await mon.halt_arm(any_cw=False)
             await env.drv.submit(0, [job4])

@@ -173,7 +173,7 @@ package ers_reg_pkg;
   localparam logic [15:0] W_SYND = 16'hC000;  // S_j at +4j
   localparam logic [15:0] W_TSYN = 16'hC100;  // T_j at +4j
   localparam logic [15:0] W_GAMMA = 16'hC200;  // Gamma_j at +4j
-  localparam logic [15:0] W_LAMBDA = 16'hC300;  // Lambda_j at +4j
+  localparam logic [15:0] W_SIGMA = 16'hC300;  // error locator sigma_j at +4j
   localparam logic [15:0] W_OMEGA = 16'hC400;  // Omega_j at +4j
   // Profile constants: profile p at W_PCONST + p*PCONST_STRIDE, one word per constant.
   localparam logic [15:0] W_PCONST = 16'hE000;
