@@ -13,8 +13,8 @@ window (``0x8000-0xFFFF``) of the register map. It holds:
   trigger;
 * an error-injection stage between the symbol packer and the decoder fork;
 * halt-on-failure: a gate on the codeword buffer's output that holds the release of a failing
-  codeword, and a snapshot of its syndromes, modified syndromes, erasure locator, errata
-  locator, evaluator, erasure count and degree.
+  codeword, and a snapshot of its syndromes, errata syndromes, erasure locator, error
+  locator, errata evaluator, erasure count and error locator degree.
 
 Nothing in the monitor back-pressures the datapath unless a halt is armed: the counters and the
 trace observe handshakes and never drive a ready, trace events that cannot be written are dropped
@@ -219,12 +219,12 @@ Halt on failure
 ---------------
 
 Capture. At every handshake of the syndrome output (syndromes), the erasure unit's output
-(modified syndromes, erasure locator, erasure count, overflow) and the solver bank's output
-(errata locator, evaluator, degree, solver failure) the monitor writes the values with the
-codeword context into a ring per stage of ``N_SLOTS + 2`` entries (6 in the enterprise
-configuration, 4 in boot). Every codeword passes
-each stage once and in order, so at each decision the oldest entry of each ring belongs to the
-deciding codeword, and the decision pops all three rings.
+(errata syndromes, erasure locator, erasure count, overflow) and the solver bank's output
+(error locator ``sigma``, errata evaluator, degree of ``sigma``, solver failure) the monitor
+writes the values with the codeword context into a ring per stage of ``N_SLOTS + 2`` entries (6
+in the enterprise configuration, 4 in boot). Every codeword passes each stage once and in
+order, so at each decision the oldest entry of each ring belongs to the deciding codeword, and
+the decision pops all three rings.
 
 Trigger. With ``HALT_CTRL.ARM`` set, the first decision of a codeword that is not discarded and
 is uncorrectable (``HALT_CTRL.ANY`` = 0) or of any such codeword (``ANY`` = 1) halts: the oldest
@@ -244,18 +244,23 @@ Status records of codewords already decided may still be written. A write of 1 t
 uncorrectable) and everything continues in order, with no codeword lost, duplicated or
 reordered. Not armed and not halted, the gate passes valid and ready unchanged.
 
-Snapshot readout (debug window). Syndromes ``S_j`` at ``0xC000 + 4j`` (``j < 2*T_MAX``), modified
-syndromes ``T_j`` at ``0xC100 + 4j``, erasure locator ``Gamma_j`` at ``0xC200 + 4j``
-(``j <= 2*T_MAX``), errata locator ``Lambda_j`` at ``0xC300 + 4j`` (``j <= 2*T_MAX``), evaluator
-``Omega_j`` at ``0xC400 + 4j`` (``j < 2*T_MAX``); symbols in bits 9:0. The values are those on
-the unit interfaces: the syndromes ``S_j = r(alpha^(fcr+j))``, zero for ``j >= n-k``; the
-erasure unit's errata syndromes (``T_j`` = coefficient ``e+j`` of ``Gamma(x)S(x)``, ``j < n-k``, the
-values the solver is seeded with; the solver's chapter) and erasure locator; the errata locator and the high-order
-evaluator of the solver, which may carry one common nonzero scale factor (see the locator
-interface in the solver's chapter). The monitor registers ``HALT_CTX``, ``HALT_DEC`` and
-``HALT_ERA`` give the context, the decision, the degree and the erasure count. The snapshot
-holds until the next halt; ``SNAP_VALID`` says one was taken; before the first halt the
-snapshot registers and window read as zero.
+Snapshot readout (debug window). Syndromes ``S_j`` at ``0xC000 + 4j`` (``j < 2*T_MAX``), errata
+syndromes ``T_j`` at ``0xC100 + 4j`` (``j < 2*T_MAX``), erasure locator ``Gamma_j`` at ``0xC200 +
+4j`` (``j <= 2*T_MAX``), error locator ``sigma_j`` at ``0xC300 + 4j`` (``j <= 2*T_MAX``, zero for
+``j > T_MAX``), errata evaluator ``Omega_j`` at ``0xC400 + 4j`` (``j < 2*T_MAX``); symbols in bits
+9:0. The values are those on the unit interfaces: the syndromes ``S_j = r(alpha^(fcr+j))``, zero
+for ``j >= n-k``; the erasure unit's errata syndromes (``T_j`` = coefficient ``e+j`` of
+``Gamma(x)S(x)``, ``j < n-k``, the values the solver is seeded with; the solver's chapter) and
+erasure locator ``Gamma`` (``Gamma_0 = 1``, no scale factor); the solver's error locator
+``sigma``, the errors' part of the errata locator ``sigma(x)Gamma(x)`` (for a correctable
+codeword proportional to the product over the error positions, erasures excluded, of ``1 - X
+x``), and its errata evaluator ``Omega_j`` = coefficient ``n-k+j`` of ``sigma(x)Gamma(x)S(x)``,
+zero for ``j >= n-k``. ``sigma`` and ``Omega`` carry one common nonzero scale factor (see the
+locator interface in the architecture chapter, "Solver result and Forney's formula"). The
+monitor registers ``HALT_CTX``, ``HALT_DEC`` and ``HALT_ERA`` give the context, the decision,
+the error locator degree (the degree of ``sigma``: the number of errors of a correctable
+codeword) and the erasure count. The snapshot holds until the next halt; ``SNAP_VALID`` says
+one was taken; before the first halt the snapshot registers and window read as zero.
 
 Profile constants
 -----------------
