@@ -1,15 +1,15 @@
 // ers_kes: key-equation solver of one codeword at a time: erasure-seeded RiBM systolic array of
-// 4t+1 cells (t = T_MAX): the 3t+1 cells of the RiBM and t more on the evaluator side, because
-// the errata evaluator of a codeword with erasures has up to 2t coefficients.
-// Input: Q = coefficients e..e+(n-k)-1 of Gamma(x)S(x) (cells 0..2t-1) and Gamma (cells
-// 2t+R..2t+n-k, R = (n-k)-e). R iterations; the errata locator lands in cells 2t..4t and the
-// high-order errata evaluator in cells 0..2t-1, for every e. With e = 0 the first iteration
-// runs in the load cycle on the input, with the multipliers of the idle array. The result is
-// the value the last iteration writes: it goes straight to the bank's output register, with
-// its degree and failure predicted from registered nonzero flags (exact unless both terms of
-// the leading coefficient are nonzero: then hazard is set and the bank corrects them from its
-// registered copy). The last iteration runs only in a cycle in which the bank has promised to
-// take the result (res_sure, one cycle ahead), so a result never waits in the array.
+// 3t+1 cells (t = T_MAX) that runs on the errata syndromes and delivers the error locator sigma.
+// Input: Q = coefficients e..e+(n-k)-1 of Gamma(x)S(x) (cells 0..n-k-1) and a 1 at cell f+R
+// (R = (n-k)-e iterations; f, where sigma's constant term lands, is one of a few fixed cells
+// chosen from n-k+e at the load). After R iterations sigma is in cells f..f+t and the high-order
+// errata evaluator in cells 0..f-1; the erasure locator Gamma is held and passed on unchanged.
+// With e = 0 the first iteration runs in the load cycle on the input, with the multipliers of
+// the idle array. The result is the value the last iteration writes: it goes straight to the
+// bank's output register, with its degree and failure predicted from registered nonzero flags
+// (exact unless both terms of the leading coefficient are nonzero: then hazard is set and the
+// bank corrects them from its registered copy). The last iteration runs only in a cycle in
+// which the bank has promised to take the result (res_sure, one cycle ahead).
 // Latency, in handshake (cycle 0) to the result offered: e = 0: n-k-1 cycles; e > 0:
 // max(R, 1); overflow: 1; plus any wait for the promise.
 // Handshakes: in valid/ready, one codeword per transfer; in.ready is a register and
@@ -30,24 +30,38 @@ module ers_kes #(
     input  logic                                 res_sure,
     // value in.ready takes in the next cycle (the bank registers its own copy)
     output logic                                 in_ready_next,
-    // errata locator and high-order evaluator, offered to the bank's output register
+    // error locator, erasure locator and high-order evaluator, offered to the output register
            ers_loc_if.src                        out,
     // with out: degree and failure to be corrected by the bank (a tie at the predicted top),
-    // the errata BM length L+e and the step-counter failure (2L+e > n-k) they are tested with
+    // the error-part BM length L and the step-counter failure (2L+e > n-k) they are tested with
     output logic                                 out_hazard,
     output logic            [ers_pkg::CNT_W-1:0] out_len,
     output logic                                 out_kfail
 );
   import ers_pkg::*;
 
-  localparam int NS = 2 * T_MAX;  // syndromes and evaluator coefficients, cells 0..2t-1
-  localparam int NL = 2 * T_MAX + 1;  // locator coefficients
-  localparam int LOC = 2 * T_MAX;  // cell of the final locator's constant term
-  localparam int NC = LOC + NL;  // array cells 0..4t
+  // Readout positions of sigma's constant term: f_k = min(t + 2^(k+1) - 2, 2t). A codeword
+  // takes the lowest f_k at or above floor((n-k+e)/2); that one is also at most 3t-R (the seed
+  // at f_k+R fits the array), see the solver's chapter of the specification.
+  function automatic int n_pos(input int t);
+    int n;
+    n = 1;
+    for (int k = 1; k < 30; k++) if (t + (1 << k) - 2 < 2 * t) n = k + 1;
+    return n;
+  endfunction
+
+  function automatic int pos(input int t, input int k);
+    return (t + (1 << (k + 1)) - 2 < 2 * t) ? t + (1 << (k + 1)) - 2 : 2 * t;
+  endfunction
+
+  localparam int NS = 2 * T_MAX;  // errata syndromes and evaluator coefficients
+  localparam int NG = 2 * T_MAX + 1;  // erasure locator coefficients
+  localparam int NSG = T_MAX + 1;  // error locator coefficients
+  localparam int NC = 3 * T_MAX + 1;  // array cells 0..3t
+  localparam int FLO = T_MAX;  // lowest readout position: flags are kept for cells FLO..3t
+  localparam int NP = n_pos(T_MAX);  // readout positions
+  localparam int POS_W = $clog2(NC + 1);  // cell index
   localparam int K_W = CNT_W + 1;  // signed step counter k = r - 2L of the error part
-  // Overflow seed: 1 in cell 2t+1, so that one iteration (delta_0 = 0, gamma = 1) leaves
-  // lambda = 1 and omega = 0.
-  localparam logic [NC-1:0][SYM_W-1:0] OVF_SEED = (NC * SYM_W)'(1) << ((LOC + 1) * SYM_W);
   localparam logic signed [K_W-1:0] K_ONE = K_W'(1);
 
   if (T_MAX < 1) begin : g_bad_t_max
@@ -58,6 +72,9 @@ module ers_kes #(
   end
   if (N_PROFILES < 1 || N_PROFILES > (1 << PROF_W)) begin : g_bad_profiles
     $fatal(1, "ers_kes: N_PROFILES must be 1..2^PROF_W");
+  end
+  if (pos(T_MAX, NP - 1) != 2 * T_MAX) begin : g_bad_pos
+    $fatal(1, "ers_kes: the highest readout position must be 2*T_MAX");
   end
 
   typedef enum logic {
@@ -71,6 +88,7 @@ module ers_kes #(
   logic in_ovf;
   logic in_first;  // no erasure: the first iteration runs in the load cycle
   logic [CNT_W-1:0] in_iters;
+  logic [CNT_W-1:0] in_shift;  // iterations that move the seed: R, zero for overflow
   logic [CNT_W-1:0] in_left;  // iterations after the load cycle
   logic fire_in;
   logic in_ready_q;
@@ -83,6 +101,7 @@ module ers_kes #(
   // More erasures than n-k are an overflow even if the flag were missing.
   assign in_ovf = in.overflow || (in.n_era > in_nk);
   assign in_iters = in_nk - in.n_era;
+  assign in_shift = in_ovf ? '0 : in_iters;
   // The first iteration in the load cycle needs the multipliers, free only while idle; n-k of
   // at least 2 leaves at least one iteration after it.
   assign in_first = !in.overflow && (in.n_era == '0) && (in_nk > CNT_W'(1)) && first_q;
@@ -97,85 +116,81 @@ module ers_kes #(
   assign fire_in  = in.valid && in_ready_q;
   assign in.ready = in_ready_q;
 
+  // ---------------------------------------------------------------- readout position
+  // The evaluator part of a correctable codeword ends below cell e+v <= floor((n-k+e)/2), and
+  // sigma (v <= (n-k-e)/2 coefficients above its constant term) must start above it; the seed
+  // at f+R must fit cell 3t. Overflow codewords use the lowest position.
+  logic [CNT_W:0] in_low;  // floor((n-k+e)/2)
+  logic [NP-1:0] in_ge;  // in_low <= f_k
+  logic [NP-1:0] in_fsel;  // one-hot position of the codeword
+  logic [POS_W-1:0] in_f;
+  logic [POS_W-1:0] in_c;  // seed cell f+R
+  logic [NC-1:0] c_one;  // one-hot seed cell
+
+  assign in_low = ({1'b0, in_nk} + {1'b0, in.n_era}) >> 1;
+
+  always_comb begin
+    for (int k = 0; k < NP; k++) in_ge[k] = (in_low <= (CNT_W + 1)'(pos(T_MAX, k)));
+    in_fsel[0] = in_ge[0];
+    for (int k = 1; k < NP; k++) in_fsel[k] = in_ge[k] && !in_ge[k-1];
+    if (in_ovf) in_fsel = NP'(1);
+    in_f = '0;
+    for (int k = 0; k < NP; k++) in_f = in_f | (in_fsel[k] ? POS_W'(pos(T_MAX, k)) : '0);
+    in_c = in_f + POS_W'(in_shift);
+    for (int i = 0; i < NC; i++) c_one[i] = (in_c == POS_W'(i));
+  end
+
   // ---------------------------------------------------------------- array initialization
-  // Cells 0..2t-1: Q; cells 2t+R..2t+n-k: Gamma_0..Gamma_e (locator and scratch seed); zero
-  // elsewhere in the locator part. Q is zero at and above n-k (the interface), so the parts
-  // never overlap and the evaluator cells only ever see Gamma*S.
-  logic [NL-1:0][SYM_W-1:0] gamma_up;
+  // Cells 0..n-k-1: Q (zero at and above n-k by the interface); a 1 at cell f+R (at or above
+  // n-k, so the parts never overlap); zero elsewhere. Overflow: the 1 alone. The array is
+  // linear in its seed: Q's part ends as the evaluator, the 1's part as sigma.
   logic [NC-1:0][SYM_W-1:0] seed;
-  logic [NC-1:0][SYM_W-1:0] seed_ld;  // seed, one cell up for R = 0, or the overflow seed
-
-  // Symbol-granular barrel shift of Gamma up by R, one stage per bit of the shift amount.
-  always_comb begin
-    gamma_up = '0;
-    for (int j = 0; j < NL; j++) begin
-      if (CNT_W'(j) <= in.n_era) gamma_up[j] = in.gamma[j];
-    end
-    for (int b = 0; b < CNT_W; b++) begin
-      if (in_iters[b]) begin
-        for (int i = NL - 1; i >= 0; i--) begin
-          if (i >= (1 << b)) gamma_up[i] = gamma_up[i-(1<<b)];
-          else gamma_up[i] = '0;
-        end
-      end
-    end
-  end
-
-  assign seed = {gamma_up, in.tsyn};
+  logic [NC-1:0][SYM_W-1:0] seed_ld;  // seed, one cell up for R = 0 and overflow
 
   always_comb begin
-    if (in_ovf) seed_ld = OVF_SEED;
-    else if (in_iters == '0) seed_ld = seed << SYM_W;
-    else seed_ld = seed;
+    for (int i = 0; i < NC; i++) seed[i] = c_one[i] ? sym_t'(1) : '0;
+    for (int i = 0; i < NS; i++) if (!in_ovf) seed[i] = seed[i] | in.tsyn[i];
   end
 
-  // The coefficient shifted out of cell 4t for R = 0 (Gamma_2t when e = n-k = 2t) waits in a
-  // register above the array and enters cell 4t in the one iteration. It is zero otherwise,
-  // and R = 0 runs with gamma = 1, so cell 4t adds it without a multiplier.
-  sym_t top_q;
-  sym_t top_ld;
-
-  assign top_ld = (!in_ovf && in_iters == '0) ? seed[NC-1] : '0;
+  // R = 0: one iteration with delta_0 = 0 and gamma = 1 shifts the seed back down. Cell 3t is
+  // zero in the seed (f+1 <= 2t+1 <= 3t), so nothing is lost.
+  assign seed_ld = (in_shift == '0) ? (seed << SYM_W) : seed;
 
   // ---------------------------------------------------------------- first iteration (e = 0)
-  // With e = 0 the seed is Q = S in cells 0..2t-1 and Gamma_0 = 1 in cell 2t+n-k, with
-  // gamma = 1 and k = 0, so iteration 0 is
+  // With e = 0 the seed is Q = S in cells 0..n-k-1 and the 1 in cell t+n-k, with gamma = 1 and
+  // k = 0, so iteration 0 is
   //   delta_i(1) = seed_(i+1) + Q_0 * seed_i,  theta_i(1) = swap ? seed_(i+1) : seed_i,
   // swap = (Q_0 != 0). The products Q_0 * Q_i come from the second multiplier of cells
   // 0..2t-1, whose operands select the input while the solver is idle (from the state
-  // register); the locator part needs none (its seed is 0 or 1). Stage: one variable
-  // multiplier, a two-input XOR and the load multiplexers.
-  logic [NL-1:0] loc_one;  // locator cell 2t+j holds the seed 1 (j = n-k)
-  logic [NC-1:0][SYM_W-1:0] first_seed;
+  // register); Q_0 * 1 at the seed cell needs none. Stage: one variable multiplier, a
+  // three-input XOR and the load multiplexers.
+  logic [NC-1:0][SYM_W-1:0] seed_above;  // seed_(i+1) at cell i, zero at cell 3t
   logic [NC-1:0][SYM_W-1:0] first_delta;
   logic [NC-1:0][SYM_W-1:0] first_theta;
-  logic [NC-1:0][SYM_W-1:0] f_prod;  // Q_0 * Q_i in cells 0..2t-1
+  logic [NC-1:0][SYM_W-1:0] f_prod;  // Q_0 * Q_i in cells 0..2t-1, zero above
   logic first_swap;
 
   assign first_swap = (in.tsyn[0] != '0);
-
-  always_comb begin
-    for (int j = 0; j < NL; j++) loc_one[j] = (CNT_W'(j) == in_nk);
-    first_seed = '0;
-    first_seed[NS-1:0] = in.tsyn;
-    for (int j = 0; j < NL; j++) first_seed[LOC+j] = loc_one[j] ? sym_t'(1) : '0;
-  end
+  assign seed_above = seed >> SYM_W;
 
   always_comb begin
     for (int i = 0; i < NC; i++) begin
-      first_delta[i] = (i + 1 < NC) ? first_seed[i+1] : '0;
-      if (i < NS) first_delta[i] = first_delta[i] ^ f_prod[i];
-      else if (loc_one[i-LOC]) first_delta[i] = first_delta[i] ^ in.tsyn[0];
-      first_theta[i] = first_seed[i];
-      if (first_swap) first_theta[i] = (i + 1 < NC) ? first_seed[i+1] : '0;
+      first_delta[i] = seed_above[i] ^ f_prod[i];
+      if (c_one[i]) first_delta[i] = first_delta[i] ^ in.tsyn[0];
+      first_theta[i] = seed[i];
+      if (first_swap) first_theta[i] = seed_above[i];
     end
   end
 
   // ---------------------------------------------------------------- codeword attributes
+  // The erasure locator is held with the codeword and leaves with its result, unchanged.
   field_e fld_q;
   logic [CNT_W-1:0] nera_q;
   cw_ctx_t ctx_q;
   logic ovf_q;
+  logic [NG-1:0][SYM_W-1:0] eloc_q;
+  logic [NP-1:0] fsel_q;  // one-hot readout position
+  logic [NS-1:0] om_mask_q;  // evaluator cells below the readout position
 
   always_ff @(posedge clk) begin
     if (fire_in) begin
@@ -183,6 +198,9 @@ module ers_kes #(
       fld_q  <= in_fld;
       nera_q <= in.n_era;
       ctx_q  <= in.ctx;
+      eloc_q <= in.gamma;
+      fsel_q <= in_fsel;
+      for (int j = 0; j < NS; j++) om_mask_q[j] <= (POS_W'(j) < in_f);
     end
   end
 
@@ -231,17 +249,17 @@ module ers_kes #(
   end
 
   // ---------------------------------------------------------------- RiBM control
-  // Error-part Berlekamp-Massey on the errata syndromes Q_0..Q_(R-1): k = r - 2L starts at 0.
-  // In terms of the errata length L + e and the global step r + e this is the counter
-  // (r + e) - 2(L + e), which starts at -e, swapping while it is at least -e.
-  // An e = 0 codeword starts from the state after iteration 0 (r = 1).
+  // Berlekamp-Massey of the error part on the errata syndromes Q_0..Q_(R-1): k = r - 2L starts
+  // at 0 (for the errata length L + e and the global step r + e this is the counter
+  // (r + e) - 2(L + e), which starts at -e). An e = 0 codeword starts from the state after
+  // iteration 0 (r = 1). gamma_q is the RiBM's gamma (the last nonzero discrepancy), not the
+  // erasure locator.
   logic [NC-1:0][SYM_W-1:0] delta;
   logic [NC-1:0][SYM_W-1:0] delta_next;
   sym_t gamma_q;
   logic signed [K_W-1:0] k_q;
   logic signed [K_W-1:0] k_inc;
   logic [CNT_W-1:0] bm_len_q;  // L of the error part
-  logic [CNT_W-1:0] errata_len_q;  // L + e, the BM length of the errata locator
   logic [CNT_W-1:0] r_q;  // iteration index
   logic swap;
   logic [CNT_W-1:0] bm_len_swap;
@@ -280,12 +298,6 @@ module ers_kes #(
     else if (bm_iter && swap) gamma_q <= delta[0];
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) errata_len_q <= '0;
-    else if (fire_in) errata_len_q <= in_ovf ? '0 : (in_first ? CNT_W'(first_swap) : in.n_era);
-    else if (bm_iter && swap) errata_len_q <= nera_q + bm_len_swap;
-  end
-
   // ---------------------------------------------------------------- systolic array
   logic [NC-1:0][SYM_W-1:0] ld_delta;
   logic [NC-1:0][SYM_W-1:0] ld_theta;
@@ -295,21 +307,14 @@ module ers_kes #(
   assign ld_theta = in_first ? first_theta : seed_ld;
   assign pe_fld   = first_q ? in_fld : fld_q;
 
-  always_ff @(posedge clk) begin
-    if (fire_in) top_q <= top_ld;
-    else if (bm_iter) top_q <= '0;
-  end
-
+  // The last cell's right-hand neighbour is zero, so its gamma product is folded away.
   for (genvar c = 0; c < NC; c++) begin : g_cell
     sym_t delta_right;
     sym_t f_theta;
-    sym_t cell_gamma;
     if (c + 1 < NC) begin : g_inner
       assign delta_right = delta[c+1];
-      assign cell_gamma  = gamma_q;
     end else begin : g_last
-      assign delta_right = top_q;
-      assign cell_gamma  = sym_t'(1);
+      assign delta_right = '0;
     end
     if (c < NS) begin : g_ev
       assign f_theta = in.tsyn[c];
@@ -325,7 +330,7 @@ module ers_kes #(
         .load_theta (ld_theta[c]),
         .iter       (bm_iter),
         .swap       (swap),
-        .gamma      (cell_gamma),
+        .gamma      (gamma_q),
         .delta0     (delta[0]),
         .delta_right(delta_right),
         .first      (first_q),
@@ -338,61 +343,80 @@ module ers_kes #(
   end
 
   // ---------------------------------------------------------------- result
-  // The last iteration writes lambda_j = gamma * A_j + delta_0 * B_j with A_j = delta_(2t+1+j)
-  // and B_j = theta_(2t+j), gamma != 0 (it starts at 1 and only takes a nonzero delta_0). The
-  // nonzero flags of A (the locator cells' delta flags, registered with every write) and of B
-  // (theta flags: theta takes delta_(i+1) on a swap, so its flags take the delta flags one cell
-  // up) give those of lambda exactly wherever at most one term is nonzero. The predicted degree
-  // is the leading one of (A or delta_0 != 0 and B), by OR trees; it is exact unless both terms
-  // are nonzero there (hazard: the sum may cancel), which only happens when 2L = R before the
-  // last iteration. Failure: the degree differs from the final errata length L+e (one-hot
-  // test), or the final step counter is negative (2L+e > n-k). All of it comes from registers.
-  logic [NL-1:1] lam_nz;  // delta of cells 2t+1..4t nonzero
-  logic top_nz;  // the register above cell 4t nonzero
-  logic [NL-1:0] th_nz;  // theta of cells 2t..4t nonzero
-  logic [NL-1:0] a_nz;
-  logic [NL-1:0] s_nz;
-  logic [NL-1:0] tie;
-  logic [NL-1:0] lead;
-  logic [NL-1:0] len_keep_eq;  // index equal to L+e (no swap)
-  logic [NL-1:0] len_swap_eq;  // index equal to e + r+1-L (swap)
-  logic [CNT_W-1:0] len_swap;
+  // The last iteration writes sigma_j = gamma * A_j + delta_0 * B_j with A_j = delta_(f+1+j)
+  // and B_j = theta_(f+j), gamma != 0 (it starts at 1 and only takes a nonzero delta_0). The
+  // nonzero flags of the delta of cells t+1..3t (registered with every write) and of the theta
+  // of cells t..3t (theta takes delta_(i+1) on a swap, so its flags take the delta flags one
+  // cell up), selected by the registered one-hot position, give those of sigma exactly wherever
+  // at most one term is nonzero. The predicted degree is the leading one of (A or delta_0 != 0
+  // and B), by OR trees; it is exact unless both terms are nonzero there (hazard: the sum may
+  // cancel), which only happens when 2L = R before the last iteration. Failure: the degree
+  // differs from the final L (one-hot test), or the final step counter is negative
+  // (2L+e > n-k). All of it comes from registers.
+  logic [NC-1:FLO+1] dl_q;  // delta of cells t+1..3t nonzero
+  logic [NC:FLO+1] dl_nz;  // the same, with cell 3t+1 (outside the array) zero
+  logic [NC-1:FLO] th_nz;  // theta of cells t..3t nonzero
+  logic [NSG-1:0] a_nz;
+  logic [NSG-1:0] b_nz;
+  logic [NSG-1:0] s_nz;
+  logic [NSG-1:0] tie;
+  logic [NSG-1:0] lead;
+  logic [NSG-1:0] len_keep_eq;  // index equal to L (no swap)
+  logic [NSG-1:0] len_swap_eq;  // index equal to r+1-L (swap)
   logic [CNT_W-1:0] deg_pred;
+  logic [NSG-1:0][SYM_W-1:0] sig_next;
+  logic [NS-1:0][SYM_W-1:0] om_next;
   logic d0_nz;
   logic kfail;
 
   // Coefficient indices that have bit b set (constant per bit).
-  function automatic logic [NL-1:0] deg_bit_mask(input int b);
-    logic [NL-1:0] m;
-    for (int j = 0; j < NL; j++) m[j] = ((j >> b) & 1) == 1;
+  function automatic logic [NSG-1:0] deg_bit_mask(input int b);
+    logic [NSG-1:0] m;
+    for (int j = 0; j < NSG; j++) m[j] = ((j >> b) & 1) == 1;
     return m;
   endfunction
 
+  assign dl_nz = {1'b0, dl_q};
+
   always_ff @(posedge clk) begin
     if (fire_in) begin
-      for (int j = 0; j < NL; j++) begin
-        if (j > 0) lam_nz[j] <= (ld_delta[LOC+j] != '0);
-        th_nz[j] <= (ld_theta[LOC+j] != '0);
-      end
-      top_nz <= (top_ld != '0);
+      for (int i = FLO + 1; i < NC; i++) dl_q[i] <= (ld_delta[i] != '0);
+      for (int i = FLO; i < NC; i++) th_nz[i] <= (ld_theta[i] != '0);
     end else if (bm_iter) begin
-      for (int j = 1; j < NL; j++) lam_nz[j] <= (delta_next[LOC+j] != '0);
-      top_nz <= 1'b0;
-      if (swap) th_nz <= a_nz;
+      for (int i = FLO + 1; i < NC; i++) dl_q[i] <= (delta_next[i] != '0);
+      if (swap) th_nz <= dl_nz[NC:FLO+1];
     end
   end
 
+  // Window of the registered flags and of the last iteration's values at the codeword's
+  // position (one-hot AND-OR; cells above 3t read zero).
+  always_comb begin
+    a_nz = '0;
+    b_nz = '0;
+    sig_next = '0;
+    for (int k = 0; k < NP; k++) begin
+      for (int j = 0; j < NSG; j++) begin
+        if (pos(T_MAX, k) + j + 1 <= NC) begin
+          a_nz[j] = a_nz[j] | (fsel_q[k] & dl_nz[pos(T_MAX, k)+j+1]);
+        end
+        if (pos(T_MAX, k) + j < NC) begin
+          b_nz[j] = b_nz[j] | (fsel_q[k] & th_nz[pos(T_MAX, k)+j]);
+          sig_next[j] = sig_next[j] | (fsel_q[k] ? delta_next[pos(T_MAX, k)+j] : '0);
+        end
+      end
+    end
+    for (int j = 0; j < NS; j++) om_next[j] = om_mask_q[j] ? delta_next[j] : '0;
+  end
+
   assign d0_nz = (delta[0] != '0);
-  assign a_nz = {top_nz, lam_nz};
-  assign s_nz = a_nz | (th_nz & {NL{d0_nz}});
-  assign tie = a_nz & th_nz & {NL{d0_nz}};
-  assign len_swap = nera_q + bm_len_swap;
+  assign s_nz  = a_nz | (b_nz & {NSG{d0_nz}});
+  assign tie   = a_nz & b_nz & {NSG{d0_nz}};
 
   always_comb begin
-    for (int j = 0; j < NL; j++) begin
-      lead[j] = ((s_nz >> j) == NL'(1));
-      len_keep_eq[j] = (CNT_W'(j) == errata_len_q);
-      len_swap_eq[j] = (CNT_W'(j) == len_swap);
+    for (int j = 0; j < NSG; j++) begin
+      lead[j] = ((s_nz >> j) == NSG'(1));
+      len_keep_eq[j] = (CNT_W'(j) == bm_len_q);
+      len_swap_eq[j] = (CNT_W'(j) == bm_len_swap);
     end
     for (int b = 0; b < CNT_W; b++) deg_pred[b] = |(lead & deg_bit_mask(b));
   end
@@ -401,7 +425,7 @@ module ers_kes #(
   assign kfail = swap || k_inc[K_W-1];
 
   assign out_hazard = |(lead & tie);
-  assign out_len = swap ? len_swap : errata_len_q;
+  assign out_len = swap ? bm_len_swap : bm_len_q;
   assign out_kfail = kfail;
 
   // The result port: the values the last iteration writes and the predictions.
@@ -409,9 +433,10 @@ module ers_kes #(
     out.valid    = res_offer;
     out.n_era    = nera_q;
     out.ctx      = ctx_q;
-    out.lambda   = delta_next[LOC+NL-1:LOC];
-    out.omega    = delta_next[NS-1:0];
-    out.lam_deg  = deg_pred;
+    out.sigma    = sig_next;
+    out.gamma    = eloc_q;
+    out.omega    = om_next;
+    out.sig_deg  = deg_pred;
     out.fail     = kfail || !(|(lead & (swap ? len_swap_eq : len_keep_eq)));
     out.overflow = ovf_q;
   end

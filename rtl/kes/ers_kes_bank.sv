@@ -1,13 +1,14 @@
-// ers_kes_bank: N_SOLVERS key-equation solvers (ers_kes) used in strict rotation, and the
-// output register they share.
+// ers_kes_bank: N_SOLVERS key-equation solvers (ers_kes, 3t+1-cell RiBM arrays) used in strict
+// rotation, and the output register they share: error locator, erasure locator, evaluator.
 // Codeword c goes to solver c mod N_SOLVERS and its result is taken from the same solver in the
 // same turn, so results leave in arrival order whatever each codeword's n-k or e. Two one-hot
 // rotation pointers: dispatch advances on every in transfer, collect on every result moved
 // into the output register. The bank promises a solver one cycle ahead that its result will be
 // taken (res_sure: it is then the collect solver and the output register is then empty); the
 // solver runs its last iteration only then, straight into the output register. A result with
-// a hazard (tie at the predicted locator top) stays hidden one cycle while its degree and
-// failure are recomputed from the registered locator.
+// a hazard (tie at the predicted error locator top) stays hidden one cycle while its degree and
+// failure are recomputed from the registered error locator. Each solver holds its codeword's
+// erasure locator, which leaves with the result.
 // Latency: in handshake to out.valid, R = (n-k)-e: e = 0: n-k; e > 0: max(R, 1)+1; overflow:
 // 2; one cycle more with a hazard; plus any wait for the output register.
 // Initiation interval: a solver takes its next codeword in the cycle of its last iteration.
@@ -25,13 +26,14 @@ module ers_kes_bank #(
           ers_kes_if.dst   in,
     // profile table
           ers_prof_if.user prof,
-    // errata locator and evaluator to the Chien search
+    // error locator, erasure locator and evaluator to the Chien search
           ers_loc_if.src   out
 );
   import ers_pkg::*;
 
-  localparam int NS = 2 * T_MAX;
-  localparam int NL = 2 * T_MAX + 1;
+  localparam int NS = 2 * T_MAX;  // evaluator coefficients
+  localparam int NG = 2 * T_MAX + 1;  // erasure locator coefficients
+  localparam int NSG = T_MAX + 1;  // error locator coefficients
 
   if (T_MAX < 1) begin : g_bad_t_max
     $fatal(1, "ers_kes_bank: T_MAX must be at least 1");
@@ -98,7 +100,8 @@ module ers_kes_bank #(
   logic out_valid_next;
   logic [N_SOLVERS-1:0] sout_valid;
   logic [N_SOLVERS-1:0] sout_ready;
-  logic [N_SOLVERS-1:0][NL-1:0][SYM_W-1:0] sout_lambda;
+  logic [N_SOLVERS-1:0][NSG-1:0][SYM_W-1:0] sout_sigma;
+  logic [N_SOLVERS-1:0][NG-1:0][SYM_W-1:0] sout_gamma;
   logic [N_SOLVERS-1:0][NS-1:0][SYM_W-1:0] sout_omega;
   logic [N_SOLVERS-1:0][CNT_W-1:0] sout_deg;
   logic [N_SOLVERS-1:0][CNT_W-1:0] sout_nera;
@@ -139,13 +142,14 @@ module ers_kes_bank #(
     assign sout_ready[g] = coll_sel[g] && out_free;
     assign sout[g].ready = sout_ready[g];
     assign sout_valid[g] = sout[g].valid;
-    assign sout_lambda[g] = sout[g].lambda;
+    assign sout_sigma[g] = sout[g].sigma;
+    assign sout_gamma[g] = sout[g].gamma;
     assign sout_omega[g] = sout[g].omega;
-    assign sout_deg[g] = sout[g].lam_deg;
-    assign sout_nera[g] = sout[g].n_era;
-    assign sout_fail[g] = sout[g].fail;
-    assign sout_ovf[g] = sout[g].overflow;
-    assign sout_ctx[g] = sout[g].ctx;
+    assign sout_deg[g]   = sout[g].sig_deg;
+    assign sout_nera[g]  = sout[g].n_era;
+    assign sout_fail[g]  = sout[g].fail;
+    assign sout_ovf[g]   = sout[g].overflow;
+    assign sout_ctx[g]   = sout[g].ctx;
   end
 
   // A result offered in the next cycle is taken in that cycle for sure when its solver is then
@@ -171,7 +175,8 @@ module ers_kes_bank #(
 
   // ---------------------------------------------------------------- output register
   // AND-OR multiplexer by the one-hot collect pointer in front of the register.
-  logic [NL-1:0][SYM_W-1:0] res_lambda;
+  logic [NSG-1:0][SYM_W-1:0] res_sigma;
+  logic [NG-1:0][SYM_W-1:0] res_gamma;
   logic [NS-1:0][SYM_W-1:0] res_omega;
   logic [CNT_W-1:0] res_deg;
   logic [CNT_W-1:0] res_nera;
@@ -185,7 +190,8 @@ module ers_kes_bank #(
   assign res_take = out_free && |(coll_sel & sout_valid);
 
   always_comb begin
-    res_lambda = '0;
+    res_sigma = '0;
+    res_gamma = '0;
     res_omega = '0;
     res_deg = '0;
     res_nera = '0;
@@ -200,7 +206,8 @@ module ers_kes_bank #(
         res_hazard = res_hazard | sout_hazard[g];
         res_len = res_len | sout_len[g];
         res_kfail = res_kfail | sout_kfail[g];
-        res_lambda = res_lambda | sout_lambda[g];
+        res_sigma = res_sigma | sout_sigma[g];
+        res_gamma = res_gamma | sout_gamma[g];
         res_omega = res_omega | sout_omega[g];
         res_deg = res_deg | sout_deg[g];
         res_nera = res_nera | sout_nera[g];
@@ -230,7 +237,8 @@ module ers_kes_bank #(
     end
   end
 
-  logic [NL-1:0][SYM_W-1:0] out_lambda_q;
+  logic [NSG-1:0][SYM_W-1:0] out_sigma_q;
+  logic [NG-1:0][SYM_W-1:0] out_gamma_q;
   logic [NS-1:0][SYM_W-1:0] out_omega_q;
   logic [CNT_W-1:0] out_deg_q;
   logic [CNT_W-1:0] out_nera_q;
@@ -240,24 +248,24 @@ module ers_kes_bank #(
   logic [CNT_W-1:0] pend_len_q;
   logic pend_kfail_q;
 
-  // Correction of a pending result from the registered locator: its exact degree (leading one
+  // Correction of a pending result from the registered error locator: its exact degree (leading one
   // of the coefficient flags) and failure test. Registers, OR trees and one-hot tests only.
-  logic [NL-1:0] fix_nz;
-  logic [NL-1:0] fix_lead;
-  logic [NL-1:0] fix_len_eq;
+  logic [NSG-1:0] fix_nz;
+  logic [NSG-1:0] fix_lead;
+  logic [NSG-1:0] fix_len_eq;
   logic [CNT_W-1:0] fix_deg;
   logic fix_fail;
 
-  function automatic logic [NL-1:0] deg_bit_mask(input int b);
-    logic [NL-1:0] m;
-    for (int j = 0; j < NL; j++) m[j] = ((j >> b) & 1) == 1;
+  function automatic logic [NSG-1:0] deg_bit_mask(input int b);
+    logic [NSG-1:0] m;
+    for (int j = 0; j < NSG; j++) m[j] = ((j >> b) & 1) == 1;
     return m;
   endfunction
 
   always_comb begin
-    for (int j = 0; j < NL; j++) fix_nz[j] = (out_lambda_q[j] != '0);
-    for (int j = 0; j < NL; j++) begin
-      fix_lead[j]   = ((fix_nz >> j) == NL'(1));
+    for (int j = 0; j < NSG; j++) fix_nz[j] = (out_sigma_q[j] != '0);
+    for (int j = 0; j < NSG; j++) begin
+      fix_lead[j]   = ((fix_nz >> j) == NSG'(1));
       fix_len_eq[j] = (CNT_W'(j) == pend_len_q);
     end
     for (int b = 0; b < CNT_W; b++) fix_deg[b] = |(fix_lead & deg_bit_mask(b));
@@ -274,20 +282,22 @@ module ers_kes_bank #(
       out_fail_q <= fix_fail;
     end
     if (res_take) begin
-      out_lambda_q <= res_lambda;
-      out_omega_q  <= res_omega;
-      out_deg_q    <= res_deg;
-      out_nera_q   <= res_nera;
-      out_fail_q   <= res_fail;
-      out_ovf_q    <= res_ovf;
-      out_ctx_q    <= res_ctx;
+      out_sigma_q <= res_sigma;
+      out_gamma_q <= res_gamma;
+      out_omega_q <= res_omega;
+      out_deg_q   <= res_deg;
+      out_nera_q  <= res_nera;
+      out_fail_q  <= res_fail;
+      out_ovf_q   <= res_ovf;
+      out_ctx_q   <= res_ctx;
     end
   end
 
   assign out.valid = vis_q;
-  assign out.lambda = out_lambda_q;
+  assign out.sigma = out_sigma_q;
+  assign out.gamma = out_gamma_q;
   assign out.omega = out_omega_q;
-  assign out.lam_deg = out_deg_q;
+  assign out.sig_deg = out_deg_q;
   assign out.n_era = out_nera_q;
   assign out.fail = out_fail_q;
   assign out.overflow = out_ovf_q;

@@ -1,9 +1,9 @@
-// ers_kes_pe: one processing element of the RiBM systolic array (cell i of 0..4t).
+// ers_kes_pe: one processing element of the RiBM systolic array (cell i of 0..3t).
 // Holds delta_i and theta_i. One iteration:
 //   delta_i <- gamma * delta_(i+1) + delta_0 * theta_i
 //   theta_i <- delta_(i+1) when the iteration swaps (delta_0 != 0 and k >= 0), else theta_i
 // gamma, delta_0 and swap are broadcast by the solver control; delta_(i+1) comes from the
-// right-hand neighbour (zero beyond cell 4t). Critical path: one variable GF multiplier and
+// right-hand neighbour (zero beyond cell 3t). Critical path: one variable GF multiplier and
 // one two-input XOR.
 // While the solver is idle (first high, from its state register) the second multiplier takes
 // the first-iteration operands f_delta0 * f_theta instead, and f_prod returns the product: the
