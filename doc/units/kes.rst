@@ -31,24 +31,24 @@ Checkers: ``dv/sva/ers_kes_chk.sv``, bound with the protocol, one-hot and ready 
 Interfaces
 ----------
 
-==========  ===============  ==================================================================
-port        interface        use
-==========  ===============  ==================================================================
-in          ers_kes_if.dst   ``tsyn`` = Q, the errata syndromes: ``Q_i`` = coefficient ``e+i``
-                             of the full product Gamma(x)S(x), ``i < n-k`` (zero above; Q = S
-                             when e = 0), ``gamma`` = Gamma (degree e, ``gamma[0] = 1``),
-                             ``n_era`` = e, ``overflow`` (e > n-k), ``ctx``; one codeword per
-                             transfer
-prof        ers_prof_if.user ``nk[ctx.prof]`` (n-k, 2..2*T_MAX, odd allowed) and
-                             ``cfg[ctx.prof].field``, sampled in the input transfer
-out         ers_loc_if.src   ``sigma`` (error locator, coefficients 0..T_MAX, zero above its
-                             degree), ``gamma`` (the input's erasure locator, unchanged),
-                             ``omega`` (``omega[j]`` = coefficient (n-k)+j of
-                             sigma(x)Gamma(x)S(x), S the plain syndromes, zero from n-k up);
-                             ``sigma`` and ``omega`` carry one common nonzero scale factor,
-                             ``gamma`` none; ``sig_deg`` (the degree of ``sigma``), ``n_era``,
-                             ``fail``, ``overflow``, ``ctx``
-==========  ===============  ==================================================================
+==========  ================  =================================================================
+port        interface         use
+==========  ================  =================================================================
+in          ers_kes_if.dst    ``tsyn`` = Q, the errata syndromes: ``Q_i`` = coefficient ``e+i``
+                              of the full product Gamma(x)S(x), ``i < n-k`` (zero above; Q = S
+                              when e = 0), ``gamma`` = Gamma (degree e, ``gamma[0] = 1``),
+                              ``n_era`` = e, ``overflow`` (e > n-k), ``ctx``; one codeword per
+                              transfer
+prof        ers_prof_if.user  ``nk[ctx.prof]`` (n-k, 2..2*T_MAX, odd allowed) and
+                              ``cfg[ctx.prof].field``, sampled in the input transfer
+out         ers_loc_if.src    ``sigma`` (error locator, coefficients 0..T_MAX, zero above its
+                              degree), ``gamma`` (the input's erasure locator, unchanged),
+                              ``omega`` (``omega[j]`` = coefficient (n-k)+j of
+                              sigma(x)Gamma(x)S(x), S the plain syndromes, zero from n-k up);
+                              ``sigma`` and ``omega`` carry one common nonzero scale factor,
+                              ``gamma`` none; ``sig_deg`` (the degree of ``sigma``), ``n_era``,
+                              ``fail``, ``overflow``, ``ctx``
+==========  ================  =================================================================
 
 The output contract is the architecture's "Solver result and Forney's formula" and the Chien
 search and evaluator's chapter.
@@ -243,8 +243,38 @@ lookup, ``floor((N+e)/2)`` against the positions, ``f+R`` and its one-hot decode
 bank's correction cycle is zero tests, a leading-one detector and a one-hot test on its
 registers.
 
-Synthesis (``TMPDIR=/tmp make synth CONFIG=enterprise UNIT=ers_kes_bank``, ASAP7, slow corner,
-core_clk 2.0 ns): see "Verification".
+Synthesis and static timing of the bank on its own (``make synth UNIT=ers_kes_bank``, ASAP7,
+slow corner, core_clk 2.0 ns with 50 ps uncertainty, inputs arriving 600 ps into the cycle by
+the SDC; before placement, ideal clocks):
+
+==========  ==========  ======================================================================
+enterprise  boot        path (slack in ps; boot: worst setup and hold only)
+==========  ==========  ======================================================================
++273.5      +435.2      worst setup: input ``ctx`` (profile lookup, ``floor((N+e)/2)`` against
+                        the positions, ``f+R``, its decode, the e = 0 first iteration, the load
+                        multiplexer) to a ``delta`` nonzero flag of the load
++385.7                  input ``tsyn`` to the output register's ``sigma``, through the
+                        idle-time operands of the second multiplier (false in function: an
+                        idle solver offers no result)
++639.2                  worst register to register: solver state to the bank's ``in.ready``
+                        (promise, the solvers' ``in_ready_next``)
++761.6                  registers to the output register's ``sigma`` (solver state, result
+                        take, register enable)
++841.2                  array registers to the output register's ``sigma`` (last iteration,
+                        readout selection, collect AND-OR, enable)
++902.8                  array registers to the output register's ``omega``
++882.3                  array registers to the array's ``delta`` (one iteration)
++766.4                  registers to ``sig_deg`` / ``fail`` of the output register
++807.6                  registers to the nonzero flags
++51.9/+0.4  +51.8/+0.3  hold at the slow / fast corner
+==========  ==========  ======================================================================
+
+On the array-to-``sigma`` path the readout selection is two cells (an AO222 and an AO221,
+about 105 ps) between the multiplier's XOR tree and the collect AND-OR; the path starts at
+``delta_0`` and its broadcast buffers to the 97 multipliers.
+
+Area: enterprise 78,799 cells, 9,851 um^2 (the two solvers 37,894 and 37,721 cells); boot
+11,965 cells, 1,480 um^2.
 
 State
 -----
@@ -287,11 +317,11 @@ Parameters
 Resources
 ---------
 
-============================  ===================  ==========  ======
-block (per solver)            variable multipliers enterprise  boot
-============================  ===================  ==========  ======
-RiBM array, 3t+1 cells        2(3t+1) - 1          97          25
-============================  ===================  ==========  ======
+============================  ====================  ==========  ======
+block (per solver)            variable multipliers  enterprise  boot
+============================  ====================  ==========  ======
+RiBM array, 3t+1 cells        2(3t+1) - 1           97          25
+============================  ====================  ==========  ======
 
 The last cell's ``gamma * delta_(3t+1)`` product has a zero operand and folds away. The
 enterprise bank has 194 multipliers for two solvers (258 with the earlier 4t+1-cell array).
@@ -306,8 +336,10 @@ Run for this version of the unit:
 
 * Verilator ``-Wall`` and slang with a harness top around the bank (T_MAX 16 with two solvers,
   4 with one, and 1 with three): no warning in the solver's files. Verible format check of the
-  solver's files. ``make lint`` and ``make elab`` on ``ers_top`` were not clean when this
-  chapter was written, because the Chien search did not yet take the new result interface.
+  solver's files. Yosys's elaboration check (the checks of ``make elab``) with the bank as top
+  in both configurations: no error or warning. ``make lint`` and ``make elab`` on ``ers_top``
+  fail in the Chien search, which did not yet take the new result interface when this chapter
+  was written.
 * The tests of the earlier unit bench (random, capacity-edge with 2v+e = n-k and n-k+1 for
   every e, directed, every-e on every profile with a random, an at-capacity and a
   beyond-capacity case each, back to back with random stalls on both sides, full-rate and
@@ -318,8 +350,16 @@ Run for this version of the unit:
   equal to the model's erasure-seeded Berlekamp-Massey degree rule and, when it is 0,
   ``sigma Gamma`` equal to the model BM's locator and ``omega`` its high-order evaluator;
   overflow ``sigma = 1``, ``omega = 0``, degree 0. Enterprise parameters (T_MAX 16, two
-  solvers, GF(2^8) and GF(2^10), odd n-k) and boot (T_MAX 4, one solver): 6 of 6 tests pass
-  in each; the solver's bound checkers, adapted to the new payload, raised nothing. The boot
-  run with a mutant (the evaluator mask one cell too high) fails all six.
-* Not run: the rewritten unit bench of the repository, the top-level benches, formal proofs,
-  coverage.
+  solvers, GF(2^8) and GF(2^10), odd n-k) and boot (T_MAX 4, one solver), each with two
+  seeds: 6 of 6 tests pass in each of the four runs (enterprise: 1,474 codewords checked per
+  run in the random, capacity, directed and every-e tests, the every-e test's 895 with 289
+  beyond capacity; boot: 408); the
+  solver's bound checkers, adapted to the new payload, raised nothing. The boot run with a
+  mutant (the evaluator mask one cell too high) fails all six.
+* A directed test of the degree correction: beyond-capacity inputs whose last iteration
+  cancels the coefficient at the predicted top (found by a Python model of the array written
+  from the algorithm above, 23 inputs per configuration over the profiles with n-k <= 16):
+  passes in both configurations, and fails in both with the hazard output forced to 0.
+* Synthesis and static timing as above.
+* Not run: the repository's unit bench as rewritten for this interface, the top-level benches,
+  formal proofs, coverage, layout.
