@@ -125,7 +125,8 @@ Why 3t+1 cells suffice. The two parts must not meet, and the seed must fit:
   reaches: ``f+R <= 3t`` is needed. With ``f = f_k`` chosen as above this holds for every
   ``N <= 2t`` and ``e <= N`` (the positions are the greedy cover of the intervals
   ``[floor((N+e)/2), 3t-N+e]``: for N = 2t, ``f = t`` serves ``N+e <= 2t+1``, and each next
-  position ``2f_k+2-t`` is the upper end of the first interval it has to serve). The
+  position ``2f_k+2-t`` is the upper end of the first interval it has to serve; checked by a
+  scratch script for every t up to 32, every N up to 2t and every e up to N). The
   evaluator needs at most 2t cells (``v+e <= N <= 2t``) and sigma ``t+1``; in total
   ``f+R <= 3t`` holds, so the 3t+1 cells of the RiBM are enough. With the errata locator
   (seeding Gamma instead of 1) the locator part would need up to 2t+1 cells beside 2t evaluator
@@ -135,8 +136,8 @@ Why 3t+1 cells suffice. The two parts must not meet, and the seed must fit:
   has degree at most L), so the readout of a codeword that passes the test is never
   contaminated, and a contaminated one has ``2L+e > N``.
 
-A fixed readout position (``f`` = 3t-R, the locator always seeded at cell 3t as in the plain
-RiBM) would also work but needs a 2t+1-way selection of sigma; ``f = floor((N+e)/2)`` needs
+Seeding the locator part always at cell 3t as the plain RiBM does (``f = 3t-R``) would also
+work but needs a 2t+1-way selection of sigma; ``f = floor((N+e)/2)`` needs
 t+1 ways per n-k and 2t over all profiles. The fixed set above needs ``ceil(log2(t+2))`` ways
 (five at t = 16, three at t = 4), selected by a one-hot register written at the load.
 
@@ -356,6 +357,12 @@ Run for this version of the unit:
   beyond capacity; boot: 408); the
   solver's bound checkers, adapted to the new payload, raised nothing. The boot run with a
   mutant (the evaluator mask one cell too high) fails all six.
+* A Python model of the array with these readout positions (scratch, outside the repository,
+  GF(2^8), t = 4, 8, 16, n-k = 2t, 2t-1 and 2t-3, fcr 0, 1 and 5, with errors and erasures
+  into a Chien search and Forney's formula of the architecture): 300 of 300 random codewords
+  at capacity decode exactly; of 400 beyond capacity (2v+e = n-k+1 or n-k+2) 350 are
+  declared failing and 50 decode to a word whose syndromes match, none declared correctable
+  with a wrong result.
 * A directed test of the degree correction: beyond-capacity inputs whose last iteration
   cancels the coefficient at the predicted top (found by a Python model of the array written
   from the algorithm above, 23 inputs per configuration over the profiles with n-k <= 16):
