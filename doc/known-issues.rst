@@ -8,13 +8,13 @@ Test names are those printed by ``make test``; the failing ones are also listed 
 Failing tests
 -------------
 
-* ``top_boot_errors.AbortSolverTest``: the requirements' corner case "queue abort while a
-  codeword sits in a solver" cannot be shown from the ports in boot: its one solver holds a
-  codeword for n-k = 8 cycles, below what the trace timestamps and port bounds resolve, and a
-  stalled write channel backs the pipeline up at the Chien search, never at the solver (the
-  monitor's STALL_KES stays 0 while STALL_CSEE equals CYCLES, measured); the test reports "not
-  reached" (a limit of the test, not a wrong completion). The enterprise test passes. A trace
-  event at the solver bank's input would make it observable.
+* ``top_boot_errors.AbortSolverTest``: this test proves the requirements' corner case "queue
+  abort while a codeword sits in a solver" from port-visible bounds (trace timestamps and AXI
+  handshakes) that hold whatever the stalls; in boot its one solver holds a codeword for n-k = 8
+  cycles, below what those bounds resolve, so it reports "not reached" (a limit of the test,
+  not a wrong completion). The enterprise test passes. The corner itself is reached and checked
+  in both configurations by ``AbortSolverHaltTest``, which starts each attempt from an idle
+  engine, where the specification's latencies place the codeword in its solver exactly.
 
 Missed targets
 --------------
@@ -30,10 +30,6 @@ Missed targets
   backlog sets the worst figure; a tighter pacing limit was measured with the same bench (three
   and three and a half codewords instead of four): worst 50 and 51 cycles, with the decode rate
   falling to 11.0 and 13.2 B/cycle, below its target, so the limit stays at four.
-* The solver has 4t+1 processing elements, not the requirements' 3t: with erasures up to n-k
-  the errata evaluator has up to 2t coefficients, which the 3t+1-cell RiBM cannot hold when
-  v+e > t (a scratch model broke 263 of 400 RS(255,223) codewords); the array is t cells
-  longer so that the solver keeps its pace for every e.
 
 Unbuilt features and checks
 ---------------------------

@@ -1,7 +1,8 @@
 // ers_dec_if: decision of one codeword, Chien search / evaluator to codeword buffer.
-// ok: correctable (no erasure overflow, no degree failure, roots in the valid positions equal to
-// lam_deg); when ok is 0 the buffer releases the codeword unmodified. n_err: roots found that
-// were not erasures; n_era: erasures used. reason: why ok is 0 (UNC_NONE when ok).
+// ok: correctable (no erasure overflow, no degree failure, and the error locator's roots in the
+// valid positions that are not erasures equal its degree); when ok is 0 the buffer releases the
+// codeword unmodified. n_err: errors corrected (the error locator's degree when ok, else 0);
+// n_era: erasures used. reason: why ok is 0 (UNC_NONE when ok).
 // Handshake: valid/ready, one transfer per codeword, after the codeword's last errata row.
 interface ers_dec_if (
     input logic clk,

@@ -9,7 +9,7 @@
 //   chien_off[p][j]   = alpha^(-j*(n+z-1))      start offset of coefficient j (Chien search)
 //   forney0[p][l]     = alpha^(-(fcr+n-k)*(n+z-1-l))  first-row Forney factor of lane l
 //   forney_step[p]    = alpha^((fcr+n-k)*P)     per-row factor of the Forney factors
-//   (error value = forney factor * omega(X^-1) / lambda_odd(X^-1), see ers_loc_if)
+//   (errata value = forney factor * omega(X^-1) / psi_odd(X^-1), see ers_loc_if)
 //   gen[p][j]         = coefficient j of g(x) = prod_{j<n-k} (x - alpha^(fcr+j)), gen[n-k] = 1
 // Lock: acq_valid raises the use count of acq_prof at dispatch, rel_valid lowers rel_prof's
 // at retire; both may pulse in the same cycle. No ready: the profile unit takes every pulse.
