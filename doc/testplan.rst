@@ -424,6 +424,9 @@ Decoding
 * a job on a computing profile not blocking other queues: test_prof_wait
 * back-to-back t = 16 codewords, both solvers busy, W stalled (corner case):
   test_dec_paired_solvers
+* the solver's degree correction, the last iteration cancelling the error locator's predicted
+  top coefficient (corner case; unit benches unit_kes_enterprise and unit_kes_boot):
+  test_kes_cancel
 * random memory latency and backpressure, reset under traffic: test_dec_jobs,
   test_reset_traffic
 
