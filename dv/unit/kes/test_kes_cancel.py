@@ -137,7 +137,6 @@ class KesCancelTest(KesBaseTest):
         rng = self.rng
         t_max = self.params.t_max
         per_prof = TIES_PER_PROFILE.get(self.params.config, 4)
-        self.tie_ctx = set()
         self.tie_kinds = Counter()
         found = 0
         sent = 0
@@ -211,7 +210,6 @@ class KesCancelTest(KesBaseTest):
                                       f"{info['deg']}, L {info['len']}, swap "
                                       f"{int(info['swap'])}, {desc}"))
         ctx = self.src.queue[-1]["ctx"]
-        self.tie_ctx.add(ctx)
         if not exp.bm_fail or poly_degree(exp.bm_sigma) != info["deg"]:
             raise BenchModelError(f"{tie.prof.name}: a cancelled update that does not fail")
         if "isolated" in desc:
