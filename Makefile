@@ -117,7 +117,7 @@ sta:
 # laid out from syn/config.mk (UNIT) and syn/ers.sdc, one at a time on PNR_JOBS cores; then the
 # summary of every unit's final reports (syn/pnr/summary.py: all nets routed, no DRC violation,
 # no negative setup or hold slack at WC and BC, every port with a delay; a unit that did not
-# finish fails), and the gate-level reset test of the netlist (make gate).
+# finish fails), and the gate-level tests of the netlist (make gate).
 PNR_CONFIG := boot
 PNR_UNITS ?= ers_syn ers_prof ers_regs ers_rc ers_kes_bank ers_enc ers_era ers_csee ers_cbuf \
   ers_qm ers_dm ers_dbg
@@ -142,23 +142,43 @@ pnr:
 	@status=0; $(PYTHON_SYS) syn/pnr/summary.py $(PNR_WORK) $(PNR_CONFIG) $(PNR_UNITS) \
 	  || status=1; $(MAKE) --no-print-directory gate || status=1; exit $$status
 
-# Gate-level reset test (dv/gate/tb_gate_reset.sv) of the boot netlist of the flow's synthesis
-# in Icarus, with the platform's cell models where they lie and the RAM macros' views on the
-# behavioural models of rtl/common: from X, reset, then every control output known.
+# Gate-level tests of the boot netlist of the flow's synthesis in Icarus, with the platform's
+# cell models where they lie and the RAM macros' views on the behavioural models of rtl/common:
+# the reset test (dv/gate/tb_gate_reset.sv: every register at X, reset, then every control
+# output known), then the top-level tests of GATE_TESTS through cocotb and the pyuvm environment
+# without the bound checkers (dv/gate/run_gate.py), from a random power-up state (GATE_START=x:
+# from X, where registers without reset stay X, see dv/gate/gate_init.py). Both run; the target
+# fails if either fails or cannot run, and ends with one result line.
 GATE_WORK = $(abspath $(BUILD))/gate
-GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_RVT = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
+GATE_CELLS = $(GATE_RVT) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MODELS = rtl/common/ers_ram_rf_macro.sv rtl/common/ers_ram_sp_macro.sv \
   $(sort $(wildcard dv/gate/fake*.sv))
-gate:
-	@test -f $(PNR_NETLIST) || { echo "gate: no netlist $(PNR_NETLIST) (run make pnr)"; exit 1; }
+GATE_TESTS ?= tests.test_dec_single
+GATE_START ?= random
+gate: $(if $(filter $(VENV)/bin/python,$(PYTHON)),venv)
+	@test -f $(PNR_NETLIST) || { echo "gate: no netlist $(PNR_NETLIST) (run make pnr)"; \
+	  echo "gate: FAIL, no netlist"; exit 1; }
+	@test -n "$(GATE_RVT)" || { echo "gate: no ASAP7 cell models (FLOW_HOME is '$(FLOW_HOME)')"; \
+	  echo "gate: FAIL, no cell models"; exit 1; }
 	@mkdir -p $(GATE_WORK)
-	iverilog -g2012 -s tb_gate_reset -o $(GATE_WORK)/tb_gate_reset.vvp $(PNR_NETLIST) \
-	  $(GATE_CELLS) $(GATE_MODELS) dv/gate/tb_gate_reset.sv > $(GATE_WORK)/build.log 2>&1 \
-	  || { grep -v '^.*: sorry: ifnone' $(GATE_WORK)/build.log | tail -20; exit 1; }
-	@vvp -n $(GATE_WORK)/tb_gate_reset.vvp > $(GATE_WORK)/tb_gate_reset.log 2>&1; \
+	@start=$$(date +%s); reset=FAIL; top=FAIL; \
+	echo "gate: reset test"; \
+	if iverilog -g2012 -s tb_gate_reset -o $(GATE_WORK)/tb_gate_reset.vvp $(PNR_NETLIST) \
+	  $(GATE_CELLS) $(GATE_MODELS) dv/gate/tb_gate_reset.sv > $(GATE_WORK)/build.log 2>&1; then \
+	  vvp -n $(GATE_WORK)/tb_gate_reset.vvp > $(GATE_WORK)/tb_gate_reset.log 2>&1; \
 	  grep '^tb_gate_reset' $(GATE_WORK)/tb_gate_reset.log; \
-	  grep -q '^tb_gate_reset: PASS' $(GATE_WORK)/tb_gate_reset.log
+	  grep -q '^tb_gate_reset: PASS' $(GATE_WORK)/tb_gate_reset.log && reset=PASS; \
+	else grep -v '^.*: sorry: ifnone' $(GATE_WORK)/build.log | tail -20; fi; \
+	echo "gate: top-level test $(GATE_TESTS)"; \
+	$(PYTHON) dv/gate/run_gate.py --netlist $(PNR_NETLIST) --flow-home $(FLOW_HOME) \
+	  --build $(GATE_WORK)/top --start $(GATE_START) $(addprefix --test ,$(GATE_TESTS)) \
+	  | tee $(GATE_WORK)/top.log; \
+	grep -q '^gate_top: PASS,' $(GATE_WORK)/top.log && top=PASS; \
+	verdict=FAIL; [ $$reset$$top = PASSPASS ] && verdict=PASS; \
+	echo "gate: $$verdict, reset test $$reset, top-level test $$top," \
+	  "$$(( $$(date +%s) - start )) s wall time"; \
+	[ $$verdict = PASS ]
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/requirements.txt
