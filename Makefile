@@ -154,7 +154,7 @@ GATE_RVT = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
 GATE_CELLS = $(GATE_RVT) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MODELS = rtl/common/ers_ram_rf_macro.sv rtl/common/ers_ram_sp_macro.sv \
   $(sort $(wildcard dv/gate/fake*.sv))
-GATE_TESTS ?= tests.test_dec_single
+GATE_TESTS ?= tests.test_dec_single tests.test_enc_single
 GATE_START ?= random
 gate: $(if $(filter $(VENV)/bin/python,$(PYTHON)),venv)
 	@test -f $(PNR_NETLIST) || { echo "gate: no netlist $(PNR_NETLIST) (run make pnr)"; \

@@ -73,19 +73,14 @@ lays it out unit by unit:
    passes a unit only with every signal net routed, no detailed-router DRC violation, no
    negative setup or hold slack at the slow (WC) or the fast (BC) corner, and no port without
    an input or output delay. A missing report or section, or a unit not run, fails.
-4. ``make gate``: the reset test of the boot netlist in Icarus (``dv/gate/tb_gate_reset.sv``),
-   with the platform's RVT cell models and ``empty.v`` read from ``$FLOW_HOME`` and simulation
-   views of the RAM macros on the behavioural models of ``rtl/common``. Every register starts
-   at X; the test checks that the start is unknown, applies both resets, and then checks that
-   every control output of ``ers_top`` (the AXI4 and AXI4-Lite valid and ready outputs and the
-   interrupts) is 0 or 1 on each core-clock cycle for 400 cycles.
+4. ``make gate``: the gate-level tests of the boot netlist (below).
 
 The constraints are those of the top: core_clk at 500 MHz, reg_clk at 100 MHz. A unit has its
 core clock on port ``clk``; only the register block has both clocks, so the other units skip
 the reg_clk constraints (the SDC says why). Every port of a unit but its clocks has an input or
 output delay of 30 % of its clock's period, the same budget as the top's ports: the AXI4-Lite,
 interrupt and register-reset ports of the register block on reg_clk, all others on core_clk.
-``make pnr`` fails unless every unit and the gate-level test pass. A unit takes about an hour
+``make pnr`` fails unless every unit and the gate-level tests pass. A unit takes about an hour
 per 30,000 cells; run the target in the background.
 
 What has been run: the steps of ``make pnr`` one by one (not the target as a whole), on a boot
@@ -93,5 +88,60 @@ netlist synthesized before every unit was kept as a module of its own, in which 
 ``ers_dm``, ``ers_cbuf`` and ``ers_kes_bank`` were merged into the top. ``ers_syn`` (4,479
 cells) passed: 4,699 signal nets all routed, no DRC violation, worst setup slack +516.8 ps at
 WC and +985.5 ps at BC, worst hold slack +52.7 ps at WC and +0.4 ps at BC. The other units
-have not been laid out. ``make gate`` passed on that netlist (14 control outputs known for 400
-core cycles after reset). No functional top-level test has been run on the netlist.
+have not been laid out.
+
+Gate-level tests (make gate)
+----------------------------
+
+``make gate`` simulates the boot netlist of the flow's synthesis (``PNR_NETLIST``, where ``make
+pnr`` writes it) in Icarus, with the platform's RVT cell models and ``empty.v`` read from
+``$FLOW_HOME`` and simulation views of the RAM macros (``dv/gate/fake*.sv``) on the behavioural
+models of ``rtl/common``. It runs two tests, both even if the first fails, and ends with one
+line ``gate: PASS`` or ``gate: FAIL``, naming each test's result and the wall time; a missing
+netlist, cell model, tool or result line is a failure.
+
+1. The reset test (``dv/gate/tb_gate_reset.sv``). Every register starts at X; the test checks
+   that the start is unknown, applies both resets, and then checks that every control output
+   of ``ers_top`` (the AXI4 and AXI4-Lite valid and ready outputs and the interrupts) is 0 or
+   1 on each core-clock cycle for 400 cycles.
+2. The top-level tests of ``GATE_TESTS`` (default ``tests.test_dec_single``, 13
+   single-codeword RS(255,247) decode jobs with 0 to t errors, errors at both ends and t+1
+   errors, and ``tests.test_enc_single``, 12 single-codeword encode jobs) through
+   ``dv/gate/run_gate.py``: cocotb and the pyuvm environment of the RTL benches drive the
+   netlist's ports, with the seed of the boot top-level benches, so the jobs are those of the
+   RTL run; the scoreboard checks every destination byte, status record and completion entry
+   against the model, and the end checks (no AXI transaction open, engine idle, whole memory
+   as expected) run as at RTL. The netlist starts from a random power-up state
+   (``GATE_START=random``): before the clocks start, ``dv/gate/gate_init.py`` gives every
+   flip-flop of the netlist (the state net of its cell model) and every word of the RAM views a
+   value drawn from the seed, as the RTL benches start from Verilator's random initial state.
+
+Why the top-level test does not start from X: in the four-state simulation, the synthesized
+logic keeps registers without reset at X. The flow's optimisation turns a hold or load
+multiplexer into forms such as AND(q, NOT q) or NOR(q, NOT q), which are 0 for either value of
+q in hardware but X for an X q. With ``GATE_START=x`` the decode test fails at its first
+status record (the Chien search's root count ``root_acc`` keeps an X bit through such a gate,
+so the decision's ``ok`` and ``reason`` are X on the AXI4 write data), and the encode test at
+its first parity beat (the profile unit's generator engine loads its root index ``ridx_q``
+through such a gate, so the generator polynomial, and with it the encoder's coefficient matrix,
+stays X). In both cases the gate's output is the same for either value of its X input: an
+artefact of the X simulation, not a difference from the RTL.
+
+Not covered: the bound SystemVerilog checkers (protocol checkers on the ports of ``ers_top``,
+each unit's checker) cannot bind into a netlist, so the top-level test runs without them and
+relies on the scoreboard, the AXI4 monitor and the end checks; timing is not simulated (the
+cell models run with zero delay, their specify blocks ignored; timing is the layout's static
+timing analysis); the RAM macros are simulated by behavioural views, not by models from the
+platform; the test runs in the core and register clocks' nominal ratio only.
+
+What has been run, on the boot netlist of the current design (``make pnr``'s synthesis step,
+248,504 cells) on a shared machine: ``make gate`` passed in 548 s of wall time (9 min 8 s;
+one core): the reset test (14 control outputs known for 400 core cycles after reset), then
+both top-level tests from a random start, 5,615 core cycles simulated in 470 s
+(``DecSingleTest`` 2,950 cycles, 13 jobs and 13 codewords checked; ``EncSingleTest`` 2,665
+cycles, 12 jobs and 12 codewords checked). Icarus runs this netlist at about 12 core cycles a
+second; compiling it takes about 25 s, loading it about 20 s, the random start 15 s. From X
+(``run_gate.py --start x``) ``DecSingleTest`` fails after 1,420 core cycles and
+``EncSingleTest`` after 1,315, for the reasons above. Verilator was tried as the simulator of
+the top-level tests: it had not finished reading this netlist after 30 minutes, and is not
+used.
