@@ -42,9 +42,10 @@ export ADDER_MAP_FILE :=
 # Layout settings (make pnr): a loose core so that the macros place.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
-# Hold repair aims 20 ps above zero at every corner: with a zero margin the routed units were
-# left a fraction of a picosecond short at the fast corner.
-export HOLD_SLACK_MARGIN = 20
+# Hold repair aims 5 ps above zero at every corner: with a zero margin the routed units were
+# left a fraction of a picosecond short at the fast corner (20 ps needed more hold buffers than
+# the repair allows in the register block).
+export HOLD_SLACK_MARGIN = 5
 
 # make pnr lays the configuration out one unit at a time: UNIT names the unit's module
 # (ers_enc, ...), DESIGN_NAME becomes that module, and the flow starts from UNIT_NETLIST, the
