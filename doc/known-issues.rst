@@ -34,12 +34,7 @@ Missed targets
 Unbuilt features and checks
 ---------------------------
 
-* ``make pnr`` (boot, unit by unit) is written but has not run end to end: of its twelve units
-  only the syndrome computer has been laid out (it passes: every net routed, no DRC violation,
-  setup and hold met at both corners, hold +0.4 ps at the fast corner); the profile unit's
-  layout did not finish in the time available; the other ten have not been run. ``make gate``
-  (the boot netlist's reset test in Icarus) passes; the cocotb top-level test on the netlist
-  that the release needs has not been run.
+PNR_KNOWN
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).
@@ -58,7 +53,15 @@ Known weaknesses
 * A descriptor fetch burst can wait for a free reorder-buffer slot while the write channel is
   stopped (the slots are shared by all read streams, as the architecture specifies).
 * Solver: an e = 0 codeword loaded in the cycle of the previous codeword's last iteration takes
-  n-k+1 cycles (only at the bank's pace limit).
+  n-k+1 cycles (only at the bank's pace limit). The degree correction after a cancelled last
+  update is exercised by ``KesCancelTest`` only, on random syndromes with one coefficient solved
+  for the cancellation (real error patterns give such a tie about once in 2^m); odd iteration
+  counts rarely give one.
+* Chien search: stage 3 of each lane holds the inverse ROM and one variable multiply in series
+  (the architecture's rule is one multiply and a small XOR tree per stage), so that the new
+  denominator sigma_odd*Gamma + sigma*Gamma_odd takes no extra cycle; measured before placement
+  (``make synth UNIT=ers_csee``): +691 ps on that path in boot, +463.5 ps worst in the enterprise
+  unit.
 * Monitor: the first-read trace event marks the copy-0 command handshake into the read engine,
   not the AR; entries of different event types may reach the trace RAM out of timestamp order;
   the halt capture rings take about 10k flops in the enterprise configuration; while a halt is
@@ -77,8 +80,7 @@ Known weaknesses
 * Read pacing: the count of copy-0 beats read and not yet written may drift by up to a beat per
   misaligned job until a 64-cycle pause in data writes; a W stall longer than 64 cycles turns
   pacing off until the data drain; the limit is fixed at four codewords of the last promised
-  profile; the pacing compare now feeds the read scheduler's request path, which has not been
-  timed (the enterprise timing figures are of the design before it).
+  profile.
 * Monitor tests: counter saturation is proved (``make formal``, the counter bank at narrow
   widths) but not simulated, and holds at the shipped widths by reasoning only; no test drops a
   trace event in boot (its event rates never produce a drop); stall counters other than
@@ -87,17 +89,31 @@ Known weaknesses
 * Monitor: injection register writes take effect one cycle after the write, through shadow
   registers that change only while no beat waits at the decoder input; the profile constants
   in the debug window are undefined while the profile is not VALID (the specification says so).
-* Timing figures are from the unplaced, unbuffered netlist with ideal clocks (``make synth``);
-  paths from the reset synchronizers are reported apart. Hold at the fast corner is negative
-  there: -51.9 ps at the queue manager's prefetch macro data input (enterprise), -42.5 ps at the
-  codeword buffer's macro address input (boot), -1.1 ps at the interrupt synchronizer; -2.1 ps
-  at the slow corner (enterprise, prefetch macro); direct flop-to-macro paths left to the
-  layout's hold repair, which has run only on the syndrome unit so far.
-* Enterprise synthesis takes about two hours of wall time (1.5 CPU-hours, single-threaded,
-  mostly ABC): the encoder's 16 x 32 matrix of variable multipliers is one module of about
-  130,000 gates that no hierarchy setting splits.
+* Enterprise timing figures are from the unplaced, unbuffered netlist with ideal clocks (``make
+  synth``); paths from the reset synchronizers are reported apart. Hold at the fast corner is
+  negative there: -51.9 ps at the queue manager's prefetch macro data input (enterprise), -41.7
+  ps at the codeword buffer's macro address input (boot), -1.1 ps at the interrupt
+  synchronizer; -2.1 ps at the slow corner (enterprise, prefetch macro); direct flop-to-macro
+  paths left to the layout's hold repair (run on the boot units that were laid out, above).
+* Enterprise synthesis takes about 67 minutes of wall time (single-threaded, mostly ABC): the
+  encoder's 16 x 32 matrix of variable multipliers is one module of about 175,000 cells that no
+  hierarchy setting splits.
+* Gate level: started from X, the top-level tests on the boot netlist stop on X-pessimism of
+  the cell models: synthesis folded the hold paths of two registers without reset (the Chien
+  search's root count accumulator and the profile generator's root index) into gates whose
+  output does not depend on the register but is X while it is, so those registers never leave
+  X in four-state simulation; ``make gate`` therefore runs the top-level tests from a random
+  power-up state (as the RTL benches do), and only the reset test from X. The gate-level tests
+  have no bound checkers and zero-delay cell models.
 * Coverage: the figures include the cycles before the first synchronized reset, which start
   from random state.
+* Test environment: ``AbortSolverHaltTest`` places the codeword in its solver from the
+  specification's latencies (solver, Chien search, trace tap) counted from an idle engine, and
+  aims its abort with a register write of fixed duration (register clock at the core rate); a
+  design whose latencies differ from the specification's would make its window wrong.
+* Data mover: the completion channel's instance of the write channel is built for one burst per
+  entry (16-byte entries at 16-byte aligned addresses, checked at elaboration by its burst
+  parameters); no assertion checks it in simulation.
 * Test environment: ``RegsW1cStrobeTest`` drives narrow stores through cocotbext-axi's
   internals (its register agent zeroes the lanes that are not strobed), so a cocotbext-axi
   update could break it.

@@ -242,7 +242,11 @@ and the output merge (encode jobs too) stall by their normal back-pressure; noth
 Status records of codewords already decided may still be written. A write of 1 to
 ``HALT_RESUME`` ends the halt: the held codeword leaves with its correction (or unmodified when
 uncorrectable) and everything continues in order, with no codeword lost, duplicated or
-reordered. Not armed and not halted, the gate passes valid and ready unchanged.
+reordered. A queue abort written while halted leaves the halt in effect: the aborted queue's
+codewords, the held one included, leave the gate after ``HALT_RESUME`` without any data byte
+written (the write engine drops the codewords of an aborted job), and the queue's abort-done
+status follows after the resume, once they have left the pipeline. Not armed and not halted,
+the gate passes valid and ready unchanged.
 
 Snapshot readout (debug window). Syndromes ``S_j`` at ``0xC000 + 4j`` (``j < 2*T_MAX``), errata
 syndromes ``T_j`` at ``0xC100 + 4j`` (``j < 2*T_MAX``), erasure locator ``Gamma_j`` at ``0xC200 +

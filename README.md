@@ -60,46 +60,47 @@ Measured by `make test` (bench `top_enterprise_perf`), enterprise:
 | RS(255,239) decode with every trace event and counter snapshots running | 14.69 B/cycle either way (1111 cycles) | unchanged |
 
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
-corner for setup, both corners for hold, before placement). Boot is of the design as it lands;
-enterprise (about two hours of synthesis) is of the design before the last round of changes
-(the monitor's injection folded into the next registers, the read pacing moved to the read
-scheduler, the byte-packer and combiner-ring retiming) and was not repeated:
+corner for setup, both corners for hold, before placement), both of the design as it lands
+(enterprise: 67 minutes of synthesis; boot: the synthesis step of `make pnr`, timed by `make
+sta CONFIG=boot`):
 
 | | enterprise | boot |
 |---|---|---|
-| core_clk 2.0 ns, worst setup slack | +390.6 ps (byte packer to write channel) | +464.3 ps (dispatch to profile lock) |
-| reg_clk 10 ns, worst setup slack | +3783.3 ps | +3783.1 ps |
-| hold, slow / fast corner | -2.1 / -51.9 ps (macro inputs, before hold repair) | +17.6 / -42.5 ps (same) |
-| cells, area | 853,252, 122,690 um2 | 248,512, 36,000 um2 |
+| core_clk 2.0 ns, worst setup slack | +394.4 ps (trace stop flag to trace RAM address) | +484.5 ps (monitor release gate to write channel) |
+| reg_clk 10 ns, worst setup slack | +6642.5 ps | +6661.2 ps |
+| hold, slow / fast corner | -2.1 / -51.9 ps (macro inputs, before hold repair) | +19.0 / -41.7 ps (same) |
+| cells, area | 836,759, 119,647 um2 | 248,935, 36,159 um2 |
 | RAM macros | fakeregfile_128x64 x15, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
 Cells and area by unit (same runs; the codeword buffer's area is mostly its RAM macros):
 
 | unit | enterprise cells, um2 | boot cells, um2 |
 |---|---|---|
-| encoder (ers_enc) | 172,298, 21,921 | 14,239, 1,851 |
-| monitor (ers_dbg) | 107,340, 20,979 | 44,607, 6,450 |
-| Chien search (ers_csee) | 153,838, 19,122 | 29,129, 3,391 |
-| data mover (ers_dm) | 78,662, 12,637 | 58,564, 8,077 |
-| solver bank (ers_kes_bank) | 100,495, 12,252 | 13,568, 1,678 |
-| queue manager (ers_qm) | 58,152, 8,405 | 42,721, 6,147 |
-| erasure unit (ers_era) | 59,680, 7,753 | 16,903, 2,164 |
-| profile unit (ers_prof) | 38,401, 6,154 | 7,254, 1,055 |
-| packer and combiner (ers_rc) | 33,923, 4,351 | 11,107, 1,556 |
-| syndrome (ers_syn) | 30,758, 4,317 | 4,479, 610 |
-| codeword buffer (ers_cbuf) | 4,358, 3,272 | 4,148, 2,741 |
-| top-level glue | 14,891, 1,361 | 34, 5 |
-| register block (ers_regs) | 449, 164 | 1,759, 274 |
+| encoder (ers_enc) | 175,643, 22,057 | 14,239, 1,851 |
+| Chien search (ers_csee) | 168,864, 20,577 | 33,703, 3,999 |
+| monitor (ers_dbg) | 107,830, 20,494 | 43,621, 6,312 |
+| data mover (ers_dm) | 78,308, 12,574 | 58,013, 8,031 |
+| solver bank (ers_kes_bank) | 77,108, 9,600 | 10,707, 1,378 |
+| erasure unit (ers_era) | 64,296, 8,100 | 16,903, 2,164 |
+| queue manager (ers_qm) | 51,283, 7,496 | 42,340, 6,109 |
+| profile unit (ers_prof) | 37,787, 6,019 | 7,404, 1,078 |
+| syndrome (ers_syn) | 31,088, 4,371 | 4,479, 610 |
+| packer and combiner (ers_rc) | 33,202, 4,352 | 11,209, 1,557 |
+| codeword buffer (ers_cbuf) | 9,067, 3,657 | 4,117, 2,735 |
+| register block (ers_regs) | 2,249, 346 | 2,166, 328 |
+| top-level glue | 34, 5 | 34, 5 |
 
-`make pnr` (boot, unit by unit) has laid out the syndrome computer only (every net routed, no
-DRC violation, setup +516.8 / +985.5 ps and hold +52.7 / +0.4 ps at the slow / fast corner);
-`make gate` passes (the boot netlist leaves reset in Icarus with every control output known).
-Both ran on the boot netlist of the same earlier design state; the other layout units have not
-run (known-issues list).
+PNR_PARAGRAPH
+
+`make gate` passes on the boot netlist of the design as it lands: from X in Icarus the netlist
+leaves reset with every control output known, and the top-level tests `DecSingleTest` and
+`EncSingleTest` (13 and 12 jobs, every byte, record and completion checked) pass on it from a
+random power-up state (5,615 core cycles, 10 minutes; from X they stop on X-pessimism of the
+cell models, see the known-issues list).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters and the
 monitor's saturating counter bank; the same properties hold in Verilator. Measured by `make
-coverage` after `make test`: RTL lines 99.1%, branches 99.1% (limit 90%), every cover point of
+coverage` after `make test`: RTL lines 99.0%, branches 99.2% (limit 90%), every cover point of
 the test plan met but the one of the known failing test. Measured by `make mutants`: of the 30
 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a reason.
 
