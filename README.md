@@ -131,6 +131,10 @@ make lint elab formal test coverage mutants
   bench where the line has an effect (no line coverage, C++ at -O1, through ccache where
   installed); equivalence proofs with eqy; ends with its own summary line.
 * `make synth CONFIG=enterprise|boot`: stock-flow synthesis and timing on ASAP7 (not in CI).
+* `make pnr`: layout of the boot configuration unit by unit by the stock flow, then `make gate`
+  (not in CI; hours).
+* `make gate`: the boot netlist's reset test from X and the top-level tests `GATE_TESTS` on it
+  in Icarus (not in CI; about 10 minutes).
 
 Documentation (reStructuredText) is in `doc/`: architecture, memory formats, register map, unit
 microarchitecture, integration guide, test plan, known issues. `sw/` holds the register header
