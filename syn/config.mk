@@ -46,6 +46,9 @@ export PLACE_DENSITY = 0.60
 # left a fraction of a picosecond short at the fast corner (20 ps needed more hold buffers than
 # the repair allows in the register block).
 export HOLD_SLACK_MARGIN = 5
+# The RAM macros have abstract views only: their cells stay empty in the merged GDS (the
+# platform allows this for fakeram alone; the codeword buffer's register-file macros need it).
+export GDS_ALLOW_EMPTY = fake.*
 
 # make pnr lays the configuration out one unit at a time: UNIT names the unit's module
 # (ers_enc, ...), DESIGN_NAME becomes that module, and the flow starts from UNIT_NETLIST, the
