@@ -34,7 +34,14 @@ Missed targets
 Unbuilt features and checks
 ---------------------------
 
-PNR_KNOWN
+* ``make pnr`` (boot, unit by unit) has not run end to end: of its twelve units, the register
+  block, the syndrome computer and the profile unit are laid out and pass (every net routed, no
+  DRC violation, setup and hold met at both corners); the codeword buffer routes cleanly and
+  meets setup but its hold at the fast corner is -6.1 ps at the RAM macros' address inputs after
+  routing (hold repair with the 5 ps margin reached its target before routing; a larger margin
+  was not tried on it); the packer and combiner was being laid out when the session's time ran
+  out, and the solver bank, encoder, erasure unit, Chien search, queue manager, monitor and data
+  mover have not been run. The release needs all twelve.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).

@@ -90,7 +90,13 @@ Cells and area by unit (same runs; the codeword buffer's area is mostly its RAM 
 | register block (ers_regs) | 2,249, 346 | 2,166, 328 |
 | top-level glue | 34, 5 | 34, 5 |
 
-PNR_PARAGRAPH
+`make pnr` (boot, unit by unit, the design as it lands) has laid out four of its twelve units.
+Three pass (every net routed, no router DRC violation, setup and hold met at both corners):
+the register block (setup +992.7 / +1179.5 ps, hold +59.6 / +3.6 ps at the slow / fast
+corner), the syndrome computer (+520.8 / +987.3, hold +61.0 / +4.8) and the profile unit
+(+717.7 / +1087.4, hold +59.0 / +4.0). The codeword buffer routes with no DRC violation and meets
+setup (+566.0 / +1002.5) but misses hold at the fast corner by 6.1 ps at its RAM macros' inputs.
+The other eight have not run to the end (known-issues list).
 
 `make gate` passes on the boot netlist of the design as it lands: from X in Icarus the netlist
 leaves reset with every control output known, and the top-level tests `DecSingleTest` and
