@@ -39,8 +39,8 @@ Unbuilt features and checks
   DRC violation, setup and hold met at both corners); the codeword buffer routes cleanly and
   meets setup but its hold at the fast corner is -6.1 ps at the RAM macros' address inputs after
   routing (hold repair with the 5 ps margin reached its target before routing; a larger margin
-  was not tried on it); the packer and combiner was being laid out when the session's time ran
-  out, and the solver bank, encoder, erasure unit, Chien search, queue manager, monitor and data
+  was not tried on it); the packer and combiner was being laid out when this list was written,
+  and the solver bank, encoder, erasure unit, Chien search, queue manager, monitor and data
   mover have not been run. The release needs all twelve.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
@@ -96,7 +96,7 @@ Known weaknesses
 * Monitor: injection register writes take effect one cycle after the write, through shadow
   registers that change only while no beat waits at the decoder input; the profile constants
   in the debug window are undefined while the profile is not VALID (the specification says so).
-* Enterprise timing figures are from the unplaced, unbuffered netlist with ideal clocks (``make
+* Synthesis timing figures are from the unplaced, unbuffered netlist with ideal clocks (``make
   synth``); paths from the reset synchronizers are reported apart. Hold at the fast corner is
   negative there: -51.9 ps at the queue manager's prefetch macro data input (enterprise), -41.7
   ps at the codeword buffer's macro address input (boot), -1.1 ps at the interrupt
