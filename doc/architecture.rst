@@ -139,7 +139,9 @@ Decode pipeline and latency budget
 ----------------------------------
 
 Counted for RS(255,239) hard decoding from the core_clk cycle of the codeword's last data R
-handshake; the requirement is at most 48 cycles to the W handshake carrying its first byte.
+handshake; the requirement is at most 48 cycles to the W handshake carrying its first byte, for an
+isolated codeword and for the worst codeword of a 64-codeword job. The design budgets 44 cycles
+or fewer for the isolated codeword, so that the write port's arbitration has margin.
 
 =====================================================================  ============
 stage                                                                  done by cycle
@@ -149,23 +151,74 @@ syndromes final (products and partial sums, then sum and accumulate)   5
 erasure unit pass-through (e = 0); solver loaded                       6
 n-k = 16 solver iterations, one per cycle                              22
 Chien start values (start offset applied)                              23
-16 rows scanned, P positions per cycle                                 39
-last row's root flags, root count compared with the degree: decision   42
-first corrected row out of the corrector                               44
-output packing and write engine: first W handshake                     47
+decision scan: ``sigma`` at 2P positions per cycle, 8 pair rows        31
+root count compared with the degree: decision offered                  33
+first corrected row out of the corrector                               36
+output packing and write engine: first W handshake                     40
 =====================================================================  ============
+
+Decision scan. The decision needs only the root count of the error locator ``sigma``, not the
+errata values. Beside the value scan (``sigma``, ``Gamma`` and ``omega`` at ``P`` positions per
+cycle, which fills the errata store row by row as before), the Chien search runs a decision scan
+of ``sigma`` alone at ``2P`` positions per cycle: row registers of ``sigma``'s ``T_MAX+1``
+coefficients loaded with the same start values, a constant row step ``alpha^(2jP)``, and ``2P``
+lanes of constant multipliers and an XOR tree each (no variable multiplier), so that a codeword
+of ``B`` rows is decided in ``ceil(B/2)`` pair rows. It follows every rule of the decision: only
+valid positions count (the front pad lanes and, for odd ``B``, the second half of the last pair
+row never count), punctured positions count, and a root of ``sigma`` on an erasure position is
+not counted. The erasure flags come from the decode stream itself: a fourth branch of the decode
+fork writes each beat's erasure flags into a flag FIFO of the Chien search (two rows per entry,
+deep enough for every codeword that holds a buffer slot, so it never throttles the stream), and
+the decision scan reads one entry, two rows of flags, per pair row. The root count is compared
+with the degree in the cycle of the last pair row (the degree minus the partial count is formed
+one cycle ahead). The decision is offered as soon as it is formed, independently of the errata
+rows; the corrector releases the first row of a codeword once its decision and that row's
+errata values are in, and each later row once its values are in.
+
+Read pacing. The write port is the engine's narrowest point (a codeword's data and its status
+record take more W beats than its data take R beats). Copy-0 read bursts are held at the read
+scheduler while the bytes between the read scheduler and the write port reach a limit of a few
+codewords of the job being read. The count cannot drift: it is kept per job slot, rises by the
+bytes of each copy-0 burst granted and falls by the data bytes of each W beat of that slot (the
+strobed bytes), never below zero; a slot's count is cleared when its job is dispatched and held
+at zero while its job has failed. There is no idle timeout. A hold never outlasts the data ahead
+of it: every byte counted belongs to a codeword whose earlier bytes are all granted, so the
+count falls below the limit once those codewords are written, and the limit exceeds one
+codeword of the job being read. Encode jobs write more bytes than they read, so their count
+stays near zero. A status-record burst never delays a data burst whose first beat is ready:
+its AW is not issued ahead of a data AW that can go.
+
+Codewords of a failed job. From the cycle its job fails (``ers_jobstat_if.failed`` of its
+slot), a codeword is discarded wherever its context is consumed, whether or not its packer
+flagged it ``discard``:
+
+* decision: a codeword whose decision is taken by the codeword buffer (the ``ers_dec_if``
+  handshake) while its slot has failed, or that carries ``discard``, is a discarded codeword.
+  The monitor counts it in ``CW_DISCARDED`` only (not in ``CW_DECODED``, the histogram, the
+  erasure or uncorrectable counters), traces its decision event with reason ``DISCARDED``, never
+  halts on it, and its status record carries reason ``UNC_DISCARDED``;
+* release: a codeword whose slot has failed when its release starts, or that was discarded at
+  its decision, is released without output (one empty beat), so it takes no write-port time;
+* record gatherer: a record whose slot has failed, or with reason ``UNC_DISCARDED``, is
+  dropped (nothing is written for a failed job); the queue manager's counts follow the
+  record's reason, as the monitor's follow the decision;
+* encoder output: the monitor counts an encoded codeword in ``CW_ENCODED`` only if its slot
+  has not failed at its last beat, else in ``CW_DISCARDED``.
+
+A codeword in a solver finishes its iterations. Codewords decided before their job failed were
+decoded and stay counted as such.
 
 Sustained rate: an RS(255,239) codeword arrives every 16 cycles (255 bytes at 16 bytes per
 cycle) and every stage takes one codeword per 16 cycles with no bubble: the solvers alternate
 (each has 32 cycles for 18 of work), the Chien search starts the next codeword in the cycle
 after the previous one's last row, and the buffer refills a slot behind its own release.
 
-The decode stream from the packer reaches the syndrome computer, the erasure unit and the
-buffer fill through an eager fork (``ers_fork``): each branch holds ``valid`` until its own
-handshake, a branch that has taken the beat is masked until all three have, and the packer's
-beat retires when the last branch takes it. The three ready outputs come from registers, so the
-fork adds one AND gate to the packer's ready; a unit may run one beat ahead of another, and none
-relies on lockstep.
+The decode stream from the packer reaches the syndrome computer, the erasure unit, the buffer
+fill and the Chien search's erasure-flag FIFO through an eager fork (``ers_fork``): each branch
+holds ``valid`` until its own handshake, a branch that has taken the beat is masked until all
+four have, and the packer's beat retires when the last branch takes it. The four ready outputs
+come from registers, so the fork adds one AND gate to the packer's ready; a unit may run one
+beat ahead of another, and none relies on lockstep.
 
 Arithmetic and timing
 ---------------------

@@ -18,6 +18,10 @@ bits        field       meaning
 6           bitmap      an erasure bitmap is read from the bitmap address
 7           irq         request a completion interrupt (subject to coalescing)
 10:8        profile     profile index
+11          strict      combine-and-decode: strict vote, every symbol on which the copies
+                        do not all agree is an erasure (majority vote when 0; ignored for
+                        the other opcodes)
+15:12       reserved    zero
 31:16       count       codewords in the job, 1..65535 (0 is invalid)
 47:32       tag         returned in the completion entry
 55:48       reserved    zero

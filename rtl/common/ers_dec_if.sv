@@ -3,7 +3,11 @@
 // valid positions that are not erasures equal its degree); when ok is 0 the buffer releases the
 // codeword unmodified. n_err: errors corrected (the error locator's degree when ok, else 0);
 // n_era: erasures used. reason: why ok is 0 (UNC_NONE when ok).
-// Handshake: valid/ready, one transfer per codeword, after the codeword's last errata row.
+// The decision comes from the Chien search's decision scan, which evaluates the error locator at
+// 2P positions a cycle, so it may be offered before, between or after the codeword's errata
+// rows; decisions come in codeword order, as the errata rows do, and the buffer pairs them with
+// its slots in that order.
+// Handshake: valid/ready, one transfer per codeword.
 interface ers_dec_if (
     input logic clk,
     input logic rst

@@ -1,8 +1,8 @@
 // ers_errata_if: error values of one row (beat) of a codeword, Chien search to codeword buffer.
 // Row b covers positions n+z-1-b*P-l in lane l, the same row order in which the buffer was
 // filled. val[l] is the value XORed into lane l at release (zero where no root was found).
-// Rows of a codeword come in order 0..B-1; last marks row B-1. The row's codeword decision
-// follows on ers_dec_if after its last row.
+// Rows of a codeword come in order 0..B-1; last marks row B-1. The codeword's decision comes on
+// ers_dec_if independently of the rows (before, between or after them).
 // Handshake: valid/ready, payload stable while valid and not ready.
 interface ers_errata_if #(
     parameter int P = 16

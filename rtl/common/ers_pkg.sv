@@ -51,6 +51,7 @@ package ers_pkg;
   localparam int DESC_FLAG_BITMAP = 6;  // erasure bitmap present
   localparam int DESC_FLAG_IRQ = 7;  // interrupt on completion
   localparam int DESC_PROF_LSB = 8;  // [10:8]
+  localparam int DESC_FLAG_STRICT = 11;  // combine-and-decode: every disagreement an erasure
   localparam int DESC_COUNT_LSB = 16;  // [31:16] codeword count, 0 is invalid
   localparam int DESC_TAG_LSB = 32;  // [47:32]
   localparam int DESC_SRC0_LSB = 56;  // [95:56]
@@ -171,6 +172,7 @@ package ers_pkg;
     opcode_e opcode;
     logic [1:0] copies;  // 1 for encode and decode, 2 or 3 for combine-and-decode
     logic bitmap;  // erasure bitmap present
+    logic strict;  // combine-and-decode: strict vote (every disagreement an erasure)
     logic [PROF_W-1:0] prof;
     logic [CW_IDX_W-1:0] count;
     logic [ADDR_W-1:0] src0;

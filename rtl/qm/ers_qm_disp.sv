@@ -416,6 +416,7 @@ module ers_qm_disp
     hdr_job.opcode = opcode_e'(dsc_op);
     hdr_job.copies = copies_eff;
     hdr_job.bitmap = bmp_eff;
+    hdr_job.strict = is_cmb && d2_entry.desc[DESC_FLAG_STRICT];
     hdr_job.prof = dsc_prof;
     hdr_job.count = dsc_count;
     hdr_job.src0 = {d2_ext, d2_entry.desc[DESC_SRC0_LSB+:DESC_ADDR_W]};
