@@ -22,6 +22,7 @@ common/ers_evt_if.sv
 common/ers_regbus_if.sv
 common/ers_prof_if.sv
 common/ers_qmmon_if.sv
+common/ers_credit.sv
 common/ers_fifo.sv
 common/ers_skid.sv
 common/ers_rr_arb.sv
