@@ -144,9 +144,10 @@ or 3 (``CPL_BAD_COPIES``), profile index ``>= N_PROFILES``, state not ``PS_VALID
 ``n-k > 2*T_MAX`` (``CPL_BAD_PROFILE``). A failed check gives a job without traffic: it keeps
 its slot and CQ reservation, issues nothing, and completes with its status when its turn in the
 queue comes. The copies field is ignored for encode and decode jobs (``copies = 1`` in
-``job_t``); the bitmap flag is ignored for encode jobs. The lock is raised in the cycle the
-profile is seen valid, so no profile write can slip between the check and the lock; it is
-released one cycle after the slot is freed.
+``job_t``); the bitmap flag is ignored for encode jobs, the strict flag for encode and decode
+jobs (``strict = 0`` in ``job_t``). The lock is raised in the cycle the profile is seen valid,
+so no profile write can slip between the check and the lock; it is released one cycle after the
+slot is freed.
 
 Command issue
 -------------

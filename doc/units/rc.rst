@@ -24,7 +24,8 @@ streams into codewords:
 * encode framing on ``enc_out``: ``(-k) mod P`` pad lanes, then the ``k`` message symbols,
   ``ceil(k/P)`` beats per codeword;
 * the combiner (combine-and-decode, two or three copies): each copy is realigned on its own
-  stream, the symbols are voted per lane, then framed as a decode codeword.
+  stream, the symbols are voted per lane (majority, or strict by the descriptor's flag), then
+  framed as a decode codeword.
 
 Every beat carries the codeword context: job slot, codeword index in the job, profile,
 ``discard`` and ``last_cw`` (the job's last codeword).
@@ -86,13 +87,25 @@ Combiner
 
 For a combine-and-decode job the three (or two) copy rings fill independently; a beat leaves
 when each copy holds its data. The three read-outs are registered in the vote stage; in the next
-cycle each lane is voted: with three copies the symbol is the majority where two copies agree,
-and where no two agree the lane is an erasure (copy 0's symbol); with two copies a disagreement
-is an erasure. A data lane's ``era`` is the bitmap bit OR the disagreement. A strict mode (any
-disagreement an erasure, the majority symbol kept) is built into ``ers_rc_vote``; it is tied off
-(``STRICT_VOTE = 0`` in ``ers_rc_out``) because no register selects it. The vote stage adds one
-cycle of latency to combine jobs only: the single-copy path bypasses it, and the vote stage
-takes a beat every cycle, so neither path loses throughput.
+cycle each data lane is voted by the job's rule, the descriptor's strict flag (``job.strict``,
+which the queue manager sets only for combine-and-decode jobs):
+
+=======  ==============================  ========================  =========================
+copies   copies' symbols on the lane     strict = 0 (majority)     strict = 1
+=======  ==============================  ========================  =========================
+3        all three equal                 that symbol               that symbol
+3        two equal, the third differs    the two's symbol          the two's symbol, erasure
+3        no two equal                    copy 0's symbol, erasure  copy 0's symbol, erasure
+2        equal                           that symbol               that symbol
+2        different                       copy 0's symbol, erasure  copy 0's symbol, erasure
+=======  ==============================  ========================  =========================
+
+With two copies the two rules are the same: a disagreement is always an erasure. A data lane's
+``era`` is the bitmap bit OR the vote's erasure. The rule is taken with the job (setup step 0,
+then the job constants at the job's start) and travels with each beat into the vote stage, so
+jobs of either rule follow each other back to back without a gap. The vote stage adds one cycle
+of latency to combine jobs only: the single-copy path bypasses it, and the vote stage takes a
+beat every cycle, so neither path loses throughput.
 
 Jobs in sequence
 ----------------

@@ -3,7 +3,8 @@
 // byte address), byte-to-symbol gearbox (GF(2^8) one byte a symbol, GF(2^10) dense LSB first),
 // decode framing on dec_out (z = (-n) mod P pad lanes, n-p symbols, p punctured erasures),
 // erasure bitmap merge, encode framing on enc_out ((-k) mod P pad lanes, k symbols), and for
-// combine-and-decode the per-symbol vote of two or three copies.
+// combine-and-decode the per-symbol vote of two or three copies (majority, or strict by the
+// job's flag: every symbol on which the copies do not all agree is an erasure).
 // Structure: one ring per stream (ers_rc_ring: four bus beats per copy, two for the bitmap)
 // with its address tracker, a sequencer (ers_rc_ctrl), a symbol read-out per copy
 // (ers_rc_unpack), the bitmap read-out (ers_rc_bmsel) and the output stage (ers_rc_out).
@@ -94,6 +95,7 @@ module ers_rc #(
   logic bt_eof;
   logic bt_enc;
   logic bt_three;
+  logic bt_strict;
   logic bt_bmp;
   cw_ctx_t bt_ctx;
   field_e fld;
@@ -145,6 +147,7 @@ module ers_rc #(
       .bt_eof(bt_eof),
       .bt_enc(bt_enc),
       .bt_three(bt_three),
+      .bt_strict(bt_strict),
       .bt_bmp(bt_bmp),
       .bt_ctx(bt_ctx),
       .fld(fld)
@@ -275,6 +278,7 @@ module ers_rc #(
       .bt_eof(bt_eof),
       .bt_enc(bt_enc),
       .bt_three(bt_three),
+      .bt_strict(bt_strict),
       .bt_bmp(bt_bmp),
       .bt_ctx(bt_ctx),
       .x0(c_sym[0]),

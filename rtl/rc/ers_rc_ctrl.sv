@@ -67,6 +67,7 @@ module ers_rc_ctrl #(
     output logic                                           bt_eof,
     output logic                                           bt_enc,
     output logic                                           bt_three,
+    output logic                                           bt_strict,
     output logic                                           bt_bmp,
     output ers_pkg::cw_ctx_t                               bt_ctx,
     output ers_pkg::field_e                                fld
@@ -104,6 +105,7 @@ module ers_rc_ctrl #(
   opcode_e jb_op_q;
   logic [1:0] jb_copies_q;
   logic jb_bitmap_q;
+  logic jb_strict_q;
   logic [PROF_W-1:0] jb_prof_q;
   logic [CW_IDX_W-1:0] jb_count_q;
   logic [3:0][LP-1:0] jb_off_q;  // byte offsets of src0..2 and bmp in a bus beat
@@ -140,6 +142,7 @@ module ers_rc_ctrl #(
       jb_op_q <= job.job.opcode;
       jb_copies_q <= job.job.copies;
       jb_bitmap_q <= job.job.bitmap;
+      jb_strict_q <= job.job.strict;
       jb_prof_q <= job.job.prof;
       jb_count_q <= job.job.count;
       jb_off_q[0] <= job.job.src0[LP-1:0];
@@ -154,6 +157,7 @@ module ers_rc_ctrl #(
   logic s_enc;
   logic s_comb;
   logic s_three;
+  logic s_strict;  // strict vote (combine only)
   logic s_bmp;
   field_e s_fld;
   logic [N_W-1:0] s_t;  // symbols of a codeword in memory
@@ -189,6 +193,7 @@ module ers_rc_ctrl #(
       s_enc <= (jb_op_q == OP_ENCODE);
       s_comb <= (jb_op_q == OP_COMBINE);
       s_three <= (jb_op_q == OP_COMBINE) && (jb_copies_q == 2'd3);
+      s_strict <= (jb_op_q == OP_COMBINE) && jb_strict_q;
       s_bmp <= jb_bitmap_q && (jb_op_q != OP_ENCODE);
       s_fld <= prof.cfg[pi].field;
       s_cnt_m1 <= jb_count_q - CW_IDX_W'(1);
@@ -250,6 +255,7 @@ module ers_rc_ctrl #(
   logic c_enc;
   logic c_comb;
   logic c_three;
+  logic c_strict;
   logic c_bmp;
   field_e c_fld;
   logic [JOB_W-1:0] c_slot;
@@ -333,6 +339,7 @@ module ers_rc_ctrl #(
       c_enc <= s_enc;
       c_comb <= s_comb;
       c_three <= s_three;
+      c_strict <= s_strict;
       c_bmp <= s_bmp;
       c_fld <= s_fld;
       c_slot <= jb_slot_q;
@@ -425,6 +432,7 @@ module ers_rc_ctrl #(
   assign bt_eof = eof;
   assign bt_enc = c_enc;
   assign bt_three = c_three;
+  assign bt_strict = c_strict;
   assign bt_bmp = c_bmp;
   assign bt_ctx.slot = c_slot;
   assign bt_ctx.cw_idx = cw_idx_q;

@@ -5,6 +5,8 @@
 // the vote stage empty, so order holds when a combine job precedes).
 // Combine path: the beat's three copies go into the vote stage register in cycle t, are voted
 // in cycle t+1 and registered on dec_out: one cycle more latency, the same one beat a cycle.
+// The vote rule (majority or strict) travels with the beat, so jobs of either rule can follow
+// each other back to back.
 // Lanes: pad lanes lane_vld = 0, symbol 0; data lanes the symbol, era = bitmap bit or vote
 // disagreement; punctured lanes symbol 0, era = 1. A dummy beat (cut read) keeps the lane
 // framing with zero symbols and no data erasures.
@@ -26,6 +28,7 @@ module ers_rc_out #(
     input  logic                                         bt_eof,
     input  logic                                         bt_enc,
     input  logic                                         bt_three,
+    input  logic                                         bt_strict,
     input  logic                                         bt_bmp,
     input  ers_pkg::cw_ctx_t                             bt_ctx,
     // read-out of the rings
@@ -42,9 +45,6 @@ module ers_rc_out #(
 );
   import ers_pkg::*;
 
-  // Any disagreement an erasure: not selected in this release (majority vote).
-  localparam logic STRICT_VOTE = 1'b0;
-
   // ---------------------------------------------------------------- vote stage
   logic v_valid_q;
   logic [P-1:0][SYM_W-1:0] v_x0_q;
@@ -58,6 +58,7 @@ module ers_rc_out #(
   logic v_sof_q;
   logic v_eof_q;
   logic v_three_q;
+  logic v_strict_q;
   cw_ctx_t v_ctx_q;
   logic [P-1:0][SYM_W-1:0] vote_sym;
   logic [P-1:0] vote_dis;
@@ -86,7 +87,7 @@ module ers_rc_out #(
       .s1(v_x1_q),
       .s2(v_x2_q),
       .three(v_three_q),
-      .strict(STRICT_VOTE),
+      .strict(v_strict_q),
       .sym(vote_sym),
       .dis(vote_dis)
   );
@@ -124,6 +125,7 @@ module ers_rc_out #(
       v_sof_q <= bt_sof;
       v_eof_q <= bt_eof;
       v_three_q <= bt_three;
+      v_strict_q <= bt_strict;
       v_ctx_q <= bt_ctx;
     end
   end

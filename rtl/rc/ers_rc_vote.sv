@@ -1,7 +1,8 @@
 // ers_rc_vote: per-symbol vote of the three-copy combiner.
 // Three copies: the symbol is the majority where two copies agree; where no two agree the
 // lane is an erasure (copy 0's symbol). Two copies: a disagreement is an erasure (copy 0's
-// symbol). strict makes any disagreement an erasure (the majority symbol is still taken).
+// symbol). strict (the job's strict-vote flag) makes every lane on which the three copies do
+// not all agree an erasure, with the same symbol as above; with two copies it changes nothing.
 // Depth: one 10-bit equality per pair and a 3:1 select per lane. Purely combinational.
 module ers_rc_vote #(
     parameter int P = 16
