@@ -67,9 +67,13 @@ mutants: venv
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants -j $(MUT_JOBS)
 
 # SymbiYosys proofs of the common control cells (dv/formal/*.sby; each task must end in PASS),
-# then the same properties as concurrent SVA in Verilator under random stimulus (tb_fv).
+# then the same properties as concurrent SVA in Verilator under random stimulus (tb_fv), with
+# the cells' bound checkers.
 FV_RTL := $(addprefix rtl/common/,ers_fifo.sv ers_skid.sv ers_rr_arb.sv ers_wrr_arb.sv)
+FV_RTL += rtl/common/ers_credit.sv
 FV_RTL += rtl/dbg/ers_dbg_cnt.sv
+# Bound checkers of the cells, also bound into the harnesses' instances of the cells.
+FV_SVA := dv/sva/ers_chk_credit.sv dv/sva/ers_common_bind.sv
 formal:
 	@mkdir -p $(BUILD)/formal
 	@set -e; for s in dv/formal/*.sby; do \
@@ -81,7 +85,8 @@ formal:
 	done
 	@echo "formal: the same properties in Verilator"
 	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_fv \
-	  -Mdir $(BUILD)/formal/sim $(FV_RTL) $(sort $(wildcard dv/formal/*.sv)) > $(BUILD)/formal/sim.log 2>&1
+	  -Mdir $(BUILD)/formal/sim $(FV_RTL) $(FV_SVA) $(sort $(wildcard dv/formal/*.sv)) \
+	  > $(BUILD)/formal/sim.log 2>&1
 	@$(BUILD)/formal/sim/Vtb_fv | tee $(BUILD)/formal/sim_run.log | grep -q "^tb_fv: [0-9]* cycles" \
 	  || { tail -5 $(BUILD)/formal/sim_run.log; echo "formal: simulation of the properties failed"; exit 1; }
 	@echo "formal: all proofs passed, properties hold in simulation"

@@ -78,6 +78,10 @@ Protocol checkers (``dv/sva``), bound to ``ers_top`` in every top-level test:
   payload held until ready) in every instance of every valid/ready interface, and
   ``ers_chk_regbus`` (ack only for a held request, one cycle, request dropped after it) in
   every register-bus instance.
+* ``ers_common_bind``: ``ers_chk_credit`` in every instance of the credit counter
+  ``ers_credit`` (the user's take only while ``avail``, give only while units are held or with a
+  take; count at most ``MAX``, ``avail`` exactly ``count < MAX``, count steps by take minus
+  give, zero with ``avail`` after reset), wherever a unit uses the cell.
 * Units' own checkers (``ers_<unit>_chk.sv`` with ``ers_<unit>_bind.sv``) join the build when
   the unit is in ``rtl/ers.f``.
 
@@ -332,6 +336,19 @@ and flags, order with no loss or duplication (numbered entries), valid and data 
 taken, one-hot grant to a requester, work conservation, bounded waiting (the weighted arbiter
 with constant weights). The same single-expression properties run as concurrent SVA in
 Verilator under random stimulus with resets under traffic (``dv/formal/tb_fv.sv``).
+
+The credit counter ``ers_credit`` is proved for ``MAX`` of 1, 3, 4 and 8 (``credit.sby``), under
+the user's rules as assumptions (take only while ``avail``, give only while the count is not
+zero or with a take): the count never exceeds ``MAX``, ``avail`` equals ``count < MAX``, the
+count moves by take minus give from one cycle to the next (compared one bit wider, so that no
+wrap passes) and a reset leaves count zero with ``avail`` high. ``tb_fv`` runs the harness at
+``MAX`` 3 and 8 with phases that fill and empty the counter, the users' rules applied to random
+requests, and with the bound checker ``ers_chk_credit`` (the same properties with the user's
+rules as assertions) bound into both instances. A fault planted in a scratch copy of the cell
+fails the proof and the Verilator run: ``avail`` as ``count <= MAX`` (``a_avail``), a take with a
+give counted as a take (``a_count_step``), a give with a take counted as a give (``a_count_max``,
+``a_count_step``), reset to one (``a_reset_state``); the bound checker alone (the cell in a
+scratch harness) catches each of them and a take while not ``avail`` or a give while empty.
 
 Counter saturation: the monitor's counters are 32 and 48 bits wide in every shipped
 configuration, beyond any simulation's reach, and the specification allows no narrower

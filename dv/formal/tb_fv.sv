@@ -26,6 +26,20 @@ module tb_fv;
   logic [3:0][1:0] wrr_weight;
   logic [1:0][1:0] cnt_inc;
   logic cnt_snap;
+  // Credit counters (MAX 3 and 8): the users' rules, take only while avail, give only while
+  // units are held or with a take, are applied to random requests.
+  logic cr3_take_req;
+  logic cr3_give_req;
+  logic cr3_take;
+  logic cr3_give;
+  logic cr3_avail;
+  logic [1:0] cr3_count;
+  logic cr8_take_req;
+  logic cr8_give_req;
+  logic cr8_take;
+  logic cr8_give;
+  logic cr8_avail;
+  logic [3:0] cr8_count;
 
   always #1 clk = ~clk;
 
@@ -46,6 +60,11 @@ module tb_fv;
     wrr_accept     <= ($urandom % 4) != 0;
     cnt_inc        <= 4'($urandom);
     cnt_snap       <= ($urandom % 40) == 0;  // periods long enough to saturate, some not
+    // Phases that fill and empty the counters: take more often than give, then the reverse.
+    cr3_take_req   <= ($urandom % 4) < ((cycle % 200 < 100) ? 3 : 1);
+    cr3_give_req   <= ($urandom % 4) < ((cycle % 200 < 100) ? 1 : 3);
+    cr8_take_req   <= ($urandom % 4) < ((cycle % 300 < 150) ? 3 : 1);
+    cr8_give_req   <= ($urandom % 4) < ((cycle % 300 < 150) ? 1 : 3);
     // Weights change only inside a reset, as the proof assumes.
     if (cycle % RESET_EVERY == 0) wrr_weight <= 8'($urandom);
     if (cycle == CYCLES) begin
@@ -53,6 +72,11 @@ module tb_fv;
       $finish;
     end
   end
+
+  assign cr3_take = cr3_take_req && cr3_avail;
+  assign cr3_give = cr3_give_req && (cr3_count != '0 || cr3_take);
+  assign cr8_take = cr8_take_req && cr8_avail;
+  assign cr8_give = cr8_give_req && (cr8_count != '0 || cr8_take);
 
   ers_fv_fifo #(
       .W    (3),
@@ -140,5 +164,27 @@ module tb_fv;
       .inc     (cnt_inc),
       .snap    (cnt_snap),
       .snap_val()
+  );
+
+  ers_fv_credit #(
+      .MAX(3)
+  ) u_credit3 (
+      .clk  (clk),
+      .rst  (rst),
+      .take (cr3_take),
+      .give (cr3_give),
+      .avail(cr3_avail),
+      .count(cr3_count)
+  );
+
+  ers_fv_credit #(
+      .MAX(8)
+  ) u_credit8 (
+      .clk  (clk),
+      .rst  (rst),
+      .take (cr8_take),
+      .give (cr8_give),
+      .avail(cr8_avail),
+      .count(cr8_count)
   );
 endmodule

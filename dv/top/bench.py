@@ -30,12 +30,14 @@ def _units():
 SVA = [
     "dv/sva/ers_chk_vr.sv",
     "dv/sva/ers_chk_fifo.sv",
+    "dv/sva/ers_chk_credit.sv",
     "dv/sva/ers_chk_onehot.sv",
     "dv/sva/ers_chk_regbus.sv",
     "dv/sva/ers_chk_axi4.sv",
     "dv/sva/ers_chk_axil.sv",
     "dv/sva/ers_top_bind.sv",
     "dv/sva/ers_if_bind.sv",
+    "dv/sva/ers_common_bind.sv",
 ]
 for _u in _units():
     for _f in (f"dv/sva/ers_{_u}_chk.sv", f"dv/sva/ers_{_u}_bind.sv"):
