@@ -111,6 +111,21 @@ Engines
   from the ring's last register: ``(ceil((n-k)/4)+1) x (2*T_MAX+1)`` cycles, 165 for
   RS(255,239) at ``T_MAX = 16``.
 
+  Reset: the control state (running, first pass, ring position, pass count, field, ``n-k``) and
+  the stages' root indices are reset; a root index decides whether its stage applies its root,
+  so it is control state, reset to its start value ``m`` and loaded with it again at every
+  start. The roots, the ring and the stages' previous inputs are datapath registers: loaded at
+  the start or enabled while the ring runs; the first pass feeds the constant polynomial 1 into
+  the ring, so no value from before the start reaches a written coefficient. Without the
+  reset of the root index, the synthesized netlist loads it through gates whose output is the
+  same for either value of the register but unknown while it is unknown, so in a four-state
+  simulation started from X the index, and with it every coefficient, stayed unknown; with the
+  reset, the generator engine of the boot configuration synthesized on its own by the flow's
+  synthesis (``make synth CONFIG=boot UNIT=ers_prof_gen``) and simulated in Icarus from X
+  (every flip-flop unknown, reset, one start of RS(255,247)) writes all nine coefficients
+  known and equal to those of ``prod_{j<8} (x - alpha^j)`` computed with galois (before the
+  change: all nine unknown). The harness of that run is not part of the repository.
+
 Each stage of both engines holds one variable GF multiply and at most an XOR and a select.
 Measured in a unit-level simulation (Verilator; the harness is not part of the repository): both
 shipped profiles valid 604 cycles after reset (enterprise) and 508 cycles (boot); at

@@ -119,13 +119,24 @@ module ers_prof_gen #(
     assign prod = gf_mul(root_q[m], stage_in[m], fld_q);
     assign stage_out[m] = apply ? ((head ? '0 : prev_q[m]) ^ prod) : stage_in[m];
 
+    // The root index is control state (it decides apply): reset, so that it is never unknown,
+    // also in a four-state simulation of the netlist, where a load folded into gates with the
+    // register's own output would keep an unknown index unknown.
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        ridx_q[m] <= JW'(m);
+      end else if (start && !run_q) begin
+        ridx_q[m] <= JW'(m);
+      end else if (run_q && last && live) begin
+        ridx_q[m] <= ridx_q[m] + JW'(GEN_STAGES);
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (start && !run_q) begin
         root_q[m] <= mul_const(a_fcr, INIT8, INIT10, fld);
-        ridx_q[m] <= JW'(m);
       end else if (run_q && last && live) begin
         root_q[m] <= mul_const(root_q[m], STEP8, STEP10, fld_q);
-        ridx_q[m] <= ridx_q[m] + JW'(GEN_STAGES);
       end
       if (run_q) prev_q[m] <= stage_in[m];
     end
