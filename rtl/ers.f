@@ -86,6 +86,8 @@ csee/ers_csee_cmul.sv
 csee/ers_csee_coef.sv
 csee/ers_csee_lane.sv
 csee/ers_gf_inv_rom.sv
+csee/ers_csee_dscan.sv
+csee/ers_csee_efifo.sv
 csee/ers_csee.sv
 cbuf/ers_cbuf_ewr.sv
 cbuf/ers_cbuf_fill.sv

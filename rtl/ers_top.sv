@@ -341,6 +341,12 @@ module ers_top #(
   );
   ers_sym_if #(
       .P(P)
+  ) csee_era (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_sym_if #(
+      .P(P)
   ) dec_cw (
       .clk(clk),
       .rst(rst)
@@ -541,13 +547,15 @@ module ers_top #(
   );
 
   // ---------------------------------------------------------------- decode stream fork
-  // The decode stream feeds the syndrome computer, the erasure unit and the codeword buffer.
-  // Each branch is released by its own handshake, so one unit may run a beat ahead of another;
-  // their readies are registers, so the fork adds one AND gate to the packer's ready.
-  localparam int N_DEC_BRANCHES = 3;
+  // The decode stream feeds the syndrome computer, the erasure unit, the codeword buffer and the
+  // Chien search's erasure-flag FIFO. Each branch is released by its own handshake, so one unit
+  // may run a beat ahead of another; their readies are registers, so the fork adds one AND gate
+  // to the packer's ready.
+  localparam int N_DEC_BRANCHES = 4;
   localparam int BR_SYN = 0;
   localparam int BR_ERA = 1;
   localparam int BR_CBUF = 2;
+  localparam int BR_CSEE = 3;
 
   logic [N_DEC_BRANCHES-1:0] dec_br_valid;
   logic [N_DEC_BRANCHES-1:0] dec_br_ready;
@@ -566,9 +574,11 @@ module ers_top #(
   assign syn_in.valid = dec_br_valid[BR_SYN];
   assign era_in.valid = dec_br_valid[BR_ERA];
   assign cbuf_in.valid = dec_br_valid[BR_CBUF];
+  assign csee_era.valid = dec_br_valid[BR_CSEE];
   assign dec_br_ready[BR_SYN] = syn_in.ready;
   assign dec_br_ready[BR_ERA] = era_in.ready;
   assign dec_br_ready[BR_CBUF] = cbuf_in.ready;
+  assign dec_br_ready[BR_CSEE] = csee_era.ready;
 
   assign syn_in.sym = dec_in.sym;
   assign syn_in.era = dec_in.era;
@@ -590,6 +600,13 @@ module ers_top #(
   assign cbuf_in.sof = dec_in.sof;
   assign cbuf_in.eof = dec_in.eof;
   assign cbuf_in.ctx = dec_in.ctx;
+
+  assign csee_era.sym = dec_in.sym;
+  assign csee_era.era = dec_in.era;
+  assign csee_era.lane_vld = dec_in.lane_vld;
+  assign csee_era.sof = dec_in.sof;
+  assign csee_era.eof = dec_in.eof;
+  assign csee_era.ctx = dec_in.ctx;
 
   // ---------------------------------------------------------------- syndrome computer
   ers_syn #(
@@ -635,14 +652,16 @@ module ers_top #(
   ers_csee #(
       .P         (P),
       .T_MAX     (T_MAX),
-      .N_PROFILES(N_PROFILES)
+      .N_PROFILES(N_PROFILES),
+      .N_SLOTS   (N_SLOTS)
   ) u_csee (
-      .clk   (clk),
-      .rst   (rst),
-      .in    (kes_loc),
-      .prof  (prof_tab),
-      .errata(csee_errata),
-      .dec   (csee_dec)
+      .clk      (clk),
+      .rst      (rst),
+      .in       (kes_loc),
+      .era_flags(csee_era),
+      .prof     (prof_tab),
+      .errata   (csee_errata),
+      .dec      (csee_dec)
   );
 
   // ---------------------------------------------------------------- codeword buffer, corrector

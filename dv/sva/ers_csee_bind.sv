@@ -1,7 +1,10 @@
 // ers_csee_bind: binds ers_csee_chk into every ers_csee instance.
 bind ers_csee ers_csee_chk #(
-    .P    (P),
-    .T_MAX(T_MAX)
+    .P         (P),
+    .T_MAX     (T_MAX),
+    .N_PROFILES(N_PROFILES),
+    .EF_DEPTH  (EF_DEPTH),
+    .EF_CNT_W  (EF_CNT_W)
 ) u_csee_chk (
     .clk         (clk),
     .rst         (rst),
@@ -10,6 +13,11 @@ bind ers_csee ers_csee_chk #(
     .in_coef     ({in.sigma, in.gamma, in.omega}),
     .in_flags    ({in.sig_deg, in.n_era, in.fail, in.overflow}),
     .in_ctx      (in.ctx),
+    .f_valid     (era_flags.valid),
+    .f_ready     (era_flags.ready),
+    .f_era       (era_flags.era),
+    .f_eof       (era_flags.eof),
+    .f_ctx       (era_flags.ctx),
     .e_valid     (errata.valid),
     .e_ready     (errata.ready),
     .e_row       (errata.row),
@@ -23,11 +31,23 @@ bind ers_csee ers_csee_chk #(
     .d_n_err     (dec.n_err),
     .d_n_era     (dec.n_era),
     .d_ctx       (dec.ctx),
+    .prof_beats  (prof.beats),
     .s2_valid    (s2_valid),
     .err_wr_ready(err_wr_ready),
     .dec_wr      (dec_wr),
     .dec_wr_ready(dec_wr_ready),
+    .dec_wr_ctx  (dec_wr_ctx),
     .sh_valid    (sh_valid),
     .load        (load),
-    .start       (start)
+    .v_start     (v_start),
+    .d_start     (d_start),
+    .ds_issue    (u_dscan.issue),
+    .ds_last     (u_dscan.dc_last),
+    .ds_ctx      (u_dscan.dc_meta.ctx),
+    .ds_d1_valid (u_dscan.d1_valid),
+    .ds_d1_last  (u_dscan.d1_last),
+    .ef_wr_en    (u_efifo.wr_en),
+    .ef_pop      (flg_pop),
+    .ef_rd_last  (flg_last),
+    .ef_count    (flg_count)
 );

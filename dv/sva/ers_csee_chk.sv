@@ -1,47 +1,73 @@
 // ers_csee_chk: checker bound into ers_csee.
-// Protocol of the three interfaces (ers_chk_vr); the output FIFOs are never written without room
-// (the issue credits); a result is taken only while the shadow set is free and never in the
-// cycle the shadow set moves into the scan set; errata rows of a codeword come in order 0, 1, ..
-// with last on the final row and restart at 0; a decision is offered only after its codeword's
-// last errata row has been taken; the decision fields are consistent (reason UNC_NONE exactly
-// when ok, no errors counted when not ok).
+// Protocol of the four interfaces (ers_chk_vr); the errata and decision FIFOs are never written
+// without room (the issue credits), the erasure-flag FIFO never written when full nor popped when
+// empty; a result is taken only while the shadow set is free and never in a cycle a scan takes
+// the shadow set; errata rows of a codeword come in order 0, 1, .. with last on the final row;
+// decisions come in the order of the results taken, and each is formed with the erasure flags of
+// its own codeword (the flag stream's codeword order); a codeword takes ceil(B/2) pair rows and
+// the flag entry holding its last row is popped on its last pair row; the era_flags context is
+// constant over a codeword; the decision fields are consistent (reason UNC_NONE exactly when ok,
+// no errors counted when not ok).
 module ers_csee_chk
   import ers_pkg::*;
 #(
     parameter int P = 16,
-    parameter int T_MAX = 16
+    parameter int T_MAX = 16,
+    parameter int N_PROFILES = 8,
+    parameter int EF_DEPTH = 128,
+    parameter int EF_CNT_W = 8
 ) (
-    input logic                                clk,
-    input logic                                rst,
+    input logic                                            clk,
+    input logic                                            rst,
     // loc (in)
-    input logic                                in_valid,
-    input logic                                in_ready,
-    input logic        [(5*T_MAX+2)*SYM_W-1:0] in_coef,
-    input logic        [        2*CNT_W+2-1:0] in_flags,
-    input cw_ctx_t                             in_ctx,
+    input logic                                            in_valid,
+    input logic                                            in_ready,
+    input logic        [(5*T_MAX+2)*SYM_W-1:0]             in_coef,
+    input logic        [        2*CNT_W+2-1:0]             in_flags,
+    input cw_ctx_t                                         in_ctx,
+    // era_flags
+    input logic                                            f_valid,
+    input logic                                            f_ready,
+    input logic        [                P-1:0]             f_era,
+    input logic                                            f_eof,
+    input cw_ctx_t                                         f_ctx,
     // errata
-    input logic                                e_valid,
-    input logic                                e_ready,
-    input logic        [           BEAT_W-1:0] e_row,
-    input logic        [          P*SYM_W-1:0] e_val,
-    input logic                                e_last,
-    input cw_ctx_t                             e_ctx,
+    input logic                                            e_valid,
+    input logic                                            e_ready,
+    input logic        [           BEAT_W-1:0]             e_row,
+    input logic        [          P*SYM_W-1:0]             e_val,
+    input logic                                            e_last,
+    input cw_ctx_t                                         e_ctx,
     // dec
-    input logic                                d_valid,
-    input logic                                d_ready,
-    input logic                                d_ok,
-    input unc_reason_e                         d_reason,
-    input logic        [            CNT_W-1:0] d_n_err,
-    input logic        [            CNT_W-1:0] d_n_era,
-    input cw_ctx_t                             d_ctx,
-    // internals
-    input logic                                s2_valid,
-    input logic                                err_wr_ready,
-    input logic                                dec_wr,
-    input logic                                dec_wr_ready,
-    input logic                                sh_valid,
-    input logic                                load,
-    input logic                                start
+    input logic                                            d_valid,
+    input logic                                            d_ready,
+    input logic                                            d_ok,
+    input unc_reason_e                                     d_reason,
+    input logic        [            CNT_W-1:0]             d_n_err,
+    input logic        [            CNT_W-1:0]             d_n_era,
+    input cw_ctx_t                                         d_ctx,
+    // profile table (beats per codeword)
+    input logic        [       N_PROFILES-1:0][BEAT_W-1:0] prof_beats,
+    // internals: value scan and output FIFOs
+    input logic                                            s2_valid,
+    input logic                                            err_wr_ready,
+    input logic                                            dec_wr,
+    input logic                                            dec_wr_ready,
+    input cw_ctx_t                                         dec_wr_ctx,
+    input logic                                            sh_valid,
+    input logic                                            load,
+    input logic                                            v_start,
+    input logic                                            d_start,
+    // internals: decision scan and erasure-flag FIFO
+    input logic                                            ds_issue,
+    input logic                                            ds_last,
+    input cw_ctx_t                                         ds_ctx,
+    input logic                                            ds_d1_valid,
+    input logic                                            ds_d1_last,
+    input logic                                            ef_wr_en,
+    input logic                                            ef_pop,
+    input logic                                            ef_rd_last,
+    input logic        [         EF_CNT_W-1:0]             ef_count
 );
 
   // The checks start once the synchronized reset has been seen asserted: before it every
@@ -54,8 +80,14 @@ module ers_csee_chk
 
   // in_coef: sigma (T_MAX+1), gamma (2*T_MAX+1) and omega (2*T_MAX) coefficients.
   localparam int IN_W = (5 * T_MAX + 2) * SYM_W + 2 * CNT_W + 2 + $bits(cw_ctx_t);
+  localparam int F_W = P + 1 + $bits(cw_ctx_t);
   localparam int E_W = BEAT_W + P * SYM_W + 1 + $bits(cw_ctx_t);
   localparam int D_W = 1 + $bits(unc_reason_e) + 2 * CNT_W + $bits(cw_ctx_t);
+  localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
+  // Reference queues of codeword contexts, deeper than the codewords the unit can hold: up to
+  // EF_DEPTH codewords of one entry each in the erasure-flag FIFO, a few with a result.
+  localparam int REF_AW = $clog2(EF_DEPTH + 8);
+  localparam int REF_DEPTH = 2 ** REF_AW;
 
   ers_chk_vr #(
       .W   (IN_W),
@@ -66,6 +98,16 @@ module ers_csee_chk
       .valid  (in_valid),
       .ready  (in_ready),
       .payload({in_coef, in_flags, in_ctx})
+  );
+  ers_chk_vr #(
+      .W   (F_W),
+      .NAME("ers_csee.era_flags")
+  ) u_vr_flags (
+      .clk    (clk),
+      .rst    (rst),
+      .valid  (f_valid),
+      .ready  (f_ready),
+      .payload({f_era, f_eof, f_ctx})
   );
   ers_chk_vr #(
       .W   (E_W),
@@ -88,6 +130,7 @@ module ers_csee_chk
       .payload({d_ok, d_reason, d_n_err, d_n_era, d_ctx})
   );
 
+  // ---------------------------------------------------------------- FIFOs and shadow set
   a_err_fifo_room :
   assert property (@(posedge clk) disable iff (chk_off) s2_valid |-> err_wr_ready)
   else $error("ers_csee: errata row issued without FIFO room");
@@ -96,39 +139,139 @@ module ers_csee_chk
   assert property (@(posedge clk) disable iff (chk_off) dec_wr |-> dec_wr_ready)
   else $error("ers_csee: decision written without FIFO room");
 
+  a_flag_fifo_room :
+  assert property (@(posedge clk) disable iff (chk_off) ef_wr_en |-> ef_count < EF_CNT_W'(EF_DEPTH))
+  else $error("ers_csee: erasure-flag FIFO written when full");
+
+  a_flag_fifo_pop :
+  assert property (@(posedge clk) disable iff (chk_off) ef_pop |-> ef_count != '0)
+  else $error("ers_csee: erasure-flag FIFO popped when empty");
+
+  a_flag_ready_room :
+  assert property (@(posedge clk) disable iff (chk_off) f_ready |-> ef_count < EF_CNT_W'(EF_DEPTH))
+  else $error("ers_csee: era_flags ready while the erasure-flag FIFO is full");
+
   a_in_ready_shadow :
   assert property (@(posedge clk) disable iff (chk_off) in_ready == !sh_valid)
   else $error("ers_csee: in.ready is not the free shadow set");
 
   a_load_start_excl :
-  assert property (@(posedge clk) disable iff (chk_off) !(load && start))
-  else $error("ers_csee: result taken while the shadow set moves into the scan set");
+  assert property (@(posedge clk) disable iff (chk_off) !(load && (v_start || d_start)))
+  else $error("ers_csee: result taken while a scan takes the shadow set");
 
-  // Row order and decisions after rows, with reference counters.
+  // ---------------------------------------------------------------- errata row order
   logic [BEAT_W-1:0] exp_row;
-  logic [      31:0] n_last;
-  logic [      31:0] n_dec;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      exp_row <= '0;
-      n_last  <= '0;
-      n_dec   <= '0;
-    end else begin
-      if (e_valid && e_ready) exp_row <= e_last ? '0 : e_row + BEAT_W'(1);
-      if (e_valid && e_ready && e_last) n_last <= n_last + 32'd1;
-      if (d_valid && d_ready) n_dec <= n_dec + 32'd1;
-    end
+    if (rst) exp_row <= '0;
+    else if (e_valid && e_ready) exp_row <= e_last ? '0 : e_row + BEAT_W'(1);
   end
 
   a_row_order :
   assert property (@(posedge clk) disable iff (chk_off) e_valid |-> e_row == exp_row)
   else $error("ers_csee: errata row %0d, expected %0d", e_row, exp_row);
 
-  a_dec_after_rows :
-  assert property (@(posedge clk) disable iff (chk_off) d_valid |-> (n_dec < n_last))
-  else $error("ers_csee: decision offered before its last errata row was taken");
+  // ---------------------------------------------------------------- decision order
+  // Contexts of the results taken, and of the codewords of the flag stream (at their last beat).
+  cw_ctx_t              in_q     [REF_DEPTH];
+  cw_ctx_t              flg_q    [REF_DEPTH];
+  logic    [REF_AW-1:0] in_wp;
+  logic    [REF_AW-1:0] in_rp;
+  logic    [  REF_AW:0] in_n;
+  logic    [REF_AW-1:0] flg_wp;
+  logic    [REF_AW-1:0] flg_rp;
+  logic    [  REF_AW:0] flg_n;
+  logic                 in_take;
+  logic                 d_take;
+  logic                 f_cw_end;
 
+  assign in_take  = in_valid && in_ready;
+  assign d_take   = d_valid && d_ready;
+  assign f_cw_end = f_valid && f_ready && f_eof;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_wp  <= '0;
+      in_rp  <= '0;
+      in_n   <= '0;
+      flg_wp <= '0;
+      flg_rp <= '0;
+      flg_n  <= '0;
+    end else begin
+      if (in_take) begin
+        in_q[in_wp] <= in_ctx;
+        in_wp <= in_wp + REF_AW'(1);
+      end
+      if (d_take) in_rp <= in_rp + REF_AW'(1);
+      in_n <= in_n + (REF_AW + 1)'(in_take) - (REF_AW + 1)'(d_take);
+      if (f_cw_end) begin
+        flg_q[flg_wp] <= f_ctx;
+        flg_wp <= flg_wp + REF_AW'(1);
+      end
+      if (dec_wr) flg_rp <= flg_rp + REF_AW'(1);
+      flg_n <= flg_n + (REF_AW + 1)'(f_cw_end) - (REF_AW + 1)'(dec_wr);
+    end
+  end
+
+  a_ref_room :
+  assert property (@(posedge clk) disable iff (chk_off) in_n < (REF_AW + 1)'(REF_DEPTH)
+      && flg_n < (REF_AW + 1)'(REF_DEPTH))
+  else $error("ers_csee: checker reference queue overflow");
+
+  a_dec_order :
+  assert property (@(posedge clk) disable iff (chk_off) d_valid |-> in_n != '0
+      && d_ctx == in_q[in_rp])
+  else $error("ers_csee: decision out of codeword order (codeword %0d)", d_ctx.cw_idx);
+
+  a_dec_own_flags :
+  assert property (@(posedge clk) disable iff (chk_off) dec_wr |-> flg_n != '0
+      && dec_wr_ctx == flg_q[flg_rp])
+  else
+    $error(
+        "ers_csee: decision of codeword %0d formed without its own erasure flags", dec_wr_ctx.cw_idx
+    );
+
+  // ---------------------------------------------------------------- pair rows per codeword
+  logic [BEAT_W-1:0] prow_n;  // pair rows issued of the codeword in the decision scan
+  logic [BEAT_W-1:0] exp_prows;
+
+  assign exp_prows = (prof_beats[ds_ctx.prof[PI_W-1:0]] + BEAT_W'(1)) >> 1;
+
+  always_ff @(posedge clk) begin
+    if (rst) prow_n <= '0;
+    else if (ds_issue) prow_n <= ds_last ? '0 : prow_n + BEAT_W'(1);
+  end
+
+  a_pair_rows :
+  assert property (@(posedge clk) disable iff (chk_off) ds_issue && ds_last |->
+      prow_n + BEAT_W'(1) == exp_prows)
+  else
+    $error(
+        "ers_csee: codeword %0d decided after %0d pair rows, expected %0d",
+        ds_ctx.cw_idx,
+        prow_n + BEAT_W'(1),
+        exp_prows
+    );
+
+  a_flag_last_row :
+  assert property (@(posedge clk) disable iff (chk_off) ds_d1_valid |-> ef_rd_last == ds_d1_last)
+  else $error("ers_csee: the flag entry of a codeword's last row is not on its last pair row");
+
+  // ---------------------------------------------------------------- era_flags context
+  logic    f_mid;  // a codeword's beats have started on era_flags
+  cw_ctx_t f_ctx_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) f_mid <= 1'b0;
+    else if (f_valid && f_ready) f_mid <= !f_eof;
+    if (f_valid && f_ready) f_ctx_q <= f_ctx;
+  end
+
+  a_flag_ctx :
+  assert property (@(posedge clk) disable iff (chk_off) f_valid && f_mid |-> f_ctx == f_ctx_q)
+  else $error("ers_csee: era_flags context changed within a codeword");
+
+  // ---------------------------------------------------------------- decision fields
   a_dec_reason :
   assert property (@(posedge clk) disable iff (chk_off) d_valid |-> (d_ok == (d_reason == UNC_NONE)))
   else $error("ers_csee: decision ok and reason disagree");

@@ -1,16 +1,17 @@
-// ers_csee_coef: Chien start values and row registers of sigma, gamma and omega.
+// ers_csee_coef: Chien start values and row registers of sigma, gamma and omega (value scan).
 // Start values: coefficient j of the error locator sigma (0..T_MAX), the erasure locator gamma
 // (0..2*T_MAX) and the evaluator omega (0..2*T_MAX-1) times the profile's start offset
 // chien_off[j] = alpha^(-j(n+z-1)) (one variable multiply per coefficient), so that row 0
 // evaluates position n+z-1; gamma's coefficients above n-k and omega's from n-k are cleared.
-// chien_off[0] = 1 by definition, so coefficient 0 is taken unscaled.
+// chien_off[0] = 1 by definition, so coefficient 0 is taken unscaled. sigma's start values and
+// its shadow copy are also outputs, for the row registers of the decision scan.
 // Scan set (sig/gam/om): direct takes the start values as row 0 when the scan set is free, start
-// copies the shadow set (row 0 of the next codeword, loaded by load while a codeword is being
-// scanned), step multiplies coefficient j by the constant alpha^(j*P), moving the evaluation
-// point down by P positions (next row).
+// copies the shadow set (row 0 of the next codeword, loaded by load while a scan is busy), step
+// multiplies coefficient j by the constant alpha^(j*P), moving the evaluation point down by P
+// positions (next row).
 // Latency: one cycle from load to the shadow set, one from direct, start or step to the row
 // registers. No handshake: the controller asserts at most one of direct, start and step, never
-// load and direct together, and loads the shadow set only while it is free.
+// load and start together, and loads the shadow set only while it is free.
 module ers_csee_coef
   import ers_pkg::*;
 #(
@@ -33,16 +34,17 @@ module ers_csee_coef
     input  field_e               scan_fld,
     output sym_t   [    T_MAX:0] sig,
     output sym_t   [  2*T_MAX:0] gam,
-    output sym_t   [2*T_MAX-1:0] om
+    output sym_t   [2*T_MAX-1:0] om,
+    // sigma's start values and shadow copy, for the decision scan
+    output sym_t   [    T_MAX:0] start_sig,
+    output sym_t   [    T_MAX:0] sh_sig
 );
   localparam int N_SIG = T_MAX + 1;  // sigma coefficients 0..T_MAX
   localparam int N_GAM = 2 * T_MAX + 1;  // gamma coefficients 0..2*T_MAX
   localparam int N_OM = 2 * T_MAX;  // omega coefficients 0..2*T_MAX-1
 
-  sym_t [N_SIG-1:0] sh_sig;
   sym_t [N_GAM-1:0] sh_gam;
   sym_t [ N_OM-1:0] sh_om;
-  sym_t [N_SIG-1:0] start_sig;
   sym_t [N_GAM-1:0] start_gam;
   sym_t [ N_OM-1:0] start_om;
   sym_t [N_SIG-1:0] step_sig;

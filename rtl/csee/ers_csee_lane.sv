@@ -3,13 +3,13 @@
 // Stage 1: lane sums at X^-1 of the even and odd halves of sigma and gamma and of omega, each
 // term a coefficient times the constant alpha^(j*LANE) (constant multipliers and an XOR tree);
 // the Forney factor F = X^(-(fcr+n-k)) of the row (forney0 on row 0, times forney_step a row).
-// Stage 2: error flag sigma = 0 and erasure flag gamma = 0 (valid positions only), the root flag
-// of the count (error and not erasure), the denominator psi_odd = sigma_odd*gamma +
-// sigma*gamma_odd (two multiplies in parallel and an XOR), and the numerator F * omega where
-// the position is an error or an erasure, else 0 (one multiply in parallel).
+// Stage 2: error flag sigma = 0 and erasure flag gamma = 0 (valid positions only), the
+// denominator psi_odd = sigma_odd*gamma + sigma*gamma_odd (two multiplies in parallel and an
+// XOR), and the numerator F * omega where the position is an error or an erasure, else 0 (one
+// multiply in parallel).
 // Stage 3 (combinational, written by the caller): errata value numerator * 1/psi_odd, the
 // inverse from the ROM (inverse ROM and one multiply in series).
-// Latency: issue -> stage 1 registers -> stage 2 registers (s2_root) -> s3_val in the same cycle.
+// Latency: issue -> stage 1 registers -> stage 2 registers -> s3_val in the same cycle.
 // No handshake: the stages never stall; the controller issues a row only when the output FIFO
 // has room for it, and s1_valid marks a row in stage 1.
 module ers_csee_lane
@@ -35,7 +35,6 @@ module ers_csee_lane
     input  field_e               s1_fld,
     // stage 2 (field) and results
     input  field_e               s2_fld,
-    output logic                 s2_root,
     output sym_t                 s3_val
 );
   localparam int N_SIG = T_MAX + 1;
@@ -148,7 +147,6 @@ module ers_csee_lane
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_root    <= is_err && !is_era;
       s2_psi_odd <= psi_odd;
       s2_num     <= num;
     end
