@@ -1,6 +1,9 @@
 // tb_csee: unit harness of ers_csee with flat ports for the cocotb bench.
-// Instantiates the interfaces, the profile-table driver and the unit, and checks the three
+// Instantiates the interfaces, the profile-table driver and the unit, and checks the four
 // valid/ready interfaces with ers_chk_vr. par_* report the parameters to the bench.
+// flags_* is the unit's erasure-flag port (ers_sym_if, the decode stream's beats). Defined
+// TB_CSEE_NO_ERA_FLAGS, for a unit without that port, the harness ties flags_ready high and
+// reports par_has_era_flags = 0.
 module tb_csee
   import ers_pkg::*;
 #(
@@ -8,6 +11,7 @@ module tb_csee
     parameter  int T_MAX      = 16,
     parameter  int N_SOLVERS  = 2,
     parameter  int N_PROFILES = 8,
+    parameter  int N_SLOTS    = 4,
     localparam int CFG_W      = $bits(prof_cfg_t),
     localparam int CTX_W      = $bits(cw_ctx_t),
     localparam int NC         = 2 * T_MAX + 1,
@@ -20,6 +24,8 @@ module tb_csee
     output logic [                    7:0] par_t_max,
     output logic [                    7:0] par_n_solvers,
     output logic [                    7:0] par_n_profiles,
+    output logic [                    7:0] par_n_slots,
+    output logic                           par_has_era_flags,
     // profile table (see tb_prof_table)
     input  logic [       N_PROFILES*2-1:0] prof_state,
     input  logic [   N_PROFILES*CFG_W-1:0] prof_cfg,
@@ -37,6 +43,15 @@ module tb_csee
     input  logic [ N_PROFILES*P*SYM_W-1:0] prof_forney0,
     input  logic [   N_PROFILES*SYM_W-1:0] prof_forney_step,
     input  logic [N_PROFILES*NC*SYM_W-1:0] prof_gen,
+    // erasure flags of the decode stream in (ers_sym_if)
+    input  logic                           flags_valid,
+    output logic                           flags_ready,
+    input  logic [            P*SYM_W-1:0] flags_sym,
+    input  logic [                  P-1:0] flags_era,
+    input  logic [                  P-1:0] flags_lane_vld,
+    input  logic                           flags_sof,
+    input  logic                           flags_eof,
+    input  logic [              CTX_W-1:0] flags_ctx,
     // solver result in (ers_loc_if)
     input  logic                           in_valid,
     output logic                           in_ready,
@@ -68,6 +83,7 @@ module tb_csee
   assign par_t_max      = 8'(T_MAX);
   assign par_n_solvers  = 8'(N_SOLVERS);
   assign par_n_profiles = 8'(N_PROFILES);
+  assign par_n_slots    = 8'(N_SLOTS);
 
   // The unit and the checkers are held in reset from time zero until the bench's first reset
   // (the random initial state before it is never checked); after that dut_rst follows rst.
@@ -81,6 +97,12 @@ module tb_csee
       .T_MAX     (T_MAX),
       .N_PROFILES(N_PROFILES)
   ) prof_if (
+      .clk(clk),
+      .rst(dut_rst)
+  );
+  ers_sym_if #(
+      .P(P)
+  ) flags_if (
       .clk(clk),
       .rst(dut_rst)
   );
@@ -130,31 +152,44 @@ module tb_csee
       .prof       (prof_if.prof)
   );
 
-  assign in_if.valid     = in_valid;
-  assign in_if.sigma     = in_sigma;
-  assign in_if.gamma     = in_gamma;
-  assign in_if.omega     = in_omega;
-  assign in_if.sig_deg   = in_sig_deg;
-  assign in_if.n_era     = in_n_era;
-  assign in_if.fail      = in_fail;
-  assign in_if.overflow  = in_overflow;
-  assign in_if.ctx       = in_ctx;
-  assign in_ready        = in_if.ready;
+  assign flags_if.valid    = flags_valid;
+  assign flags_if.sym      = flags_sym;
+  assign flags_if.era      = flags_era;
+  assign flags_if.lane_vld = flags_lane_vld;
+  assign flags_if.sof      = flags_sof;
+  assign flags_if.eof      = flags_eof;
+  assign flags_if.ctx      = flags_ctx;
+  assign flags_ready       = flags_if.ready;
 
-  assign errata_valid    = errata_if.valid;
-  assign errata_row      = errata_if.row;
-  assign errata_val      = errata_if.val;
-  assign errata_last     = errata_if.last;
-  assign errata_ctx      = errata_if.ctx;
-  assign errata_if.ready = errata_ready;
+  assign in_if.valid       = in_valid;
+  assign in_if.sigma       = in_sigma;
+  assign in_if.gamma       = in_gamma;
+  assign in_if.omega       = in_omega;
+  assign in_if.sig_deg     = in_sig_deg;
+  assign in_if.n_era       = in_n_era;
+  assign in_if.fail        = in_fail;
+  assign in_if.overflow    = in_overflow;
+  assign in_if.ctx         = in_ctx;
+  assign in_ready          = in_if.ready;
 
-  assign dec_valid       = dec_if.valid;
-  assign dec_ok          = dec_if.ok;
-  assign dec_reason      = dec_if.reason;
-  assign dec_n_err       = dec_if.n_err;
-  assign dec_n_era       = dec_if.n_era;
-  assign dec_ctx         = dec_if.ctx;
-  assign dec_if.ready    = dec_ready;
+  assign errata_valid      = errata_if.valid;
+  assign errata_row        = errata_if.row;
+  assign errata_val        = errata_if.val;
+  assign errata_last       = errata_if.last;
+  assign errata_ctx        = errata_if.ctx;
+  assign errata_if.ready   = errata_ready;
+
+  assign dec_valid         = dec_if.valid;
+  assign dec_ok            = dec_if.ok;
+  assign dec_reason        = dec_if.reason;
+  assign dec_n_err         = dec_if.n_err;
+  assign dec_n_era         = dec_if.n_era;
+  assign dec_ctx           = dec_if.ctx;
+  assign dec_if.ready      = dec_ready;
+
+`ifdef TB_CSEE_NO_ERA_FLAGS
+  assign par_has_era_flags = 1'b0;
+  assign flags_if.ready    = 1'b1;
 
   ers_csee #(
       .P         (P),
@@ -167,6 +202,35 @@ module tb_csee
       .prof  (prof_if.user),
       .errata(errata_if.src),
       .dec   (dec_if.src)
+  );
+`else
+  assign par_has_era_flags = 1'b1;
+
+  ers_csee #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES),
+      .N_SLOTS   (N_SLOTS)
+  ) u_dut (
+      .clk      (clk),
+      .rst      (dut_rst),
+      .era_flags(flags_if.dst),
+      .in       (in_if.dst),
+      .prof     (prof_if.user),
+      .errata   (errata_if.src),
+      .dec      (dec_if.src)
+  );
+`endif
+
+  ers_chk_vr #(
+      .W   (P * SYM_W + 2 * P + 2 + CTX_W),
+      .NAME("csee.era_flags")
+  ) u_chk_flags (
+      .clk    (clk),
+      .rst    (dut_rst),
+      .valid  (flags_valid),
+      .ready  (flags_ready),
+      .payload({flags_sym, flags_era, flags_lane_vld, flags_sof, flags_eof, flags_ctx})
   );
 
   ers_chk_vr #(

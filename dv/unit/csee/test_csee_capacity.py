@@ -39,4 +39,3 @@ class CseeCapacityTest(CseeBaseTest):
                         else:
                             self.send_beyond(case, pi, desc=tag)
             await self.drain()
-        self.report_stats()

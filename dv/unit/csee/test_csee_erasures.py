@@ -29,4 +29,3 @@ class CseeErasuresTest(CseeBaseTest):
                                          erased_keep_prob=keep)
                         self.send_case(case, pi, desc=f"erased kept {keep}")
                 await self.drain()
-        self.report_stats()

@@ -46,4 +46,3 @@ class CseeFlagsTest(CseeBaseTest):
                         self.send_overflow(prof, pi, fail=1,
                                            desc="erasure overflow and degree failure")
             await self.drain()
-        self.report_stats()

@@ -1,24 +1,38 @@
-"""ers_csee: timing with no stalls and both outputs always ready. First isolated codewords of
-every profile of every table (the unit empty before each): the specification's latencies are
-checked exactly (in handshake to errata row b valid b+4 cycles, one row a cycle, to the
-decision B+4 cycles, one cycle after the last row); a difference fails. Then back-to-back
-results of mixed profiles: a codeword every B cycles, so the errata rows of the run come one
-per cycle with no gap (a gap fails; rows per cycle is a figure), and each decision one cycle
-after its last row. Values are checked as in every test."""
+"""ers_csee: timing with no stalls and both outputs always ready, the erasure flags offered
+without gaps. First isolated codewords of every profile of every table (the unit empty before
+each, the codeword's flags taken before its result): errata row b valid b+4 cycles after the
+in handshake, one row a cycle (the unit chapter), and the decision offered at most
+ceil(B/2)+3 cycles after the in handshake (the bench's reading of the architecture's latency
+budget: RS(255,239) at P = 16, B = 16, a solver result at 22, the decision by 33: 11 cycles);
+a difference fails, and the decision latency of the configuration's RS(255,239)-sized
+codeword (B = 16 at P = 16; boot: RS(255,247), B = 64) is printed. Then back-to-back results
+of mixed profiles, the decode stream's flags N_SLOTS codewords ahead of the first result (as
+the pipeline's syndrome and solver stages put them) and then one beat a cycle: a codeword every
+B cycles, so the errata rows of the run come one per cycle with no gap (a gap fails; rows per
+cycle is a figure), and every codeword gets its decision, also for one-row and two-row codewords (a codeword every
+cycle or two; profiles of the short-code tables). The long run goes from long to short
+codewords (from short to long, the flags of a long codeword take longer than the scan of the
+short ones ahead of it when only N_SLOTS codewords may be ahead: the stream, not the unit,
+would set the pace); short-to-long orders come in rounds of N_SLOTS codewords whose flags are
+all in before the first result.
+Values are checked as in every test."""
 
 import pyuvm
 
-from csee_base_test import DEC_AFTER_LAST_ROW, CseeBaseTest
+from csee_base_test import CseeBaseTest, dec_budget
+from csee_stimulus import SHORT_TABLES
 from model.rs_model import profile_sets
 
 
 @pyuvm.test()
 class CseeFullRateTest(CseeBaseTest):
     in_stall = 0.0
+    flags_stall = 0.0
     errata_ready = 1.0
     dec_ready = 1.0
 
     async def body(self):
+        p = self.params.p
         tables = list(profile_sets(self.params.config).items())
         for set_name, rows in tables:
             self.prof.load(rows)
@@ -31,38 +45,73 @@ class CseeFullRateTest(CseeBaseTest):
                 await self.drain()
                 self.send_overflow(rows[pi], pi)
                 await self.drain()
+        # The shipped RS(255,k) profile (table row 0 of the first table).
+        ref_beats = tables[0][1][0].beats(p)
+        ref = [dec for beats, _, dec in self.lat if beats == ref_beats]
+        if ref:
+            self.figure(f"csee P={p} decision latency of {tables[0][1][0].name} (B = "
+                        f"{ref_beats}), idle unit: {min(ref)}..{max(ref)} cycles from the in "
+                        f"handshake, budget {dec_budget(ref_beats)}")
         self.check_latency("isolated codewords")
         rows = tables[0][1]
         self.prof.load(rows)
         await self.engine.cycles(2)
         idx = self.prof.valid_indices()
+        # Long to short: 40 of mixed profiles, then 12 of the shortest.
+        picks = sorted((self.rng.choice(idx) for _ in range(40)),
+                       key=lambda i: -rows[i].beats(p))
+        short = min(idx, key=lambda i: rows[i].beats(p))
+        await self.back_to_back(rows, picks + [short] * 12, "back to back, long to short")
+        # Rounds of N_SLOTS codewords in random order (short before long too), all their flags
+        # in before the first result.
+        for r in range(8):
+            picks = [self.rng.choice(idx) for _ in range(self.n_slots)]
+            await self.back_to_back(rows, picks, f"back to back, round {r} of N_SLOTS")
+        # One-row and two-row codewords back to back: a codeword every cycle or two, and a
+        # decision as often.
+        for set_name, rows in SHORT_TABLES[self.params.config].items():
+            if any(r is not None and r.beats(p) > 2 for r in rows):
+                continue
+            self.prof.load(rows)
+            await self.engine.cycles(2)
+            idx = self.prof.valid_indices()
+            for pi in idx:
+                await self.back_to_back(rows, [pi] * 16, f"back to back, {rows[pi].name}")
+
+    async def back_to_back(self, rows, picks, label):
+        """The codewords of the profile rows picked, results offered back to back once the
+        flags of the first N_SLOTS codewords are in (as the pipeline's syndrome and solver
+        stages put the decode stream ahead of the results): the errata rows must come one per
+        cycle with no gap, and every codeword gets its decision."""
+        p = self.params.p
         start = len(self.err_sink.received)
         dstart = len(self.dec_sink.received)
+        fstart = len(self.flags_src.sent)
+        lead = min(self.n_slots, len(picks))
+        self.lead = False
+
+        def lead_gate(item):
+            if not self.lead:
+                eofs = sum(1 for _, beat in self.flags_src.sent[fstart:] if beat["eof"])
+                self.lead = eofs >= lead
+            return self.lead
+
+        self.in_gate = lead_gate
         nrows = 0
-        for _ in range(40):
-            pi = self.rng.choice(idx)
+        for pi in picks:
             self.send_case(self.random_decodable(rows[pi]), pi)
-            nrows += rows[pi].beats(self.params.p)
-        # Short codewords back to back as well (the decision queue at one codeword a cycle
-        # when B = 1).
-        short = min(idx, key=lambda i: rows[i].beats(self.params.p))
-        for _ in range(12):
-            self.send_case(self.random_decodable(rows[short]), short)
-            nrows += rows[short].beats(self.params.p)
+            nrows += rows[pi].beats(p)
         await self.drain()
+        self.in_gate = None
         cycles = [item["_cycle"] for item in self.err_sink.received[start:]]
         span = cycles[-1] - cycles[0] + 1
-        self.figure(f"csee P={self.params.p} back to back: {nrows} errata rows in {span} cycles "
-                    f"({nrows / span:.3f} rows/cycle, specified 1.000)")
+        self.figure(f"csee P={p} {label}: {len(picks)} codewords, {nrows} errata rows in "
+                    f"{span} cycles ({nrows / span:.3f} rows/cycle, specified 1.000)")
         gaps = [(a, b) for a, b in zip(cycles, cycles[1:]) if b != a + 1]
         if gaps:
-            self.engine.error(f"back to back: {len(gaps)} gaps between errata rows with the "
+            self.engine.error(f"{label}: {len(gaps)} gaps between errata rows with the "
                               f"results offered back to back and both outputs ready, first "
                               f"between cycles {gaps[0][0]} and {gaps[0][1]}")
-        last_rows = [item["_cycle"] for item in self.err_sink.received[start:] if item["last"]]
-        decs = [item["_cycle"] for item in self.dec_sink.received[dstart:]]
-        late = [(r, d) for r, d in zip(last_rows, decs) if d != r + DEC_AFTER_LAST_ROW]
-        if late or len(decs) != len(last_rows):
-            self.engine.error(f"back to back: {len(late)} decisions not one cycle after their "
-                              f"last rows (first {late[:1]}), {len(decs)} decisions for "
-                              f"{len(last_rows)} codewords")
+        decs = len(self.dec_sink.received) - dstart
+        if decs != len(picks):
+            self.engine.error(f"{label}: {decs} decisions for {len(picks)} codewords")

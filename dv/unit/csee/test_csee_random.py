@@ -69,4 +69,3 @@ class CseeRandomTest(CseeBaseTest):
                         pos = stim.valid_roots(prof, d - 1, avoid=era) + [rng.choice(era)]
                         stim.send_roots(prof, pi, pos, "sigma root at an erasure", era=era)
             await self.drain()
-        self.report_stats()

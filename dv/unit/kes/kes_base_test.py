@@ -13,14 +13,29 @@ verdict of an independent Berlekamp-Massey recursion on the Forney syndromes Q_0
 evaluator with the same scale, sig_deg its degree. A success (fail = 0, no overflow) with a
 sigma that is not the recursion's locator is counted as its own kind for every codeword.
 Overflow: overflow = 1, sigma = 1, omega = 0, sig_deg = 0, fail = 0 and the context pass.
-Mismatches are counted per kind (sigma, gamma, omega, sig_deg, fail, success_not_bm, ...) and
-reported as a figure at the end of each test.
+
+Decision (kind "decision"): for every result, the decision the Chien search's decision scan
+would take from it, by the specification's rule computed in the bench (unit.lib.decision_rule:
+the roots of the output sigma at valid positions i < n that are not erasures, the erasure
+positions being those the codeword's flags carry, equal to sig_deg, no overflow, no degree
+failure), against the decodability of the injected pattern: a word with 2v+e <= n-k must be
+decided ok with n_err = v and its roots exactly the v error positions; another word (beyond
+capacity, or given by its errata syndromes) must get the decision the same rule takes on the
+model's solver result (solver_from_syndromes: ok, reason, n_err and, when ok, the roots); an
+overflow UNC_ERASURE_OVF. A beyond-capacity word decided ok is a miscorrection: the received
+word corrected by the result's errata values (the ers_loc_if form) must then be a codeword.
+The decisions are counted per outcome in the figure.
+
+Mismatches are counted per kind (sigma, gamma, omega, sig_deg, fail, success_not_bm,
+decision, ...) and reported as a figure at the end of each test.
 """
 
 from collections import Counter
 
 from kes_ref import check_overflow, check_result, expect
-from model.rs_model import SYM_W, make_case, pack_list, pad_list
+from model.rs_model import (SYM_W, UNC_ERASURE_OVF, errata_value, make_case, pack_list,
+                            pad_list, solver_from_syndromes, syndromes, unpack_list)
+from unit.lib.decision_rule import REASON_NAMES, decide
 from unit.lib.ordered_scoreboard import OrderedScoreboard
 from unit.lib.prof_table import ProfTable
 from unit.lib.unit_test_base import UnitTestBase
@@ -73,6 +88,7 @@ class KesBaseTest(UnitTestBase):
         self.kinds = Counter()  # mismatches per kind
         self.sent_kinds = Counter()  # codewords sent per kind of case
         self.verdicts = Counter()  # BM verdicts of the cases without known errors
+        self.decisions = Counter()  # decisions taken on the results, per outcome
 
     def _on_in(self, cycle, item):
         self.in_cycle[item["ctx"]] = cycle
@@ -132,7 +148,56 @@ class KesBaseTest(UnitTestBase):
                 f"BM L={exp.bm_len} fail={int(exp.bm_fail)} {desc}")
         t_max = self.params.t_max
         self.sb.expect(text, self._checker(
-            ctx, lambda actual: check_result(exp, actual, t_max, gamma_in)))
+            ctx, lambda actual: check_result(exp, actual, t_max, gamma_in)
+            + self.check_decision(case, actual)))
+
+    def check_decision(self, case, actual):
+        """The decision on a non-overflow result against the decodability of the case (see
+        the module text): a list of (kind, text)."""
+        prof = case.prof
+        t_max = self.params.t_max
+        era = sorted(case.era)
+        sigma = unpack_list(actual["sigma"], SYM_W, t_max + 1)
+        got = decide(prof, sigma, actual["sig_deg"], era, actual["fail"], actual["overflow"])
+        out = []
+        if case.decodable:
+            err = tuple(sorted(case.err))
+            if not got.ok or got.n_err != len(err) or got.roots != err:
+                out.append(("decision", f"decision on the result: ok {int(got.ok)} reason "
+                            f"{got.reason} n_err {got.n_err} roots {list(got.roots[:8])}; the "
+                            f"word is correctable (2v+e = {2 * len(err) + len(era)} <= n-k "
+                            f"{prof.nk}): ok, n_err {len(err)}, errors {list(err[:8])}"))
+                self.decisions["correctable word not corrected"] += 1
+            else:
+                self.decisions["correctable, ok"] += 1
+            return out
+        res = solver_from_syndromes(prof, case.synd, era)
+        want = decide(prof, res.sigma[:t_max + 1], res.sig_deg, era, res.fail, res.overflow)
+        same = (got.ok, got.reason, got.n_err) == (want.ok, want.reason, want.n_err) and \
+            (not want.ok or got.roots == want.roots)
+        if not same:
+            out.append(("decision", f"decision on the result: ok {int(got.ok)} reason "
+                        f"{got.reason} n_err {got.n_err} roots {list(got.roots[:8])}; on the "
+                        f"model's solver result: ok {int(want.ok)} reason {want.reason} "
+                        f"n_err {want.n_err} roots {list(want.roots[:8])}"))
+        if not got.ok:
+            self.decisions[f"beyond capacity, {REASON_NAMES[got.reason]}"] += 1
+            return out
+        self.decisions["beyond capacity, ok (miscorrection)"] += 1
+        if case.rx is not None:
+            gamma = unpack_list(actual["gamma"], SYM_W, 2 * t_max + 1)
+            omega = unpack_list(actual["omega"], SYM_W, 2 * t_max)
+            word = list(case.rx)
+            for i in set(got.roots) | set(era):
+                val = errata_value(prof, sigma, gamma, omega, i)
+                if val is None:
+                    out.append(("decision", f"miscorrection: no errata value at {i}"))
+                    return out
+                word[i] ^= val
+            if any(syndromes(prof, word)):
+                out.append(("decision", "decided ok beyond capacity, but the corrected word "
+                            "is not a codeword"))
+        return out
 
     def send_overflow(self, prof, prof_idx, desc="overflow"):
         t2 = 2 * self.params.t_max
@@ -143,7 +208,17 @@ class KesBaseTest(UnitTestBase):
                       "n_era": rng.getrandbits(6), "overflow": 1, "ctx": ctx})
         self.sent_kinds["overflow"] += 1
         text = f"{prof.name} profile {prof_idx} ctx {ctx:#x} {desc}"
-        self.sb.expect(text, self._checker(ctx, check_overflow))
+        self.sb.expect(text, self._checker(
+            ctx, lambda actual: check_overflow(actual) + self._overflow_decision(prof, actual)))
+
+    def _overflow_decision(self, prof, actual):
+        sigma = unpack_list(actual["sigma"], SYM_W, self.params.t_max + 1)
+        got = decide(prof, sigma, actual["sig_deg"], range(prof.n), actual["fail"],
+                     actual["overflow"])
+        self.decisions[f"overflow, {REASON_NAMES.get(got.reason, got.reason)}"] += 1
+        if got.reason != UNC_ERASURE_OVF:
+            return [("decision", f"decision on an overflow result: reason {got.reason}")]
+        return []
 
     def random_case(self, prof, beyond=False):
         rng = self.rng
@@ -195,9 +270,11 @@ class KesBaseTest(UnitTestBase):
         sent = ", ".join(f"{k} {n}" for k, n in sorted(self.sent_kinds.items()))
         verdicts = ", ".join(f"{k} {n}" for k, n in sorted(self.verdicts.items()))
         kinds = ", ".join(f"{k} {n}" for k, n in sorted(self.kinds.items())) or "none"
+        decisions = ", ".join(f"{k} {n}" for k, n in sorted(self.decisions.items()))
         self.figure(f"kes: {self.sb.matched} results matched; sent: {sent}; verdicts of the "
-                    f"cases without known errors: {verdicts or 'none'}; codewords with "
-                    f"mismatches per kind: {kinds}")
+                    f"cases without known errors: {verdicts or 'none'}; decisions on the "
+                    f"results: {decisions or 'none'}; codewords with mismatches per kind: "
+                    f"{kinds}")
 
     def check_phase(self):
         self.report_checks()
