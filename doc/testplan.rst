@@ -357,6 +357,82 @@ carries its reason. A build error or a wall-clock time-out is not a kill. Last f
 shared eight-core machine under load, 51 CPU-minutes with ccache (which saves about 100 of the
 170 CPU-seconds of a boot top-level mutant build).
 
+Unit benches
+------------
+
+The hardest units have benches of their own (``dv/unit/<unit>/bench.py``), each built in the
+enterprise and the boot parameter set (``unit_<unit>_enterprise``, ``unit_<unit>_boot``), with
+only the harness's ports public. The shared library ``dv/unit/lib`` holds the cycle engine
+(inputs driven at the falling edge, outputs checked to come from registers), valid/ready
+sources with random gaps and sinks with random ready, in-order scoreboards, the profile-table
+driver and the specification's decision rule (``decision_rule.py``: no erasure overflow, no
+degree failure, and the roots of ``sigma`` at the valid positions ``i < n`` that are not
+erasures equal to its degree; the reason the first cause in the order overflow, degree
+failure, root count), computed term by term from the field tables.
+
+Chien search (``dv/unit/csee``, harness ``tb_csee``, ``N_SLOTS`` 4 and 2). Every codeword's
+erasure flags go out on ``era_flags`` (the decode stream's beats: lane ``l`` of beat ``b``
+position ``n+z-1-b*P-l``, pad lanes not valid, punctured positions flagged, random gaps) before
+its solver result, which is offered only after the last flag beat was taken. The flags are
+gamma's roots; an erasure overflow flags more than ``n-k`` positions. Checks in every test:
+
+* decision (``ok``, ``reason``, ``n_err``, ``n_era``, context) by the decision rule on
+  ``sigma``, the flagged positions and the profile, itself cross-checked with the model's
+  ``chien_decision`` on gamma; errata rows exact when ok (the model's errata form), row
+  numbers, ``last`` and context for every codeword;
+* decisions in codeword order and rows in codeword order, each on its own scoreboard; a decision
+  before, between or after its rows is accepted (the order seen is a figure);
+* erasure-flag FIFO: a flag beat offered while at most ``N_SLOTS`` codewords hold slots (a
+  codeword counted from its first flag beat until its decision and its last row are both
+  taken), the beat's own included, must be taken;
+* every output from a register; valid/ready protocol of the four interfaces (``ers_chk_vr``).
+
+=========================  ==================================================================
+test                       what it covers
+=========================  ==================================================================
+test_csee_random           random results of every table's profiles with stalls on all four
+                           interfaces: decodable words, words past the radius, random roots
+                           and polynomials, degree failures, overflows, roots outside the
+                           valid positions and on erasures
+test_csee_roots            directed roots: first and last valid positions, pad positions
+                           (aliased and not), shortened region, the positions the second half
+                           of the last pair row aliases for odd ``B``, double roots, a factor
+                           without roots, roots on erasures and punctured positions
+test_csee_capacity         real words at 2v+e = n-k and n-k+1 on every profile
+test_csee_erasures         every erasure count from the punctured count to n-k
+test_csee_flags            degree failures and overflows among correctable codewords: reasons
+test_csee_short_codes      one-row and two-row codewords (with and without pad), odd ``B``, odd
+                           ``B`` with the codeword's top near the field order (RS(240,224),
+                           RS(1008,976); boot RS(252,244), RS(1020,1012)), both fields,
+                           punctured: directed roots and random words
+test_csee_full_rate        isolated codewords: errata row ``b`` at ``b+4`` cycles (the unit
+                           chapter) and the decision offered at most ``ceil(B/2)+3`` cycles
+                           after the ``in`` handshake; back to back: a codeword every ``B``
+                           cycles, rows with no gap, also one-row and two-row codewords
+test_csee_dec_order        decision with the rows held (offered within the budget), rows with
+                           the decision held, random ready mixes
+test_csee_flag_fifo        ``N_SLOTS`` longest codewords' flags (n = 1023) ahead of their
+                           results taken back to back, one more then; flags limited to
+                           ``N_SLOTS`` codewords under random stalls; flags running ahead
+test_csee_reset            reset with codewords in the scan, results waiting, flags of
+                           codewords without results (overflows with every position flagged)
+                           and a codeword's flags part way: nothing from before the reset
+=========================  ==================================================================
+
+The decision latency is the bench's reading of the architecture's budget table: start values
+one cycle after the solver result, ``ceil(B/2)`` pair rows, the decision offered two cycles
+after the last pair row, so ``ceil(B/2)+3`` cycles from the ``in`` handshake for an idle unit
+(RS(255,239), ``B = 16``: result at 22, decision by 33, 11 cycles). The same form is applied to
+every profile and to the boot configuration.
+
+Solver bank (``dv/unit/kes``): the result against an independent textbook Berlekamp-Massey
+(``kes_ref.py``), and for every result the decision the decision scan would take from it (the
+decision rule on the output ``sigma``, the codeword's erasure positions and the profile): a
+word with 2v+e <= n-k decided ok with ``n_err = v`` and its roots exactly the error positions;
+any other word the decision the same rule takes on the model's solver result; an overflow
+``UNC_ERASURE_OVF``; a miscorrection (a word beyond capacity decided ok) corrected by the
+result's errata values must be a codeword. Decisions per outcome are a figure of every test.
+
 Cover points
 ------------
 
