@@ -192,8 +192,9 @@ offset   name             access  reset       fields
 0x3008   TIMESTAMP        RO      0x0         31:0 free-running core-cycle counter
 0x3010   TRC_CTRL         RW      0x00FE0000  0 ENABLE; 1 STOP_FULL (0 wrap, 1 stop when
                                               full); 2 TRIG_UNC: stop-on-uncorrectable
-                                              trigger armed; 23:16 EVENT_MASK: bit e
-                                              records event type e (1..7)
+                                              trigger armed (a discarded codeword's
+                                              decision never triggers); 23:16 EVENT_MASK:
+                                              bit e records event type e (1..7)
 0x3014   TRC_CLEAR        WO      0x0         0: write 1 to set the write pointer to 0 and
                                               clear WRAPPED, STOPPED, TRIGGERED and TRC_DROPS
 0x3018   TRC_POST         RW      0x0         15:0 entries written after the trigger entry
@@ -212,7 +213,8 @@ offset   name             access  reset       fields
 0x3040   INJ_LANES        RW      0x0         P-1:0 lane mask (bit l = lane l)
 0x3044   INJ_SYM          RW      0x0         9:0 symbol XOR mask (9:8 ignored in GF(2^8))
 0x3050   HALT_CTRL        RW      0x0         0 ARM (clears when a halt triggers); 1 ANY:
-                                              halt on any codeword, not only uncorrectable
+                                              halt on any codeword, not only uncorrectable;
+                                              a discarded codeword never halts
 0x3054   HALT_RESUME      WO      0x0         0: write 1 to end the halt and release
 0x3058   HALT_STATUS      RO      0x0         0 HALTED; 1 SNAP_VALID: a snapshot was taken;
                                               2 SNAP_MATCH: the captured stage entries
@@ -236,7 +238,10 @@ Counter indices: 0 CYCLES, 1 CW_DECODED, 2 CW_ENCODED, 3 CW_DISCARDED, 4 SYM_COR
 11 WR_BEATS, 12 RD_ERR, 13 WR_ERR, 14 TRACE_DROPS, 16 STALL_PACK, 17 STALL_SYN, 18 STALL_ERA,
 19 STALL_KES, 20 STALL_CSEE, 21 STALL_CBUF, 22 STALL_WRITE, 23 STALL_ENC, 24 HALT_CYCLES,
 32+b HIST[b] (b = 0..T_MAX), 33+T_MAX HIST_UNC, 64+4q SQ_OCC_SUM[q], 65+4q SQ_OCC_MAX[q],
-66+4q CQ_OCC_SUM[q], 67+4q CQ_OCC_MAX[q].
+66+4q CQ_OCC_SUM[q], 67+4q CQ_OCC_MAX[q]. A discarded codeword (its context flagged discard,
+or its job failed or aborted by the time of its decision, or of its last encoder beat) counts
+in CW_DISCARDED and in no other codeword, histogram, erasure or uncorrectable counter; its
+decision is traced with reason DISCARDED.
 
 Debug window
 ~~~~~~~~~~~~

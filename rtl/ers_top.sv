@@ -693,6 +693,7 @@ module ers_top #(
       .rddone    (rd_done),
       .wrdone    (wr_done),
       .qm        (qm_mon),
+      .jobstat   (job_state),
       .prof      (prof_tab),
       .axi_rvalid(m_axi_rvalid),
       .axi_rready(m_axi_rready),

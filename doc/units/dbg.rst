@@ -48,6 +48,18 @@ the taps (counters, trace sources, halt logic) works on those registered pulses.
 combinational path runs from a unit across the chip into the counters, and an event is counted
 one cycle after its handshake.
 
+Discarded codewords. The monitor also observes the queue manager's per-slot failed flags
+(``ers_jobstat_if``, ``mon`` modport). A decision (the ``ers_dec_if`` handshake between the Chien
+search and the codeword buffer) is discarded when its context carries ``discard`` or when
+``failed`` of its job slot is high in the handshake cycle; the tap registers that verdict with
+the decision. A codeword decided before its job failed is a decision like any other and stays
+counted and traced as such. Likewise an encoder codeword is discarded when its context carries
+``discard`` or its slot has failed in the cycle of its last beat. A discarded decision counts
+in ``CW_DISCARDED`` only, is traced as a ``CW_DECISION`` event with reason ``DISCARDED``, never
+halts, never sets the trace trigger and never enters the halt snapshot; it still pops the capture
+rings and counts at the release gate, since its codeword passes every stage and leaves the
+codeword buffer as one beat. The datapath of a failed job is not held for any of this.
+
 Counters
 --------
 
@@ -70,16 +82,23 @@ the 32-bit and 16-bit counters). Indices not listed, histogram bins above ``T_MA
 index      name                width  counts (one per event unless said otherwise)
 =========  ==================  =====  =====================================================
 0          CYCLES              48     core cycles of the period
-1          CW_DECODED          32     decisions of codewords not discarded (decode and
-                                      combine-and-decode jobs)
-2          CW_ENCODED          32     codewords leaving the encoder (last beat), not
+1          CW_DECODED          32     decisions not discarded (decode and combine-and-decode
+                                      jobs)
+2          CW_ENCODED          32     codewords leaving the encoder (last beat) not
+                                      discarded: no ``discard`` and slot not failed at the
+                                      last beat
+3          CW_DISCARDED        32     discarded decisions (``discard``, or the job slot
+                                      failed in the decision handshake cycle) plus
+                                      discarded encoder codewords (``discard``, or the slot
+                                      failed at the last beat)
+4          SYM_CORRECTED       32     sum of ``n_err`` over correctable decisions not
                                       discarded
-3          CW_DISCARDED        32     decisions of discarded codewords (failed or aborted job)
-4          SYM_CORRECTED       32     sum of ``n_err`` over correctable decisions
-5          ERASURES            32     sum of ``n_era`` over correctable decisions
-6          UNC_ERASURE_OVF     32     uncorrectable decisions, reason erasure overflow
-7          UNC_DEGREE_FAIL     32     uncorrectable decisions, reason degree failure
-8          UNC_ROOT_COUNT      32     uncorrectable decisions, reason root count
+5          ERASURES            32     sum of ``n_era`` over correctable decisions not
+                                      discarded
+6          UNC_ERASURE_OVF     32     uncorrectable decisions not discarded, reason erasure
+                                      overflow
+7          UNC_DEGREE_FAIL     32     the same, reason degree failure
+8          UNC_ROOT_COUNT      32     the same, reason root count
 9          CW_INJECTED         32     codewords into which the injection stage XORed a mask
 10         RD_BEATS            32     AXI R handshakes (every stream, descriptors included)
 11         WR_BEATS            32     AXI W handshakes
@@ -92,13 +111,15 @@ index      name                width  counts (one per event unless said otherwis
 18         STALL_ERA           32     erasure unit output valid, not ready
 19         STALL_KES           32     solver bank output valid, not ready
 20         STALL_CSEE          32     Chien search errata rows or decision valid, not ready
+                                      (a decision offered ahead of its rows counts while
+                                      the buffer does not take it)
 21         STALL_CBUF          32     codeword buffer output valid and not taken (a halt
                                       hold counts)
 22         STALL_WRITE         32     AXI WVALID high with WREADY low
 23         STALL_ENC           32     encoder output valid, not ready
 24         HALT_CYCLES         32     cycles with a halt in effect
-32+b       HIST[b]             32     correctable decisions with ``n_err = b``,
-                                      ``b = 0..T_MAX``
+32+b       HIST[b]             32     correctable decisions not discarded with
+                                      ``n_err = b``, ``b = 0..T_MAX``
 33+T_MAX   HIST_UNC            32     uncorrectable decisions (not discarded)
 64+4q      SQ_OCC_SUM[q]       48     per cycle, adds the SQ entries pending of queue ``q``:
                                       ``(SQ_TAIL - SQ_HEAD) mod SQ_SIZE``
@@ -110,9 +131,12 @@ index      name                width  counts (one per event unless said otherwis
 
 A decision is the Chien search's verdict on one codeword (the handshake into the codeword
 buffer): ``ok``, ``reason``, ``n_err`` (roots that were not erasures) and ``n_era`` (erasures
-used), the values that the codeword's status record carries. For every codeword not
-discarded, ``CW_DECODED = sum(HIST) + HIST_UNC`` and ``HIST_UNC`` equals the sum of the three
-``UNC_*`` counters. A ring of size below 2 adds zero occupancy.
+used), the values that the codeword's status record carries; for a discarded decision the
+record, where one is written, carries reason ``UNC_DISCARDED``. In every period
+``CW_DECODED = sum(HIST) + HIST_UNC`` and ``HIST_UNC`` equals the sum of the three ``UNC_*``
+counters; every decision counts in exactly one of ``CW_DECODED`` and ``CW_DISCARDED``, every
+encoder codeword in exactly one of ``CW_ENCODED`` and ``CW_DISCARDED``. A ring of size below 2
+adds zero occupancy.
 
 Trace buffer
 ------------
@@ -144,9 +168,12 @@ type  event            detail
 3     FIRST_READ       the first data read command of the job (copy 0 stream) was issued
                        to the read engine (its command handshake; its first AR follows, later
                        when the read engine still serves earlier jobs)
-4     CW_DECISION      the decision of a codeword not discarded: word 2 bits 15:0 codeword
-                       index, 23:16 ``n_err``, 31:24 ``n_era``; word 3 bit 0 uncorrectable,
-                       bits 3:1 reason
+4     CW_DECISION      the decision of every codeword of a decode or combine-and-decode job:
+                       word 2 bits 15:0 codeword index, 23:16 ``n_err``, 31:24 ``n_era``;
+                       word 3 bit 0 uncorrectable, bits 3:1 reason. A discarded decision
+                       (``discard``, or the job slot failed in the handshake cycle) has
+                       word 3 bit 0 = 1, reason ``UNC_DISCARDED`` (4) and ``n_err`` =
+                       ``n_era`` = 0
 5     COMPLETION       the job's completion entry was handed to the write engine: word 2 bits
                        7:0 completion status, 31:16 codewords processed; word 3 symbols
                        corrected
@@ -166,16 +193,16 @@ may reach the RAM up to seven cycles after their event, and entries of different
 out of timestamp order: the event order is the order of (timestamp, type). The trace never
 stalls anything.
 
-Control. ``TRC_CTRL.ENABLE`` starts recording at the write pointer. ``STOP_FULL`` = 0 wraps:
-the pointer runs modulo ``TRACE_DEPTH`` and ``WRAPPED`` is set at the first wrap (the oldest
-entry is then the one at the pointer). ``STOP_FULL`` = 1 stops when the last entry
-(``TRACE_DEPTH-1``) has been written: the pointer wraps to 0, ``WRAPPED`` and ``STOPPED`` are
-set. Trigger: with ``TRIG_UNC`` set, the first ``CW_DECISION`` entry of an uncorrectable
-codeword written to the RAM sets ``TRIGGERED``; after it exactly ``TRC_POST`` more entries are
-written, then ``STOPPED`` is set. Stopped, the trace records nothing until ``TRC_CLEAR``, which
-sets the pointer to 0, clears ``WRAPPED``, ``STOPPED``, ``TRIGGERED``, ``TRC_DROPS`` and the
-holding registers (the RAM keeps its contents). ``TIMESTAMP`` reads the counter; it is 32 bits,
-counts every core cycle from reset and wraps.
+Control. ``TRC_CTRL.ENABLE`` starts recording at the write pointer. ``STOP_FULL`` = 0 wraps: the
+pointer runs modulo ``TRACE_DEPTH`` and ``WRAPPED`` is set at the first wrap (the oldest entry is
+then the one at the pointer). ``STOP_FULL`` = 1 stops when the last entry (``TRACE_DEPTH-1``) has
+been written: the pointer wraps to 0, ``WRAPPED`` and ``STOPPED`` are set. Trigger: with
+``TRIG_UNC`` set, the first ``CW_DECISION`` entry of an uncorrectable codeword written to the RAM
+sets ``TRIGGERED`` (an entry with reason ``DISCARDED`` never does); after it exactly ``TRC_POST``
+more entries are written, then ``STOPPED`` is set. Stopped, the trace records nothing until
+``TRC_CLEAR``, which sets the pointer to 0, clears ``WRAPPED``, ``STOPPED``, ``TRIGGERED``,
+``TRC_DROPS`` and the holding registers (the RAM keeps its contents). ``TIMESTAMP`` reads the
+counter; it is 32 bits, counts every core cycle from reset and wraps.
 
 Readout. A window read of a trace entry uses the RAM port in a cycle with no trace write;
 since writes are at most one per event, a read waits a few cycles at most. Reading while
@@ -224,29 +251,36 @@ Capture. At every handshake of the syndrome output (syndromes), the erasure unit
 writes the values with the codeword context into a ring per stage of ``N_SLOTS + 2`` entries (6
 in the enterprise configuration, 4 in boot). Every codeword passes each stage once and in
 order, so at each decision the oldest entry of each ring belongs to the deciding codeword, and
-the decision pops all three rings.
+the decision pops all three rings, a discarded one too. Only the solver's output is captured
+(the errata evaluator comes from the solver bank, not from the Chien search's rows), so the
+capture is the same whether the decision comes before, between or after the codeword's errata
+rows.
 
-Trigger. With ``HALT_CTRL.ARM`` set, the first decision of a codeword that is not discarded and
-is uncorrectable (``HALT_CTRL.ANY`` = 0) or of any such codeword (``ANY`` = 1) halts: the oldest
-ring entries and the decision are copied into the halt snapshot, ``ARM`` clears,
+Trigger. With ``HALT_CTRL.ARM`` set, the first decision that is not discarded (section "Event
+taps": no ``discard`` and the job slot not failed in the handshake cycle) and is uncorrectable
+(``HALT_CTRL.ANY`` = 0), or the first such decision whatever its verdict (``ANY`` = 1), halts:
+the oldest ring entries and the decision are copied into the halt snapshot, ``ARM`` clears,
 ``HALT_STATUS.HALTED`` and the global ``STATUS.HALTED`` rise, and ``IRQ_STATUS.HALT`` is set
 (``irq_halt`` when enabled). ``HALT_STATUS.SNAP_MATCH`` is 1 when the contexts of the three
 captured entries equal the decision's (it is the check that the rings were in step).
 
 Release gate. Between the codeword buffer's output and the data mover's output merge, the gate
-counts the decisions the monitor has seen and the codewords released (first beats that left).
-While ``ARM`` is set or a halt is in effect, a codeword's first beat leaves only after its
-decision has been seen, and the halting codeword's first beat does not leave while the halt is
-in effect; every later codeword is behind it. The codeword buffer, then the decoder, the packer
-and the output merge (encode jobs too) stall by their normal back-pressure; nothing is dropped.
-Status records of codewords already decided may still be written. A write of 1 to
-``HALT_RESUME`` ends the halt: the held codeword leaves with its correction (or unmodified when
-uncorrectable) and everything continues in order, with no codeword lost, duplicated or
-reordered. A queue abort written while halted leaves the halt in effect: the aborted queue's
-codewords, the held one included, leave the gate after ``HALT_RESUME`` without any data byte
-written (the write engine drops the codewords of an aborted job), and the queue's abort-done
-status follows after the resume, once they have left the pipeline. Not armed and not halted,
-the gate passes valid and ready unchanged.
+counts the decisions the monitor has seen, discarded ones included, and the codewords released
+(first beats that left; every codeword leaves the buffer with a first beat, a discarded one as one
+empty beat). While ``ARM`` is set or a halt is in effect, a codeword's first beat leaves only after
+its decision has been seen, and the halting codeword's first beat does not leave while the halt is
+in effect; every later codeword is behind it. A decision may be seen long before its codeword's
+release (the Chien search offers it before, between or after the errata rows); the codewords ahead
+of the halting one still leave, since the gate holds only the first beat whose number is the halting
+decision's. The codeword buffer, then the decoder, the packer and the output merge (encode jobs too)
+stall by their normal back-pressure; nothing is dropped. Status records of codewords already decided
+may still be written. A write of 1 to ``HALT_RESUME`` ends the halt: the held codeword leaves with
+its correction (or unmodified when uncorrectable) and everything continues in order, with no
+codeword lost, duplicated or reordered. A queue abort written while halted leaves the halt in
+effect: the aborted queue's codewords, the held one included, leave the gate after ``HALT_RESUME``
+without any data byte written (the write engine drops the codewords of an aborted job), and the
+queue's abort-done status follows after the resume, once they have left the pipeline. Not armed and
+not halted, the gate passes valid and ready unchanged.
 
 Snapshot readout (debug window). Syndromes ``S_j`` at ``0xC000 + 4j`` (``j < 2*T_MAX``), errata
 syndromes ``T_j`` at ``0xC100 + 4j`` (``j < 2*T_MAX``), erasure locator ``Gamma_j`` at ``0xC200 +
@@ -301,11 +335,18 @@ Hazards
   snapshot is one edge for all counters; a 48-bit snapshot is read in two accesses, and both
   halves belong to the same snapshot.
 * The capture rings rely on the stages being in order and on at most ``N_SLOTS + 1`` codewords
-  between the syndrome output and the decision (a codeword with its syndromes holds a buffer
-  slot until its release starts, one cycle before its decision), plus one for the tap delay of
-  the decision; ``SNAP_MATCH`` reports a violation.
-* The release gate compares 8-bit wrapping counts of decisions and releases; at most
-  ``N_SLOTS`` codewords lie between the two points.
+  between the syndrome output and the decision, plus one for the tap delay of the decision. A
+  codeword whose syndromes are out has all its beats but at most the last one in the codeword
+  buffer (the decode fork lets a branch run one beat ahead), so all but one such codeword hold
+  a slot, and a slot is refilled only behind its release, which does not start before the
+  decision is in (at the earliest one cycle before the buffer takes it). This holds wherever
+  the decision falls among the errata rows; an earlier decision only shortens the span.
+  ``SNAP_MATCH`` reports a violation.
+* The release gate compares 8-bit wrapping counts of decisions and releases. Decided codewords
+  whose first beat has not left either hold a buffer slot (at most ``N_SLOTS``) or sit in the
+  buffer's output stage (at most three rows, one codeword each when discarded), so the counts
+  are at most ``N_SLOTS + 3`` apart, far within the wrap; a first beat never leaves before its
+  decision is taken, so the release count does not run ahead.
 
 Built and not built
 -------------------

@@ -4,35 +4,65 @@
 // leave. The release gate keeps the decision and release counts within the codewords that the
 // codeword buffer can hold. The injection stage changes nothing while injection is not armed
 // and no codeword is selected. The trace writes one holding register per cycle (one-hot) and
-// never while stopped or disabled; its window read never collides with a write.
+// never while stopped or disabled; its window read never collides with a write. Discarded
+// codewords (context discard, or job slot failed in the decision handshake cycle or at the
+// encoder's last beat): such a decision counts in CW_DISCARDED and in no other decision
+// counter, never halts, and is traced as uncorrectable with reason UNC_DISCARDED and no counts;
+// an encoder codeword counts in exactly one of CW_ENCODED and CW_DISCARDED.
 module ers_dbg_chk
   import ers_pkg::*;
+  import ers_reg_pkg::*;
 #(
-    parameter int N_SLOTS = 4
+    parameter int N_SLOTS = 4,
+    parameter int T_MAX = 16,
+    parameter int N_INC = 49,  // increments of the 32-bit counter bank
+    localparam int EV_W = 96,  // words 1..3 of a trace entry
+    localparam int DEC_UNC_BIT = 64,  // decision entry: word 3 bit 0 uncorrectable
+    localparam int DEC_NERR_LSB = 48  // word 2 bits 23:16 n_err, 31:24 n_era
 ) (
-    input logic                 clk,
-    input logic                 rst,
+    input logic                            clk,
+    input logic                            rst,
+    // decision and encoder-output handshakes, job slot state
+    input logic                            dec_valid,
+    input logic                            dec_ready,
+    input logic                            dec_ctx_discard,
+    input logic [    JOB_W-1:0]            dec_ctx_slot,
+    input logic                            enc_valid,
+    input logic                            enc_ready,
+    input logic                            enc_eof,
+    input logic                            enc_ctx_discard,
+    input logic [    JOB_W-1:0]            enc_ctx_slot,
+    input logic [   N_JOBS-1:0]            jobstat_failed,
+    // tapped events and what the monitor does with them
+    input logic                            tap_dec_v,
+    input logic                            tap_dec_discard,
+    input logic                            tap_enc_done,
+    input logic                            tap_enc_disc,
+    input logic [    N_INC-1:0][CNT_W-1:0] cnt_inc,
+    input logic                            halt_trigger,
+    input logic                            trc_dec_v,
+    input logic [     EV_W-1:0]            trc_dec_data,
     // release gate
-    input logic                 gate_arm,
-    input logic                 halted,
-    input logic                 rel_in_valid,
-    input logic                 rel_in_ready,
-    input logic                 rel_in_sof,
-    input logic                 rel_out_valid,
-    input logic                 rel_out_ready,
-    input logic [DBG_SEQ_W-1:0] dec_seq,
-    input logic [DBG_SEQ_W-1:0] rel_seq,
-    input logic [DBG_SEQ_W-1:0] halt_seq,
+    input logic                            gate_arm,
+    input logic                            halted,
+    input logic                            rel_in_valid,
+    input logic                            rel_in_ready,
+    input logic                            rel_in_sof,
+    input logic                            rel_out_valid,
+    input logic                            rel_out_ready,
+    input logic [DBG_SEQ_W-1:0]            dec_seq,
+    input logic [DBG_SEQ_W-1:0]            rel_seq,
+    input logic [DBG_SEQ_W-1:0]            halt_seq,
     // injection stage
-    input logic                 inj_arm,
-    input logic                 inj_sel,
-    input logic                 inj_fired,
-    input logic                 inj_changed,
+    input logic                            inj_arm,
+    input logic                            inj_sel,
+    input logic                            inj_fired,
+    input logic                            inj_changed,
     // trace
-    input logic [          7:0] trc_wr_sel,
-    input logic                 trc_enable,
-    input logic                 trc_stopped,
-    input logic                 trc_rd_go
+    input logic [          7:0]            trc_wr_sel,
+    input logic                            trc_enable,
+    input logic                            trc_stopped,
+    input logic                            trc_rd_go
 );
 
   // The checks start once the synchronized reset has been seen asserted: before it every
@@ -45,6 +75,63 @@ module ers_dbg_chk
   logic [DBG_SEQ_W-1:0] seq_diff;
 
   assign seq_diff = dec_seq - rel_seq;
+
+  // ---------------------------------------------------------------- discarded codewords
+  logic dec_fire;
+  logic dec_disc_now;  // the decision in its handshake cycle is discarded
+  logic enc_last;
+  logic enc_disc_now;
+  logic disc_counted;  // a decision counter other than CW_DISCARDED moves
+
+  assign dec_fire = dec_valid && dec_ready;
+  assign dec_disc_now = dec_ctx_discard || jobstat_failed[dec_ctx_slot];
+  assign enc_last = enc_valid && enc_ready && enc_eof;
+  assign enc_disc_now = enc_ctx_discard || jobstat_failed[enc_ctx_slot];
+
+  // Bank index = counter index - 1 for counters 1..31, then HIST[0..T_MAX] and HIST_UNC.
+  always_comb begin
+    disc_counted = (cnt_inc[CNT_CW_DECODED-1] != '0) || (cnt_inc[CNT_SYM_CORRECTED-1] != '0) ||
+        (cnt_inc[CNT_ERASURES-1] != '0) || (cnt_inc[CNT_UNC_ERASURE_OVF-1] != '0) ||
+        (cnt_inc[CNT_UNC_DEGREE_FAIL-1] != '0) || (cnt_inc[CNT_UNC_ROOT_COUNT-1] != '0);
+    for (int b = 0; b <= T_MAX + 1; b++) begin
+      if (cnt_inc[CNT_HIST-1+b] != '0) disc_counted = 1'b1;
+    end
+  end
+
+  a_dec_disc_tap :
+  assert property (@(posedge clk) disable iff (chk_off) dec_fire |=>
+      (tap_dec_v && (tap_dec_discard == $past(
+      dec_disc_now
+  ))))
+  else $error("ers_dbg: decision tap lost a decision or its discard verdict");
+
+  a_dec_disc_counts :
+  assert property (@(posedge clk) disable iff (chk_off) (tap_dec_v && tap_dec_discard) |->
+      (!disc_counted && (cnt_inc[CNT_CW_DISCARDED-1] != '0)))
+  else $error("ers_dbg: discarded decision counted as decoded or not as discarded");
+
+  a_dec_disc_no_halt :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (tap_dec_v && tap_dec_discard) |-> !halt_trigger)
+  else $error("ers_dbg: halt triggered by a discarded decision");
+
+  a_dec_disc_trace :
+  assert property (@(posedge clk) disable iff (chk_off) (tap_dec_v && tap_dec_discard) |->
+      (trc_dec_v && (trc_dec_data[DEC_UNC_BIT+:4] == {UNC_DISCARDED, 1'b1}) &&
+      (trc_dec_data[DEC_NERR_LSB+:16] == '0)))
+  else $error("ers_dbg: discarded decision traced without reason DISCARDED or with counts");
+
+  a_enc_tap :
+  assert property (@(posedge clk) disable iff (chk_off) enc_last |=>
+      ((tap_enc_done != tap_enc_disc) && (tap_enc_disc == $past(
+      enc_disc_now
+  ))))
+  else $error("ers_dbg: encoder codeword not counted once by its discard verdict");
+
+  a_enc_tap_quiet :
+  assert property (@(posedge clk) disable iff (chk_off) !enc_last |=>
+      (!tap_enc_done && !tap_enc_disc))
+  else $error("ers_dbg: encoder codeword counted without its last beat");
 
   a_gate_transparent :
   assert property (@(posedge clk) disable iff (chk_off) (!gate_arm && !halted) |->

@@ -4,6 +4,10 @@
 // (ers_dbg_trace); injects errors into the decode stream between the packer and the decode fork
 // (ers_dbg_inj); halts the release of a failing codeword and holds its decoder state
 // (ers_dbg_halt). Keeps the queue and tag of each job slot from the dispatch events.
+// A decision is discarded when its context carries discard or its job slot has failed
+// (jobstat) in its handshake cycle: it counts in CW_DISCARDED only, is traced with reason
+// UNC_DISCARDED, and never halts or triggers the trace; an encoder codeword likewise at its
+// last beat (CW_ENCODED or CW_DISCARDED).
 // Nothing here drives a ready of the datapath except the release gate, which holds only while
 // a halt is armed or in effect; the injection stage passes valid and ready through.
 // Latency: injection stage and release gate none; events counted one cycle after the
@@ -41,6 +45,7 @@ module ers_dbg
            ers_rddone_if.dst  rddone,
            ers_wrdone_if.dst  wrdone,
            ers_qmmon_if.mon   qm,
+           ers_jobstat_if.mon jobstat,
            ers_prof_if.user   prof,
     // AXI4 manager handshakes
     input  logic              axi_rvalid,
@@ -141,8 +146,9 @@ module ers_dbg
   unc_reason_e                                  dec_reason;
   logic        [      CNT_W-1:0]                dec_nerr;
   logic        [      CNT_W-1:0]                dec_nera;
-  cw_ctx_t                                      dec_ctx;
+  cw_ctx_t                                      dec_ctx;  // discard: discarded decision
   logic                                         enc_done;
+  logic                                         enc_disc;
   logic                                         rd_beat;
   logic                                         rd_err;
   logic                                         wr_beat;
@@ -273,6 +279,7 @@ module ers_dbg
       .rddone       (rddone),
       .wrdone       (wrdone),
       .qm           (qm),
+      .jobstat      (jobstat),
       .axi_rvalid   (axi_rvalid),
       .axi_rready   (axi_rready),
       .axi_rerr     (axi_rerr),
@@ -289,6 +296,7 @@ module ers_dbg
       .dec_nera     (dec_nera),
       .dec_ctx      (dec_ctx),
       .enc_done     (enc_done),
+      .enc_disc     (enc_disc),
       .rd_beat      (rd_beat),
       .rd_err       (rd_err),
       .wr_beat      (wr_beat),
@@ -357,7 +365,7 @@ module ers_dbg
     inc32 = '0;
     inc32[CNT_CW_DECODED-1] = CNT_W'(cw_v);
     inc32[CNT_CW_ENCODED-1] = CNT_W'(enc_done);
-    inc32[CNT_CW_DISCARDED-1] = CNT_W'(dec_v && dec_ctx.discard);
+    inc32[CNT_CW_DISCARDED-1] = CNT_W'(dec_v && dec_ctx.discard) + CNT_W'(enc_disc);
     inc32[CNT_SYM_CORRECTED-1] = cw_ok ? dec_nerr : '0;
     inc32[CNT_ERASURES-1] = cw_ok ? dec_nera : '0;
     inc32[CNT_UNC_ERASURE_OVF-1] = CNT_W'(cw_unc && dec_reason == UNC_ERASURE_OVF);

@@ -1,13 +1,15 @@
 // ers_dbg_halt: halt on failure of the debug and performance monitor.
 // Capture rings: at each handshake of the syndrome output, the erasure unit's output and the
 // solver bank's output the values and the codeword context go into a ring of RING_DEPTH entries
-// per stage; each (tapped) decision pops the three rings, whose oldest entries belong to the
-// deciding codeword (stages in order, at most N_SLOTS + 1 codewords between the syndrome output
-// and the decision). With arm set, the first decision of a codeword not discarded that is
-// uncorrectable (or any, with any) copies the oldest entries and the decision into the snapshot
-// and halts. Release gate on the codeword buffer output: while armed or halted a codeword's first
-// beat leaves only after its decision was seen, and not at all while it is the halted one;
-// resume ends the halt. Not armed and not halted the gate passes valid and ready unchanged.
+// per stage; each (tapped) decision, discarded or not, pops the three rings, whose oldest
+// entries belong to the deciding codeword (stages in order, at most N_SLOTS + 1 codewords between
+// the syndrome output and the decision, wherever the decision falls among its errata rows). With
+// arm set, the first decision of a codeword not discarded that is uncorrectable (or any, with
+// any) copies the oldest entries and the decision into the snapshot and halts. Release gate on
+// the codeword buffer output: while armed or halted a codeword's first beat leaves only after its
+// decision was seen (every decision counts: a discarded codeword leaves as one beat), and not at
+// all while it is the halted one; resume ends the halt. Not armed and not halted the gate passes
+// valid and ready unchanged.
 // Latency: the gate is combinational on registers (valid AND pass, ready AND pass); decision to
 // halt one cycle after the tap. Handshake: valid/ready through the gate; a beat presented and
 // not taken stays presented.
@@ -30,7 +32,7 @@ module ers_dbg_halt
     input  unc_reason_e                              dec_reason,
     input  logic           [   CNT_W-1:0]            dec_nerr,
     input  logic           [   CNT_W-1:0]            dec_nera,
-    input  logic                                     dec_discard,
+    input  logic                                     dec_discard,  // discarded decision
     input  logic           [   JOB_W-1:0]            dec_slot,
     input  logic           [CW_IDX_W-1:0]            dec_cw_idx,
     input  logic           [  PROF_W-1:0]            dec_prof,
@@ -200,7 +202,9 @@ module ers_dbg_halt
 
   // ---------------------------------------------------------------- release gate
   // dec_seq counts the decisions seen, rel_seq the first beats released (both wrap); in order,
-  // the next first beat belongs to decision number rel_seq.
+  // the next first beat belongs to decision number rel_seq. A decision may be taken long before
+  // its codeword's release (ahead of its errata rows): dec_seq leads by at most the codewords
+  // holding a buffer slot plus those in the buffer's output stage, far within the wrap.
   logic [DBG_SEQ_W-1:0] dec_seq;
   logic [DBG_SEQ_W-1:0] rel_seq;
   logic [DBG_SEQ_W-1:0] halt_seq;

@@ -4,8 +4,9 @@
 // timestamp} into one holding register per type; an event whose holding register is still full
 // is dropped and counted. Each cycle the full holding register of the lowest type is written
 // to the trace RAM (ers_ram_1p, TRACE_DEPTH entries) at the write pointer: wrap or stop when
-// full, stop-on-uncorrectable trigger after TRC_POST more entries. A window read uses the RAM
-// port in a cycle without a write. Free-running 32-bit timestamp.
+// full, stop-on-uncorrectable trigger after TRC_POST more entries. Every decision is traced; a
+// discarded one as uncorrectable with reason UNC_DISCARDED and no counts, and it never sets the
+// trigger. A window read uses the RAM port in a cycle without a write. Free-running timestamp.
 // Latency: an event is held from the cycle after its tap; written one cycle later at the
 // earliest; read data one cycle after the read is issued. Never stalls anything.
 module ers_dbg_trace
@@ -51,7 +52,7 @@ module ers_dbg_trace
     input  unc_reason_e                              dec_reason,
     input  logic        [    CNT_W-1:0]              dec_nerr,
     input  logic        [    CNT_W-1:0]              dec_nera,
-    input  logic                                     dec_discard,
+    input  logic                                     dec_discard,    // discarded decision
     input  logic        [    JOB_W-1:0]              dec_slot,
     input  logic        [ CW_IDX_W-1:0]              dec_cw_idx,
     input  logic                                     cpl_v,
@@ -88,6 +89,10 @@ module ers_dbg_trace
   localparam int T_CPL = 5;
   localparam int T_ERR = 6;
   localparam int T_ABORT = 7;
+  // Decision entry: word 3 (entry bits 64 and up of words 1..3) bit 0 uncorrectable, 3:1 reason.
+  localparam int DEC_UNC_BIT = 64;
+  localparam int DEC_REASON_LSB = 65;
+  localparam int REASON_W = $bits(unc_reason_e);
 
   if (TRACE_DEPTH < 2 || (TRACE_DEPTH & (TRACE_DEPTH - 1)) != 0) begin : g_bad_param0
     $fatal(1, "ers_dbg_trace: TRACE_DEPTH must be a power of two");
@@ -96,27 +101,34 @@ module ers_dbg_trace
     $fatal(1, "ers_dbg_trace: N_QUEUES must be 1..8");
   end
 
-  logic [  N_TYPES-1:0]               ev_v;  // event of each type this cycle
-  logic [  N_TYPES-1:0][    EV_W-1:0] ev_data;
-  logic [  N_TYPES-1:0]               ev_extra;  // a second event of the type: dropped
-  logic [  N_TYPES-1:0]               hold_v;
-  logic [  N_TYPES-1:0][    EV_W-1:0] hold_data;
-  logic [  N_TYPES-1:0][DBG_TS_W-1:0] hold_ts;
-  logic [  N_TYPES-1:0]               take;  // event loaded into its holding register
-  logic [  N_TYPES-1:0]               wr_sel;  // holding register written this cycle
-  logic                               wr;
-  logic [DBG_TRC_W-1:0]               wr_data;
-  logic                               recording;
-  logic                               ram_en;
-  logic                               rd_go;
-  logic [     TA_W-1:0]               ram_addr;
-  logic [     TA_W-1:0]               wr_ptr_next;
-  logic                               wr_last;
-  logic                               wr_unc_dec;
-  logic [         15:0]               post_left;
-  logic [   N_JOBS-1:0]               first_seen;
-  logic [      Q_W-1:0]               acc_q;
-  logic [      Q_W-1:0]               abort_q;
+  logic        [  N_TYPES-1:0]               ev_v;  // event of each type this cycle
+  logic        [  N_TYPES-1:0][    EV_W-1:0] ev_data;
+  logic        [  N_TYPES-1:0]               ev_extra;  // a second event of the type: dropped
+  logic        [  N_TYPES-1:0]               hold_v;
+  logic        [  N_TYPES-1:0][    EV_W-1:0] hold_data;
+  logic        [  N_TYPES-1:0][DBG_TS_W-1:0] hold_ts;
+  logic        [  N_TYPES-1:0]               take;  // event loaded into its holding register
+  logic        [  N_TYPES-1:0]               wr_sel;  // holding register written this cycle
+  logic                                      wr;
+  logic        [DBG_TRC_W-1:0]               wr_data;
+  logic                                      recording;
+  logic                                      ram_en;
+  logic                                      rd_go;
+  logic        [     TA_W-1:0]               ram_addr;
+  logic        [     TA_W-1:0]               wr_ptr_next;
+  logic                                      wr_last;
+  logic                                      wr_unc_dec;
+  logic        [         15:0]               post_left;
+  logic        [   N_JOBS-1:0]               first_seen;
+  logic        [      Q_W-1:0]               acc_q;
+  logic        [      Q_W-1:0]               abort_q;
+
+  // Decision entry fields (a discarded decision: uncorrectable, UNC_DISCARDED, no counts).
+  logic                                      dec_unc;
+  unc_reason_e                               dec_reason_tr;
+  logic        [    CNT_W-1:0]               dec_nerr_tr;
+  logic        [    CNT_W-1:0]               dec_nera_tr;
+  unc_reason_e                               held_reason;  // reason of the held decision entry
 
   assign recording = enable && !stopped;
 
@@ -161,14 +173,14 @@ module ers_dbg_trace
     ev_data[T_FRD] = {
       64'd0, word1(4'(T_FRD), slot_queue[first_rd_slot], first_rd_slot, slot_tag[first_rd_slot])
     };
-    // codeword decision
-    ev_v[T_DEC] = dec_v && !dec_discard;
+    // codeword decision, discarded ones included
+    ev_v[T_DEC] = dec_v;
     ev_data[T_DEC] = {
       28'd0,
-      dec_reason,
-      !dec_ok,
-      8'(dec_nera),
-      8'(dec_nerr),
+      dec_reason_tr,
+      dec_unc,
+      8'(dec_nera_tr),
+      8'(dec_nerr_tr),
       dec_cw_idx,
       word1(4'(T_DEC), slot_queue[dec_slot], dec_slot, slot_tag[dec_slot])
     };
@@ -208,6 +220,11 @@ module ers_dbg_trace
     ev_extra[T_ABORT] = (abort_v & (abort_v - N_QUEUES'(1))) != '0;
     ev_data[T_ABORT] = {64'd0, word1(4'(T_ABORT), QUEUE_W'(abort_q), '0, '0)};
   end
+
+  assign dec_unc = !dec_ok || dec_discard;
+  assign dec_reason_tr = dec_discard ? UNC_DISCARDED : dec_reason;
+  assign dec_nerr_tr = dec_discard ? '0 : dec_nerr;
+  assign dec_nera_tr = dec_discard ? '0 : dec_nera;
 
   // A job's first read command: the flag of the slot is cleared when a job takes it.
   always_ff @(posedge clk) begin
@@ -280,7 +297,10 @@ module ers_dbg_trace
   // ---------------------------------------------------------------- write pointer and control
   assign wr_last = wr_ptr == TA_W'(TRACE_DEPTH - 1);
   assign wr_ptr_next = wr_ptr + TA_W'(1);
-  assign wr_unc_dec = wr_sel[T_DEC] && hold_data[T_DEC][64];  // word 3 bit 0
+  // The trigger: a decision entry of an uncorrectable codeword that was not discarded.
+  assign held_reason = unc_reason_e'(hold_data[T_DEC][DEC_REASON_LSB+:REASON_W]);
+  assign wr_unc_dec = wr_sel[T_DEC] && hold_data[T_DEC][DEC_UNC_BIT] &&
+      (held_reason != UNC_DISCARDED);
 
   always_ff @(posedge clk) begin
     if (rst) begin
