@@ -1,16 +1,18 @@
 // ers_cbuf: codeword buffer and corrector: delay RAM of N_SLOTS codeword slots, errata store,
-// correction and in-order release with one status record per codeword.
+// decision store, correction and in-order release with one status record per codeword.
 // Fill: the decode stream (an eager-fork branch shared with the syndrome and erasure units)
 // writes beat b of a codeword to row b of its slot; a slot is refilled behind its own release.
 // Errata: the rows of the Chien search go to an errata store of E_SLOTS codeword areas, row b to
-// row b. Release: once the slot is filled and all errata rows are in, the slot is read in
-// ascending row order (the reversal (n+z-1-i)/P of the Chien position), corrected with the
-// errata when the decision (taken from the next cycle on) says ok, pad lanes and punctured
-// positions marked not valid; a discarded codeword leaves as one beat with no valid lane.
-// One record per decision.
-// Latency: last errata row taken in cycle e, release start e, decision taken e+1, first
-// corrected row valid on out e+2 (RS(255,239): last row 41, decision 42, first row 43); rows
-// leave one per cycle with no bubble between codewords.
+// row b. Decisions come in codeword order, before, between or after the rows, into one entry
+// per slot. Release, in codeword order: the first row once the slot is filled and its errata
+// row is in, corrected when the decision (waited for in the correction stage if not yet taken)
+// says ok; each later row once its errata row is in; rows in ascending order (the reversal
+// (n+z-1-i)/P of the Chien position), pad lanes and punctured positions marked not valid; a
+// discarded codeword leaves as one beat with no valid lane. One record per codeword.
+// Latency: an idle buffer whose first errata row is in releases the first row in the cycle of
+// the decision handshake d into the output FIFO, valid on out in d+1; a decision stored earlier
+// and an errata row 0 written in cycle w give out valid in w+3. Rows leave one per cycle with no
+// bubble between codewords.
 // Handshakes: in.ready, errata.ready and dec.ready are registers; out and rec are valid/ready
 // from FIFOs. RAMs: codeword buffer N_SLOTS*ceil(1023/P) x P*10, errata store
 // 2*ceil(1023/P) x P*10, both 1R1W.
@@ -62,13 +64,16 @@ module ers_cbuf
   // errata store write side
   logic                      err_wr_en;
   logic        [ERAM_AW-1:0] err_wr_addr;
-  logic                      e_avail;
+  logic                      row_avail;
+  logic                      may_pass;
   // release
   logic        [ SLOT_W-1:0] rel_slot;
   logic                      rel_start;
+  logic                      rel_done;
   logic                      rel_active_nx;
   logic        [ BEAT_W-1:0] rel_row_nx;
-  logic                      dec_take;
+  logic        [ BEAT_W-1:0] cur_row;
+  logic                      owed_take;
   logic                      take_ok;
   logic                      cor_hold;
   logic                      iss_known;
@@ -133,6 +138,7 @@ module ers_cbuf
 
   ers_cbuf_ewr #(
       .E_SLOTS(E_SLOTS),
+      .N_SLOTS(N_SLOTS),
       .ROWS   (ROWS)
   ) u_ewr (
       .clk          (clk),
@@ -140,12 +146,14 @@ module ers_cbuf
       .e_valid      (errata.valid),
       .e_ready      (errata.ready),
       .e_last       (errata.last),
-      .rel_start    (rel_start),
+      .rel_done     (rel_done),
       .rel_active_nx(rel_active_nx),
       .rel_row_nx   (rel_row_nx),
       .wr_en        (err_wr_en),
       .wr_addr      (err_wr_addr),
-      .avail        (e_avail)
+      .rd_row       (cur_row),
+      .row_avail    (row_avail),
+      .may_pass     (may_pass)
   );
 
   ers_ram_1r1w #(
@@ -175,10 +183,11 @@ module ers_cbuf
       .dec_reason   (dec.reason),
       .dec_n_err    (dec.n_err),
       .dec_n_era    (dec.n_era),
-      .dec_take     (dec_take),
+      .owed_take    (owed_take),
       .take_ok      (take_ok),
       .filled       (filled),
-      .e_avail      (e_avail),
+      .row_avail    (row_avail),
+      .may_pass     (may_pass),
       .out_credit   (out_credit),
       .cor_hold     (cor_hold),
       .rec_room     (rec_room),
@@ -189,8 +198,10 @@ module ers_cbuf
       .cw_pad       (prof.pad[tbl_pidx]),
       .cw_punct     (prof.cfg[tbl_pidx].punct),
       .rel_start    (rel_start),
+      .rel_done     (rel_done),
       .rel_active_nx(rel_active_nx),
       .rel_row_nx   (rel_row_nx),
+      .cur_row      (cur_row),
       .rd_en        (cw_rd_en),
       .rd_addr      (cw_rd_addr),
       .erd_en       (err_rd_en),
@@ -221,7 +232,7 @@ module ers_cbuf
       .iss_ctx     (iss_ctx),
       .out_credit  (out_credit),
       .cor_hold    (cor_hold),
-      .dec_take    (dec_take),
+      .owed_take   (owed_take),
       .take_ok     (take_ok),
       .cw_rd_data  (cw_rd_data),
       .err_rd_data (err_rd_data),

@@ -26,8 +26,8 @@ module ers_cbuf_out
     input  cw_ctx_t         iss_ctx,
     output logic            out_credit,
     output logic            cor_hold,
-    // decision taken in this cycle
-    input  logic            dec_take,
+    // owed decision taken in this cycle (the first row waits for it)
+    input  logic            owed_take,
     input  logic            take_ok,
     // RAM read data (one cycle after the issue)
     input  sym_t    [P-1:0] cw_rd_data,
@@ -63,7 +63,7 @@ module ers_cbuf_out
   logic    [ OUT_W-1:0] fifo_rd_data;
 
   assign out_credit = (OCNT_W'(cor_valid) + fifo_count) < OCNT_W'(OUT_DEPTH);
-  assign cor_fire = cor_valid && (cor_known || dec_take);
+  assign cor_fire = cor_valid && (cor_known || owed_take);
   assign cor_hold = cor_valid && !cor_fire;
   assign eff_ok = cor_known ? cor_ok : take_ok;
 
