@@ -192,6 +192,19 @@ test_dec_combine             both   two- and three-copy combine: outvoted symbol
                                     copy disagreement as erasures, with and without a bitmap,
                                     different copy alignments, GF(2^10), read bursts returned out
                                     of order between IDs
+test_dec_combine_strict      both   descriptor flag strict: the same disagreement patterns as a
+                                    strict and a majority three-copy job (GF(2^8) and GF(2^10),
+                                    with and without a bitmap): outvoted symbols (in copy 0 and
+                                    in another copy) and two copies agreeing on a wrong symbol
+                                    as erasures only when strict, the majority symbol written
+                                    back; strict overflow, strict 2v+e = n-k and n-k+1, strict
+                                    correction of t+1 symbols the majority gets wrong, erasure
+                                    count saturating at 63, common errors; two-copy jobs under
+                                    both votes; one-codeword jobs back to back; decode, bitmap
+                                    decode and encode jobs with the flag set (ignored); jobs on
+                                    four queues (two in boot), reads out of order; records,
+                                    data, completions and the monitor's decision counters
+                                    (ERASURES included)
 test_gf10_profiles           both   shipped GF(2^10) profile with erasures; random GF(2^10)
                                     profiles with odd n-k, shortened, punctured, random fcr;
                                     encode and decode
@@ -435,6 +448,9 @@ Encoding, combining, errors
 * encode jobs, GF(2^8) and GF(2^10), punctured output: test_enc_single, test_enc_jobs,
   test_enc_dec_mix, test_gf10_jobs, test_dec_puncture
 * three-read combine: majority, disagreement erasures, copies out of order: test_dec_combine
+* strict vote of the descriptor flag: every disagreement an erasure, majority symbol kept,
+  outcomes that differ from the majority vote, two copies, flag ignored for decode and encode
+  jobs: test_dec_combine_strict
 * SLVERR on the third copy's last burst (corner case): test_err_combine_last
 * read error with the job's other streams still open, error on a job's first beat while the
   job before it is framed: test_err_stream_drain

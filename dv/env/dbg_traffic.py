@@ -2,13 +2,14 @@
 erasures, combine-and-decode jobs with chosen disagreements between the copies, and encode
 jobs; each returns the model's expectation of the job (destination bytes, records, per-codeword
 decisions) as the scoreboard takes it, and the monitor model's feed (dv/model/dbg_model.py)
-reads the same objects. The combiner's vote is the one of the packer's chapter: with three
+reads the same objects. The combiner's vote is the model's (the packer's chapter): with three
 copies the majority where two agree, an erasure (copy 0's symbol) where no two agree; with two
-copies every disagreement is an erasure; the bitmap's erasures are ORed in."""
+copies every disagreement is an erasure; with the descriptor's strict flag every disagreement
+is an erasure (the majority symbol kept); the bitmap's erasures are ORed in."""
 
 from env.stimulus import corrupt, encode_job
 from model.top_model import (OP_COMBINE, OP_DECODE, Descriptor, RsCode, expect_decode_job,
-                             pack_bitmap, pack_symbols, roundup16)
+                             pack_bitmap, pack_symbols, roundup16, vote_copies)
 
 
 def _place_decode(env, q, tag, prof_idx, count, srcs, bitmap_flags, opcode, copies=0):
@@ -72,29 +73,18 @@ def decode_era_job(env, q, tag, prof_idx, plan, bitmap=True):
     return job
 
 
-def vote(copies, flags):
-    """The combiner's per-symbol vote: (symbols, erasure flags)."""
-    out, era = [], []
-    for s in range(len(copies[0])):
-        vals = [c[s] for c in copies]
-        if len(vals) == 3:
-            if vals[0] == vals[1] or vals[0] == vals[2]:
-                v, e = vals[0], False
-            elif vals[1] == vals[2]:
-                v, e = vals[1], False
-            else:
-                v, e = vals[0], True
-        else:
-            v, e = vals[0], vals[0] != vals[1]
-        out.append(v)
-        era.append(e or flags[s])
-    return out, era
+def vote(copies, flags, strict=False):
+    """The combiner's per-symbol vote (the model's, majority or strict), the bitmap's flags
+    ORed in: (symbols, erasure flags)."""
+    out, era = vote_copies(copies, strict=strict)
+    return out, [e or f for e, f in zip(era, flags)]
 
 
-def combine_job(env, q, tag, prof_idx, n_copies, plan):
+def combine_job(env, q, tag, prof_idx, n_copies, plan, strict=False):
     """A combine-and-decode job; plan[c] = (positions corrupted in one copy only, positions
     where every copy differs (three copies: no majority, an erasure), errors common to every
-    copy). No bitmap."""
+    copy). No bitmap. strict: the descriptor's strict-vote flag (a symbol corrupted in one copy
+    of three is then an erasure too)."""
     rng = env.rng
     prof = env.profiles[prof_idx]
     code = RsCode(prof)
@@ -113,13 +103,14 @@ def combine_job(env, q, tag, prof_idx, n_copies, plan):
                 cps[i][s] = base[s] ^ vals[i]
         for i in range(n_copies):
             per_copy[i].append(cps[i])
-        v, f = vote(cps, [False] * prof.stored)
+        v, f = vote(cps, [False] * prof.stored, strict)
         voted.append(v)
         vflags.append(f)
     count = len(plan)
     srcs = [b"".join(pack_symbols(cw, prof.m) for cw in cp) for cp in per_copy]
     desc, src, dst = _place_decode(env, q, tag, prof_idx, count, srcs, None, OP_COMBINE,
                                    copies=n_copies)
+    desc.strict = strict
     job = expect_decode_job(q, tag, desc, prof, voted, vflags)
     job.src, job.dst = src, dst
     job.received = voted

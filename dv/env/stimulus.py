@@ -178,11 +178,12 @@ def decode_job_era(env, q, tag, prof_idx, cases, src_misalign=None, dst_misalign
 
 
 def combine_job(env, q, tag, prof_idx, copies, bitmaps=None, misalign=(None, None, None),
-                dst_misalign=None, bmp_misalign=None):
+                dst_misalign=None, bmp_misalign=None, strict=False):
     """A combine-and-decode job: copies[c] = list of 2 or 3 dicts {stored position: XOR value}
     (each copy's changes from codeword c as transmitted; the same number of copies in every
     codeword); bitmaps[c] = flagged stored positions of codeword c, or bitmaps None (no
-    bitmap). misalign: the byte offset of each copy's buffer (None: random)."""
+    bitmap). misalign: the byte offset of each copy's buffer (None: random). strict: the
+    descriptor's strict-vote flag (the model votes accordingly)."""
     rng = env.rng
     prof = env.profiles[prof_idx]
     code = RsCode(prof)
@@ -217,7 +218,7 @@ def combine_job(env, q, tag, prof_idx, copies, bitmaps=None, misalign=(None, Non
                           dst_misalign)
     desc = Descriptor(OP_COMBINE, prof_idx, count, tag, src0=srcs[0] | ext,
                       src1=srcs[1] | ext, src2=(srcs[2] | ext) if n_copies == 3 else 0,
-                      dst=dst | ext, copies=n_copies)
+                      dst=dst | ext, copies=n_copies, strict=strict)
     if bitmaps is not None:
         bmp = env.memmap.data(count * prof.bmp_bytes, f"job 0x{tag:04x} bitmap", bmp_misalign)
         env.sb.host_write(bmp, b"".join(pack_bitmap(fl) for fl in flags))

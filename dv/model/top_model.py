@@ -138,6 +138,7 @@ class Descriptor:
     copies: int = 0
     bitmap: bool = False
     irq: bool = False
+    strict: bool = False  # combine-and-decode: strict vote (ignored for the other opcodes)
 
     def pack(self):
         a = PKGC
@@ -147,6 +148,7 @@ class Descriptor:
         v = put_bits(v, a["DESC_FLAG_BITMAP"], 1, int(self.bitmap))
         v = put_bits(v, a["DESC_FLAG_IRQ"], 1, int(self.irq))
         v = put_bits(v, a["DESC_PROF_LSB"], 3, self.prof)
+        v = put_bits(v, a["DESC_FLAG_STRICT"], 1, int(self.strict))
         v = put_bits(v, a["DESC_COUNT_LSB"], 16, self.count)
         v = put_bits(v, a["DESC_TAG_LSB"], 16, self.tag)
         mask = (1 << a["DESC_ADDR_W"]) - 1
@@ -793,25 +795,30 @@ def wrr_share(weights, backlogged):
 # ------------------------------------------------------------------------------------------
 # combine-and-decode
 # ------------------------------------------------------------------------------------------
-def vote_copies(copies):
+def vote_copies(copies, strict=False):
     """The combiner's per-symbol vote over 2 or 3 received copies (lists of n-p stored symbols),
-    as the read combiner's chapter specifies: with three copies the majority symbol where two
+    as the memory formats chapter (descriptor flag "strict") and the read combiner's chapter
+    specify. Majority vote (strict False): with three copies the majority symbol where two
     agree, and where no two agree an erasure carrying copy 0's symbol; with two copies a
-    disagreement is an erasure carrying copy 0's symbol. Returns (symbols, erasure flags)."""
+    disagreement is an erasure carrying copy 0's symbol. Strict vote: every symbol on which the
+    copies do not all agree is an erasure; the symbol is still the majority one where two of
+    three agree, copy 0's where no two agree (with two copies the two votes are the same).
+    Returns (symbols, erasure flags)."""
     if len(copies) not in (2, 3) or len({len(c) for c in copies}) != 1:
         raise ValueError("2 or 3 copies of one length")
     out, era = [], []
     for syms in zip(*copies):
         a = syms[0]
+        all_agree = all(x == a for x in syms[1:])
         if len(syms) == 2:
             out.append(a)
-            era.append(syms[1] != a)
+            era.append(not all_agree)
         elif a in syms[1:]:
             out.append(a)
-            era.append(False)
+            era.append(strict and not all_agree)
         elif syms[1] == syms[2]:
             out.append(syms[1])
-            era.append(False)
+            era.append(strict)
         else:
             out.append(a)
             era.append(True)
@@ -820,11 +827,14 @@ def vote_copies(copies):
 
 def expect_combine_job(queue, tag, desc, prof, copies, bitmaps=None):
     """copies: per codeword, the list of 2 or 3 received copies; bitmaps: per codeword the
-    bitmap's erasure flags (or None). The voted word, with the disagreement erasures OR the
-    bitmap, is decoded as a decode job's codeword (punctured parity adds its erasures)."""
+    bitmap's erasure flags (or None). The vote is the descriptor's (desc.strict: strict vote,
+    else majority vote); the voted word, with the disagreement erasures OR the bitmap, is
+    decoded as a decode job's codeword (punctured parity adds its erasures)."""
+    if desc.opcode != OP_COMBINE:
+        raise ValueError("expect_combine_job takes combine-and-decode descriptors")
     voted, flags = [], []
     for c, cps in enumerate(copies):
-        syms, era = vote_copies(cps)
+        syms, era = vote_copies(cps, strict=desc.strict)
         if bitmaps:
             era = [a or b for a, b in zip(era, bitmaps[c])]
         voted.append(syms)

@@ -164,6 +164,10 @@ MUTANT_DECODE_TESTS = [
     "tests.test_dec_puncture_one_beat",
 ]
 DECODE_TESTS += MUTANT_DECODE_TESTS
+# Combine-and-decode under the strict vote of the descriptor flag and the majority vote.
+DECODE_TESTS += [
+    "tests.test_dec_combine_strict",
+]
 DEC_PERF_TESTS = [
     "tests.test_dec_perf_gf10",
     "tests.test_combine_perf",
