@@ -147,7 +147,8 @@ void ers_desc_pack(const struct ers_desc *d, uint8_t out[ERS_DESC_BYTES]) {
                                          << ERS_DESC_COPIES_SHIFT) |
                                         (d->bitmap ? ERS_DESC_FLAG_BITMAP : 0u) |
                                         (d->irq ? ERS_DESC_FLAG_IRQ : 0u));
-  out[ERS_DESC_PROF_BYTE] = (uint8_t)(d->prof & ERS_DESC_PROF_MASK);
+  out[ERS_DESC_PROF_BYTE] = (uint8_t)((d->prof & ERS_DESC_PROF_MASK) |
+                                      (d->strict ? ERS_DESC_FLAG_STRICT : 0u));
   put_le(out + ERS_DESC_COUNT_BYTE, d->count, 2);
   put_le(out + ERS_DESC_TAG_BYTE, d->tag, 2);
   put_le(out + ERS_DESC_SRC0_BYTE, d->src[0], ERS_DESC_ADDR_BYTES);

@@ -53,6 +53,7 @@ struct ers_desc {
   uint8_t copies; /* combine-and-decode: 2 or 3 */
   uint8_t bitmap; /* erasure bitmap present */
   uint8_t irq;    /* interrupt on completion */
+  uint8_t strict; /* combine-and-decode: strict vote */
   uint8_t prof;
   uint16_t count;
   uint16_t tag;

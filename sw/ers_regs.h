@@ -138,6 +138,7 @@
 #define ERS_DESC_FLAG_IRQ (1u << 7)    /* byte 0 */
 #define ERS_DESC_PROF_BYTE 1u          /* bits 2:0 */
 #define ERS_DESC_PROF_MASK 0x7u
+#define ERS_DESC_FLAG_STRICT (1u << 3) /* byte 1: strict vote of combine-and-decode */
 #define ERS_DESC_COUNT_BYTE 2u /* 16 bits */
 #define ERS_DESC_TAG_BYTE 4u   /* 16 bits */
 #define ERS_DESC_SRC0_BYTE 7u  /* 40-bit addresses */

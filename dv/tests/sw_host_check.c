@@ -74,6 +74,7 @@ int main(int argc, char **argv) {
   d.copies = 3;
   d.bitmap = 1;
   d.irq = 1;
+  d.strict = 1;
   d.prof = 5;
   d.count = 0xBEEF;
   d.tag = 0x1234;

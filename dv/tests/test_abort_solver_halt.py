@@ -27,20 +27,25 @@ n_err and n_era are checked against the model), so by the specification's latenc
 nothing ahead (free solver, output register, scan set, errata store, release and FIFOs):
   * solver bank: input handshake in cycle L, array loaded at the end of L, iterations in
     L+1..L+N-1 (N = n-k), output register valid from L+N (solver chapter, e = 0, no tie);
-  * Chien search: takes it in L+N (scan set free), decision valid B+4 cycles later, B the
-    codeword's beats, its rows taken at once (Chien search chapter);
-  * codeword buffer: its release starts in the cycle its last errata row is taken, the
-    decision is taken in the cycle it is valid (codeword buffer chapter);
+  * Chien search: takes it in L+N (scan set free), its decision scan runs ceil(B/2) pair
+    rows, B the codeword's beats, and the decision is valid C = ceil(B/2)+2 cycles after the
+    handshake (the decision scan of the specification's latency budget: solver result in 22,
+    pair rows 23..30, decision by 32 for B = 16; Chien search chapter);
+  * codeword buffer: it takes a decision in the cycle it is valid, whatever its errata rows
+    (codeword buffer chapter);
   * the trace timestamp is the cycle after the handshake (monitor chapter).
-So with D the decision's timestamp the codeword is in its solver in cycles D-B-N-4 .. D-B-6.
+So with D the decision's timestamp the codeword is in its solver in cycles D-C-N .. D-C-2.
 Software writes Q_CTRL.ABORT aimed at the middle of that window, timed from the AR of J's
 first codeword (the register clock at the core clock's rate, so that the write's latency is
 the same in every attempt; the first attempt is late on purpose and measures where the window
 is). The ABORT trace entry's timestamp T, checked against the write's issue and answer, is
 the cycle after the abort started; the slots are marked in the cycle after the write. An
 attempt reaches the corner when the solver held the codeword in every cycle T-2 .. T+1, i.e.
-D-B-N-2 <= T <= D-B-7; J and the job behind it (J2, if accepted) must then complete as
-aborted.
+D-C-N+2 <= T <= D-C-3; J and the job behind it (J2, if accepted) must then complete as
+aborted, and J's first decision, taken after its slot failed, is traced as discarded (reason
+DISCARDED, no counts: the specification's rule for codewords of a failed job). A decision
+traced as not discarded must carry the model's counts and come no earlier than the abort
+allows.
 
 Checks of every attempt: one ABORT entry; queue 0's accepted jobs complete once each and in
 ring order, as aborted or OK if finished; a job of the other queue, submitted after J's first
@@ -60,7 +65,7 @@ from env.err_tools import RS_COPY, WC_DATA, abort_queue, mark_abort_window, reen
 from env.regmap import M, R, q_reg
 from env.stimulus import decode_job
 from model.dbg_model import TEV
-from model.top_model import CPL_ABORTED, CPL_OK
+from model.top_model import CPL_ABORTED, CPL_OK, UNC_DISCARDED
 
 ATTEMPTS = 8
 J_CODEWORDS = 4
@@ -379,18 +384,33 @@ class AbortSolverHaltTest(ErsBaseTest):
                                  f"engine: {[e.describe() for e in earlier]}")
         rec = j.records[0]
         n_err, n_era = target.w2 >> 16 & 0xFF, target.w2 >> 24 & 0xFF
-        if target.w3 & 1 or (n_err, n_era) != (rec.n_errors, 0) or 2 * n_err >= nk:
-            raise AssertionError(f"{when}: J's first decision {target.describe()}, model "
-                                 f"record {rec}")
         d = target.ts
-        lo, hi = d - beats - nk - 2, d - beats - 7
-        solver = (d - beats - nk - 4, d - beats - 6)
+        # A decision taken after its slot failed is discarded: the abort came first (the slot
+        # is marked by the cycle of the ABORT timestamp, the decision's timestamp is the cycle
+        # after its handshake). Otherwise the decision is the model's and the abort did not
+        # come well before it.
+        discarded = target.w3 == ((UNC_DISCARDED << 1) | 1) and (target.w2 >> 16) == 0
+        if discarded:
+            if tau > d:
+                raise AssertionError(f"{when}: J's first decision {target.describe()} traced "
+                                     f"as discarded before the abort at {tau}")
+        elif (target.w3 & 1 or (n_err, n_era) != (rec.n_errors, 0) or 2 * n_err >= nk
+              or tau < d - 2):
+            raise AssertionError(f"{when}: J's first decision {target.describe()}, model "
+                                 f"record {rec}, abort at {tau}")
+        chien = (beats + 1) // 2 + 2  # Chien search: input handshake to decision valid
+        taken = d - 1 - chien  # the Chien search's input handshake, the solver's output
+        lo, hi = taken - nk + 3, taken - 2
+        solver = (taken - nk + 1, taken - 1)
         line = (f"{when}: ABORT timestamp {tau}, J's first codeword decided at {d}, in its "
                 f"solver {solver[0]}..{solver[1]}, abort window [{lo}, {hi}] (write issued "
                 f"{t_issue - first_ar} cycles after its AR, answered {t_resp - t_issue} cycles "
                 f"later); queue 0's accepted jobs "
                 f"{[(f'0x{a.tag:04x}', a.cpl.status) for a in accepted]}, SQ head {head}")
         if lo <= tau <= hi:
+            if not discarded:
+                raise AssertionError(f"{line}: J's first codeword was in the solver at the "
+                                     f"abort, so its decision must be traced as discarded")
             bad = [a for a in accepted if a.cpl.status != CPL_ABORTED]
             if bad:
                 raise AssertionError(f"{line}: J's first codeword was in the solver at the "

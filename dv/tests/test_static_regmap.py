@@ -65,6 +65,7 @@ async def static_regmap(dut):
         (R["ERS_DESC_COPIES_SHIFT"], PKGC["DESC_COPIES_LSB"], "copies"),
         (R["ERS_DESC_FLAG_BITMAP"], 1 << PKGC["DESC_FLAG_BITMAP"], "bitmap flag"),
         (R["ERS_DESC_FLAG_IRQ"], 1 << PKGC["DESC_FLAG_IRQ"], "irq flag"),
+        (R["ERS_DESC_FLAG_STRICT"] << 8, 1 << PKGC["DESC_FLAG_STRICT"], "strict vote flag"),
         (R["ERS_DESC_PROF_BYTE"] * 8, PKGC["DESC_PROF_LSB"], "profile"),
         (R["ERS_DESC_COUNT_BYTE"] * 8, PKGC["DESC_COUNT_LSB"], "count"),
         (R["ERS_DESC_TAG_BYTE"] * 8, PKGC["DESC_TAG_LSB"], "tag"),

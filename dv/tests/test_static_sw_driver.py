@@ -67,7 +67,7 @@ async def static_sw_driver(dut):
             assert kv["setup"]["rc"] == "0" and kv["setup"]["cq_zero"] == "1", kv["setup"]
             desc = Descriptor(opcode=3, prof=5, count=0xBEEF, tag=0x1234, src0=0x0102030405,
                               src1=0xA1A2A3A4A5, src2=0xFFFFFFFFFF, bmp=1, dst=0x8000000000,
-                              copies=3, bitmap=True, irq=True).pack().hex()
+                              copies=3, bitmap=True, irq=True, strict=True).pack().hex()
             got = [ln.split()[1] for ln in lines if ln.startswith("desc ")][0]
             assert got == desc, f"descriptor packed by C {got}, by the model {desc}"
             cpl = Completion.unpack(cpl_raw)
