@@ -651,14 +651,15 @@ module ers_top #(
       .N_SLOTS   (N_SLOTS),
       .N_PROFILES(N_PROFILES)
   ) u_cbuf (
-      .clk   (clk),
-      .rst   (rst),
-      .in    (cbuf_in),
-      .errata(csee_errata),
-      .dec   (csee_dec),
-      .prof  (prof_tab),
-      .out   (cbuf_rel),
-      .rec   (cw_rec)
+      .clk    (clk),
+      .rst    (rst),
+      .in     (cbuf_in),
+      .errata (csee_errata),
+      .dec    (csee_dec),
+      .prof   (prof_tab),
+      .jobstat(job_state),
+      .out    (cbuf_rel),
+      .rec    (cw_rec)
   );
 
   // ---------------------------------------------------------------- monitor

@@ -7,39 +7,42 @@ Function
 The buffer holds each decode codeword from its arrival until its release, and releases the
 codewords in arrival order, corrected with the errata values of the Chien search when the
 decision is ok and unmodified otherwise, with one status record per codeword. Decisions and
-errata rows come independently: each in codeword order, a codeword's decision before, between
-or after its errata rows (Architecture, Decode pipeline and latency budget, Decision scan). A
+errata rows come independently: each in codeword order, a codeword's decision before, between or
+after its errata rows (Architecture, Decode pipeline and latency budget, Decision scan). A
 codeword's first row leaves once its decision and that row's errata values are in, each later
-row once its values are in. It is the delay RAM and correction
-block of "Design and Implementation of 100 Gbps Reed-Solomon Decoders" (section 3.2.4, the
-Delay_RAM and its output-address generator; section 4.1.2.2, the Correction_Block), with
-``N_SLOTS`` codeword slots in one 1R1W RAM and an errata store. As in the thesis's
-output-address generator, the read row of Chien position ``i`` is the reversal
-``(n+z-1-i)/P``, which is the arrival row, so the rows leave in ascending order and no second
-reversal is needed for the ascending AXI writes.
+row once its values are in. Codewords of a failed job (Architecture, Decode pipeline and latency
+budget, Codewords of a failed job) are discarded at their decision or released without output at
+their release start. It is the delay RAM and correction block of "Design and Implementation of
+100 Gbps Reed-Solomon Decoders" (section 3.2.4, the Delay_RAM and its output-address generator;
+section 4.1.2.2, the Correction_Block), with ``N_SLOTS`` codeword slots in one 1R1W RAM and an
+errata store. As in the thesis's output-address generator, the read row of Chien position ``i``
+is the reversal ``(n+z-1-i)/P``, which is the arrival row, so the rows leave in ascending order
+and no second reversal is needed for the ascending AXI writes.
 
 Files: ``rtl/cbuf/ers_cbuf.sv`` (RAMs, record FIFO, wiring), ``ers_cbuf_fill.sv`` (fill side:
 slot ring, write address, slot table), ``ers_cbuf_ewr.sv`` (errata store write side, row
 availability), ``ers_cbuf_rel.sv`` (decision store, release sequencer, lane valid flags,
-records), ``ers_cbuf_out.sv`` (correction stage and output FIFO). Checkers: ``dv/sva/ers_cbuf_chk.sv``, bound by
-``dv/sva/ers_cbuf_bind.sv``.
+records), ``ers_cbuf_out.sv`` (correction stage and output FIFO). Checkers:
+``dv/sva/ers_cbuf_chk.sv``, bound by ``dv/sva/ers_cbuf_bind.sv``.
 
 Interfaces
 ----------
 
-==========  =================  ================================================================
-port        interface          use
-==========  =================  ================================================================
-in          ers_sym_if.dst     decode stream (branch of the eager fork shared with the syndrome
-                               computer and the erasure unit): ``sym`` and ``eof``; ``ctx`` of
-                               the ``eof`` beat
-errata      ers_errata_if.dst  errata rows of the Chien search, in codeword and row order
-dec         ers_dec_if.dst     decisions, in codeword order, at any time relative to the rows
-prof        ers_prof_if.user   ``cfg.n``, ``cfg.punct`` and ``pad`` of the released codeword
-out         ers_sym_if.src     corrected codewords in arrival order; ``lane_vld`` 0 on pad and
-                               punctured lanes (symbols 0 there), ``era`` 0
-rec         ers_rec_if.src     one ``status_rec_t`` per codeword, in release order
-==========  =================  ================================================================
+==========  ==================  ===============================================================
+port        interface           use
+==========  ==================  ===============================================================
+in          ers_sym_if.dst      decode stream (branch of the eager fork shared with the syndrome
+                                computer and the erasure unit): ``sym`` and ``eof``; ``ctx`` of
+                                the ``eof`` beat
+errata      ers_errata_if.dst   errata rows of the Chien search, in codeword and row order
+dec         ers_dec_if.dst      decisions, in codeword order, at any time relative to the rows
+prof        ers_prof_if.user    ``cfg.n``, ``cfg.punct`` and ``pad`` of the released codeword
+jobstat     ers_jobstat_if.mon  ``failed`` per job slot, at the decision handshake and at the
+                                release start
+out         ers_sym_if.src      corrected codewords in arrival order; ``lane_vld`` 0 on pad and
+                                punctured lanes (symbols 0 there), ``era`` 0
+rec         ers_rec_if.src      one ``status_rec_t`` per codeword, in release order
+==========  ==================  ===============================================================
 
 ``in.ready``, ``errata.ready`` and ``dec.ready`` are registers; ``out`` and ``rec`` come from
 FIFOs. Because the decode stream reaches the buffer through an eager fork, the fill may run a
@@ -78,7 +81,9 @@ codeword of slot ``j mod N_SLOTS`` (the fill takes the slots in ring order from 
 decisions come in codeword order). A decision is stored at its handshake unless the release
 uses it in that cycle (its first row waits for it, or its release starts in that cycle); the
 entry is freed when the release of its codeword starts. ``dec.ready`` is the registered
-"next decision's entry is free".
+"next decision's entry is free". At the handshake a codeword is discarded at its decision when
+``dec.ctx.discard`` is set or ``jobstat.failed[dec.ctx.slot]`` is high in that cycle; the
+store keeps that flag with the decision.
 
 Release. A release starts when no release is active and no decision is owed (below), the
 oldest unreleased codeword is filled, its errata row 0 is readable, and the output and record
@@ -91,20 +96,31 @@ valid when ``p <= i < n`` (the front pad and the punctured parity are dropped).
 The decision of the starting codeword is known when it is in the store or taken in the start
 cycle. Otherwise it is owed: the first row is issued before it and waits for it in the
 correction stage, no later row is issued and no next release starts before it; in the cycle of
-its handshake the first row is corrected into the output FIFO and the second row is issued. A
-discarded codeword (``ctx.discard``) leaves as one beat with ``sof`` and ``eof``, no valid
-lane and no RAM read; its decision is still consumed (the beat waits for it when it is owed)
-and its errata rows are still written. The status record is written into the record FIFO at a
-start whose decision is known, else when the owed decision is taken: ``cw_idx``,
-``n_errors``, ``n_erasures``, ``uncorrectable`` and ``reason`` from the decision, or
-``uncorrectable`` with ``UNC_DISCARDED`` for a discarded codeword.
+its handshake the first row is corrected into the output FIFO and the second row is issued.
+
+A codeword is released without output, as one beat with ``sof`` and ``eof``, no valid lane,
+``ctx.discard`` set and no RAM read, when it was discarded at its decision (``ctx.discard`` of
+its fill, or a decision discarded at the handshake, stored or taken in the start cycle) or when
+``jobstat.failed`` of its job slot is high in its start cycle. Its decision is still consumed
+(the beat waits for it when it is owed) and its errata rows are still written. When an owed
+decision discards the codeword whose first row waits, that row becomes the one empty beat
+(``eof``, no valid lane, ``ctx.discard``) and the release ends there: no later row is issued,
+and the slot and errata area are free. A job slot that fails after the start leaves the
+codeword's release as it is (the write engine clears the strobes of a failed job).
+
+The status record is written into the record FIFO at a start whose decision is known, else
+when the owed decision is taken: ``cw_idx``, ``n_errors``, ``n_erasures``, ``uncorrectable``
+and ``reason`` from the decision, or, for a codeword discarded at its decision,
+``uncorrectable`` with ``UNC_DISCARDED``, zero counts and ``ctx.discard`` set. A codeword
+released without output only because its job slot had failed at its start keeps the record of
+its decision (and its context); the record gatherer drops the records of failed job slots.
 
 Correction. The row issued in cycle ``t`` has its codeword and errata words in ``t+1``; the
 corrected row is codeword XOR errata when the decision is ok, the codeword alone otherwise, with
 the symbols of lanes that are not valid set to zero, and is written into the output FIFO at the
-end of ``t+1``, or, for a first row waiting for its decision, at the end of the handshake cycle. A row is issued only while the correction register and the output FIFO together
-hold fewer than 3 rows, which gives one row a cycle with ``out.ready`` high and never overflows
-the FIFO.
+end of ``t+1``, or, for a first row waiting for its decision, at the end of the handshake cycle.
+A row is issued only while the correction register and the output FIFO together hold fewer than
+3 rows, which gives one row a cycle with ``out.ready`` high and never overflows the FIFO.
 
 Pipeline, latency, throughput
 -----------------------------
@@ -115,16 +131,16 @@ quantity                                               value
 fill                                                   one beat a cycle; RAM write in the cycle
                                                        of the handshake
 errata row written (cycle ``w``) to readable           ``w+1``
-decision handshake ``d`` to the first row valid on     ``d+1`` (the first row waited in the
-``out``, idle buffer, errata row 0 written before      correction stage); ``d+3`` when errata
-``d``                                                  row 0 is written in ``d``
-decision stored before errata row 0 is written (``w``) first row valid on ``out`` in ``w+3``
+decision handshake ``d`` to the first row on ``out``,  ``d+1`` (the first row waited for it
+idle buffer, errata row 0 written before ``d``         in the correction stage)
+the same, errata row 0 written in cycle ``w``, w >= d  ``w+3``
 release rate                                           one row a cycle while the errata rows
                                                        are in; the next codeword's first row is
                                                        issued in the cycle after the previous
                                                        one's last row
 RS(255,239), Chien search with the decision scan       decision 33, first corrected row on
-(specification budget)                                 ``out`` 34 (budget 36)
+(specification budget; unit-level measurement with     ``out`` 34 (budget 36)
+errata row 0 before the decision)
 RS(255,239), Chien search with the decision after      last errata row 41, decision 42, first
 the last row                                           corrected row on ``out`` 43
 first corrected row on ``out`` to the W handshake      4 cycles (the data mover's merge, packer
@@ -135,14 +151,13 @@ of the codeword's first byte                           and write channel, RS(255
 Sustained rate, RS(255,239) at ``P = 16`` (16 beats a codeword, one every 16 cycles): an
 isolated codeword's first row is issued about 24 cycles after its last fill beat (errata row 0
 readable), before its decision in both orders, and waits for it in the correction stage; under
-load the release of the next codeword starts in the cycle after the previous one's last row,
-its decision either stored or owed, so the rows leave without a bubble between codewords in
-both orders (measured, see Verification). A release that reaches an errata row not yet written
-(rows slower than one a cycle) holds at that row until it is readable. The
-fifth codeword is filled into the released slot behind the read row, so the fill never waits;
-the errata store alternates its two areas. The boot configuration (two slots, RS(255,247) at
-``P = 4``, 64 beats a codeword) waits in the fill for the release of the codeword two ahead;
-it has no throughput target.
+load the release of the next codeword starts in the cycle after the previous one's last row, its
+decision either stored or owed, so the rows leave without a bubble between codewords in both
+orders (measured, see Verification). A release that reaches an errata row not yet written (rows
+slower than one a cycle) holds at that row until it is readable. The fifth codeword is filled
+into the released slot behind the read row, so the fill never waits; the errata store alternates
+its two areas. The boot configuration (two slots, RS(255,247) at ``P = 4``, 64 beats a codeword)
+waits in the fill for the release of the codeword two ahead; it has no throughput target.
 
 Hazards and ordering
 --------------------
@@ -152,7 +167,12 @@ Hazards and ordering
   errata row write needs that row to be after row 0.
 * No errata row is read in the cycle it is written, nor before: a row is readable from the cycle
   after its write, and the release of a codeword that passed the writer (negative lead) reads
-  no errata row.
+  no errata row. The release passes at most ``N_SLOTS`` codewords ahead of the writer, so the
+  lead stays in its range however far the decisions run ahead of the rows.
+* The failed flags are read in two places only: the decision handshake (discarded at the
+  decision: record and output) and the release start (output only). A flag that rises between
+  them removes the output and keeps the record; one that rises after the start changes nothing
+  in the buffer.
 * The first row's RAM words are held in the RAM output registers while it waits for the
   decision: no read is issued meanwhile.
 * Decisions, records and output codewords keep the arrival order. A decision is paired with its
@@ -194,35 +214,43 @@ In synthesis both RAMs are register-file macros (Architecture, RAMs and macros):
 2 banks x 3 tiles and 1 x 3 tiles of 128 x 64, boot 4 banks of one 128 x 64 each.
 
 Flops: output FIFO 3 rows (``10*P + P + 2`` bits and the context), record FIFO 2 entries, slot
-table ``N_SLOTS`` contexts and row counts, decision store ``N_SLOTS`` entries of 16 bits. No multiplier: the correction is an XOR per lane.
+table ``N_SLOTS`` contexts and row counts, decision store ``N_SLOTS`` entries of 17 bits. No
+multiplier: the correction is an XOR per lane.
 
 Verification
 ------------
 
 The buffer has no unit bench; it is tested at the top level (decode jobs, back-to-back
-codewords, discarded codewords, reset under traffic). The bound checker asserts the protocol of
-the five interfaces; the registered readies against their rules (slot occupancy, errata area
-lead, decision store: decision ``j`` is taken only once codeword ``j - N_SLOTS`` has started
-its release); that no fill write enters a slot before its codeword's release, that fill writes
-into the slot being released and errata writes of a later codeword into the area being
-released stay behind the read row; that every read of either RAM returns a word written in an
-earlier cycle for the codeword being released (a write generation per word); no read and write
-of one address in one cycle; the errata lead against the codeword counts and its range;
-decisions and errata rows in fill order; each record against its codeword and decision;
-output codewords in order, after their decision, and one empty beat exactly for a discarded
-codeword; an owed decision releasing its waiting first row in its handshake cycle; output FIFO
-room and output framing.
+codewords, discarded codewords, job errors and aborts, halts, reset under traffic). The bound
+checker asserts the protocol of the five interfaces; the registered readies against their rules
+(slot occupancy, errata area lead, decision store: decision ``j`` is taken only once codeword
+``j - N_SLOTS`` has started its release); that no fill write enters a slot before its
+codeword's release, that fill writes into the slot being released and errata writes of a later
+codeword into the area being released stay behind the read row; that every read of either RAM
+returns a word written in an earlier cycle for the codeword being released (a write generation
+per word); no read and write of one address in one cycle; the errata lead against the codeword
+counts and its range; decisions and errata rows in fill order; each record against its
+codeword and decision (``UNC_DISCARDED``, zero counts and ``ctx.discard`` exactly for a codeword
+discarded at its fill or decision, the failed flag sampled at the handshake); output codewords
+in order and after their decision; one empty beat exactly for a codeword discarded at its fill
+or decision or whose job slot had failed at its release start; an owed decision releasing its
+waiting first row in its handshake cycle; output FIFO room and output framing.
 
-Run: top_boot_decode and top_boot_errors (quick builds), top_enterprise_decode and
-top_enterprise_perf (coverage builds): every test passes but the known failure
-``top_boot_errors.AbortSolverTest`` (Known issues). The Chien search still offers each
-decision after the codeword's last errata row, so these runs exercise that order only;
-``DecPerfTest`` measured 14.66 input bytes per cycle, read busy 91.6 %, latency 48 cycles for
-the isolated codeword and 48 to 51 over the 64 (unchanged by this buffer). Decisions before
-and between the rows, decisions ahead of the previous codeword's rows and of the fill, errata
-rows slower than the release, and random output and record backpressure were run in a
-unit-level harness of the buffer with this checker bound (not part of the suite), in both
-configurations, with no failure; with the decision scan's timing (errata row 0 before the
-decision) it measured 1 cycle from the decision handshake to the first row on ``out`` for an
-idle buffer and rows at one a cycle with no gap between back-to-back RS(255,239) codewords
-(16 beats every 16 cycles), in both orders.
+Run: top_boot_decode and top_boot_errors (quick builds, then coverage builds), top_boot_dbg
+(quick build), top_enterprise_decode and top_enterprise_perf (coverage builds): every test
+passes but the known failure ``top_boot_errors.AbortSolverTest`` (Known issues). The Chien
+search still offers each decision after the codeword's last errata row, so these runs exercise
+that order only; ``DecPerfTest`` measured 14.66 input bytes per cycle, read busy 91.6 %, latency
+48 cycles for the isolated codeword and 48 to 51 over the 64 (the same figures as before the
+decision store). The boot error tests reach the turn of a waiting first row into the empty beat
+by a decision taken after its job failed (line coverage). Decisions before and between the rows,
+decisions ahead of the previous codeword's rows and of the fill, errata rows slower than the
+release, random failed flags and random output and record backpressure were run in a unit-level
+harness of the buffer with this checker bound (not part of the suite), in both configurations,
+with no failure; with the decision scan's timing (errata row 0 before the decision) it measured
+1 cycle from the decision handshake to the first row on ``out`` for an idle buffer, 3 cycles
+when errata row 0 comes in the decision cycle, and rows at one a cycle with no gap between
+back-to-back RS(255,239) codewords (16 beats every 16 cycles), in both orders. ``make synth
+UNIT=ers_cbuf`` (enterprise, before placement): worst setup slack 425.9 ps at the slow corner
+(profile pad to the lane valid flags); from ``dec.valid`` and ``jobstat.failed`` the worst paths
+end at ``in.ready`` with 511.7 ps and 501.1 ps of slack (input delay of the SDC included).

@@ -31,7 +31,7 @@ bind ers_cbuf ers_cbuf_chk #(
     .d_n_err          (dec.n_err),
     .d_n_era          (dec.n_era),
     .d_ctx            (dec.ctx),
-    .failed           ('0),
+    .failed           (jobstat.failed),
     .o_valid          (out.valid),
     .o_ready          (out.ready),
     .o_data           ({out.sym, out.lane_vld, out.era}),

@@ -314,6 +314,12 @@ module ers_cbuf_chk
       rec_wr && (n_dec != n_rec) |-> rec_data == exp_rec)
   else $error("ers_cbuf: record of codeword %0d differs from its decision", rec_ctx.cw_idx);
 
+  // The gatherer and the queue manager see a discarded codeword's record by its ctx.discard too.
+  a_rec_discard_ctx :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rec_wr |-> rec_ctx.discard == (rec_data.reason == UNC_DISCARDED))
+  else $error("ers_cbuf: record of codeword %0d: ctx.discard and reason disagree", rec_ctx.cw_idx);
+
   a_rec_decision_now :
   assert property (@(posedge clk) disable iff (chk_off)
       rec_wr && (n_dec == n_rec) |-> d_hs && (rec_data.reason ==

@@ -8,7 +8,9 @@
 // row is in, corrected when the decision (waited for in the correction stage if not yet taken)
 // says ok; each later row once its errata row is in; rows in ascending order (the reversal
 // (n+z-1-i)/P of the Chien position), pad lanes and punctured positions marked not valid; a
-// discarded codeword leaves as one beat with no valid lane. One record per codeword.
+// codeword discarded at its decision (ctx.discard, or its job slot failed then) or whose job
+// slot has failed at its release start leaves as one beat with no valid lane. One record per
+// codeword.
 // Latency: an idle buffer whose first errata row is in releases the first row in the cycle of
 // the decision handshake d into the output FIFO, valid on out in d+1; a decision stored earlier
 // and an errata row 0 written in cycle w give out valid in w+3. Rows leave one per cycle with no
@@ -23,14 +25,15 @@ module ers_cbuf
     parameter int N_SLOTS = 4,
     parameter int N_PROFILES = 8
 ) (
-    input logic             clk,
-    input logic             rst,
-          ers_sym_if.dst    in,      // decode stream (fill)
-          ers_errata_if.dst errata,  // errata rows of the Chien search
-          ers_dec_if.dst    dec,     // codeword decisions
-          ers_prof_if.user  prof,    // profile constants
-          ers_sym_if.src    out,     // corrected codewords, in order
-          ers_rec_if.src    rec      // status records, in release order
+    input logic              clk,
+    input logic              rst,
+          ers_sym_if.dst     in,       // decode stream (fill)
+          ers_errata_if.dst  errata,   // errata rows of the Chien search
+          ers_dec_if.dst     dec,      // codeword decisions
+          ers_prof_if.user   prof,     // profile constants
+          ers_jobstat_if.mon jobstat,  // per-job-slot failed flags
+          ers_sym_if.src     out,      // corrected codewords, in order
+          ers_rec_if.src     rec       // status records, in release order
 );
   localparam int ROWS = (1023 + P - 1) / P;  // rows of one slot: the longest codeword
   localparam int E_SLOTS = 2;  // errata store: one codeword in release, one being written
@@ -75,6 +78,7 @@ module ers_cbuf
   logic        [ BEAT_W-1:0] cur_row;
   logic                      owed_take;
   logic                      take_ok;
+  logic                      owed_disc;
   logic                      cor_hold;
   logic                      iss_known;
   logic                      cw_rd_en;
@@ -183,8 +187,12 @@ module ers_cbuf
       .dec_reason   (dec.reason),
       .dec_n_err    (dec.n_err),
       .dec_n_era    (dec.n_era),
+      .dec_job      (dec.ctx.slot),
+      .dec_discard  (dec.ctx.discard),
+      .failed       (jobstat.failed),
       .owed_take    (owed_take),
       .take_ok      (take_ok),
+      .owed_disc    (owed_disc),
       .filled       (filled),
       .row_avail    (row_avail),
       .may_pass     (may_pass),
@@ -234,6 +242,7 @@ module ers_cbuf
       .cor_hold    (cor_hold),
       .owed_take   (owed_take),
       .take_ok     (take_ok),
+      .owed_disc   (owed_disc),
       .cw_rd_data  (cw_rd_data),
       .err_rd_data (err_rd_data),
       .out_valid   (out.valid),

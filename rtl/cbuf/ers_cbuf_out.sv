@@ -4,7 +4,9 @@
 // that are not valid set to zero, and is written into the output FIFO at the end of t+1, so out
 // is valid in t+2 at the earliest. A row whose codeword decision was not known at its issue (the
 // first row of a release) takes ok from the decision taken in this cycle, or holds (cor_hold,
-// the RAM outputs keep their words while nothing is read) until the decision is taken.
+// the RAM outputs keep their words while nothing is read) until the decision is taken; a
+// decision that discards the codeword turns the row into its one empty beat (eof, no valid
+// lane, ctx.discard).
 // Credits: a row is issued only while the correction register and the FIFO together hold fewer
 // than OUT_DEPTH rows, so the FIFO never overflows; OUT_DEPTH = 3 covers the issue-to-pop loop
 // and gives one row per cycle with out_ready high. The erasure flags are not passed on (era 0).
@@ -29,6 +31,7 @@ module ers_cbuf_out
     // owed decision taken in this cycle (the first row waits for it)
     input  logic            owed_take,
     input  logic            take_ok,
+    input  logic            owed_disc,
     // RAM read data (one cycle after the issue)
     input  sym_t    [P-1:0] cw_rd_data,
     input  sym_t    [P-1:0] err_rd_data,
@@ -55,6 +58,9 @@ module ers_cbuf_out
   cw_ctx_t              cor_ctx;
   logic                 cor_fire;
   logic                 eff_ok;
+  logic                 to_empty;  // the waiting row becomes an empty beat
+  logic    [     P-1:0] eff_lane_vld;
+  cw_ctx_t              eff_ctx;
   sym_t    [     P-1:0] cor_sym;
   logic    [OCNT_W-1:0] fifo_count;
   logic                 fifo_wr_ready;
@@ -66,6 +72,13 @@ module ers_cbuf_out
   assign cor_fire = cor_valid && (cor_known || owed_take);
   assign cor_hold = cor_valid && !cor_fire;
   assign eff_ok = cor_known ? cor_ok : take_ok;
+  assign to_empty = !cor_known && owed_disc;
+  assign eff_lane_vld = to_empty ? '0 : cor_lane_vld;
+
+  always_comb begin : p_eff_ctx
+    eff_ctx = cor_ctx;
+    if (to_empty) eff_ctx.discard = 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) cor_valid <= 1'b0;
@@ -86,11 +99,11 @@ module ers_cbuf_out
 
   always_comb begin : p_correct
     for (int l = 0; l < P; l++) begin
-      cor_sym[l] = cor_lane_vld[l] ? (cw_rd_data[l] ^ (eff_ok ? err_rd_data[l] : '0)) : '0;
+      cor_sym[l] = eff_lane_vld[l] ? (cw_rd_data[l] ^ (eff_ok ? err_rd_data[l] : '0)) : '0;
     end
   end
 
-  assign fifo_wr_data = {cor_sym, cor_lane_vld, cor_sof, cor_eof, cor_ctx};
+  assign fifo_wr_data = {cor_sym, eff_lane_vld, cor_sof, cor_eof || to_empty, eff_ctx};
   // The credits guarantee room for every write (the bound checker asserts wr_ready).
   assign unused_wr_ready = fifo_wr_ready;
 

@@ -8,12 +8,13 @@
 // order), each later row once its errata row is readable. Lane l of a row (position
 // i = n+z-1-b*P-l) is valid when p <= i < n. A decision not known at the start is owed: the
 // first row waits for it in the correction stage and no later row is issued before it. A
-// discarded codeword is one beat with no valid lane and no RAM read. The status record is
-// written at a start with the decision known, else when the owed decision is taken.
+// codeword is discarded at its decision (ctx.discard, or its job slot failed in the handshake
+// cycle: record UNC_DISCARDED) and released as one empty beat, as is one whose job slot has
+// failed at its start. The record is written at a start with the decision known, else at the
+// take.
 // Latency: first row read in the start cycle s, in the correction stage in s+1; an owed
 // decision taken in cycle d writes it into the output FIFO in d; rows follow one per cycle
-// while the output has credits and the errata rows are in; the next codeword starts in the
-// cycle after the previous one's last row.
+// with output credits and errata rows; the next codeword starts after the previous last row.
 // Handshake: dec_ready is a register (the next decision's entry is free: fewer than N_SLOTS
 // decided codewords wait for their release); a row issue needs a correction-stage credit
 // (out_credit, from registers) and no row waiting there (cor_hold).
@@ -38,9 +39,14 @@ module ers_cbuf_rel
     input  unc_reason_e               dec_reason,
     input  logic        [  CNT_W-1:0] dec_n_err,
     input  logic        [  CNT_W-1:0] dec_n_era,
+    input  logic        [  JOB_W-1:0] dec_job,        // ctx.slot of the decision
+    input  logic                      dec_discard,    // ctx.discard of the decision
+    // per-job-slot failed flags (ers_jobstat_if)
+    input  logic        [ N_JOBS-1:0] failed,
     // owed decision taken, to the correction stage
     output logic                      owed_take,
     output logic                      take_ok,
+    output logic                      owed_disc,      // and its codeword discarded
     // start and issue conditions
     input  logic                      filled,
     input  logic                      row_avail,
@@ -86,17 +92,20 @@ module ers_cbuf_rel
   logic                                 take;  // decision handshake
   logic                                 use_now;  // the release uses the decision taken now
   logic                                 st_store;
+  logic                                 take_disc;  // the decision taken discards its codeword
   logic                                 st_clear;  // the start uses its stored decision
   logic        [N_SLOTS-1:0]            st_vld;
   logic        [N_SLOTS-1:0]            st_vld_nx;
   logic        [ SLOT_W-1:0]            st_wr_slot;  // entry of the next decision
   logic        [ SLOT_W-1:0]            st_wr_slot_nx;
   logic        [N_SLOTS-1:0]            st_ok_tbl;
+  logic        [N_SLOTS-1:0]            st_disc_tbl;
   unc_reason_e [N_SLOTS-1:0]            st_reason_tbl;
   logic        [N_SLOTS-1:0][CNT_W-1:0] st_n_err_tbl;
   logic        [N_SLOTS-1:0][CNT_W-1:0] st_n_era_tbl;
   logic                                 st_valid;  // entry of the slot being released
   logic                                 st_ok;
+  logic                                 st_disc;
   unc_reason_e                          st_reason;
   logic        [  CNT_W-1:0]            st_n_err;
   logic        [  CNT_W-1:0]            st_n_era;
@@ -104,7 +113,8 @@ module ers_cbuf_rel
   logic                                 rel_active;  // release of rows 1 onwards
   logic        [ BEAT_W-1:0]            rel_row;  // next row the release reads
   logic                                 dec_owed;  // release started, decision not taken
-  logic                                 discard;
+  logic                                 cw_disc;  // starting codeword discarded by its decision
+  logic                                 discard;  // starting codeword released without output
   logic                                 single;  // the starting codeword is one beat
   logic                                 skip_vals;  // the starting codeword needs no errata row
   logic                                 need_vals;  // the active release reads errata rows
@@ -130,13 +140,16 @@ module ers_cbuf_rel
   logic        [  POS_W-1:0]            rel_punct;
   logic                                 rel_ok;
   logic                                 rel_discard;
+  logic                                 rel_cw_disc;
   cw_ctx_t                              rel_ctx;
 
   // ---------------------------------------------------------------- decision store
   assign take      = dec_valid && dec_ready;
+  assign take_disc = dec_discard || failed[dec_job];
   assign st_store  = take && !use_now;
   assign st_valid  = st_vld[rel_slot];
   assign st_ok     = st_ok_tbl[rel_slot];
+  assign st_disc   = st_disc_tbl[rel_slot];
   assign st_reason = st_reason_tbl[rel_slot];
   assign st_n_err  = st_n_err_tbl[rel_slot];
   assign st_n_era  = st_n_era_tbl[rel_slot];
@@ -168,6 +181,7 @@ module ers_cbuf_rel
   always_ff @(posedge clk) begin
     if (st_store) begin
       st_ok_tbl[st_wr_slot]     <= dec_ok;
+      st_disc_tbl[st_wr_slot]   <= take_disc;
       st_reason_tbl[st_wr_slot] <= dec_reason;
       st_n_err_tbl[st_wr_slot]  <= dec_n_err;
       st_n_era_tbl[st_wr_slot]  <= dec_n_era;
@@ -175,9 +189,13 @@ module ers_cbuf_rel
   end
 
   // ---------------------------------------------------------------- release
-  assign discard = slot_ctx.discard;
+  // Discarded at its decision: ctx.discard from the fill, or the decision's discard (stored, or
+  // taken in the start cycle). Released without output: also when its job slot has failed now.
+  assign cw_disc = slot_ctx.discard || (st_valid ? st_disc : (take && take_disc));
+  assign discard = cw_disc || failed[slot_ctx.slot];
   assign single = discard || (slot_last_row == '0);
-  assign skip_vals = discard || (st_valid && !st_ok);
+  // The start condition does not depend on a decision taken in the start cycle.
+  assign skip_vals = slot_ctx.discard || failed[slot_ctx.slot] || (st_valid && (st_disc || !st_ok));
   assign rel_start = !rel_active && !dec_owed && filled && (skip_vals ? may_pass : row_avail) &&
       out_credit && rec_room;
   // With no decision owed and none stored for the starting codeword, a decision taken now is
@@ -187,12 +205,15 @@ module ers_cbuf_rel
   assign use_now = take && (dec_owed || (rel_start && !st_valid));
   assign st_clear = rel_start && st_valid;
   assign owed_take = take && dec_owed;
-  assign take_ok = dec_ok && !rel_discard;
+  assign owed_disc = owed_take && take_disc;
+  assign take_ok = dec_ok && !rel_discard && !take_disc;
   assign need_vals = dec_owed || rel_ok;
-  assign act_issue = rel_active && out_credit && !cor_hold && (row_avail || !need_vals);
+  // An owed decision that discards its codeword ends the release after the waiting first row.
+  assign act_issue = rel_active && out_credit && !cor_hold && (row_avail || !need_vals) &&
+      !owed_disc;
   assign act_last = (rel_row == rel_last_row);
   assign issue = rel_start || act_issue;
-  assign rel_done = (rel_start && single) || (act_issue && act_last);
+  assign rel_done = (rel_start && single) || (act_issue && act_last) || (rel_active && owed_disc);
   assign itop0 = POS_W'(cw_n) + POS_W'(cw_pad) - POS_W'(1);
 
   // Row being issued: the first row at the start, else the active release's next row.
@@ -214,7 +235,10 @@ module ers_cbuf_rel
   assign iss_eof = rel_active ? act_last : single;
   assign iss_known = rel_active ? (!dec_owed || take) : start_known;
   assign iss_ok = rel_active ? (dec_owed ? take_ok : rel_ok) : (s_ok && !discard);
-  assign iss_ctx = rel_active ? rel_ctx : slot_ctx;
+  always_comb begin : p_iss_ctx
+    iss_ctx = rel_active ? rel_ctx : slot_ctx;
+    if (!rel_active && discard) iss_ctx.discard = 1'b1;
+  end
   assign rd_en = issue && (rel_active || !discard);
   assign rd_addr = RAM_AW'(rel_slot) * RAM_AW'(ROWS) + RAM_AW'(cur_row[ROW_AW-1:0]);
   assign erd_en = issue && (rel_active || !discard) && !(iss_known && !iss_ok);
@@ -224,12 +248,15 @@ module ers_cbuf_rel
   // owed decision is taken.
   assign rec_wr = (rel_start && start_known) || owed_take;
   assign r_from_st = !dec_owed && st_valid;
-  assign r_disc = dec_owed ? rel_discard : discard;
+  assign r_disc = dec_owed ? (rel_cw_disc || take_disc) : cw_disc;
   assign r_ok = r_from_st ? st_ok : dec_ok;
   assign r_reason = r_from_st ? st_reason : dec_reason;
   assign r_n_err = r_from_st ? st_n_err : dec_n_err;
   assign r_n_era = r_from_st ? st_n_era : dec_n_era;
-  assign rec_ctx = dec_owed ? rel_ctx : slot_ctx;
+  always_comb begin : p_rec_ctx
+    rec_ctx = dec_owed ? rel_ctx : slot_ctx;
+    if (r_disc) rec_ctx.discard = 1'b1;
+  end
 
   always_comb begin : p_record
     rec_data               = '0;
@@ -245,7 +272,7 @@ module ers_cbuf_rel
     rel_active_nx = rel_active;
     rel_row_nx    = rel_row;
     if (rel_start && !single) rel_active_nx = 1'b1;
-    else if (act_issue && act_last) rel_active_nx = 1'b0;
+    else if ((act_issue && act_last) || owed_disc) rel_active_nx = 1'b0;
     if (rel_start) rel_row_nx = BEAT_W'(1);
     else if (act_issue) rel_row_nx = rel_row + BEAT_W'(1);
   end
@@ -278,6 +305,7 @@ module ers_cbuf_rel
       rel_n        <= POS_W'(cw_n);
       rel_punct    <= POS_W'(cw_punct);
       rel_discard  <= discard;
+      rel_cw_disc  <= slot_ctx.discard;
       rel_ctx      <= slot_ctx;
     end else if (act_issue) begin
       rel_itop <= rel_itop - POS_W'(P);
