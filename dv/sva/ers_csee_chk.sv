@@ -267,8 +267,11 @@ module ers_csee_chk
     if (f_valid && f_ready) f_ctx_q <= f_ctx;
   end
 
+  // discard and last_cw may rise within a codeword (the packer cuts a failed job's codeword
+  // short); the codeword's identity may not change.
   a_flag_ctx :
-  assert property (@(posedge clk) disable iff (chk_off) f_valid && f_mid |-> f_ctx == f_ctx_q)
+  assert property (@(posedge clk) disable iff (chk_off) f_valid && f_mid |->
+      f_ctx.slot == f_ctx_q.slot && f_ctx.cw_idx == f_ctx_q.cw_idx && f_ctx.prof == f_ctx_q.prof)
   else $error("ers_csee: era_flags context changed within a codeword");
 
   // ---------------------------------------------------------------- decision fields
