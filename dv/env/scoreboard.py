@@ -5,8 +5,8 @@ compares the whole memory, so a missing, extra or misplaced write anywhere is ca
 that an AXI error or an abort ends (its allowed outcomes in the model) leaves each byte of its
 output areas either as before or as the model says."""
 
-from model.top_model import (CPL_OK, Completion, StatusRecord, completion_mismatch,
-                             unpack_symbols)
+from model.top_model import (CPL_OK, PKGC, Completion, StatusRecord, completion_mismatch,
+                             failed_job_output, unpack_symbols)
 
 
 class ScoreboardError(AssertionError):
@@ -72,6 +72,58 @@ class Scoreboard:
         if errs:
             self._fail(f"job tag 0x{job.tag:04x} (queue {job.queue}) ended by an error: "
                        + "; ".join(errs))
+
+    def check_failed_job(self, job, decided, monitor):
+        """A decode job ended by an AXI error or an abort, whose codewords 0..decided-1 were
+        decided before the failure (failed_job_output): the data bytes and status records of
+        the later codewords are as before the job and no W beat strobed a byte of them; a byte
+        of an earlier codeword's data or record is as before or the model's (a burst cut by
+        the failure may hold part of a record). The end-of-test image keeps the later
+        codewords' bytes as before. Returns a list of mismatches."""
+        errs = []
+        base = self._a(job.desc.dst)
+        old = {}
+        for lo, before, _ in getattr(job, "before", []):
+            for i, x in enumerate(before):
+                old[lo + i] = x
+        forbidden = []
+        for off, model, may in failed_job_output(job, decided):
+            lo = base + off
+            got = self.mem.read(lo, len(model))
+            was = bytes(old.get(lo + i, got[i]) for i in range(len(model)))
+            rec = off >= job.rec_addr - job.desc.dst
+            what = (f"record {(off - (job.rec_addr - job.desc.dst)) // 8}" if rec else
+                    f"codeword {off // job.prof.cw_bytes}")
+            if not may:
+                forbidden.append((lo, lo + len(model), what))
+                if got != was:
+                    errs.append(f"{what} (decided after the failure or never) written at "
+                                f"0x{lo:x}")
+            else:
+                bad = [i for i in range(len(model)) if got[i] not in (was[i], model[i])]
+                if bad:
+                    errs.append(f"{what}: {len(bad)} bytes neither as before nor as the model "
+                                f"says (first at 0x{lo + bad[0]:x})")
+        nb = monitor.nb
+        ids = (PKGC["WC_DATA"], PKGC["WC_STATUS"])
+        for b in monitor.w:
+            if b.id not in ids or not b.strb:
+                continue
+            blo = self._a(b.lo)
+            for lo, hi, what in forbidden:
+                if blo < hi and blo + nb > lo and any(
+                        b.strb >> i & 1 and lo <= blo + i < hi for i in range(nb)):
+                    errs.append(f"W beat in cycle {b.cycle} strobes bytes of {what}")
+        # The end-of-test image: the forbidden areas as before, whatever the model says.
+        for i, (lo, before, new) in enumerate(self.either):
+            if lo not in (base, self._a(job.rec_addr)):
+                continue
+            new = bytearray(new)
+            for flo, fhi, _ in forbidden:
+                for a in range(max(flo, lo), min(fhi, lo + len(before))):
+                    new[a - lo] = before[a - lo]
+            self.either[i] = (lo, before, bytes(new))
+        return errs
 
     def resync(self):
         """After a reset in the middle of traffic the interrupted jobs' outputs are undefined:

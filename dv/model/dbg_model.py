@@ -11,6 +11,11 @@ predicts:
     AXI read and write beats and error responses;
   * the sum over snapshot-and-clear periods (every event counts in exactly one period);
   * the trace: the entries of every job in the orders the specification fixes;
+  * the codewords of a failed or aborted job (the architecture chapter, "Codewords of a failed
+    job"): the codewords decided before the failure count and are traced as decoded, every
+    later one that reached a decision counts in CW_DISCARDED only and is traced as discarded
+    (reason UNC_DISCARDED, no counts); how many reached a decision follows from the copy-0
+    bytes the AXI port delivered, where the split lies from the trace (FailedSplit);
   * completion-interrupt coalescing: the cycle of every interrupt event of a queue from the
     cycles at which its completion entries landed.
 """
@@ -20,7 +25,7 @@ from dataclasses import dataclass, field
 
 from model.top_model import GF_POLY as PKGC_POLY
 from model.top_model import (CPL_OK, OP_COMBINE, OP_DECODE, OP_ENCODE, PKGC, REG_PKG,
-                             UNC_DEGREE_FAIL, UNC_ERASURE_OVF, UNC_ROOT_COUNT,
+                             UNC_DEGREE_FAIL, UNC_DISCARDED, UNC_ERASURE_OVF, UNC_ROOT_COUNT,
                              read_sv_constants, roundup16)
 
 REGC = read_sv_constants(REG_PKG)
@@ -43,7 +48,8 @@ class CounterModel:
     model's decisions) and the AXI monitor's handshakes. A decision counts once: in
     CW_DECODED, in HIST[n_err] when correctable (with n_err in SYM_CORRECTED and n_era in
     ERASURES) or in HIST_UNC and the counter of its reason when uncorrectable; encode
-    codewords count in CW_ENCODED."""
+    codewords count in CW_ENCODED. A decision of a discarded codeword (a failed or aborted
+    job's, taken after the failure) counts in CW_DISCARDED and nowhere else."""
 
     def __init__(self, t_max):
         self.t_max = t_max
@@ -63,6 +69,19 @@ class CounterModel:
             return
         for rec in job.records:
             self.add_decision(rec)
+
+    def add_failed_job(self, job, split):
+        """A decode or combine-and-decode job ended by an AXI error or an abort, whose
+        codewords went as `split` (FailedSplit) says: the decisions of codewords
+        0..decided-1 count as decoded with the model's records, those of decided..reached-1
+        in CW_DISCARDED only. (For a failed encode job the ports do not show which codewords
+        left the encoder before the failure, so it is not modelled here.)"""
+        if job.desc.opcode == OP_ENCODE:
+            raise ValueError("the codewords of a failed encode job are not split by the ports")
+        self.jobs.append(job)
+        for rec in job.records[:split.decided]:
+            self.add_decision(rec)
+        self.totals["CW_DISCARDED"] += split.reached - split.decided
 
     def add_decision(self, rec):
         """One decision as its status record carries it."""
@@ -158,6 +177,7 @@ class TraceEvent:
     w3: int = 0
     job: object = None
     seq: int = 0  # position in the job's own event order
+    ordered: bool = True  # False: only between the job's dispatch and completion
 
     def key(self):
         return (self.type, self.queue, self.tag, self.w2, self.w3)
@@ -167,32 +187,173 @@ class TraceEvent:
                 f"w2 0x{self.w2:08x} w3 0x{self.w3:08x}")
 
 
-def job_trace_events(job, sq_size, types=None):
+def decision_detail(rec):
+    """Words 2 and 3 of the CW_DECISION entry of a codeword decided as its record says."""
+    return (rec.cw_idx | rec.n_errors << 16 | rec.n_erasures << 24,
+            rec.uncorrectable | rec.reason << 1)
+
+
+def discarded_detail(c):
+    """Words 2 and 3 of the CW_DECISION entry of discarded codeword c: uncorrectable, reason
+    UNC_DISCARDED, n_err = n_era = 0."""
+    return c, 1 | UNC_DISCARDED << 1
+
+
+@dataclass
+class FailedSplit:
+    """How the codewords of a job that an AXI error or an abort ended went through the
+    decoder (the architecture chapter, "Codewords of a failed job"): codewords 0..decided-1
+    were decided before the failure (decoded, as the model decides them), decided..reached-1
+    reached a decision after it or carried ``discard`` (discarded), the others never entered
+    the pipeline. `status` is the completion status; `traffic` is False for a job that the
+    abort ended at its dispatch (no commands, no codeword); `axi_errors` the (worst response,
+    stream) of each read command of the job that an AXI R beat answered with SLVERR or DECERR
+    (the AXI_ERROR trace event; a command cut short by the failure is closed by a dummy entry
+    inside the read engine, which is no AXI response and gives no such event)."""
+    status: int
+    decided: int = 0
+    reached: int = 0
+    traffic: bool = True
+    axi_errors: list = field(default_factory=list)
+    delivered: int = 0  # copy-0 bytes of the job the AXI port delivered
+
+
+def codewords_reached(delivered, count, cw_bytes):
+    """Codewords of a failed decode job that reach a decision, from the bytes of its copy-0
+    command that the AXI port delivered (the bursts issued before the failure deliver all
+    their beats, none is issued after it): every codeword of the job when the whole command
+    was delivered; otherwise the command was cut and the symbol packer completes the codeword
+    in progress with dummy beats, or sends one whole dummy codeword when the cut falls on a
+    codeword boundary (the read combiner's chapter, "Errors"), and the job ends there: codewords
+    0..floor(delivered / cw_bytes)."""
+    if delivered >= count * cw_bytes:
+        return count
+    return delivered // cw_bytes + 1
+
+
+def copy0_delivered(monitor, job, after=0):
+    """(bytes of the job's copy-0 source delivered from its start, worst RRESP among them, list
+    of problems): the R beats of stream RS_COPY0 from cycle `after` that cover the job's
+    source; they must form a prefix of the source's bus words (bursts are issued in order and
+    each delivers all its beats)."""
+    nb = monitor.nb
+    src = job.desc.src0 % (1 << 40)
+    hi = src + job.desc.count * job.prof.cw_bytes
+    first = src // nb * nb
+    words = {}
+    for b in monitor.r:
+        lo = b.lo % (1 << 40)
+        if b.id == PKGC["RS_COPY0"] and b.cycle >= after and lo < hi and lo + nb > src:
+            words.setdefault(lo, []).append(b.resp)
+    errs = []
+    dup = [hex(w) for w, r in words.items() if len(r) > 1]
+    if dup:
+        errs.append(f"copy-0 words read twice: {dup[:4]}")
+    end = first
+    while end in words:
+        end += nb
+    beyond = sorted(w for w in words if w >= end)
+    if beyond:
+        errs.append(f"copy-0 reads not a prefix of the source: words from 0x{beyond[0]:x} read, "
+                    f"0x{end:x} not")
+    worst = max((max(r) for r in words.values()), default=0)
+    return max(0, min(hi, end) - src), worst, errs
+
+
+def job_trace_events(job, sq_size, types=None, failed=None):
     """The events of one job in its own order: descriptor accepted, dispatched, first data read
     (jobs whose checks passed), one decision per codeword (decode and combine-and-decode),
-    completion. `types`: the event types recorded (None: all)."""
+    completion. `types`: the event types recorded (None: all). `failed` (FailedSplit): the job
+    was ended by an AXI error or an abort: the decisions of codewords 0..decided-1 are the
+    model's, those of decided..reached-1 are discarded; one AXI error event per read command
+    that completed with an error response, anywhere between the dispatch and the completion;
+    the completion carries the failed status and no counts."""
     d = job.desc
     q = job.queue
     ok = job.status == CPL_OK
+    traffic = ok if failed is None else ok and failed.traffic
     out = [TraceEvent(TEV["DESC_ACCEPTED"], q, 0, (job.sq_index + 1) % sq_size)]
     enc = int(d.opcode == OP_ENCODE)
+    check = 0 if traffic else (job.status if not ok else failed.status)
     out.append(TraceEvent(TEV["JOB_DISPATCHED"], q, job.tag,
-                          (d.count & 0xFFFF) | enc << 16 | (d.prof & 7) << 20
-                          | (0 if ok else job.status) << 24))
-    if ok:
+                          (d.count & 0xFFFF) | enc << 16 | (d.prof & 7) << 20 | check << 24))
+    if traffic:
         out.append(TraceEvent(TEV["FIRST_READ"], q, job.tag))
-        for rec in job.records:
-            out.append(TraceEvent(TEV["CW_DECISION"], q, job.tag,
-                                  rec.cw_idx | rec.n_errors << 16 | rec.n_erasures << 24,
-                                  rec.uncorrectable | rec.reason << 1))
-    out.append(TraceEvent(TEV["COMPLETION"], q, job.tag, job.status | job.n_cw << 16,
-                          job.n_sym))
+        if failed is None:
+            for rec in job.records:
+                out.append(TraceEvent(TEV["CW_DECISION"], q, job.tag, *decision_detail(rec)))
+        else:
+            for c in range(failed.reached):
+                detail = (decision_detail(job.records[c]) if c < failed.decided else
+                          discarded_detail(c))
+                out.append(TraceEvent(TEV["CW_DECISION"], q, job.tag, *detail))
+            for resp, stream in failed.axi_errors:
+                out.append(TraceEvent(TEV["AXI_ERROR"], q, job.tag, resp | stream << 4,
+                                      ordered=False))
+    if failed is None:
+        out.append(TraceEvent(TEV["COMPLETION"], q, job.tag, job.status | job.n_cw << 16,
+                              job.n_sym))
+    else:
+        out.append(TraceEvent(TEV["COMPLETION"], q, job.tag, failed.status))
     for i, ev in enumerate(out):
         ev.job = job
         ev.seq = i
     if types is not None:
         out = [ev for ev in out if ev.type in types]
     return out
+
+
+def split_from_trace(entries, job, reached):
+    """The split of a failed decode job from its CW_DECISION entries (queue and tag of the
+    job), given `reached`, the codewords that reached a decision (codewords_reached): each of
+    codewords 0..reached-1 has exactly one entry and no other codeword has one; the entries
+    that are not discarded are those of codewords 0..m-1, each with the model's decision
+    exactly (the record's n_err, n_era, uncorrectable and reason); codewords m..reached-1 are
+    traced as discarded. Returns (m, list of violations); m is the length of the leading run of
+    decided codewords even when there are violations."""
+    dec = TEV["CW_DECISION"]
+    mine = [e for e in entries if e.type == dec and e.queue == job.queue and e.tag == job.tag]
+    errs = []
+    by_cw = {}
+    for e in mine:
+        by_cw.setdefault(e.w2 & 0xFFFF, []).append(e)
+    name = f"job 0x{job.tag:04x}"
+    twice = sorted(c for c, lst in by_cw.items() if len(lst) > 1)
+    if twice:
+        errs.append(f"{name}: codewords {twice[:6]} traced more than once")
+    missing = sorted(set(range(reached)) - set(by_cw))
+    extra = sorted(set(by_cw) - set(range(reached)))
+    if missing:
+        errs.append(f"{name}: no decision traced for codewords {missing[:8]} of the {reached} "
+                    f"that reached the decoder")
+    if extra:
+        errs.append(f"{name}: decisions traced for codewords {extra[:8]}, beyond the {reached} "
+                    f"that the delivered source bytes allow")
+    kinds = []
+    for c in range(reached):
+        lst = by_cw.get(c)
+        if not lst:
+            kinds.append(None)
+            continue
+        e = lst[0]
+        if (e.w2, e.w3) == discarded_detail(c):
+            kinds.append("discarded")
+        elif (e.w2, e.w3) == decision_detail(job.records[c]):
+            kinds.append("decided")
+        else:
+            kinds.append("wrong")
+            rec = job.records[c]
+            errs.append(f"{name} codeword {c}: {e.describe()} is neither the model's decision "
+                        f"(n_err {rec.n_errors}, n_era {rec.n_erasures}, uncorrectable "
+                        f"{rec.uncorrectable}, reason {rec.reason}) nor a discarded decision")
+    m = 0
+    while m < reached and kinds[m] == "decided":
+        m += 1
+    late = [c for c in range(m, reached) if kinds[c] == "decided"]
+    if late:
+        errs.append(f"{name}: codewords {late[:6]} traced as decided after discarded codeword "
+                    f"{m}: the decided codewords are not a prefix")
+    return m, errs
 
 
 def match_trace(entries, events):
@@ -220,22 +381,39 @@ def check_trace_order(pairs, n_jobs_slots):
     completions of one queue follow submission order. Returns a list of violations."""
     errs = []
     by_job = {}
+
+    def before(a, b):
+        # entry b comes before entry a in the event order (timestamp, type)
+        return (b.ts - a.ts) % (1 << 32) >= 1 << 31 or (a.ts == b.ts and a.type > b.type)
+
     for en, ev in pairs:
-        by_job.setdefault(id(ev.job), []).append((en, ev))
         if en.w1_rest:
             errs.append(f"{en.describe()}: word 1 reserved bits 0x{en.w1_rest:08x}")
-        if ev.type == TEV["DESC_ACCEPTED"] and en.slot:
-            errs.append(f"{en.describe()}: descriptor accepted with a slot")
+        if ev.type in (TEV["DESC_ACCEPTED"], TEV["ABORT"]) and en.slot:
+            errs.append(f"{en.describe()}: {TEV_NAME[ev.type]} with a slot")
+        if ev.job is not None:
+            by_job.setdefault(id(ev.job), []).append((en, ev))
     for lst in by_job.values():
         lst.sort(key=lambda p: p[1].seq)
         slots = {en.slot for en, ev in lst if ev.type != TEV["DESC_ACCEPTED"]}
         if len(slots) > 1 or any(s >= n_jobs_slots for s in slots):
             errs.append(f"job tag 0x{lst[0][1].tag:04x}: entries with slots {sorted(slots)}")
-        for (a, _), (b, _) in zip(lst, lst[1:]):
-            if (b.ts - a.ts) % (1 << 32) >= 1 << 31 or (a.ts == b.ts and a.type > b.type):
+        chain = [p for p in lst if p[1].ordered]
+        for (a, _), (b, _) in zip(chain, chain[1:]):
+            if before(a, b):
                 errs.append(f"job tag 0x{lst[0][1].tag:04x}: {b.describe()} before "
                             f"{a.describe()}")
-    dec = sorted([p for p in pairs if p[1].type == TEV["CW_DECISION"]],
+        ends = {ev.type: en for en, ev in chain
+                if ev.type in (TEV["JOB_DISPATCHED"], TEV["COMPLETION"])}
+        for en, ev in lst:
+            if ev.ordered:
+                continue
+            disp, cpl = ends.get(TEV["JOB_DISPATCHED"]), ends.get(TEV["COMPLETION"])
+            if (disp is not None and before(disp, en)) or (cpl is not None and before(en, cpl)):
+                errs.append(f"job tag 0x{ev.tag:04x}: {en.describe()} outside the job's "
+                            f"dispatch and completion")
+    dec = sorted([p for p in pairs
+                  if p[1].type == TEV["CW_DECISION"] and p[1].job is not None],
                  key=lambda p: (p[0].ts, p[0].type))
     order = {}
     for en, ev in dec:
@@ -571,7 +749,9 @@ def check_trace_times(pairs, monitor, off, sq_models, jobs, cw_bytes_of, after=0
                    and a.addr % (1 << 40) // nb * nb <= src
                    < a.addr % (1 << 40) // nb * nb + (a.len + 1) * nb]
             if not ars:
-                errs.append(f"{en.describe()}: no copy-0 read seen")
+                # A job that failed before its first burst reads nothing.
+                if getattr(job, "failure", None) is None:
+                    errs.append(f"{en.describe()}: no copy-0 read seen")
                 continue
             window(en, None, ars[0].cycle, "the first copy-0 AR")
         elif ev.type == TEV["CW_DECISION"]:

@@ -672,13 +672,41 @@ class Outcome:
     stream, or the write channel of a write error) and the write flag; tag None is the
     descriptor's tag (a failed descriptor fetch reports tag 0). A job that ends with an error
     status moves no data after its failure: each byte of its destination and status records is
-    either the model's value or what the memory held before; its counts are zero (the memory
-    formats chapter, completion entry)."""
+    either the model's value or what the memory held before (failed_job_output says which
+    codewords may be written at all once the split of its codewords is known); its counts are
+    zero (the memory formats chapter, completion entry)."""
     status: int
     resp: int = 0
     stream: int = 0
     wrside: int = 0
     tag: int = None
+
+
+def discarded_record(c):
+    """The status record the codeword buffer forms for discarded codeword c (uncorrectable,
+    reason UNC_DISCARDED); the record gatherer drops it, so it never reaches memory."""
+    return StatusRecord(cw_idx=c, n_errors=0, n_erasures=0, uncorrectable=1,
+                        reason=UNC_DISCARDED)
+
+
+def failed_job_output(job, decided):
+    """What a decode or combine-and-decode job ended by an AXI error or an abort may leave at
+    its destination, once the split of its codewords is known (the architecture chapter,
+    "Codewords of a failed job"): only codewords 0..decided-1 were decided before the failure
+    and released with output, so only their data bytes and status records may be written, each
+    byte as the model says (the write engine may still cut any of them, within a codeword or a
+    record: zero strobes on the failed job's bursts); a discarded codeword is
+    released without output and its record is dropped, so nothing of codewords decided.. is
+    ever written. Returns [(byte offset from desc.dst, model bytes, may be written)]: one entry
+    per codeword's data, then one per status record."""
+    cwb = job.prof.cw_bytes
+    out = []
+    for c in range(job.desc.count):
+        out.append((c * cwb, job.dst_bytes[c * cwb:(c + 1) * cwb], c < decided))
+    base = job.rec_addr - job.desc.dst
+    for c, rec in enumerate(job.records):
+        out.append((base + 8 * c, rec.pack(), c < decided))
+    return out
 
 
 CPL_READ_ERROR = PKGC["CPL_READ_ERROR"]

@@ -4,12 +4,14 @@ specification's targets table measures it:
     handshake (target >= 14);
   * AXI read busy: R handshakes / the same cycles (target >= 85%);
   * latency: last data R handshake of a codeword to the W handshake carrying its first byte,
-    every codeword of the 64 and an isolated codeword (target <= 48 cycles).
+    every codeword of the 64 (minimum, median and maximum printed) and an isolated codeword
+    (target <= 48 cycles).
 The figures are printed and written to perf_dec.json in the simulation's build folder; a
 missed target is reported (for the known-issues list), it does not fail the test; wrong data
 always fails."""
 
 import json
+import statistics
 
 import pyuvm
 
@@ -69,6 +71,7 @@ class DecPerfTest(ErsBaseTest):
             "window_cycles": fig["cycles"],
             "latency_max_64": max(fig["latency"]),
             "latency_min_64": min(fig["latency"]),
+            "latency_median_64": statistics.median(fig["latency"]),
             "latency_isolated": iso["latency"][0],
             "latency_all_64": fig["latency"],
             "rready_low_cycles": fig["rready_low_cycles"],
@@ -87,6 +90,9 @@ class DecPerfTest(ErsBaseTest):
             if key != "latency_all_64":
                 env.logger.info(f"PERF {key}: {val}")
         env.logger.info(f"PERF latency per codeword: {res['latency_all_64']}")
+        env.logger.info(f"PERF latency over the 64 codewords: minimum {res['latency_min_64']}, "
+                        f"median {res['latency_median_64']}, maximum "
+                        f"{res['latency_max_64']} cycles")
         for miss in misses:
             env.logger.warning(f"PERF TARGET MISSED: {miss}")
         with open(results_dir() / "perf_dec.json", "w") as fh:

@@ -116,6 +116,12 @@ DP_COVER_ERROR_TESTS = [
     "tests.test_err_stream_drain",
 ]
 ERROR_TESTS += DP_COVER_ERROR_TESTS
+# Codewords of a failed job: an abort and a read error in a 64-codeword decode job, every
+# counter, the trace and the outputs against the monitor model.
+ERROR_TESTS += [
+    "tests.test_discard_abort",
+    "tests.test_discard_read_error",
+]
 PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf",
@@ -211,6 +217,8 @@ BENCHES += [dict(b, name=b["name"].replace("_traffic", "_dbg"), module=DBG_TESTS
                  timeout_s=3000) for b in BENCHES if b["name"].endswith("_traffic")]
 next(b for b in BENCHES if b["name"] == "top_static")["module"].append(
     "tests.test_static_dbg_model")
+next(b for b in BENCHES if b["name"] == "top_static")["module"].append(
+    "tests.test_static_discard_model")
 
 # The static bench's carrier cell is never clocked (its tests need no simulation of the
 # engine): it is built without line coverage, so that an instance no test exercises does not
