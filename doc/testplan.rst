@@ -250,6 +250,21 @@ test_abort_solver_halt       both   queue abort while a codeword sits in a solve
                                     order, the other queue's job correct, re-enable. Abort while
                                     halt-on-failure holds the aborted job's codeword: halt kept,
                                     no ABORT_DONE until the resume, the held codeword not written
+test_discard_abort           both   abort of a 64-codeword decode job once its codeword 22 (boot
+                                    2) is written and 24 (boot 4) read, a job behind it, other
+                                    queues' decode and encode jobs ahead and behind, halt armed:
+                                    the split of the aborted jobs' codewords from the copy-0
+                                    bytes delivered and the trace (decided prefix with the
+                                    model's decisions, then discarded with reason DISCARDED; a
+                                    decision traced after the ABORT entry discarded, one before
+                                    it decided), then exact: every counter, every trace entry,
+                                    completions, nothing of a discarded codeword written, no
+                                    halt on one
+test_discard_read_error      both   the same with SLVERR on the copy-0 beat in the middle of
+                                    codeword 30 (boot 6): split bounded by the error beat,
+                                    decisions after the job's AXI_ERROR entry discarded, the
+                                    AXI_ERROR entry, the read-error completion, the job behind
+                                    it exact
 test_prof_rewrite            both   profile rewrite with its jobs in flight: SLVERR,
                                     ERR_CAUSE.PROF_LOCKED, old values used, the write taken after
                                     (corner case of the requirements)
@@ -308,6 +323,10 @@ test_dbg_perf                ent.   decode rate of test_dec_perf unchanged with 
                                     and counter snapshots running
 static_dbg_model             -      the monitor model's halt snapshot and injection lane map
                                     against galois and reedsolo
+static_discard_model         -      the monitor model's rule for a failed job's codewords:
+                                    codewords reached from the bytes delivered, the split read
+                                    from a trace and each defect of it refused, events, counters
+                                    and output areas of a failed job
 static_regmap                -      ``sw/ers_regs.h`` against ``ers_reg_pkg`` and ``ers_pkg``:
                                     offsets, values, bits, descriptor / completion / record layout
 static_sw_driver             -      ``sw/ers_drv.c`` with gcc ``-fsyntax-only`` (C99, -Wall
@@ -443,10 +462,16 @@ Encoding, combining, errors
 * an error late in a multi-codeword job, its earlier data and status records in the write
   channels: test_err_late
 * random errors and aborts, one completion per descriptor, whole memory image: test_err_random
+* codewords of a failed job (abort and read error in a 64-codeword decode job): decided before
+  the failure counted and traced as decoded, later ones counted in CW_DISCARDED only, traced
+  with reason DISCARDED, never halting, never written; every counter exact over the run:
+  test_discard_abort, test_discard_read_error
 
 Monitor
 
 * counters, histogram and trace against the model: test_dbg_counters
+* discarded decisions in the counters, the trace and the halt (an armed halt meeting
+  discarded uncorrectable codewords): test_discard_abort, test_discard_read_error
 * counter snapshot racing increments (corner case): test_dbg_snapshot
 * trace wrap, stop-when-full, trigger, drops: test_dbg_trace_modes, test_dbg_trace_trigger,
   test_dbg_trace_drops
@@ -496,3 +521,11 @@ Weaknesses of the environment
   against a cycle-exact value.
 * The memory model serves write bursts one at a time; read bursts of different IDs return out
   of order only where a test installs the reordering read process (``dv/env/axi_reorder.py``).
+* A failed encode job's codewords are split between CW_ENCODED and CW_DISCARDED at the cycle
+  of each one's last encoder beat, which the ports do not show; the tests fail decode jobs
+  only, so the encoder's half of the rule is checked only for jobs that do not fail.
+* The discard tests read the AXI_ERROR entry as an AXI response: a read command cut short by
+  the failure, which the read engine closes with a dummy entry, is expected to give none.
+* In boot the discard tests trace decisions, AXI errors and aborts only (16 entries), and the
+  job behind the aborted one is taken as dispatched before the abort (it is submitted with it
+  while the job slots are free); in enterprise its dispatch entry is checked.
