@@ -73,7 +73,7 @@ FV_RTL := $(addprefix rtl/common/,ers_fifo.sv ers_skid.sv ers_rr_arb.sv ers_wrr_
 FV_RTL += rtl/common/ers_credit.sv
 FV_RTL += rtl/dbg/ers_dbg_cnt.sv
 # Bound checkers of the cells, also bound into the harnesses' instances of the cells.
-FV_SVA := dv/sva/ers_chk_credit.sv dv/sva/ers_common_bind.sv
+FV_SVA := dv/sva/ers_chk_credit.sv dv/sva/ers_chk_fifo.sv dv/sva/ers_common_bind.sv
 formal:
 	@mkdir -p $(BUILD)/formal
 	@set -e; for s in dv/formal/*.sby; do \

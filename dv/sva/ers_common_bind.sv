@@ -10,3 +10,15 @@ bind ers_credit ers_chk_credit #(
     .avail(avail),
     .count(count)
 );
+bind ers_fifo ers_chk_fifo #(
+    .DEPTH(DEPTH),
+    .CW   (CW)
+) u_chk_fifo (
+    .clk     (clk),
+    .rst     (rst),
+    .wr_valid(wr_valid),
+    .wr_ready(wr_ready),
+    .rd_valid(rd_valid),
+    .rd_ready(rd_ready),
+    .count   (count)
+);
