@@ -177,8 +177,11 @@ type  event            detail
 5     COMPLETION       the job's completion entry was handed to the write engine: word 2 bits
                        7:0 completion status, 31:16 codewords processed; word 3 symbols
                        corrected
-6     AXI_ERROR        a read or write command of the job completed with SLVERR or DECERR:
-                       word 2 bits 1:0 response, 6:4 read stream or write channel, bit 8 write
+6     AXI_ERROR        a read or write command of the job completed with SLVERR or DECERR
+                       received on the AXI port (a command that the job's failure ends early
+                       inside the read engine, with no error response of its own, gives no
+                       entry): word 2 bits 1:0 response, 6:4 read stream or write channel,
+                       bit 8 write
 7     ABORT            an abort of the queue started (slot and tag zero)
 ====  ===============  =======================================================================
 
