@@ -6,7 +6,7 @@
 // decisions come in the order of the results taken, and each is formed with the erasure flags of
 // its own codeword (the flag stream's codeword order); a codeword takes ceil(B/2) pair rows and
 // the flag entry holding its last row is popped on its last pair row; the era_flags context is
-// constant over a codeword; the decision fields are consistent (reason UNC_NONE exactly when ok,
+// constant over a codeword (discard and last_cw may only rise); the decision fields are consistent (reason UNC_NONE exactly when ok,
 // no errors counted when not ok).
 module ers_csee_chk
   import ers_pkg::*;
@@ -223,9 +223,13 @@ module ers_csee_chk
       && d_ctx == in_q[in_rp])
   else $error("ers_csee: decision out of codeword order (codeword %0d)", d_ctx.cw_idx);
 
+  // The codeword is identified by slot, index and profile: discard and last_cw may rise within
+  // a codeword's beats (a codeword cut short by an error), so the flag stream's last beat and
+  // the solver result may differ in them.
   a_dec_own_flags :
   assert property (@(posedge clk) disable iff (chk_off) dec_wr |-> flg_n != '0
-      && dec_wr_ctx == flg_q[flg_rp])
+      && dec_wr_ctx.slot == flg_q[flg_rp].slot && dec_wr_ctx.cw_idx == flg_q[flg_rp].cw_idx
+      && dec_wr_ctx.prof == flg_q[flg_rp].prof)
   else
     $error(
         "ers_csee: decision of codeword %0d formed without its own erasure flags", dec_wr_ctx.cw_idx
@@ -267,8 +271,11 @@ module ers_csee_chk
     if (f_valid && f_ready) f_ctx_q <= f_ctx;
   end
 
+  // Constant within a codeword except discard and last_cw, which may only rise.
   a_flag_ctx :
-  assert property (@(posedge clk) disable iff (chk_off) f_valid && f_mid |-> f_ctx == f_ctx_q)
+  assert property (@(posedge clk) disable iff (chk_off) f_valid && f_mid |->
+      f_ctx.slot == f_ctx_q.slot && f_ctx.cw_idx == f_ctx_q.cw_idx && f_ctx.prof == f_ctx_q.prof
+      && (f_ctx.discard || !f_ctx_q.discard) && (f_ctx.last_cw || !f_ctx_q.last_cw))
   else $error("ers_csee: era_flags context changed within a codeword");
 
   // ---------------------------------------------------------------- decision fields
