@@ -1,12 +1,12 @@
 """Queue abort with traffic in flight (the architecture's error table and the queue manager's
 abort): queue 0 runs long decode jobs and the last queue runs its own jobs; once queue 0's first
-job is reading and writing, software aborts queue 0 and keeps consuming its CQ. Fetching stops,
-every accepted descriptor of queue 0 completes exactly once, in order, as aborted (or OK if it
-had finished), the aborted jobs with traffic are cut short (not every source byte is read) and
-each completion entry follows every B response of its job's writes; then ABORT_DONE is set,
-ERR_CAUSE.JOB with IRQ_STATUS.ERROR. The descriptors not fetched stay in the ring: after the
-W1C of ABORT_DONE and a re-enable they run normally. The other queue's jobs complete with
-correct data throughout; the whole memory is checked at the end."""
+job is writing and its second is reading, software aborts queue 0 and keeps consuming its CQ.
+Fetching stops, every accepted descriptor of queue 0 completes exactly once, in order, as
+aborted (or OK if it had finished), the aborted jobs with traffic are cut short (not every
+source byte is read) and each completion entry follows every B response of its job's writes;
+then ABORT_DONE is set, ERR_CAUSE.JOB with IRQ_STATUS.ERROR. The descriptors not fetched stay in
+the ring: after the W1C of ABORT_DONE and a re-enable they run normally. The other queue's jobs
+complete with correct data throughout; the whole memory is checked at the end."""
 
 import pyuvm
 
@@ -43,6 +43,13 @@ class AbortInflightTest(ErsBaseTest):
         first = q0_jobs[0]
         while not env.monitor.w_beat_with(first.dst):
             await env.clk.core_cycles(16)
+        # The abort lands while the next job of the queue is reading: the read engine serves
+        # the jobs' reads in dispatch order, so once the first job writes, its reads may all
+        # be done; the second job's first copy-0 beat marks a job in mid-read.
+        nb = env.mem.nb
+        _, lo2, hi2 = read_areas(q0_jobs[1])[0]
+        while not any(b.id == RS_COPY[0] and lo2 - nb < b.lo < hi2 for b in env.monitor.r[-64:]):
+            await env.clk.core_cycles(4)
         mark_abort_window(env, 0)
         head = await abort_queue(env, 0)
         qm = drv.queues[0]
