@@ -29,7 +29,7 @@ ers_dm_gather      status-record gatherer of the status channel
 ers_dm_wr          write engine: three channels, AW arbiter, W engine
 ers_dm_wr_chan     one write channel: command FIFO, realigner, burst buffer, burst issuer
 ers_dm_wr_resp     B tracking per channel, wrdone per command
-ers_dm (top)       read pacing: copy-0 reads held back by the backlog ahead of the write port
+ers_dm (top)       read pacing: copy-0 reads held by the exact count of bytes ahead of the W port
 =================  ===========================================================================
 
 Read engine
@@ -146,8 +146,11 @@ the read pacing below never holds back for good).
 Status-record gatherer
 ----------------------
 
-Each record of a codeword that is not discarded becomes 8 bytes (``status_rec_t``, reserved
-fields zero), on the status channel's byte stream. At ``AXI_DW`` >= 64 ``DW/64`` records fill a
+Each record becomes 8 bytes (``status_rec_t``, reserved fields zero) on the status channel's
+byte stream, unless it is dropped (Architecture, "Codewords of a failed job"): a record with
+reason ``UNC_DISCARDED`` (or a context flagged ``discard``, which the codeword buffer gives that
+reason), or whose job slot has failed (``jobstat.failed[ctx.slot]``), is not written, so nothing
+is written for a failed job. At ``AXI_DW`` >= 64 ``DW/64`` records fill a
 beat. A beat is emitted when full or at the record of the job's last codeword, which ends the
 job's stream with ``last``. That final beat holds the records gathered so far, and is empty when
 no record is held. At 32 bits a record takes two beats. The records form the array at
@@ -161,7 +164,7 @@ Write engine
 ========  ============  ===========  ===============  =========  ===============  ==========
 channel   AWID          buffer       burst from       promise    cut on failure   bursts
 ========  ============  ===========  ===============  =========  ===============  ==========
-data      0             32 beats     8 beats          packer     yes              many
+data      0             32 beats     1 beat           packer     yes              many
 status    1             16 beats     1 beat           no         yes              many
 cpl       2             4 beats      4 beats          no         no               one
 ========  ============  ===========  ===============  =========  ===============  ==========
@@ -198,8 +201,11 @@ that is written into the buffer or, on the data channel, covered by promised byt
 beat but the last is full, so ``floor(pend / (DW/8))`` promised and not yet taken bytes guarantee
 as many beats beyond the written ones. Once the promised bytes reach the end of the command, all
 its beats are guaranteed. A burst goes when its full length is guaranteed, when at least the
-channel's minimum is guaranteed (8 beats on data, one gathered beat on status, 4 on
-completion), or at the end of the command. A promise counts in the cycle it is made: its whole beats
+channel's minimum is guaranteed (one beat on data, one gathered beat on status, 4 on
+completion), or at the end of the command. The data channel's minimum is one beat because a
+promise's whole beats are counted rounded down (below): with a larger minimum the codeword's
+last full beat waited for the next codeword's promise, and that codeword's first beat then
+waited behind it on W (one cycle on most codewords of a long job). A promise counts in the cycle it is made: its whole beats
 (``floor(prom_bytes / (DW/8))``, never more than the exact count) are added to the guaranteed
 beats, and the command is covered when the promise reaches its end (one compare of
 ``prom_bytes`` with ``bl - pend``, a difference of registers). The registered decision is the
@@ -218,59 +224,118 @@ way, so they reach the channel without waiting for W, and a burst being filled i
 its channel in the buffer, so there is room for its beats. Status and completion bursts are fully
 written before they are queued.
 
-AW arbiter. One queued burst a cycle, round robin over the channels. A burst needs room under
-``AXI_MAX_WR`` outstanding (counted from arbitration to B), a tracker entry, a W order list entry
-and room in the AW skid buffer; ``AWREADY`` reaches no arbitration logic. A marker (below) needs
-only its tracker entry and issues nothing on AXI.
+AW arbiter. One queued burst a cycle, round robin over the channels, except that a status
+burst is not granted while a data burst can go (Architecture, "Read pacing"): W follows AW
+order, so a status burst granted first would put its beats ahead of data beats that are ready.
+A burst needs room under ``AXI_MAX_WR`` outstanding, a tracker entry, a W order list entry and
+room in the AW skid buffer; ``AWREADY`` reaches no arbitration logic. A marker (below) needs
+only its tracker entry and issues nothing on AXI. The writes outstanding (from arbitration to
+B) are an ``ers_credit`` counter: a unit taken by each burst queued for AW, given back by its B
+response, ``avail`` (below ``AXI_MAX_WR``) from a register.
+
+Status records drain. A status burst waits only in cycles in which a data burst is granted. The
+data channel decides at most one burst every two cycles (its decision register is the queue
+entry, and its issue state advances with the grant), so it requests in at most every other
+cycle, and in the cycles between, a status burst with room is granted. Room (writes
+outstanding, W order list, AW skid buffer) is freed by the B and AW handshakes and the W engine,
+none of which waits for a status burst. The data channel can take every unit of room as it
+frees only while it has a burst ready whenever one frees, that is while the W port is saturated
+by data. Decode data cannot do so for long: the codeword buffer releases a codeword only with
+room for its record, so once the gatherer and the status buffer are full, no decode data are
+promised, the data channel's bursts run out and the status channel is granted. Encode data need
+no records; a W port saturated by other jobs' encode data delays a decode job's last records
+until that traffic pauses (its jobs are finite and its completions need no status record), but
+nothing waits for itself, so there is no deadlock.
 
 W engine. It reads the bursts' beats in AW order, one a cycle, as their channel's buffer holds
-them, and loads the next burst with the current burst's last beat (bursts back to back). It feeds
-a three-entry output FIFO that drives ``W`` and covers the RAM read latency. A burst's first beat
-waits for its own AW handshake. WSTRB is cleared for a burst of a failed job (data and status
-channels).
+them, and loads the next burst with the current burst's last beat (bursts back to back). The next
+burst is the W order list's head or, when the list is empty, the burst granted in this cycle,
+which then skips the list: a codeword's first beat usually shares its bus beat with the previous
+codeword's last bytes, so its burst can only be decided on its own promise, in the cycle before
+the beat is written, and a trip through the list cost that beat a cycle on W. It feeds a
+three-entry output FIFO that drives ``W`` and covers the RAM read latency. Each FIFO entry carries
+the beat's channel (data or not) and job slot for the read pacing. A burst's first beat waits for
+its own AW handshake. WSTRB is cleared for a burst of a failed job (data and status channels).
 
-Read pacing. The write port is the engine's narrowest point: an RS(255,239) codeword takes 16
-R beats, but its data and its status record take 16.4 W beats. Without pacing the reads run
-ahead and the difference queues inside the engine (reorder buffer, codeword buffer, burst
-buffer), which lengthens the latency of every later codeword of a long job and buys no
-throughput. ``ers_dm`` therefore holds back copy-0 reads (ARID = copy 0) while a count of
-copy-0 read beats not yet written out on the data channel reaches four codewords of the
-profile last promised by the packer (``4 x cw_bytes / (DW/8)`` beats, 63 for RS(255,239) at
-the enterprise set; four codewords of 256 bytes before the first promise). Four codewords hold
-the read rate a little below the write port's, so that the W channel is not saturated and no
-queue forms ahead of it (at four and a half, measured, the input rate rose to 15.7 bytes per
-cycle and the latency of a long job's codewords by 2 to 4 cycles). The count rises by the
-burst's length when the read engine's scheduler grants a copy-0 burst and falls by one at each
-data-channel W beat; W beats are matched to their channel by a FIFO of the AW IDs in handshake
-order (W follows AW order), ``AXI_MAX_WR + 2`` entries. It is held at zero from below (an
-encode job writes more beats than it reads, so encode jobs are never held). The hold acts at
-the scheduler: while the count is at the limit the copy-0 stream requests no grant (a cut,
-which issues nothing, still does), and the other streams, descriptor fetches included, are
-scheduled meanwhile. A held burst has no reorder-buffer slot and no AR yet, so a job that fails
-or is aborted while its copy-0 reads are held is cut like any other: none of its remaining
-bursts is issued. Holding back reads is needed here and not at the symbol packer: a read whose
-data wait in the reorder buffer has already had its R handshake, so only a read not yet issued
-keeps the backlog in memory. (An earlier state of the design held the AR at the port, behind
-the skid buffer: the two bursts scheduled into it were issued after their job's abort, which
-then read its whole source in the top-level abort test.)
+Read pacing (Architecture, "Read pacing"). The write port is the engine's narrowest point: an
+RS(255,239) codeword takes 16 R beats, but its data and its status record take 16.4 W beats.
+Without pacing the reads run ahead and the difference queues inside the engine (reorder buffer,
+codeword buffer, burst buffer), which lengthens the latency of every later codeword of a long
+job and buys no throughput. ``ers_dm`` therefore holds copy-0 bursts (ARID = copy 0) at the read
+scheduler while the bytes between the scheduler and the write port reach a limit of ``K``
+codewords' input bytes of the job being read: ``cw_bytes`` of its profile for decode and combine
+jobs, ``msg_bytes`` for encode jobs. ``K`` is ``PACE_KX2 / 2``, chosen by measurement (below).
 
-Freedom from deadlock of the pacing. The count is approximate: the R and W beats of one job
-differ by up to one beat (the alignments of source and destination), failed jobs write fewer
-beats than they read, and a held read may be the one that the data ahead of the write port
-wait for (an encode codeword's next message beat, the bitmap or a second copy behind a held
-burst). The count is therefore cleared whenever 64 cycles pass without a data W beat or a
-granted copy-0 burst, again after every further 64 such cycles (the idle count restarts at each
-clear). While a hold lasts no copy-0 burst is granted, so either data W beats flow, each
-lowering the count, or within 64 cycles the count is cleared: no hold outlasts the data ahead
-of it, whatever the codeword sizes of the jobs in flight. A W stall longer than 64 cycles so
-returns the engine to unpaced reads, with the backlog inside the engine, as without pacing.
-The idle count also restarts at each granted copy-0 burst because a job's first reads reach
-the write port only after the pipeline's latency (about 50 cycles for RS(255,239)): counted
-from the last data W beat alone, which may lie far back, the clear fell inside a job's first
-hold at a random point and took its beats out of the count for good (the count is held at
-zero from below), so that the reads then ran up to eight codewords ahead and the latency of a
-64-codeword job rose from 52 to 82 cycles (``DecPerfTest``, in an earlier state of the
-design).
+The count is exact. It is kept per job slot: it rises by the command bytes of each copy-0 burst
+granted (the burst's bytes less those before the command's address in its first beat and after
+its end in its last, which the burst generator forms from the offsets it keeps per command) and
+falls by the strobed bytes of each data-channel W beat of the slot, never below zero. The W
+engine tags each beat in its output FIFO with its channel and job slot, taken from the W order
+list, which holds the bursts in AW order, so W beats are matched to their slot as W follows AW.
+A slot's count is cleared by its copy-0 read command (the job's dispatch: every job reads copy 0,
+and its first) and held at zero while ``jobstat.failed`` of the slot is high (a failed job's
+codewords are discarded, and its writes carry no strobes). There is no timeout. The sum over the
+slots is compared with the limit of the job whose copy-0 burst is presented. The limit of a job
+is computed when the packer announces the job on ``order`` (its opcode and profile: ``K`` times
+``cw_bytes`` or ``msg_bytes``, a constant factor) and kept per slot until the job's last codeword
+has passed the merge (``out_done``); until the announcement, the job's copy-0 bursts are held.
+
+The count runs in registered steps: the granted burst's bytes and the W beat's strobes; the
+strobed bytes (a population count); the slots' counts; their sum. A grant is in the sum from the
+third cycle after it, so a copy-0 burst is held for the two cycles after a grant (a copy-0 burst
+of 16 beats takes 16 cycles of R, so this costs no read rate), and no grant is made on a sum that
+lacks the one before: the sum never passes the limit by more than one burst. A W beat is in the
+sum from the fourth cycle, so a hold lasts at most three cycles longer than the exact count
+stays at the limit. The hold acts at the scheduler: while held, the copy-0 stream requests no
+grant (a cut, which issues nothing, still does), and the other streams, descriptor fetches
+included, are scheduled meanwhile. A held burst has no reorder-buffer slot and no AR yet, so a
+job that fails or is aborted while its copy-0 reads are held is cut like any other. Holding back
+reads is needed here and not at the symbol packer: a read whose data wait in the reorder buffer
+has already had its R handshake, so only a read not yet issued keeps the backlog in memory.
+
+Encode jobs write more bytes than they read (``cw_bytes`` for ``msg_bytes``), so their count
+stays near zero and they are held only by the counts of other jobs.
+
+Freedom from deadlock of the pacing. A hold needs the sum at the limit of the job being read,
+``J``, the current job of the read scheduler; every earlier job's bursts are all granted, and
+later jobs have none. Every codeword whose input bytes are all granted reaches the write port
+without any further read: its other streams (bitmap, copies 1 and 2) are never held, the packer
+forms a beat once the bus beat holding its last data bit is in (no look-ahead), and the decode
+pipeline, the merge and the write engine never wait for a later codeword (the data channel
+queues a burst only for written or promised beats, above; the status records drain, above).
+Such a codeword's data lower the count by its ``cw_bytes`` (a decode or combine codeword was
+counted with ``cw_bytes``, an encode codeword with ``msg_bytes``, fewer), or its job fails and
+its count is cleared. So the counts of the earlier jobs fall to zero, and ``J``'s falls to the
+granted bytes of the one codeword whose input is not all granted, fewer than one codeword of
+``J``'s input bytes, below ``J``'s limit of ``K`` > 1 codewords: the hold ends. The wait for a
+job's announcement ends too: the packer announces job ``J`` once it has started job ``J-1``,
+that is once job ``J-2``'s codewords have all been packed, and their reads, and ``J-1``'s, are
+all granted. A stall of the W channel holds copy-0 reads for as long as it lasts (the data
+ahead are in the engine, as the pacing intends); the bound checker's hold bound is stated in
+terms of the W channel's progress (Checkers).
+
+Choice of ``K``. The bytes counted are those in memory (granted, not yet read), in the reorder
+buffer, in the decode pipeline and queued at the write port. At a rate of ``r`` input bytes per
+cycle and ``T`` cycles from a byte's grant to its W beat, the count is about ``r T``, so a limit
+of ``K`` codewords holds the rate at about ``K x 255 / T`` as long as that is below the write
+port's rate (255 input bytes per 16.44 W beats: 15.5 bytes per cycle). Above it, the data queue
+at the write port and the latency of a long job's codewords grows. Measured with
+``DecPerfTest`` (``top_enterprise_perf``, RS(255,239), 64 codewords, the bench's memory answering
+reads in two cycles), with this design and the pipeline before the decision scan of the Chien
+search (isolated latency 48 cycles):
+
+=====  ==================  ==============  ==================================
+``K``  input B/cycle       AXI read busy   latency per codeword (64), cycles
+=====  ==================  ==============  ==================================
+3.5    12.92               80.8%           48 to 51
+4      14.65               91.6%           47 to 49
+4.5    15.56               97.2%           48 to 53
+5      15.68               98.0%           48 to 61
+=====  ==================  ==============  ==================================
+
+(the rows for 3.5, 4.5 and 5 were taken before the W engine's order-list skip and the data
+channel's one-beat minimum burst, which took one cycle off most codewords). ``K`` = 4 holds the
+rate above the specification's 14 bytes per cycle with the write port not saturated.
 
 B tracking. Per channel, a FIFO holds every arbitrated burst or marker in order, and a FIFO holds
 the B responses (``BID`` = channel; the B responses of one ID come in order). ``BREADY`` is high
@@ -304,24 +369,32 @@ By construction (cycles; a figure counts from the cycle of the named handshake):
   offers the beat and the channel takes it, handing it to the W engine's bypass register
   (``c+2``); the W output FIFO drives W in ``c+3``.
 * The codeword's burst is decided in the cycle of its promise (the handshake of its first
-  beat, ``c0``), offered to the AW arbiter in ``c0+1``, in the W order list and the AW skid
-  buffer in ``c0+2``, where the first beat reaches the W engine at the earliest; its W may
-  follow its AW handshake from ``c0+3``. So AW is not on the path.
+  beat, ``c0``) and granted in ``c0+1``. When the W order list is empty the W engine takes it
+  in that cycle, reading a beat written then (the bypass); its AW is in the skid buffer in
+  ``c0+2`` and its W may follow the AW handshake from ``c0+3``. So a first beat that shares its
+  bus beat with the previous codeword's end (written in ``c0+1``) is on W in ``c0+3``, and AW is
+  not on the path.
 * RS(255,239) at ``P = 16``, aligned destination: the first output beat needs the first row
   (15 bytes: one pad lane) and one byte of the second, which comes a cycle later, so the
-  codeword's first row at the merge in ``c0`` gives its first W handshake in ``c0+4``.
+  codeword's first row at the merge in ``c0`` gives its first W handshake in ``c0+4``. In a long
+  job most codewords start inside a bus beat, which the first row completes: ``c0+3``.
 * Rates: one AR, one R, one AW and one W beat per cycle; GF(2^8) output 16 bytes per cycle at
   P = 16 (GF(2^10): ``DW/8`` bytes per cycle out of ``P*10/8`` per beat).
 
-Measured at the top level (bench ``top_enterprise_perf``, test ``DecPerfTest``, RS(255,239),
-no backpressure), last run with the pacing hold at the scheduler: 49 cycles from an isolated
-codeword's last data R handshake to the W handshake of its first byte, 52 for the worst codeword
-of a 64-codeword job (49 to 52 for every codeword), 14.47 input bytes per cycle with AXI read
-busy 90.4%; encode 15.92 bytes per cycle; RS(528,514) 15.98 input bytes per cycle; three-read
-combine 5.06 output bytes per cycle. With the pacing's clear counted from the last data W beat
-alone (the state before), the same bench gave 82 cycles for the worst codeword, 16.0 input
-bytes per cycle and read busy 100%: the pacing had no effect on that job. Before the read
-pacing and the shorter output path it gave 53 and 74 cycles.
+Measured at the top level (bench ``top_enterprise_perf``, no backpressure, the bench's memory
+answering reads in two cycles), with ``K`` = 4 and the decode pipeline before the decision scan
+of the Chien search: ``DecPerfTest`` (RS(255,239)): 48 cycles from an isolated codeword's last
+data R handshake to the W handshake of its first byte, 47 to 49 for the codewords of a
+64-codeword job, 14.65 input bytes per cycle with AXI read busy 91.6%; ``EncPerfTest`` 15.95
+bytes per cycle; ``DecPerfGf10Test`` (RS(528,514)) 16.0 input bytes per cycle;
+``CombinePerfTest`` (three reads) 5.17 output bytes per cycle. The same bench with the design
+before the exact count (approximate beat count, 64-cycle idle clear, status bursts granted round
+robin, a trip through the W order list for every burst, a data burst minimum of eight beats)
+gave 48, 48 to 51, 14.66 and 91.6%, 15.92, 15.98 and 5.06. Of the three cycles between the
+isolated and the worst codeword then, one came from the W order list, one from the data
+channel's burst minimum (above) and one from the decode pipeline before the buffer (the
+decision a cycle later on some codewords, and the syndrome input a cycle later on the
+codewords that end on a bus beat boundary).
 
 No testbench of the data mover alone is part of the project: the unit is tested at the top
 level, where the throughput and latency targets are measured. The error paths (read errors in
@@ -350,28 +423,41 @@ Checkers
   beat finds an unfilled burst entry of its stream (never a dummy), and RLAST falls on the entry's
   last beat. Every RID is a stream. A dummy fills without an R beat. RREADY stays high. A read
   command is never refused (``rdcmd.valid`` implies ``rdcmd.ready``).
-* Writes outstanding within ``AXI_MAX_WR`` and agreeing with the engine's count. No W burst
-  starts before its AW. The burst buffers never over- or underflow. The data channel never takes
-  a byte that was not promised, and the promised count never overflows. Each channel's issue
-  lag stays in its range. The internal byte streams carry full beats but the last.
-* Read pacing: a copy-0 burst held back by the pacing waits at most 64 cycles without a data W
-  beat (the count's clear above). With the clear taken only once per pause, as in an earlier
-  state of the design, the check fires in the reads-outstanding test, where the R channel is
-  stopped and no data W beat comes.
+* Writes outstanding within ``AXI_MAX_WR`` and agreeing with the engine's credit counter. No W
+  burst starts before its AW. A status burst is never granted while a data burst can go. The
+  burst buffers never over- or underflow. The data channel never takes a byte that was not
+  promised, and the promised count never overflows. Each channel's issue lag stays in its range.
+  The internal byte streams carry full beats but the last.
+* Read pacing. The checker keeps the specification's count itself, without the engine's
+  pipeline: per slot, the command bytes of each copy-0 burst granted, less the strobed bytes of
+  each data W beat at the port, matched to its slot through its own list of the bursts in W
+  order (pushed as the W order list is), never below zero, cleared by the slot's copy-0 read
+  command, zero while failed. Hold bound: a copy-0 burst held by the pacing's count is released
+  at most three cycles (the engine's lag) after the data bytes written on W have brought this
+  exact count below the limit; so a hold lasts only as long as the W channel takes to write the
+  bytes above the limit. It fails if a data W beat is not counted, is counted for another slot
+  or for fewer bytes, or if the count rises without a grant. The bursts of each copy-0 command
+  count exactly its length (the sum of their command bytes equals ``rdcmd.len``).
 * The merge inputs' valid lanes are contiguous. Every internal valid/ready stream passes
   ``ers_chk_vr``, and every arbiter passes ``ers_chk_onehot``.
 
 Known limitations
 -----------------
 
-* The read pacing's count of beats is approximate (above); in traffic without a 64-cycle
-  pause in the data writes, misaligned jobs can lower the effective limit by a beat per job
-  until the next pause. A W stall longer than 64 cycles disables the pacing until the data
-  have drained. The pacing is not adaptive: four codewords of the last promised profile.
-* The status channel issues full 16-beat bursts (32 records at 128 bits). Each one holds the
-  data channel's W beats back by 16 cycles, which adds up to 16 cycles to the latency of the
-  codewords already in the engine at that moment, pacing or not (64 against 52 cycles for the
-  worst codeword of a 64-codeword job, above).
+* The pacing's limit is a fixed number of codewords (``K``, above), measured with the bench's
+  memory, which answers reads in two cycles. Bytes in flight in memory count against it, so with
+  a memory read latency of ``L`` cycles more the input rate falls to about ``K x 255 / (T + L)``;
+  a system with a long read latency needs a larger ``K``, and the queue at the write port then
+  forms only when the input rate passes the write port's.
+* A job's copy-0 reads wait for the packer's announcement of the job, which comes once the job
+  two ahead of it has been packed; many short jobs in a row are read with up to two jobs ahead
+  of the packer only.
+* A status burst granted in a cycle when no data burst could go is still written ahead of the
+  data bursts granted after it; each status beat (two records at 128 bits) can so delay the
+  next codeword's first beat by a cycle when the codeword buffer releases the codewords back to
+  back.
+* A W port saturated by other jobs' encode data delays a decode job's status records, and so
+  its completion, until that traffic pauses (Status records drain, above).
 * The packer's stage 2 and the write channel's rotation form one register-to-register path
   (bit shift, byte shift, byte rotation); it has not been timed (no synthesis target yet).
 * A data command whose stream ends short (the failed job's codewords were discarded before its

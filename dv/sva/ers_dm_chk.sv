@@ -8,9 +8,11 @@
 // carry full beats but the last; the data channel never takes a byte that the packer has not
 // promised, and its count of promised bytes never overflows; the issue lag of every channel
 // stays in its range; the issued beats of a failed job's data command are written (zero beats)
-// within a bound while W is not held. Read pacing: a copy-0 burst held back by the pacing waits
-// at most PACE_IDLE cycles after the last data W beat. Merge: the valid lanes of an input beat
-// are contiguous.
+// within a bound while W is not held; a status burst is never granted while a data burst can
+// go. Read pacing: the command bytes of a copy-0 command's bursts add up to its length, and a
+// copy-0 burst held by the pacing's count is released within PACE_LAG cycles once the data
+// bytes written on W have brought the exact count (kept here from the grants and the W beats)
+// below the limit. Merge: the valid lanes of an input beat are contiguous.
 // After a data beat with an error response no burst of that job is issued. Every internal
 // valid/ready stream is checked with ers_chk_vr, every arbiter grant with ers_chk_onehot.
 module ers_dm_chk #(
@@ -23,7 +25,10 @@ module ers_dm_chk #(
     localparam int MG_W = P * 11 + 7,  // symbols, lane flags, sof, eof, profile, discard, last
     localparam int BQ_W = 73,  // address, length, job slot, last, marker
     localparam int N_S = 5,
-    localparam int N_C = 3
+    localparam int N_C = 3,
+    localparam int N_J = ers_pkg::N_JOBS,
+    localparam int PC_W = ers_pkg::CWB_W + 3,
+    localparam int PB_W = $clog2(BW) + 5
 ) (
     input logic                  clk,
     input logic                  rst,
@@ -36,6 +41,10 @@ module ers_dm_chk #(
     // read commands from the queue manager
     input logic                  rdcmd_valid,
     input logic                  rdcmd_ready,
+    input logic [           2:0] rdcmd_stream,
+    input logic [           1:0] rdcmd_slot,
+    input logic [          31:0] rdcmd_len,
+    input logic [        BW-1:0] wstrb,
     input logic                  awvalid,
     input logic                  awready,
     input logic                  wvalid,
@@ -64,6 +73,7 @@ module ers_dm_chk #(
     input logic [       N_S-1:0] rob_req,
     input logic [       N_S-1:0] rob_grant,
     input logic [       N_C-1:0] aw_req,
+    input logic [       N_C-1:0] aw_req_raw,        // before the status channel yields
     input logic [       N_C-1:0] aw_grant,
     input logic [       N_C-1:0] cpl_req,
     input logic [       N_C-1:0] cpl_grant,
@@ -83,8 +93,19 @@ module ers_dm_chk #(
     input logic                  dw_take,           // data channel takes a stream beat
     input logic                  kill_data,         // data channel: its command's job failed
     // read pacing
-    input logic                  pace_held,         // a copy-0 burst waits, held by the pacing
-    input logic                  data_w,            // a W beat of the data channel
+    input logic                  c0_wait,           // a copy-0 burst of the current job waits
+    input logic                  c0_take,           // the copy-0 stream's burst is taken
+    input logic                  c0_cut,            // with take: the command is cut
+    input logic                  c0_last,           // the burst ends its command
+    input logic [      PB_W-1:0] c0_bytes,          // command bytes of the burst
+    input logic [           1:0] c0_slot,
+    input logic                  pace_full,         // the pacing's sum reaches the limit
+    input logic                  pace_known,        // the limit of the job being read is known
+    input logic [      PC_W-1:0] pace_lim,          // that limit
+    input logic [       N_J-1:0] failed,            // jobstat
+    input logic                  aw_push,           // a burst enters the W order list
+    input logic                  aw_push_data,      // of the data channel
+    input logic [           1:0] aw_push_slot,
     // internal byte streams (data, status)
     input logic                  dw_valid,
     input logic                  dw_ready,
@@ -291,23 +312,124 @@ module ers_dm_chk #(
         KILL_WAIT
     );
 
-  // Read pacing: the count of beats ahead of the write port is cleared after PACE_IDLE cycles
-  // without a data W beat, so a held copy-0 burst never waits longer than that for one (the
-  // specification's freedom from deadlock of the pacing: no hold outlasts the data ahead).
-  localparam int PACE_IDLE = 64;
-  logic [6:0] pace_wait_q;  // consecutive cycles of a held copy-0 burst without a data W beat
+  // A status burst is never granted ahead of a data burst that can go (W follows AW order).
+  a_status_yields :
+  assert property (@(posedge clk) disable iff (chk_off)
+      aw_grant[ers_pkg::WC_STATUS] |-> !aw_req_raw[ers_pkg::WC_DATA])
+  else $error("ers_dm: status burst granted while a data burst could go");
+
+  // ---------------------------------------------------------------- read pacing
+  // The exact count of the specification, kept here without the engine's pipeline: per job
+  // slot, the command bytes of each copy-0 burst granted, less the strobed bytes of each data
+  // W beat of the slot (matched to its burst through the W order list's pushes, which follow
+  // AW order), never below zero, cleared by the slot's copy-0 read command, zero while failed.
+  localparam int PACE_LAG = 3;  // cycles by which the engine's sum lags a W beat
+  localparam int WQ_N = 16;  // bursts from the W order list to their last W beat, at most
+  logic [PC_W-1:0] m_cnt[N_J];
+  logic [PC_W-1:0] m_sum;
+  logic [1:0] wq_slot[WQ_N];
+  logic wq_data[WQ_N];
+  logic [3:0] wq_wp;
+  logic [3:0] wq_rp;
+  logic [$clog2(BW):0] w_bytes;
+  logic w_fire;
+  logic w_is_data;
+  logic [1:0] w_slot;
+
+  assign w_fire    = wvalid && wready;
+  assign w_is_data = wq_data[wq_rp];
+  assign w_slot    = wq_slot[wq_rp];
+
+  always_comb begin
+    w_bytes = '0;
+    for (int i = 0; i < BW; i++) w_bytes = w_bytes + ($clog2(BW) + 1)'(wstrb[i]);
+  end
 
   always_ff @(posedge clk) begin
-    if (rst || !pace_held || data_w) pace_wait_q <= '0;
-    else if (pace_wait_q != 7'(PACE_IDLE + 1)) pace_wait_q <= pace_wait_q + 7'd1;
+    if (rst) begin
+      wq_wp <= '0;
+      wq_rp <= '0;
+    end else begin
+      if (aw_push) begin
+        wq_data[wq_wp] <= aw_push_data;
+        wq_slot[wq_wp] <= aw_push_slot;
+        wq_wp <= wq_wp + 4'd1;
+      end
+      if (w_fire && wlast) wq_rp <= wq_rp + 4'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < N_J; j++) begin
+      logic signed [PC_W+1:0] nx;
+      nx = (PC_W + 2)'(m_cnt[j]);
+      if (c0_take && !c0_cut && c0_slot == 2'(j)) nx = nx + (PC_W + 2)'(c0_bytes);
+      if (w_fire && w_is_data && w_slot == 2'(j)) nx = nx - (PC_W + 2)'(w_bytes);
+      if (rst || failed[j] || (rdcmd_valid && rdcmd_ready && rdcmd_stream == 3'(ers_pkg::RS_COPY0)
+                               && rdcmd_slot == 2'(j)))
+        m_cnt[j] <= '0;
+      else m_cnt[j] <= (nx < 0) ? '0 : nx[PC_W-1:0];
+    end
+  end
+
+  always_comb begin
+    m_sum = '0;
+    for (int j = 0; j < N_J; j++) m_sum = m_sum + m_cnt[j];
+  end
+
+  // A hold by the count outlasts the exact count's fall below the limit by at most the
+  // engine's lag: the data bytes written since the hold began bound its length. The check
+  // fails if a data W beat is not counted, or counted for another slot or too little.
+  logic [2:0] pace_over_q;  // cycles held by the count while the exact count is below the limit
+
+  always_ff @(posedge clk) begin
+    if (rst || !(c0_wait && pace_known && pace_full) || m_sum >= pace_lim) pace_over_q <= '0;
+    else if (pace_over_q != 3'd7) pace_over_q <= pace_over_q + 3'd1;
   end
 
   a_pace_hold_bounded :
-  assert property (@(posedge clk) disable iff (chk_off) pace_wait_q <= 7'(PACE_IDLE))
+  assert property (@(posedge clk) disable iff (chk_off) pace_over_q <= 3'(PACE_LAG))
   else
     $error(
-        "ers_dm: copy-0 burst held by the read pacing over %0d cycles without a data W beat",
-        PACE_IDLE
+        "ers_dm: copy-0 burst held by the read pacing %0d cycles after its count fell below %0d",
+        pace_over_q,
+        pace_lim
+    );
+
+  // The bursts of a copy-0 command count its bytes exactly: their command bytes add up to its
+  // length (a cut command ends early and is not compared).
+  logic [31:0] c0_len[N_J];  // lengths of the copy-0 commands in arrival order
+  logic [1:0] c0_lwp;
+  logic [1:0] c0_lrp;
+  logic [31:0] c0_acc;  // command bytes of the current copy-0 command's bursts so far
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      c0_lwp <= '0;
+      c0_lrp <= '0;
+      c0_acc <= '0;
+    end else begin
+      if (rdcmd_valid && rdcmd_ready && rdcmd_stream == 3'(ers_pkg::RS_COPY0)) begin
+        c0_len[c0_lwp] <= rdcmd_len;
+        c0_lwp <= c0_lwp + 2'd1;
+      end
+      if (c0_take && (c0_cut || c0_last)) begin
+        c0_acc <= '0;
+        c0_lrp <= c0_lrp + 2'd1;
+      end else if (c0_take) begin
+        c0_acc <= c0_acc + 32'(c0_bytes);
+      end
+    end
+  end
+
+  a_pace_burst_bytes :
+  assert property (@(posedge clk) disable iff (chk_off)
+      c0_take && !c0_cut && c0_last |-> (c0_acc + 32'(c0_bytes) == c0_len[c0_lrp]))
+  else
+    $error(
+        "ers_dm: copy-0 bursts count %0d bytes of a %0d-byte command",
+        c0_acc + 32'(c0_bytes),
+        c0_len[c0_lrp]
     );
 
   a_data_stream_full :

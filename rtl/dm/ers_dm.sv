@@ -112,8 +112,14 @@ module ers_dm #(
   assign m_axi_arcache = AXI_CACHE;
   assign m_axi_arprot  = AXI_PROT;
 
-  logic       pace_hold;  // read pacing: no copy-0 burst is scheduled
-  logic [4:0] c0_beats;  // beats of the copy-0 burst scheduled in this cycle, or 0
+  localparam int BEAT_LG = $clog2(AXI_DW / 8);
+  localparam int PB_W = BEAT_LG + 5;  // command bytes of one burst
+
+  logic             pace_hold;  // read pacing: no copy-0 burst is scheduled
+  logic [ PB_W-1:0] c0_bytes;  // command bytes of the copy-0 burst granted, or 0
+  logic [JOB_W-1:0] c0_slot;  // job slot of the copy-0 burst presented
+  logic             w_tag_data;  // the beat on W is a data channel beat
+  logic [JOB_W-1:0] w_tag_slot;  // its job slot
 
   // ---------------------------------------------------------------- read engine
   ers_dm_rd #(
@@ -142,7 +148,8 @@ module ers_dm #(
       .rddone       (rddone),
       .failed       (jobstat.failed),
       .copy0_hold   (pace_hold),
-      .copy0_beats  (c0_beats)
+      .copy0_bytes  (c0_bytes),
+      .copy0_slot   (c0_slot)
   );
 
   // ---------------------------------------------------------------- output merge and packer
@@ -218,91 +225,158 @@ module ers_dm #(
   ) u_gather (
       .clk(clk),
       .rst(rst),
-      .rec(rec),
-      .out(status_wdata)
+      .rec   (rec),
+      .failed(jobstat.failed),
+      .out   (status_wdata)
   );
 
   // ---------------------------------------------------------------- read pacing
   // The write port is the engine's narrowest point (a codeword's data and its status record
-  // take more W beats than its data take R beats). Copy-0 reads are held back while the copy-0
-  // beats read and not yet written out on the data channel reach four codewords of the
-  // profile last promised by the packer (of 256 bytes before the first promise), so that the
-  // backlog stays in memory and not in the engine. The hold acts at the read engine's burst
-  // scheduler, not at the AR port: a held burst is not yet scheduled, so a job that fails or is
-  // aborted while its copy-0 reads are held is cut there, and the other read streams are
-  // scheduled meanwhile. The count rises by a copy-0 burst's beats when it is scheduled and is
-  // approximate (R and W beats of one job differ by the alignments); it is cleared after
-  // PACE_IDLE cycles without a data W beat or a scheduled copy-0 burst, so a hold never
-  // outlasts the data ahead of it, and a job's first reads, whose data reach the write port
-  // only after the pipeline's latency, are not cleared from the count before their W beats
-  // come. W beats are matched to their channel through the AW order, which W follows.
-  localparam int PACE_CW2 = 8;  // twice the codewords read ahead of the write port (4)
-  localparam int PACE_IDLE = 64;  // cycles without a data W beat that clear the count
-  localparam int BEAT_LG = $clog2(AXI_DW / 8);
-  localparam int PC_W = CWB_W + 3;  // pace count and limit, in bus beats
-  localparam int PI_W = $clog2(PACE_IDLE + 1);
-  localparam int AWQ_DEPTH = AXI_MAX_WR + 2;  // AWs whose W burst is not complete
+  // take more W beats than its data take R beats). Copy-0 bursts are held at the read engine's
+  // scheduler while the bytes between the scheduler and the write port reach PACE_KX2 / 2
+  // codewords' input bytes of the job being read (cw_bytes of its profile for decode and
+  // combine, msg_bytes for encode), so that the backlog stays in memory. The count is kept per
+  // job slot: it rises by the command bytes of each copy-0 burst granted and falls by the
+  // strobed bytes of each data channel W beat of the slot (the write engine tags each W beat
+  // with its channel and slot, in AW order), never below zero; it is cleared by the slot's
+  // copy-0 read command (its job's dispatch) and held at zero while the slot has failed. There
+  // is no timeout: every byte counted belongs to a codeword whose earlier bytes are all
+  // granted, so the count falls below the limit once those codewords are written, and the
+  // limit exceeds one codeword of the job being read. The limit of a job is known from its
+  // announcement on `order` (the packer's, which never waits for the job's own reads); until
+  // then its copy-0 bursts are held. The count runs in registered steps (a granted burst's
+  // bytes and a W beat's strobes; the strobed bytes; the slots' counts; their sum): a grant is
+  // in the sum from the third cycle after it, a W beat from the fourth. A copy-0 burst is held
+  // for the two cycles after a grant, so that no grant is made on a sum that lacks the one
+  // before; the W beats' lag only delays a release by up to three cycles.
+  localparam int PACE_KX2 = 8;  // twice the codewords' input bytes read ahead of the write port
+  localparam int PC_W = CWB_W + 3;  // pace counts and limits, in bytes
+  localparam int SB_W = BEAT_LG + 1;  // strobed bytes of one W beat
+  localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
 
-  logic                           aw_fire;
-  logic                           w_fire;
-  logic                           data_w;  // a W beat of the data channel
-  logic [               PC_W-1:0] pace_q;  // copy-0 read beats not yet written out, approximately
-  logic [               PC_W-1:0] pace_lim_q;
-  logic [               PC_W-1:0] pace_inc;
-  logic [                 PC_W:0] pace_sum;
-  logic [               PI_W-1:0] idle_q;  // cycles since a data W beat, copy-0 burst or clear
-  logic                           pace_clear;
-  logic [               PC_W+3:0] pace_lim_x2;  // twice the limit in bytes
-  logic [               PC_W-1:0] pace_lim_nx;
-  logic                           awq_head_data;
-  logic                           awq_valid;
-  logic                           awq_ready_unused;  // never full: AWs outstanding <= AXI_MAX_WR
-  logic [$clog2(AWQ_DEPTH+1)-1:0] awq_count_unused;
+  if (PACE_KX2 <= 2 || (PACE_KX2 * 1279) / 2 + 16 * (AXI_DW / 8) >= (1 << PC_W)) begin : g_bad_pace
+    $fatal(1, "ers_dm: the read pacing limit must exceed one codeword and fit its count");
+  end
 
-  assign aw_fire   = m_axi_awvalid && m_axi_awready;
-  assign w_fire    = m_axi_wvalid && m_axi_wready;
-  assign pace_hold = (pace_q >= pace_lim_q);
+  logic                          data_w;  // a W handshake of a data channel beat
+  logic [  N_JOBS-1:0]           pace_clr;  // the slot's copy-0 read command: its job dispatched
+  logic                          ord_fire;
+  logic [    PI_W-1:0]           ord_pi;
+  logic [   CWB_W-1:0]           ord_bytes;  // input bytes of one codeword of the announced job
+  logic [    PC_W-1:0]           ord_lim;  // its limit
+  logic                          ord_lim_half_unused;  // half a byte: dropped
+  logic [  N_JOBS-1:0][PC_W-1:0] lim_q;  // limit of the job of each slot
+  logic [  N_JOBS-1:0]           known_q;  // the slot's job is announced and has a limit
+  logic                          inc_v_q;  // a copy-0 burst was granted one cycle ago
+  logic                          inc_v2_q;  // two cycles ago
+  logic [   JOB_W-1:0]           inc_slot_q;
+  logic [    PB_W-1:0]           inc_q;
+  logic                          dec1_v_q;  // a data W beat was taken one cycle ago
+  logic [   JOB_W-1:0]           dec1_slot_q;
+  logic [AXI_DW/8-1:0]           dec1_strb_q;
+  logic                          dec_v_q;  // two cycles ago: its strobed bytes counted
+  logic [   JOB_W-1:0]           dec_slot_q;
+  logic [    SB_W-1:0]           dec_q;
+  logic [  N_JOBS-1:0][PC_W-1:0] cnt_q;  // bytes of the slot between scheduler and write port
+  logic [    PC_W-1:0]           sum_q;  // the sum over the slots
+  logic [    PC_W-1:0]           lim_sel;  // limit of the job being read
+  logic                          pace_full;  // the sum reaches the limit of the job being read
 
-  ers_fifo #(
-      .W    (1),
-      .DEPTH(AWQ_DEPTH)
-  ) u_awq (
-      .clk     (clk),
-      .rst     (rst),
-      .wr_valid(aw_fire),
-      .wr_ready(awq_ready_unused),
-      .wr_data (m_axi_awid == AXI_ID_W'(WC_DATA)),
-      .rd_valid(awq_valid),
-      .rd_ready(w_fire && m_axi_wlast),
-      .rd_data (awq_head_data),
-      .count   (awq_count_unused)
-  );
+  assign data_w = m_axi_wvalid && m_axi_wready && w_tag_data;
 
-  assign data_w = w_fire && awq_valid && awq_head_data;
-  assign pace_clear = (idle_q == PI_W'(PACE_IDLE - 1)) && !data_w;
-  assign pace_inc = PC_W'(c0_beats);
-  assign pace_lim_x2 = (PC_W + 4)'(prom_bytes) * (PC_W + 4)'(PACE_CW2);
-  assign pace_lim_nx = PC_W'(pace_lim_x2 >> (BEAT_LG + 1));
-  assign pace_sum = {1'b0, pace_q} + {1'b0, pace_inc} - (PC_W + 1)'(data_w);
+  always_comb begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      pace_clr[j] = rdcmd.valid && rdcmd.ready && (rdcmd.stream == RS_COPY0)
+                    && (rdcmd.slot == JOB_W'(j));
+    end
+  end
+
+  // Limit of an announced job: PACE_KX2 / 2 of its codewords' input bytes (constant factor).
+  assign ord_fire = order.valid && order.ready;
+  assign ord_pi = (int'(order.job.prof) < N_PROFILES) ? PI_W'(order.job.prof) : '0;
+  assign ord_bytes = (order.job.opcode == OP_ENCODE) ? prof.msg_bytes[ord_pi]
+                                                     : prof.cw_bytes[ord_pi];
+  assign {ord_lim, ord_lim_half_unused} = (PC_W + 1)'(ord_bytes) * (PC_W + 1)'(PACE_KX2);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      pace_q     <= '0;
-      idle_q     <= '0;
-      pace_lim_q <= PC_W'((256 * PACE_CW2 / 2) >> BEAT_LG);
+      known_q <= '0;
     end else begin
-      // Held at zero from below: the data W beats of an encode job outnumber its R beats.
-      if (pace_clear) pace_q <= pace_inc;
-      else if (!pace_sum[PC_W]) pace_q <= pace_sum[PC_W-1:0];
-      // The idle count restarts after each clear too, so that a hold can never outlast
-      // PACE_IDLE cycles without a data W beat, whatever the codeword sizes (no copy-0 burst
-      // is scheduled during a hold). It restarts at each copy-0 burst, so that the beats of a
-      // job's first reads are not cleared while they are still on their way to the write port.
-      if (data_w || pace_clear || pace_inc != '0) idle_q <= '0;
-      else if (idle_q != PI_W'(PACE_IDLE)) idle_q <= idle_q + PI_W'(1);
-      if (prom_valid) pace_lim_q <= pace_lim_nx;
+      for (int j = 0; j < N_JOBS; j++) begin
+        if (ord_fire && order.job.slot == JOB_W'(j)) known_q[j] <= 1'b1;
+        else if (out_done.valid && out_done.slot == JOB_W'(j)) known_q[j] <= 1'b0;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      if (ord_fire && order.job.slot == JOB_W'(j)) lim_q[j] <= ord_lim;
+    end
+  end
+
+  function automatic logic [SB_W-1:0] popcount(input logic [AXI_DW/8-1:0] m);
+    logic [SB_W-1:0] n;
+    n = '0;
+    for (int i = 0; i < AXI_DW / 8; i++) n = n + SB_W'(m[i]);
+    return n;
+  endfunction
+
+  // Step 1: the granted burst's bytes; the data W beat's strobes. Step 2: its strobed bytes.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      inc_v_q  <= 1'b0;
+      inc_v2_q <= 1'b0;
+      dec1_v_q <= 1'b0;
+      dec_v_q  <= 1'b0;
+    end else begin
+      inc_v_q  <= (c0_bytes != '0);
+      inc_v2_q <= inc_v_q;
+      dec1_v_q <= data_w;
+      dec_v_q  <= dec1_v_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c0_bytes != '0) begin
+      inc_slot_q <= c0_slot;
+      inc_q      <= c0_bytes;
+    end
+    if (data_w) begin
+      dec1_slot_q <= w_tag_slot;
+      dec1_strb_q <= m_axi_wstrb;
+    end
+    if (dec1_v_q) begin
+      dec_slot_q <= dec1_slot_q;
+      dec_q      <= popcount(dec1_strb_q);
+    end
+  end
+
+  // Step 3: the slots' counts, never below zero, cleared at dispatch, zero while failed.
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      logic [PC_W:0] up;
+      logic [PC_W:0] nx;
+      up = {1'b0, cnt_q[j]} + ((inc_v_q && inc_slot_q == JOB_W'(j)) ? (PC_W + 1)'(inc_q) : '0);
+      nx = up - ((dec_v_q && dec_slot_q == JOB_W'(j)) ? (PC_W + 1)'(dec_q) : '0);
+      if (rst || pace_clr[j] || jobstat.failed[j]) cnt_q[j] <= '0;
+      else cnt_q[j] <= nx[PC_W] ? '0 : nx[PC_W-1:0];
+    end
+  end
+
+  // Step 4: the sum over the slots. Grants stop at the limit, so the sum stays below the
+  // largest limit plus one burst, which the width holds (checked at elaboration above).
+  always_ff @(posedge clk) begin
+    logic [PC_W-1:0] acc;
+    acc = '0;
+    for (int j = 0; j < N_JOBS; j++) acc = acc + cnt_q[j];
+    if (rst) sum_q <= '0;
+    else sum_q <= acc;
+  end
+
+  assign lim_sel   = lim_q[c0_slot];
+  assign pace_full = (sum_q >= lim_sel);
+  assign pace_hold = pace_full || !known_q[c0_slot] || inc_v_q || inc_v2_q;
 
   // ---------------------------------------------------------------- write engine
   ers_dm_wr #(
@@ -334,6 +408,8 @@ module ers_dm #(
       .data_prom_valid(prom_valid),
       .data_prom_bytes(prom_bytes),
       .wrdone         (wrdone),
-      .failed         (jobstat.failed)
+      .failed         (jobstat.failed),
+      .w_data         (w_tag_data),
+      .w_slot         (w_tag_slot)
   );
 endmodule

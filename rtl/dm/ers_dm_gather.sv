@@ -1,21 +1,25 @@
 // ers_dm_gather: status-record gatherer of the status channel.
-// Each record of a codeword that is not discarded becomes 8 bytes (status_rec_t, little
-// endian, reserved fields zero) on the status byte stream, gathered into full bus beats
+// Each record is written as 8 bytes (status_rec_t, little endian, reserved fields zero) on the
+// status byte stream, unless it is dropped: a record with reason UNC_DISCARDED (or a discarded
+// context), or whose job slot has failed (failed[ctx.slot]), is not written, since nothing is
+// written for a failed job. The written records are gathered into full bus beats
 // (DW/8 >= 8: several records per beat; DW/8 < 8: one record over several beats). The record
 // of a job's last codeword ends the job's byte stream with last; the final beat holds the
-// records gathered so far and is empty when the last record is discarded and none is held.
+// records gathered so far and is empty when the last record is dropped and none is held.
 // Handshakes: rec.ready comes from registers (the output register is free and no record is
 // being split). Latency: a record reaches the output register one cycle after its handshake.
 // Throughput: one record per two cycles, far above one record per codeword.
 module ers_dm_gather #(
     parameter int DW = 128  // AXI data width
 ) (
-    input logic             clk,
-    input logic             rst,
+    input logic                                   clk,
+    input logic                                   rst,
     // status records (codeword buffer)
-          ers_rec_if.dst    rec,
+          ers_rec_if.dst                          rec,
+    // failed job slots (queue manager)
+    input logic             [ers_pkg::N_JOBS-1:0] failed,
     // dense byte stream of the status channel
-          ers_wrdata_if.src out
+          ers_wrdata_if.src                       out
 );
   import ers_pkg::*;
 
@@ -43,7 +47,7 @@ module ers_dm_gather #(
     rec.rec.cw_idx
   };
   assign rec_fire = rec.valid && rec.ready;
-  assign keep = !rec.ctx.discard;
+  assign keep = !rec.ctx.discard && (rec.rec.reason != UNC_DISCARDED) && !failed[rec.ctx.slot];
 
   if (BW >= REC_BYTES) begin : g_wide
     // RPB records per beat; cnt_q records held below the next one.

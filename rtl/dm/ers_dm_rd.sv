@@ -13,11 +13,13 @@
 // head gives its first AR two cycles later (AR leaves through a skid buffer). Throughput: one AR
 // per cycle; R every cycle (the slots bound the outstanding reads to MAX_RD). Read pacing: while
 // copy0_hold is high no copy-0 burst is scheduled (a cut, which issues nothing, still is);
-// copy0_beats gives the length of each copy-0 burst scheduled.
+// copy0_bytes gives the command bytes of each copy-0 burst scheduled, copy0_slot the job slot of
+// the copy-0 burst presented.
 module ers_dm_rd #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_RD = 16,  // reads outstanding = reorder-buffer slots
-    localparam int N_S = ers_pkg::N_RD_STREAMS
+    localparam int N_S = ers_pkg::N_RD_STREAMS,
+    localparam int BEAT_LG = $clog2(DW / 8)
 ) (
     input  logic                                     clk,
     input  logic                                     rst,
@@ -46,13 +48,14 @@ module ers_dm_rd #(
            ers_rddone_if.src                         rddone,
     // failed job slots (queue manager)
     input  logic             [  ers_pkg::N_JOBS-1:0] failed,
-    // read pacing (ers_dm): no copy-0 burst is scheduled while held; the beats of each one
+    // read pacing (ers_dm): no copy-0 burst is scheduled while held; the command bytes of
+    // each one scheduled, and the job slot of the one presented
     input  logic                                     copy0_hold,
-    output logic             [                  4:0] copy0_beats
+    output logic             [          BEAT_LG+4:0] copy0_bytes,
+    output logic             [   ers_pkg::JOB_W-1:0] copy0_slot
 );
   import ers_pkg::*;
 
-  localparam int BEAT_LG = $clog2(DW / 8);
   localparam int CMD_W = ADDR_W + LEN_W + JOB_W;
   // Command queues deep enough that no command is ever refused, so that one stream's queue
   // never holds a command of another stream at rdcmd (the queue manager's output register):
@@ -124,6 +127,7 @@ module ers_dm_rd #(
   logic [N_S-1:0] g_first;
   logic [N_S-1:0] g_last;
   logic [JOB_W-1:0] g_slot[N_S];
+  logic [BEAT_LG+4:0] g_bytes[N_S];
   logic [N_S-1:0] g_take;
   logic [N_S-1:0] g_cut;
   logic err_beat_valid;
@@ -173,6 +177,7 @@ module ers_dm_rd #(
         .first    (g_first[s]),
         .last     (g_last[s]),
         .slot     (g_slot[s]),
+        .bytes    (g_bytes[s]),
         .take     (g_take[s]),
         .cut      (g_cut[s]),
         .done     (g_done[s])
@@ -245,7 +250,8 @@ module ers_dm_rd #(
   assign sgo    = (sgrant != '0);
   assign s_cut  = g_cut[sg];
   assign g_take = sgrant;
-  assign copy0_beats = (sgrant[RS_COPY0] && !s_cut) ? g_blen[RS_COPY0] : '0;
+  assign copy0_bytes = (sgrant[RS_COPY0] && !s_cut) ? g_bytes[RS_COPY0] : '0;
+  assign copy0_slot = g_slot[RS_COPY0];
 
   // AR through a skid buffer: ARREADY reaches no scheduling logic.
   ers_skid #(

@@ -3,13 +3,14 @@
 // Each channel (ers_dm_wr_chan) realigns its byte stream into its burst buffer and queues a
 // burst once all its beats are guaranteed (written, or promised by the byte packer on the data
 // channel). The AW arbiter takes one queued burst per cycle, round robin over the channels,
-// within MAX_WR outstanding; the W engine reads the bursts' beats in AW order, one per cycle as
-// they are written, and a burst's first W beat waits for its own AW handshake. A burst of a job
-// that has failed goes out with WSTRB = 0; every command gets its wrdone (a cut command through
-// its marker). Completion entries are never cut. A job counts as failed here from
-// the queue manager's jobstat or from the cycle after one of its data or status bursts answered
-// SLVERR or DECERR (kept until the queue manager's failed flag of the slot falls), so a write
-// error stops the job's further bursts without waiting for the command's wrdone.
+// within MAX_WR outstanding; a status burst never goes ahead of a data burst that can go. The W
+// engine reads the bursts' beats in AW order, one per cycle as they are written, and a burst's
+// first W beat waits for its own AW handshake; w_data and w_slot tag the beat on W (a data
+// channel beat, its job slot). A burst of a job that has failed goes out with WSTRB = 0; every
+// command gets its wrdone (a cut command through its marker). Completion entries are never cut.
+// A job counts as failed here from the queue manager's jobstat or from the cycle after one of
+// its data or status bursts answered SLVERR or DECERR (kept until the queue manager's failed
+// flag of the slot falls), so a write error stops the job's further bursts at once.
 // Latency: a queued burst is in the AW register two cycles later; a beat written into an empty
 // burst buffer is on W two cycles after the write (three through the buffer's read port).
 // Throughput: one W beat per cycle, bursts back to back; one AW per cycle.
@@ -51,7 +52,10 @@ module ers_dm_wr #(
     // command completions
            ers_wrdone_if.src                         wrdone,
     // failed job slots (queue manager)
-    input  logic             [  ers_pkg::N_JOBS-1:0] failed
+    input  logic             [  ers_pkg::N_JOBS-1:0] failed,
+    // the beat on W: a data channel beat, and its job slot (read pacing)
+    output logic                                     w_data,
+    output logic             [   ers_pkg::JOB_W-1:0] w_slot
 );
   import ers_pkg::*;
 
@@ -109,12 +113,15 @@ module ers_dm_wr #(
   logic [DW+BW-1:0] wr_word[N_C];
   logic [DW+BW-1:0] buf_data[N_C];
 
-  // Data: two bursts of buffer, bursts from half length once guaranteed (promises).
+  // Data: two bursts of buffer; a burst as soon as any beat is guaranteed. A promise covers its
+  // codeword's whole beats, and the beats of the promised bytes left below a full burst would
+  // otherwise wait for the next codeword's promise: they hold the codeword's last full beat,
+  // and the next codeword's first beat would then wait behind it on W.
   ers_dm_wr_chan #(
       .DW       (DW),
       .BUF_DEPTH(2 * AXI_MAX_BURST),
       .MAX_BURST(AXI_MAX_BURST),
-      .MIN_BURST(AXI_MAX_BURST / 2),
+      .MIN_BURST(1),
       .KILL     (KILL_MASK[WC_DATA]),
       .PROMISE  (1'b1),
       .ONE_BURST(1'b0)
@@ -209,13 +216,21 @@ module ers_dm_wr #(
   // ---------------------------------------------------------------- AW arbiter
   // A burst needs a tracker entry, an AW skid entry, a W order list entry and room under the
   // outstanding limit; a marker needs only its tracker entry. All these come from registers.
+  // A status burst waits while a data burst can go: W follows AW order, so a status burst
+  // granted first would put its beats ahead of data beats that may be ready and add to the
+  // latency of the codewords behind them. Status bursts still drain: the data channel decides
+  // at most one burst every two cycles, so it requests in at most every other cycle, and decode
+  // data stop once their records find no room (the codeword buffer releases a codeword only
+  // with room for its record), which leaves the arbiter to the status channel.
+  logic [N_C-1:0] areq_raw;  // the channel's burst (or marker) can go
   logic [N_C-1:0] areq;
   logic [N_C-1:0] agrant;
   logic [WCHAN_W-1:0] ag;
   logic ago;
   logic aw_push;
   logic aw_in_ready;
-  logic [OST_W-1:0] outst_q;  // AW queued and B not yet received
+  logic outst_avail;  // writes outstanding below MAX_WR
+  logic [OST_W-1:0] outst_count_unused;  // AW queued, B not yet received (bound checker)
   logic [N_C-1:0] trk_space;
   logic wq_space;
   logic b_fire;
@@ -223,9 +238,11 @@ module ers_dm_wr #(
 
   always_comb begin
     for (int c = 0; c < N_C; c++) begin
-      areq[c] = bq_valid[c] && trk_space[c]
-                && (bq_marker[c] || (aw_in_ready && wq_space && (outst_q < OST_W'(MAX_WR))));
+      areq_raw[c] = bq_valid[c] && trk_space[c]
+                    && (bq_marker[c] || (aw_in_ready && wq_space && outst_avail));
     end
+    areq = areq_raw;
+    areq[WC_STATUS] = areq_raw[WC_STATUS] && !areq_raw[WC_DATA];
   end
 
   ers_rr_arb #(
@@ -266,10 +283,18 @@ module ers_dm_wr #(
   assign b_fire  = m_axi_bvalid && m_axi_bready;
   assign aw_fire = m_axi_awvalid && m_axi_awready;
 
-  always_ff @(posedge clk) begin
-    if (rst) outst_q <= '0;
-    else outst_q <= outst_q + OST_W'(aw_push) - OST_W'(b_fire);
-  end
+  // Writes outstanding: a unit taken by each burst queued for AW, given back by its B response
+  // (which follows the AW handshake, so a unit is never given back before it is taken).
+  ers_credit #(
+      .MAX(MAX_WR)
+  ) u_outst (
+      .clk  (clk),
+      .rst  (rst),
+      .take (aw_push),
+      .give (b_fire),
+      .avail(outst_avail),
+      .count(outst_count_unused)
+  );
 
   // ---------------------------------------------------------------- response tracking
   ers_dm_wr_resp #(
@@ -300,6 +325,7 @@ module ers_dm_wr #(
   logic [WCHAN_W-1:0] h_chan;
   logic [4:0] h_blen;
   logic [JOB_W-1:0] h_slot;
+  logic wq_skip;  // the burst queued in this cycle is taken by the W engine at once
 
   ers_fifo #(
       .W    (WQ_W),
@@ -307,7 +333,7 @@ module ers_dm_wr #(
   ) u_wq (
       .clk     (clk),
       .rst     (rst),
-      .wr_valid(aw_push),
+      .wr_valid(aw_push && !wq_skip),
       .wr_ready(wq_space),
       .wr_data ({ag, bq_blen[ag], bq_slot[ag]}),
       .rd_valid(wq_valid),
@@ -319,15 +345,24 @@ module ers_dm_wr #(
   assign {h_chan, h_blen, h_slot} = wq_data;
 
   // ---------------------------------------------------------------- W engine
-  // With no burst under way the head of the W order list is read straight away; a burst in
-  // progress reads one beat per cycle as its channel has one, and the next head is loaded with
-  // its last beat. A channel whose buffer is empty hands over the beat it writes in this cycle
-  // (bypass), one cycle ahead of the buffer's read port.
+  // With no burst under way the next burst is read straight away; a burst in progress reads one
+  // beat per cycle as its channel has one, and the next burst is loaded with its last beat. The
+  // next burst is the head of the W order list or, when the list is empty, the burst queued in
+  // this cycle, which then skips the list: a codeword's first beat often shares its bus beat
+  // with the previous codeword's end, so its burst is queued (on its promise) in the cycle the
+  // beat is written, and a trip through the list would cost that beat a cycle on W. A channel
+  // whose buffer is empty hands over the beat it writes in this cycle (bypass), one cycle ahead
+  // of the buffer's read port.
   logic cur_valid_q;
   logic [WCHAN_W-1:0] cur_chan_q;
   logic [4:0] cur_left_q;  // beats of the burst not yet read from the buffer
   logic [JOB_W-1:0] cur_slot_q;
-  logic use_head;  // no burst under way: the head is the one to read
+  logic use_head;  // no burst under way: the next burst is the one to read
+  logic nx_valid;  // a next burst: the W order list's head, or the burst queued now
+  logic [WCHAN_W-1:0] nx_chan;
+  logic [4:0] nx_blen;
+  logic [JOB_W-1:0] nx_slot;
+  logic nx_take;  // the engine takes the next burst in this cycle
   logic [WCHAN_W-1:0] r_chan;
   logic [4:0] r_left;
   logic [JOB_W-1:0] r_slot;
@@ -338,6 +373,7 @@ module ers_dm_wr #(
   logic [WCHAN_W-1:0] p_chan;
   logic p_last;
   logic p_kill;
+  logic [JOB_W-1:0] p_slot;
   logic [WF_CW-1:0] wf_count;
   logic wf_space_unused;  // never full: reads are issued against its room
   logic wf_valid;
@@ -350,15 +386,21 @@ module ers_dm_wr #(
   logic [DW+BW-1:0] p_word;
   logic [DW+BW-1:0] p_buf;
 
+  assign nx_valid  = wq_valid || aw_push;
+  assign nx_chan   = wq_valid ? h_chan : ag;
+  assign nx_blen   = wq_valid ? h_blen : bq_blen[ag];
+  assign nx_slot   = wq_valid ? h_slot : bq_slot[ag];
   assign use_head  = !cur_valid_q;
-  assign r_chan    = use_head ? h_chan : cur_chan_q;
-  assign r_left    = use_head ? h_blen : cur_left_q;
-  assign r_slot    = use_head ? h_slot : cur_slot_q;
+  assign r_chan    = use_head ? nx_chan : cur_chan_q;
+  assign r_left    = use_head ? nx_blen : cur_left_q;
+  assign r_slot    = use_head ? nx_slot : cur_slot_q;
   assign credit_ok = ((WF_CW + 1)'(wf_count) + (WF_CW + 1)'(p_valid) < (WF_CW + 1)'(WF_DEPTH));
   assign byp       = !rd_avail[r_chan] && wr_now[r_chan];
-  assign rd_go     = credit_ok && (!use_head || wq_valid) && (rd_avail[r_chan] || byp);
+  assign rd_go     = credit_ok && (!use_head || nx_valid) && (rd_avail[r_chan] || byp);
   assign rd_last   = rd_go && (r_left == 5'd1);
-  assign wq_pop    = use_head ? rd_go : (rd_last && wq_valid);
+  assign nx_take   = use_head ? rd_go : (rd_last && nx_valid);
+  assign wq_pop    = nx_take && wq_valid;
+  assign wq_skip   = nx_take && !wq_valid;
 
   always_comb begin
     for (int c = 0; c < N_C; c++) begin
@@ -372,15 +414,15 @@ module ers_dm_wr #(
     end else if (use_head) begin
       cur_valid_q <= rd_go && !rd_last;
     end else if (rd_last) begin
-      cur_valid_q <= wq_valid;
+      cur_valid_q <= nx_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (use_head ? rd_go : (rd_last && wq_valid)) begin
-      cur_chan_q <= h_chan;
-      cur_left_q <= use_head ? h_blen - 5'd1 : h_blen;
-      cur_slot_q <= h_slot;
+    if (nx_take) begin
+      cur_chan_q <= nx_chan;
+      cur_left_q <= use_head ? nx_blen - 5'd1 : nx_blen;
+      cur_slot_q <= nx_slot;
     end else if (rd_go) begin
       cur_left_q <= cur_left_q - 5'd1;
     end
@@ -397,6 +439,7 @@ module ers_dm_wr #(
       p_chan <= r_chan;
       p_last <= (r_left == 5'd1);
       p_kill <= KILL_MASK[r_chan] && cut_slot[r_slot];
+      p_slot <= r_slot;
       p_byp  <= byp;
     end
   end
@@ -407,19 +450,26 @@ module ers_dm_wr #(
 
   assign p_buf = p_byp ? p_word : buf_data[p_chan];
 
+  // Each beat carries its channel (data or not) and job slot, for the read pacing.
   ers_fifo #(
-      .W    (DW + BW + 1),
+      .W    (DW + BW + 2 + JOB_W),
       .DEPTH(WF_DEPTH)
   ) u_wf (
-      .clk     (clk),
-      .rst     (rst),
+      .clk(clk),
+      .rst(rst),
       .wr_valid(p_valid),
       .wr_ready(wf_space_unused),
-      .wr_data ({p_kill ? {BW{1'b0}} : p_buf[DW+BW-1:DW], p_buf[DW-1:0], p_last}),
+      .wr_data({
+        p_kill ? {BW{1'b0}} : p_buf[DW+BW-1:DW],
+        p_buf[DW-1:0],
+        p_last,
+        p_chan == WCHAN_W'(WC_DATA),
+        p_slot
+      }),
       .rd_valid(wf_valid),
       .rd_ready(wf_pop),
-      .rd_data ({m_axi_wstrb, m_axi_wdata, m_axi_wlast}),
-      .count   (wf_count)
+      .rd_data({m_axi_wstrb, m_axi_wdata, m_axi_wlast, w_data, w_slot}),
+      .count(wf_count)
   );
 
   // W follows its AW: a burst starts only when more AWs were accepted than W bursts started.
