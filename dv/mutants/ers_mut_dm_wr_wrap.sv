@@ -49,7 +49,10 @@ module ers_mut_dm_wr_wrap #(
     output logic              [   ers_pkg::JOB_W-1:0] wrdone_slot,
     output logic              [                  1:0] wrdone_resp,
     // failed job slots
-    input  logic              [  ers_pkg::N_JOBS-1:0] failed
+    input  logic              [  ers_pkg::N_JOBS-1:0] failed,
+    // channel and job slot of the beat on W
+    output logic                                      w_data,
+    output logic              [   ers_pkg::JOB_W-1:0] w_slot
 );
   if (N_C != 3) begin : g_bad_param0
     $fatal(1, "ers_mut_dm_wr_wrap: three write channels expected");
@@ -116,6 +119,8 @@ module ers_mut_dm_wr_wrap #(
       .data_prom_valid(prom_valid),
       .data_prom_bytes(prom_bytes),
       .wrdone         (wrdone),
-      .failed         (failed)
+      .failed         (failed),
+      .w_data         (w_data),
+      .w_slot         (w_slot)
   );
 endmodule
