@@ -19,17 +19,10 @@ Failing tests
 Missed targets
 --------------
 
-* RS(255,239) latency from a codeword's last data R handshake to the W handshake carrying its
-  first byte (target at most 48 cycles), ``make test``, bench ``top_enterprise_perf``, test
-  ``DecPerfTest``: 48 cycles for an isolated codeword (met), 51 for the worst of 64 (missed).
-  The 64-codeword figure varies between 48 and 51 with the read pacing's backlog of up to four
-  codewords. Two attempts were made (the Chien decision on time; the solver's last iteration
-  into the bank register, the early AW, the one-stage byte packer, the read pacing; then the
-  monitor's injection folded into the next registers). The AXI write channel carries about
-  16.45 beats per codeword (data and status records) against 16 read beats, so the read pacing's
-  backlog sets the worst figure; a tighter pacing limit was measured with the same bench (three
-  and three and a half codewords instead of four): worst 50 and 51 cycles, with the decode rate
-  falling to 11.0 and 13.2 B/cycle, below its target, so the limit stays at four.
+None: the RS(255,239) latency target (at most 48 cycles from a codeword's last data R
+handshake to the W handshake carrying its first byte) is met for an isolated codeword (38) and
+the worst of a 64-codeword job (44), ``make test``, bench ``top_enterprise_perf``, test
+``DecPerfTest``, with every other target of that bench met.
 
 Unbuilt features and checks
 ---------------------------
@@ -39,9 +32,15 @@ Unbuilt features and checks
   DRC violation, setup and hold met at both corners); the codeword buffer routes cleanly and
   meets setup but its hold at the fast corner is -6.1 ps at the RAM macros' address inputs after
   routing (hold repair with the 5 ps margin reached its target before routing; a larger margin
-  was not tried on it); the packer and combiner was being laid out when this list was written,
-  and the solver bank, encoder, erasure unit, Chien search, queue manager, monitor and data
-  mover have not been run. The release needs all twelve.
+  was not tried on it). These four were laid out before the decision scan, the exact read
+  pacing and the discard rules changed the Chien search, the codeword buffer, the data mover
+  and the monitor; the register block, the syndrome computer and the profile unit are
+  unchanged but for the profile generator's reset of its root index. The encoder (unchanged)
+  has since been laid out and passes (setup +414.2 / +599.2 ps, hold +53.6 / +0.9 ps at the
+  slow / fast corner); the erasure unit and the solver bank were being laid out when this list
+  was written; the packer and combiner, the Chien search, the codeword buffer, the queue
+  manager, the monitor and the data mover have not been laid out in their present form. The
+  release needs all twelve.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).
@@ -49,10 +48,12 @@ Unbuilt features and checks
 Known weaknesses
 ----------------
 
-* Queue abort and job errors: codewords already past the packer when their job fails are not
-  flagged discard; they pass the decode pipeline and the write engine drops them, so they
-  still take pipeline time from other queues' codewords; by reading of the design (not
-  measured), they are also counted as decoded codewords and traced as codeword decisions.
+* Queue abort and job errors: a codeword of a failed job is discarded from its decision on
+  (the specification's rule); before that it still takes its time in the syndrome computer,
+  the erasure unit, a solver and the Chien search, and a codeword decided before its job
+  failed is counted as decoded. Which codewords of a failed job were decided before the
+  failure depends on the cycle of the failure; the tests take that split from the trace and
+  then demand exact counters (``DiscardAbortTest``, ``DiscardReadErrorTest``).
 * Abort done and the CQ error state both raise ERR_CAUSE.JOB; there is no cause bit of their
   own.
 * A core-domain reset shorter than three reg_clk cycles may be missed by the register block's
@@ -64,6 +65,11 @@ Known weaknesses
   update is exercised by ``KesCancelTest`` only, on random syndromes with one coefficient solved
   for the cancellation (real error patterns give such a tie about once in 2^m); odd iteration
   counts rarely give one.
+* Chien search: the enterprise erasure-flag FIFO (128 x 33 bits) is one register-file macro;
+  its read address has -51.7 ps of fast-corner hold before placement (``make synth
+  CONFIG=enterprise UNIT=ers_csee``), left to the layout's hold repair like the other macros.
+  The decision scan's stage 2 (zero detect, 32-input popcount, compare) is the unit's worst
+  register-to-register path in that run, +649.4 ps.
 * Chien search: stage 3 of each lane holds the inverse ROM and one variable multiply in series
   (the architecture's rule is one multiply and a small XOR tree per stage), so that the new
   denominator sigma_odd*Gamma + sigma*Gamma_odd takes no extra cycle; measured before placement
@@ -84,10 +90,15 @@ Known weaknesses
   test raises it, so the read-busy figure of ``DecPerfTest`` is measured with two; the
   random-error test uses rings that do not wrap; the paired-solver test cannot observe that
   both solvers were busy at once.
-* Read pacing: the count of copy-0 beats read and not yet written may drift by up to a beat per
-  misaligned job until a 64-cycle pause in data writes; a W stall longer than 64 cycles turns
-  pacing off until the data drain; the limit is fixed at four codewords of the last promised
-  profile.
+* Read pacing: copy-0 reads are held once four codewords of the job being read are between the
+  read scheduler and the write port, counted from the grant. With short codewords this bounds
+  the reads in flight: a three-copy RS(255,239) combine job with the R channel stopped had 11
+  read bursts outstanding, not 16 (``ReadsOutstandingTest``, which therefore runs RS(1023,991)
+  in the enterprise configuration), and at full rate the pacing hides only about 25 cycles of
+  memory latency for RS(255,239) (four codewords, 1,020 bytes, against about 40 cycles of
+  pipeline at 16 bytes a cycle). The limit is fixed (no register) and not adaptive to the
+  memory's latency. Encode jobs write more bytes than they read, so their count stays near
+  zero and their reads are in effect not paced.
 * Monitor tests: counter saturation is proved (``make formal``, the counter bank at narrow
   widths) but not simulated, and holds at the shipped widths by reasoning only; no test drops a
   trace event in boot (its event rates never produce a drop); stall counters other than
@@ -100,18 +111,22 @@ Known weaknesses
   synth``); paths from the reset synchronizers are reported apart. Hold at the fast corner is
   negative there: -51.9 ps at the queue manager's prefetch macro data input (enterprise), -41.7
   ps at the codeword buffer's macro address input (boot), -1.1 ps at the interrupt
-  synchronizer; -2.1 ps at the slow corner (enterprise, prefetch macro); direct flop-to-macro
-  paths left to the layout's hold repair (run on the boot units that were laid out, above).
+  synchronizer; -2.1 ps at the slow corner (enterprise, prefetch macro); -45 ps at the
+  codeword buffer's errata RAM write address and -51.7 ps at the Chien search's flag FIFO read
+  address (enterprise, each unit synthesized alone, ``make synth UNIT=...``); direct
+  flop-to-macro paths left to the layout's hold repair (run on the boot units that were laid
+  out, above).
 * Enterprise synthesis takes about 67 minutes of wall time (single-threaded, mostly ABC): the
   encoder's 16 x 32 matrix of variable multipliers is one module of about 175,000 cells that no
   hierarchy setting splits.
-* Gate level: started from X, the top-level tests on the boot netlist stop on X-pessimism of
-  the cell models: synthesis folded the hold paths of two registers without reset (the Chien
-  search's root count accumulator and the profile generator's root index) into gates whose
-  output does not depend on the register but is X while it is, so those registers never leave
-  X in four-state simulation; ``make gate`` therefore runs the top-level tests from a random
-  power-up state (as the RTL benches do), and only the reset test from X. The gate-level tests
-  have no bound checkers and zero-delay cell models.
+* Gate level: on the boot netlist laid out before this design, started from X, the top-level
+  tests stopped on X-pessimism of the cell models at two registers without reset (the Chien
+  search's root count accumulator and the profile generator's root index), so ``make gate``
+  runs the top-level tests from a random power-up state (as the RTL benches do), and only the
+  reset test from X. Both registers now have a reset (the accumulator is the decision scan's
+  count, loaded on each codeword's first pair row); ``make gate`` has not been run on the
+  netlist of this design, so whether the tests now run from X is not known. The gate-level
+  tests have no bound checkers and zero-delay cell models.
 * Coverage: the figures include the cycles before the first synchronized reset, which start
   from random state.
 * Test environment: ``AbortSolverHaltTest`` places the codeword in its solver from the

@@ -3,7 +3,8 @@ stream busy) and a long decode job; the memory accepts every AR and stops its R 
 the first data AR until the engine issues no more, then answers with long R valid gaps. The
 AXI monitor sees AXI_MAX_RD read bursts outstanding at once (16 in enterprise, 4 in boot),
 never more (the bound protocol checker counts too), and both jobs complete with correct data
-and records."""
+and records. The codewords are long enough for the read pacing's limit of four codewords to
+exceed AXI_MAX_RD bursts (RS(1023,991) where the shipped profile's are too short)."""
 
 import pyuvm
 from cocotb.triggers import RisingEdge
@@ -12,6 +13,7 @@ from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, require_units
 from env.err_tools import RS_DESC
 from env.stimulus import decode_job, stream_job
+from model.top_model import Profile
 
 
 @pyuvm.test()
@@ -24,11 +26,22 @@ class ReadsOutstandingTest(ErsBaseTest):
         rng = env.rng
         await self.bring_up()
         env.mem.set_read_queue(64)  # the memory accepts every AR the engine issues
-        t = env.profiles[0].t
+        # The read pacing holds copy-0 bursts once four codewords of the job being read are
+        # between the read scheduler and the write port (data mover chapter): with R stopped,
+        # copy 0 can have AXI_MAX_RD bursts outstanding only if four codewords exceed them, so
+        # where the shipped profile's codewords are too short the job uses RS(1023,991) in
+        # GF(2^10), written into the last profile.
+        pi = 0
+        burst_bytes = 16 * env.mem.nb
+        if 4 * env.profiles[0].cw_bytes < env.params["AXI_MAX_RD"] * burst_bytes:
+            pi = env.params["N_PROFILES"] - 1
+            env.profiles[pi] = Profile(1, 1023, 991)
+            await env.drv.set_profile(pi, env.profiles[pi])
+        t = env.profiles[pi].t
         n = 16  # copy 0 alone has more bursts than its slot cap
-        jobs = [stream_job(env, 0, 0x610, 0, [rng.randint(0, t // 2) for _ in range(n)],
+        jobs = [stream_job(env, 0, 0x610, pi, [rng.randint(0, t // 2) for _ in range(n)],
                            copies=3, erasures=[1] * n),
-                decode_job(env, 0, 0x611, 0, [rng.randint(0, t) for _ in range(n)])]
+                decode_job(env, 0, 0x611, pi, [rng.randint(0, t) for _ in range(n)])]
         await env.drv.submit(0, jobs)
         # R stopped from the job's first data AR (the descriptors have been read by then) until
         # the engine issues no more: every burst it may have outstanding is then on AXI.

@@ -40,8 +40,9 @@ the top level, in both configurations, the tests run encode, decode and combine-
 over several queues with random memory latency and backpressure, unaligned addresses and 4 KB
 boundaries: errors and erasure bitmaps up to and past n-k, punctured, shortened and first-root
 profiles written through the registers in both fields, two- and three-copy combining with read
-bursts returned out of order, back-to-back t = 16 codewords on the paired solvers, AXI SLVERR
-and DECERR on every stream, queue aborts, profile rewrites in flight, CQ credit, ring wrap,
+bursts returned out of order under the majority and the strict vote (descriptor flag), back-to-back t = 16 codewords on the paired solvers, AXI SLVERR
+and DECERR on every stream, queue aborts (a failed job's codewords discarded from their
+decision on, counted and traced as discarded), profile rewrites in flight, CQ credit, ring wrap,
 interrupt coalescing, the monitor's counters, trace, injection and halt. Every destination byte,
 status record and completion entry is checked against the reference model (itself checked
 against reedsolo and galois); AXI4, AXI4-Lite and valid/ready checkers are bound into every
@@ -52,17 +53,23 @@ Measured by `make test` (bench `top_enterprise_perf`), enterprise:
 
 | figure | measured | requirement |
 |---|---|---|
-| RS(255,239) decode input, 64 codewords, at most 8 errors each | 14.66 B/cycle, AXI read busy 91.6% | at least 14 B/cycle, 85% |
-| RS(255,239) encode, 64 codewords | 15.92 B/cycle | at least 15 B/cycle |
-| RS(255,239) last R to first W of a codeword, isolated / worst of 64 | 48 / 51 cycles | at most 48 (worst of 64 missed) |
-| RS(528,514) decode input, 64 codewords, at most 7 errors each | 15.98 B/cycle, AXI read busy 99.9% | at least 12 B/cycle |
-| three-read combine-and-decode of RS(255,239), output | 5.06 B/cycle | at least 4.5 B/cycle |
-| RS(255,239) decode with every trace event and counter snapshots running | 14.69 B/cycle either way (1111 cycles) | unchanged |
+| RS(255,239) decode input, 64 codewords, at most 8 errors each | 15.62 B/cycle, AXI read busy 97.6% | at least 14 B/cycle, 85% |
+| RS(255,239) encode, 64 codewords | 15.95 B/cycle | at least 15 B/cycle |
+| RS(255,239) last R to first W of a codeword, isolated / worst of 64 | 38 / 44 cycles (median 43) | at most 48 |
+| RS(528,514) decode input, 64 codewords, at most 7 errors each | 16.0 B/cycle, AXI read busy 100% | at least 12 B/cycle |
+| three-read combine-and-decode of RS(255,239), output | 5.18 B/cycle | at least 4.5 B/cycle |
+| RS(255,239) decode with every trace event and counter snapshots running | 15.60 B/cycle either way | unchanged |
+
+The Chien search decides a codeword from a scan of the error locator alone at 2P positions a
+cycle (8 pair rows for RS(255,239)), apart from the value scan that fills the errata store, and
+the read pacing counts the bytes between the read scheduler and the write port per job slot,
+exactly (specification, "Decode pipeline and latency budget").
 
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
-corner for setup, both corners for hold, before placement), both of the design as it lands
-(enterprise: 67 minutes of synthesis; boot: the synthesis step of `make pnr`, timed by `make
-sta CONFIG=boot`):
+corner for setup, both corners for hold, before placement), both of the design before the
+decision scan, the exact read pacing and the discard rules (enterprise: 67 minutes of
+synthesis; boot: the synthesis step of `make pnr`, timed by `make sta CONFIG=boot`); the
+present design's whole-top synthesis has not finished:
 
 | | enterprise | boot |
 |---|---|---|
@@ -72,7 +79,13 @@ sta CONFIG=boot`):
 | cells, area | 836,759, 119,647 um2 | 248,935, 36,159 um2 |
 | RAM macros | fakeregfile_128x64 x15, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
-Cells and area by unit (same runs; the codeword buffer's area is mostly its RAM macros):
+The present Chien search alone (`make synth CONFIG=<name> UNIT=ers_csee`): enterprise 201,333
+cells, 25,979.6 um2, worst setup slack +347.0 ps (from its input port; +649.4 ps register to
+register), fast-corner hold -51.7 ps at its flag FIFO macro; boot 46,672 cells, 5,816.5 um2,
++607.9 ps, hold -2.0 ps.
+
+Cells and area by unit (the runs of the earlier design above; the codeword buffer's area is
+mostly its RAM macros):
 
 | unit | enterprise cells, um2 | boot cells, um2 |
 |---|---|---|
@@ -90,22 +103,26 @@ Cells and area by unit (same runs; the codeword buffer's area is mostly its RAM 
 | register block (ers_regs) | 2,249, 346 | 2,166, 328 |
 | top-level glue | 34, 5 | 34, 5 |
 
-`make pnr` (boot, unit by unit, the design as it lands) has laid out four of its twelve units.
-Three pass (every net routed, no router DRC violation, setup and hold met at both corners):
-the register block (setup +992.7 / +1179.5 ps, hold +59.6 / +3.6 ps at the slow / fast
-corner), the syndrome computer (+520.8 / +987.3, hold +61.0 / +4.8) and the profile unit
-(+717.7 / +1087.4, hold +59.0 / +4.0). The codeword buffer routes with no DRC violation and meets
-setup (+566.0 / +1002.5) but misses hold at the fast corner by 6.1 ps at its RAM macros' inputs.
-The other eight have not run to the end (known-issues list).
+`make pnr` (boot, unit by unit) has laid out five of its twelve units, four of them on the
+design before the decision scan, the exact read pacing and the discard rules. Four pass (every
+net routed, no router DRC violation, setup and hold met at both corners): the register block
+(setup +992.7 / +1179.5 ps, hold +59.6 / +3.6 ps at the slow / fast corner), the syndrome
+computer (+520.8 / +987.3, hold +61.0 / +4.8), the profile unit (+717.7 / +1087.4, hold
++59.0 / +4.0; its generator has since had a reset added to one register) and the encoder,
+unchanged, laid out again on this design (+414.2 / +599.2, hold +53.6 / +0.9). The codeword
+buffer of the earlier design routes with no DRC violation and meets setup (+566.0 / +1002.5)
+but misses hold at the fast corner by 6.1 ps at its RAM macros' inputs. The other seven have
+not run to the end on this design (known-issues list).
 
-`make gate` passes on the boot netlist of the design as it lands: from X in Icarus the netlist
+`make gate` passed on the boot netlist of the earlier design: from X in Icarus the netlist
 leaves reset with every control output known, and the top-level tests `DecSingleTest` and
 `EncSingleTest` (13 and 12 jobs, every byte, record and completion checked) pass on it from a
-random power-up state (5,615 core cycles, 10 minutes; from X they stop on X-pessimism of the
-cell models, see the known-issues list).
+random power-up state (5,615 core cycles, 10 minutes). It has not been run on this design's
+netlist.
 
-Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters and the
-monitor's saturating counter bank; the same properties hold in Verilator. Measured by `make
+Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
+counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
+same properties hold in Verilator. Measured by `make
 coverage` after `make test`: RTL lines 99.0%, branches 99.2% (limit 90%), every cover point of
 the test plan met but the one of the known failing test. Measured by `make mutants`: of the 30
 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a reason.
