@@ -264,7 +264,8 @@ codeword buffer, burst buffer), which lengthens the latency of every later codew
 job and buys no throughput. ``ers_dm`` therefore holds copy-0 bursts (ARID = copy 0) at the read
 scheduler while the bytes between the scheduler and the write port reach a limit of ``K``
 codewords' input bytes of the job being read: ``cw_bytes`` of its profile for decode and combine
-jobs, ``msg_bytes`` for encode jobs. ``K`` is ``PACE_KX2 / 2``, chosen by measurement (below).
+jobs, ``msg_bytes`` for encode jobs. ``K`` is ``PACE_KX2 / 2``, 3.5, chosen by measurement
+(below).
 
 The count is exact. It is kept per job slot: it rises by the command bytes of each copy-0 burst
 granted (the burst's bytes less those before the command's address in its first beat and after
@@ -319,23 +320,27 @@ buffer, in the decode pipeline and queued at the write port. At a rate of ``r`` 
 cycle and ``T`` cycles from a byte's grant to its W beat, the count is about ``r T``, so a limit
 of ``K`` codewords holds the rate at about ``K x 255 / T`` as long as that is below the write
 port's rate (255 input bytes per 16.44 W beats: 15.5 bytes per cycle). Above it, the data queue
-at the write port and the latency of a long job's codewords grows. Measured with
-``DecPerfTest`` (``top_enterprise_perf``, RS(255,239), 64 codewords, the bench's memory answering
-reads in two cycles), with this design and the pipeline before the decision scan of the Chien
-search (isolated latency 48 cycles):
+at the write port and the latency of a long job's codewords grows; below, the rate falls with
+``K``. ``T`` follows the decode pipeline's latency, so ``K`` was measured again when the Chien
+search's decision scan shortened it. Measured with ``DecPerfTest`` (``top_enterprise_perf``,
+RS(255,239), 64 codewords, the bench's memory answering reads in two cycles):
 
-=====  ==================  ==============  ==================================
-``K``  input B/cycle       AXI read busy   latency per codeword (64), cycles
-=====  ==================  ==============  ==================================
-3.5    12.92               80.8%           48 to 51
-4      14.65               91.6%           47 to 49
-4.5    15.56               97.2%           48 to 53
-5      15.68               98.0%           48 to 61
-=====  ==================  ==============  ==================================
+========================================  =====  =============  =========  ==================
+pipeline (isolated latency)               ``K``  input B/cycle  read busy  latency (64), cyc
+========================================  =====  =============  =========  ==================
+before the decision scan (48 cycles)      3.5    12.92          80.8%      48 to 51
+before the decision scan                  4      14.65          91.6%      47 to 49
+before the decision scan                  4.5    15.56          97.2%      48 to 53
+before the decision scan                  5      15.68          98.0%      48 to 61
+with the decision scan (38 cycles)        3      12.82          80.1%      37 to 38
+with the decision scan                    3.5    15.06          94.1%      37 to 39
+with the decision scan                    4      15.62          97.6%      37 to 44
+========================================  =====  =============  =========  ==================
 
-(the rows for 3.5, 4.5 and 5 were taken before the W engine's order-list skip and the data
-channel's one-beat minimum burst, which took one cycle off most codewords). ``K`` = 4 holds the
-rate above the specification's 14 bytes per cycle with the write port not saturated.
+The rows for 3.5, 4.5 and 5 before the decision scan were taken before the W engine's order-list
+skip and the data channel's one-beat minimum burst, which took a cycle off most codewords.
+``K`` = 3.5 holds the rate above the specification's 14 bytes per cycle with the write port
+not saturated.
 
 B tracking. Per channel, a FIFO holds every arbitrated burst or marker in order, and a FIFO holds
 the B responses (``BID`` = channel; the B responses of one ID come in order). ``BREADY`` is high
@@ -382,19 +387,22 @@ By construction (cycles; a figure counts from the cycle of the named handshake):
   P = 16 (GF(2^10): ``DW/8`` bytes per cycle out of ``P*10/8`` per beat).
 
 Measured at the top level (bench ``top_enterprise_perf``, no backpressure, the bench's memory
-answering reads in two cycles), with ``K`` = 4 and the decode pipeline before the decision scan
-of the Chien search: ``DecPerfTest`` (RS(255,239)): 48 cycles from an isolated codeword's last
-data R handshake to the W handshake of its first byte, 47 to 49 for the codewords of a
-64-codeword job, 14.65 input bytes per cycle with AXI read busy 91.6%; ``EncPerfTest`` 15.95
-bytes per cycle; ``DecPerfGf10Test`` (RS(528,514)) 16.0 input bytes per cycle;
-``CombinePerfTest`` (three reads) 5.17 output bytes per cycle. The same bench with the design
-before the exact count (approximate beat count, 64-cycle idle clear, status bursts granted round
-robin, a trip through the W order list for every burst, a data burst minimum of eight beats)
-gave 48, 48 to 51, 14.66 and 91.6%, 15.92, 15.98 and 5.06. Of the three cycles between the
-isolated and the worst codeword then, one came from the W order list, one from the data
-channel's burst minimum (above) and one from the decode pipeline before the buffer (the
-decision a cycle later on some codewords, and the syndrome input a cycle later on the
-codewords that end on a bus beat boundary).
+answering reads in two cycles), with ``K`` = 3.5 and the Chien search's decision scan:
+``DecPerfTest`` (RS(255,239)): 38 cycles from an isolated codeword's last data R handshake to
+the W handshake of its first byte, 37 to 39 for the codewords of a 64-codeword job (the worst
+one cycle above the isolated one), 15.06 input bytes per cycle with AXI read busy 94.1%;
+``EncPerfTest`` 15.95 bytes per cycle; ``DecPerfGf10Test`` (RS(528,514)) 16.0 input bytes per
+cycle; ``CombinePerfTest`` (three reads) 5.18 output bytes per cycle.
+
+With the pipeline before the decision scan the same bench gave, with ``K`` = 4: 48 cycles
+isolated, 47 to 49 for the 64 codewords, 14.65 input bytes per cycle and 91.6% read busy, encode
+15.95, RS(528,514) 16.0, combine 5.17; and with the design before the exact count (approximate
+beat count with a 64-cycle idle clear, status bursts granted round robin, every burst through the
+W order list, a data burst minimum of eight beats): 48, 48 to 51, 14.66 and 91.6%, 15.92, 15.98
+and 5.06. Of the three cycles between the isolated and the worst codeword then, the W order list
+and the data channel's burst minimum (above) gave one each; the remaining cycle comes from the
+pipeline before the write port (the decision or the syndrome input a cycle later on a few
+codewords, such as those that end on a bus beat boundary).
 
 No testbench of the data mover alone is part of the project: the unit is tested at the top
 level, where the throughput and latency targets are measured. The error paths (read errors in

@@ -249,7 +249,7 @@ module ers_dm #(
   // in the sum from the third cycle after it, a W beat from the fourth. A copy-0 burst is held
   // for the two cycles after a grant, so that no grant is made on a sum that lacks the one
   // before; the W beats' lag only delays a release by up to three cycles.
-  localparam int PACE_KX2 = 8;  // twice the codewords' input bytes read ahead of the write port
+  localparam int PACE_KX2 = 7;  // twice the codewords' input bytes read ahead of the write port
   localparam int PC_W = CWB_W + 3;  // pace counts and limits, in bytes
   localparam int SB_W = BEAT_LG + 1;  // strobed bytes of one W beat
   localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
