@@ -90,15 +90,15 @@ Known weaknesses
   test raises it, so the read-busy figure of ``DecPerfTest`` is measured with two; the
   random-error test uses rings that do not wrap; the paired-solver test cannot observe that
   both solvers were busy at once.
-* Read pacing: copy-0 reads are held once four codewords of the job being read are between the
-  read scheduler and the write port, counted from the grant. With short codewords this bounds
-  the reads in flight: a three-copy RS(255,239) combine job with the R channel stopped had 11
-  read bursts outstanding, not 16 (``ReadsOutstandingTest``, which therefore runs RS(1023,991)
-  in the enterprise configuration), and at full rate the pacing hides only about 25 cycles of
-  memory latency for RS(255,239) (four codewords, 1,020 bytes, against about 40 cycles of
-  pipeline at 16 bytes a cycle). The limit is fixed (no register) and not adaptive to the
-  memory's latency. Encode jobs write more bytes than they read, so their count stays near
-  zero and their reads are in effect not paced.
+* Read pacing: copy-0 reads are held once three and a half codewords of the job being read are
+  between the read scheduler and the write port, counted from the grant. With short codewords
+  this bounds the reads in flight: a three-copy RS(255,239) combine job with the R channel
+  stopped had 11 read bursts outstanding, not 16, with a limit of four codewords
+  (``ReadsOutstandingTest``, which therefore runs RS(1023,991) in the enterprise configuration),
+  and at full rate the pacing hides only about 18 cycles of memory latency for RS(255,239) (892
+  bytes are 56 cycles of reads at 16 bytes a cycle, against a pipeline of about 38). The limit
+  is fixed (no register) and not adaptive to the memory's latency. Encode jobs write more bytes
+  than they read, so their count stays near zero and their reads are in effect not paced.
 * Monitor tests: counter saturation is proved (``make formal``, the counter bank at narrow
   widths) but not simulated, and holds at the shipped widths by reasoning only; no test drops a
   trace event in boot (its event rates never produce a drop); stall counters other than

@@ -3,8 +3,8 @@ stream busy) and a long decode job; the memory accepts every AR and stops its R 
 the first data AR until the engine issues no more, then answers with long R valid gaps. The
 AXI monitor sees AXI_MAX_RD read bursts outstanding at once (16 in enterprise, 4 in boot),
 never more (the bound protocol checker counts too), and both jobs complete with correct data
-and records. The codewords are long enough for the read pacing's limit of four codewords to
-exceed AXI_MAX_RD bursts (RS(1023,991) where the shipped profile's are too short)."""
+and records. The codewords are long enough for the read pacing's limit of three and a half
+codewords to exceed AXI_MAX_RD bursts (RS(1023,991) where the shipped profile's are too short)."""
 
 import pyuvm
 from cocotb.triggers import RisingEdge
@@ -26,14 +26,14 @@ class ReadsOutstandingTest(ErsBaseTest):
         rng = env.rng
         await self.bring_up()
         env.mem.set_read_queue(64)  # the memory accepts every AR the engine issues
-        # The read pacing holds copy-0 bursts once four codewords of the job being read are
-        # between the read scheduler and the write port (data mover chapter): with R stopped,
-        # copy 0 can have AXI_MAX_RD bursts outstanding only if four codewords exceed them, so
+        # The read pacing holds copy-0 bursts once three and a half codewords of the job being
+        # read are between the read scheduler and the write port (data mover chapter): with R
+        # stopped, copy 0 can have AXI_MAX_RD bursts outstanding only if those exceed them, so
         # where the shipped profile's codewords are too short the job uses RS(1023,991) in
         # GF(2^10), written into the last profile.
         pi = 0
         burst_bytes = 16 * env.mem.nb
-        if 4 * env.profiles[0].cw_bytes < env.params["AXI_MAX_RD"] * burst_bytes:
+        if 7 * env.profiles[0].cw_bytes < 2 * env.params["AXI_MAX_RD"] * burst_bytes:
             pi = env.params["N_PROFILES"] - 1
             env.profiles[pi] = Profile(1, 1023, 991)
             await env.drv.set_profile(pi, env.profiles[pi])
