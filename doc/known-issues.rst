@@ -29,10 +29,11 @@ Unbuilt features and checks
 
 * ``make pnr`` (boot, unit by unit) has not run end to end: of its twelve units, the register
   block, the syndrome computer and the profile unit are laid out and pass (every net routed, no
-  DRC violation, setup and hold met at both corners); the codeword buffer routes cleanly and
-  meets setup but its hold at the fast corner is -6.1 ps at the RAM macros' address inputs after
-  routing (hold repair with the 5 ps margin reached its target before routing; a larger margin
-  was not tried on it). These four were laid out before the decision scan, the exact read
+  DRC violation, setup and hold met at both corners); the codeword buffer routed cleanly and
+  met setup but its hold at the fast corner was -6.1 ps at the RAM macros' address inputs after
+  routing with the common 5 ps hold repair target; with a 20 ps target for that unit alone
+  (``syn/config.mk``) the same netlist passes (hold +85.0 / +11.3 ps at the slow / fast
+  corner, setup +539.7 / +990.9 ps). These four were laid out before the decision scan, the exact read
   pacing and the discard rules changed the Chien search, the codeword buffer, the data mover
   and the monitor; the register block, the syndrome computer and the profile unit are
   unchanged but for the profile generator's reset of its root index. The encoder (unchanged)

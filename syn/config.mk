@@ -46,6 +46,14 @@ export PLACE_DENSITY = 0.60
 # left a fraction of a picosecond short at the fast corner (20 ps needed more hold buffers than
 # the repair allows in the register block).
 export HOLD_SLACK_MARGIN = 5
+# The codeword buffer's flop-to-macro paths (RAM address and data inputs) lost about 11 ps of
+# hold slack between the repair after global routing and the detailed route, so that a 5 ps
+# target ended at -6.1 ps at the fast corner; its repair aims 20 ps above zero (with 20 ps it
+# routed with +11.3 ps). The register block cannot take 20 ps (more hold buffers than the repair
+# allows), so the larger target is this unit's alone.
+ifeq ($(UNIT),ers_cbuf)
+export HOLD_SLACK_MARGIN = 20
+endif
 # The RAM macros have abstract views only: their cells stay empty in the merged GDS (the
 # platform allows this for fakeram alone; the codeword buffer's register-file macros need it).
 export GDS_ALLOW_EMPTY = fake.*

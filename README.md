@@ -110,9 +110,10 @@ net routed, no router DRC violation, setup and hold met at both corners): the re
 computer (+520.8 / +987.3, hold +61.0 / +4.8), the profile unit (+717.7 / +1087.4, hold
 +59.0 / +4.0; its generator has since had a reset added to one register) and the encoder,
 unchanged, laid out again on this design (+414.2 / +599.2, hold +53.6 / +0.9). The codeword
-buffer of the earlier design routes with no DRC violation and meets setup (+566.0 / +1002.5)
-but misses hold at the fast corner by 6.1 ps at its RAM macros' inputs. The other seven have
-not run to the end on this design (known-issues list).
+buffer of the earlier design missed hold at the fast corner by 6.1 ps at its RAM macros' inputs
+with the common 5 ps repair target; with a 20 ps target for that unit (`syn/config.mk`) it
+passes (setup +539.7 / +990.9, hold +85.0 / +11.3), but the present buffer has not been laid
+out. The other seven have not run to the end on this design (known-issues list).
 
 `make gate` passed on the boot netlist of the earlier design: from X in Icarus the netlist
 leaves reset with every control output known, and the top-level tests `DecSingleTest` and
