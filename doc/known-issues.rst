@@ -36,10 +36,10 @@ Unbuilt features and checks
   corner, setup +539.7 / +990.9 ps). These four were laid out before the decision scan, the exact read
   pacing and the discard rules changed the Chien search, the codeword buffer, the data mover
   and the monitor; the register block, the syndrome computer and the profile unit are
-  unchanged but for the profile generator's reset of its root index. The encoder (unchanged)
-  has since been laid out and passes (setup +414.2 / +599.2 ps, hold +53.6 / +0.9 ps at the
-  slow / fast corner); the erasure unit and the solver bank were being laid out when this list
-  was written; the packer and combiner, the Chien search, the codeword buffer, the queue
+  unchanged but for the profile generator's reset of its root index. The encoder and the
+  erasure unit (both unchanged) have since been laid out and pass (setup +414.2 / +599.2 ps,
+  hold +53.6 / +0.9 ps at the slow / fast corner; +570.2 / +1022.0 ps, hold +57.8 / +3.6 ps);
+  the solver bank was being laid out when this list was written; the packer and combiner, the Chien search, the codeword buffer, the queue
   manager, the monitor and the data mover have not been laid out in their present form. The
   release needs all twelve.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on

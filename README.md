@@ -103,17 +103,18 @@ mostly its RAM macros):
 | register block (ers_regs) | 2,249, 346 | 2,166, 328 |
 | top-level glue | 34, 5 | 34, 5 |
 
-`make pnr` (boot, unit by unit) has laid out five of its twelve units, four of them on the
-design before the decision scan, the exact read pacing and the discard rules. Four pass (every
+`make pnr` (boot, unit by unit) has laid out six of its twelve units, four of them on the
+design before the decision scan, the exact read pacing and the discard rules. Five pass (every
 net routed, no router DRC violation, setup and hold met at both corners): the register block
 (setup +992.7 / +1179.5 ps, hold +59.6 / +3.6 ps at the slow / fast corner), the syndrome
 computer (+520.8 / +987.3, hold +61.0 / +4.8), the profile unit (+717.7 / +1087.4, hold
-+59.0 / +4.0; its generator has since had a reset added to one register) and the encoder,
-unchanged, laid out again on this design (+414.2 / +599.2, hold +53.6 / +0.9). The codeword
++59.0 / +4.0; its generator has since had a reset added to one register) and the encoder
+and the erasure unit, both unchanged, laid out on this design (+414.2 / +599.2, hold +53.6 /
++0.9; +570.2 / +1022.0, hold +57.8 / +3.6). The codeword
 buffer of the earlier design missed hold at the fast corner by 6.1 ps at its RAM macros' inputs
 with the common 5 ps repair target; with a 20 ps target for that unit (`syn/config.mk`) it
 passes (setup +539.7 / +990.9, hold +85.0 / +11.3), but the present buffer has not been laid
-out. The other seven have not run to the end on this design (known-issues list).
+out. The other six have not run to the end on this design (known-issues list).
 
 `make gate` passed on the boot netlist of the earlier design: from X in Icarus the netlist
 leaves reset with every control output known, and the top-level tests `DecSingleTest` and
