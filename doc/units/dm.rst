@@ -233,8 +233,8 @@ only its tracker entry and issues nothing on AXI. The writes outstanding (from a
 B) are an ``ers_credit`` counter: a unit taken by each burst queued for AW, given back by its B
 response, ``avail`` (below ``AXI_MAX_WR``) from a register.
 
-Status records drain. A status burst waits only in cycles in which a data burst is granted. The
-data channel decides at most one burst every two cycles (its decision register is the queue
+Status records drain. A status burst waits only in cycles in which a data burst can go (and the
+arbiter grants a data or a completion burst). The data channel decides at most one burst every two cycles (its decision register is the queue
 entry, and its issue state advances with the grant), so it requests in at most every other
 cycle, and in the cycles between, a status burst with room is granted. Room (writes
 outstanding, W order list, AW skid buffer) is freed by the B and AW handshakes and the W engine,
@@ -310,8 +310,8 @@ its count is cleared. So the counts of the earlier jobs fall to zero, and ``J``'
 granted bytes of the one codeword whose input is not all granted, fewer than one codeword of
 ``J``'s input bytes, below ``J``'s limit of ``K`` > 1 codewords: the hold ends. The wait for a
 job's announcement ends too: the packer announces job ``J`` once it has started job ``J-1``,
-that is once job ``J-2``'s codewords have all been packed, and their reads, and ``J-1``'s, are
-all granted. A stall of the W channel holds copy-0 reads for as long as it lasts (the data
+that is once job ``J-2``'s codewords have all been packed; the reads of ``J-2`` and ``J-1`` are
+all granted, so the announcement needs no read of ``J``. A stall of the W channel holds copy-0 reads for as long as it lasts (the data
 ahead are in the engine, as the pacing intends); the bound checker's hold bound is stated in
 terms of the W channel's progress (Checkers).
 
@@ -420,6 +420,15 @@ In synthesis (Architecture, RAMs and macros) the enterprise reorder buffer is 2 
 of 128 x 64 register-file macros and the data channel's burst buffer four 32 x 46 macros; the
 others, and every boot RAM, are flops.
 
+Synthesis of the unit alone (``make synth UNIT=ers_dm``, enterprise, before placement, the
+SDC's input delays on the unit's ports): 81,882 cells, 12,971 um^2; worst setup slack +94.6 ps at
+the slow corner, on the path from ``jobstat.failed`` through the data channel's cut state, the
+W engine's choice of the next burst (the W order list's head or the burst granted in this
+cycle) and its buffer read to the channel's read pointer (+231.1 ps on that path before the W
+order list skip, +175.8 ps worst then, on the old pacing count); the pacing's paths are not
+among the 20 worst (above +366 ps). Hold at the fast corner before placement: -42.5 ps at the
+data burst buffer's macro write address, the same as before these changes (layout repairs hold).
+
 Checkers
 --------
 
@@ -466,8 +475,15 @@ Known limitations
   back.
 * A W port saturated by other jobs' encode data delays a decode job's status records, and so
   its completion, until that traffic pauses (Status records drain, above).
-* The packer's stage 2 and the write channel's rotation form one register-to-register path
-  (bit shift, byte shift, byte rotation); it has not been timed (no synthesis target yet).
+* With the R channel stopped, copy-0 reads stop at the pacing limit (``K`` codewords and at
+  most one burst more), so the reorder buffer does not fill with one job's reads:
+  ``top_enterprise_errors.ReadsOutstandingTest``, which stops R under a three-copy RS(255,239)
+  combine job and expects ``AXI_MAX_RD`` = 16 bursts outstanding, sees 10 (4 of copy 0, 2 each
+  of copies 1 and 2 and of the bitmap) and fails; it passed with the approximate count, whose
+  64-cycle idle clear lifted the hold while R was stopped. Sixteen need 10 copy-0 bursts of
+  256 bytes, so a limit above nine of them (2304 bytes): more than 9 codewords of RS(255,239);
+  the same test on an RS(528,514) job (660 bytes a codeword, limit 2310 bytes) would reach it.
+  The boot test passes (one slot per stream).
 * A data command whose stream ends short (the failed job's codewords were discarded before its
   failure is known) writes its remaining beats with zero strobes until ``jobstat.failed`` rises.
 * Boot (4 slots) allows one burst per read stream, so a single stream's read rate depends on
