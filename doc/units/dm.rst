@@ -478,12 +478,12 @@ Known limitations
 * With the R channel stopped, copy-0 reads stop at the pacing limit (``K`` codewords and at
   most one burst more), so the reorder buffer does not fill with one job's reads:
   ``top_enterprise_errors.ReadsOutstandingTest``, which stops R under a three-copy RS(255,239)
-  combine job and expects ``AXI_MAX_RD`` = 16 bursts outstanding, sees 10 (4 of copy 0, 2 each
-  of copies 1 and 2 and of the bitmap) and fails; it passed with the approximate count, whose
-  64-cycle idle clear lifted the hold while R was stopped. Sixteen need 10 copy-0 bursts of
-  256 bytes, so a limit above nine of them (2304 bytes): more than 9 codewords of RS(255,239);
-  the same test on an RS(528,514) job (660 bytes a codeword, limit 2310 bytes) would reach it.
-  The boot test passes (one slot per stream).
+  combine job and expects ``AXI_MAX_RD`` = 16 bursts outstanding, saw 10 (4 of copy 0, 2 each
+  of copies 1 and 2 and of the bitmap); it passed with the approximate count, whose 64-cycle
+  idle clear lifted the hold while R was stopped. Sixteen need 10 copy-0 bursts of 256 bytes,
+  so a limit above nine of them (2304 bytes): more than 9 codewords of RS(255,239). The test
+  now runs RS(1023,991) in the enterprise configuration, whose limit (4476 bytes) exceeds the
+  16 bursts; the boot test keeps its shipped profile and passes (one slot per stream).
 * A data command whose stream ends short (the failed job's codewords were discarded before its
   failure is known) writes its remaining beats with zero strobes until ``jobstat.failed`` rises.
 * Boot (4 slots) allows one burst per read stream, so a single stream's read rate depends on
