@@ -21,7 +21,7 @@ Missed targets
 
 None: the RS(255,239) latency target (at most 48 cycles from a codeword's last data R
 handshake to the W handshake carrying its first byte) is met for an isolated codeword (38) and
-the worst of a 64-codeword job (44), ``make test``, bench ``top_enterprise_perf``, test
+the worst of a 64-codeword job (39), ``make test``, bench ``top_enterprise_perf``, test
 ``DecPerfTest``, with every other target of that bench met.
 
 Unbuilt features and checks

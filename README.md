@@ -53,12 +53,12 @@ Measured by `make test` (bench `top_enterprise_perf`), enterprise:
 
 | figure | measured | requirement |
 |---|---|---|
-| RS(255,239) decode input, 64 codewords, at most 8 errors each | 15.62 B/cycle, AXI read busy 97.6% | at least 14 B/cycle, 85% |
+| RS(255,239) decode input, 64 codewords, at most 8 errors each | 15.06 B/cycle, AXI read busy 94.1% | at least 14 B/cycle, 85% |
 | RS(255,239) encode, 64 codewords | 15.95 B/cycle | at least 15 B/cycle |
-| RS(255,239) last R to first W of a codeword, isolated / worst of 64 | 38 / 44 cycles (median 43) | at most 48 |
+| RS(255,239) last R to first W of a codeword, isolated / worst of 64 | 38 / 39 cycles (median 37) | at most 48 |
 | RS(528,514) decode input, 64 codewords, at most 7 errors each | 16.0 B/cycle, AXI read busy 100% | at least 12 B/cycle |
 | three-read combine-and-decode of RS(255,239), output | 5.18 B/cycle | at least 4.5 B/cycle |
-| RS(255,239) decode with every trace event and counter snapshots running | 15.60 B/cycle either way | unchanged |
+| RS(255,239) decode with every trace event and counter snapshots running | 15.07 B/cycle either way | unchanged |
 
 The Chien search decides a codeword from a scan of the error locator alone at 2P positions a
 cycle (8 pair rows for RS(255,239)), apart from the value scan that fills the errata store, and
@@ -125,7 +125,7 @@ netlist.
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
 same properties hold in Verilator. Measured by `make
-coverage` after `make test`: RTL lines 99.0%, branches 99.2% (limit 90%), every cover point of
+coverage` after `make test`: RTL lines 99.1%, branches 99.3% (limit 90%), every cover point of
 the test plan met but the one of the known failing test. Measured by `make mutants`: of the 30
 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a reason.
 
