@@ -42,6 +42,10 @@ Unbuilt features and checks
   the solver bank was being laid out when this list was written; the packer and combiner, the Chien search, the codeword buffer, the queue
   manager, the monitor and the data mover have not been laid out in their present form. The
   release needs all twelve.
+* CI's run time on two cores has not been measured on this design: ``.ci/run`` on a clean clone
+  with an empty HOME took 38 minutes of wall time on eight cores shared with layout and
+  synthesis runs, 150 CPU-minutes (user and system), which on two cores is about 75 minutes
+  if it scales with the CPU time (an estimate, not a measurement).
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).
