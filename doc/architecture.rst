@@ -185,7 +185,22 @@ at zero while its job has failed. There is no idle timeout. A hold never outlast
 of it: every byte counted belongs to a codeword whose earlier bytes are all granted, so the
 count falls below the limit once those codewords are written, and the limit exceeds one
 codeword of the job being read. Encode jobs write more bytes than they read, so their count
-stays near zero. A status-record burst never delays a data burst whose first beat is ready:
+stays near zero.
+
+Read-ahead allowance. Bytes granted but still in memory count against the limit, so at a memory
+read latency of ``L`` cycles a limit of a few codewords alone would give up the read rate. The
+limit of the job being read is therefore ``K`` codewords of its input bytes plus an allowance:
+the bytes that the R port takes at full rate over the memory's read latency, ``L x AXI_DW/8``,
+capped at what ``AXI_MAX_RD`` bursts of 16 beats hold (``AXI_MAX_RD x 16 x AXI_DW/8`` bytes).
+``L`` is measured in hardware on copy-0 bursts, from the AR handshake to the burst's first R
+beat, and filtered by shifts (no divider) so that one slow burst moves it little and a slower
+memory raises it within a few bursts. Register ``PACE_STATUS`` reads the filtered latency and
+the allowance in use; ``PACE_CTRL.FIXED`` replaces the measured allowance with
+``PACE_CTRL.BYTES`` (capped the same way; a fixed 0 is the limit of ``K`` codewords alone). The
+count itself is unchanged. The specification's decode figures hold at any memory latency that
+the reads outstanding cover, and are measured at read latencies of 2, 64 and 128 cycles.
+
+A status-record burst never delays a data burst whose first beat is ready:
 its AW is not issued ahead of a data AW that can go.
 
 Codewords of a failed job. From the cycle its job fails (``ers_jobstat_if.failed`` of its

@@ -53,6 +53,15 @@ offset   name             access  reset            fields
 0x0014   STATUS           RO      0x1              0 IDLE: no job in flight, nothing
                                                    outstanding on AXI; 1 HALTED: a
                                                    halt-on-failure stop is in effect
+0x0018   PACE_CTRL        RW      0x0              15:0 BYTES: fixed read-ahead allowance in
+                                                   bytes; 16 FIXED: 1 uses BYTES (capped at
+                                                   AXI_MAX_RD x 16 x AXI_DW/8), 0 the
+                                                   measured allowance (Architecture, "Read
+                                                   pacing")
+0x001C   PACE_STATUS      RO      0x0              15:0 ALLOW: read-ahead allowance in use, in
+                                                   bytes; 31:16 LAT: measured memory read
+                                                   latency of copy-0 bursts, AR handshake to
+                                                   first R beat, in core cycles (filtered)
 0x0020   IRQ_STATUS       W1C     0x0              0 ERROR: an ERR_CAUSE bit was set;
                                                    1 HALT: the pipeline halted
 0x0024   IRQ_ENABLE       RW      0x0              0 ERROR, 1 HALT

@@ -26,6 +26,8 @@
 #define ERS_R_CONFIG1 0x000Cu       /* RO */
 #define ERS_R_CTRL 0x0010u          /* RW */
 #define ERS_R_STATUS 0x0014u        /* RO */
+#define ERS_R_PACE_CTRL 0x0018u     /* RW: read-ahead allowance */
+#define ERS_R_PACE_STATUS 0x001Cu   /* RO: allowance in use, measured read latency */
 #define ERS_R_IRQ_STATUS 0x0020u    /* W1C */
 #define ERS_R_IRQ_ENABLE 0x0024u    /* RW */
 #define ERS_R_ERR_CAUSE 0x0028u     /* W1C */
@@ -35,6 +37,15 @@
 
 #define ERS_ID_VALUE 0x45525331u /* "ERS1" */
 #define ERS_VERSION_VALUE 0x00010000u
+
+/* PACE_CTRL / PACE_STATUS: read-ahead allowance of the read pacing. */
+#define ERS_PACE_BYTES_SHIFT 0
+#define ERS_PACE_BYTES_MASK 0xFFFFu
+#define ERS_PACE_FIXED (1u << 16)
+#define ERS_PACE_ALLOW_SHIFT 0
+#define ERS_PACE_ALLOW_MASK 0xFFFFu
+#define ERS_PACE_LAT_SHIFT 16
+#define ERS_PACE_LAT_MASK 0xFFFFu
 
 /* CONFIG0 / CONFIG1: the build parameters (see the register map chapter). */
 #define ERS_CONFIG0_P_SHIFT 0

@@ -23,6 +23,8 @@ package ers_reg_pkg;
   localparam logic [15:0] R_CONFIG1 = 16'h000C;  // RO
   localparam logic [15:0] R_CTRL = 16'h0010;  // RW
   localparam logic [15:0] R_STATUS = 16'h0014;  // RO
+  localparam logic [15:0] R_PACE_CTRL = 16'h0018;  // RW: read-ahead allowance mode and bytes
+  localparam logic [15:0] R_PACE_STATUS = 16'h001C;  // RO: allowance in use, measured latency
   localparam logic [15:0] R_IRQ_STATUS = 16'h0020;  // W1C
   localparam logic [15:0] R_IRQ_ENABLE = 16'h0024;  // RW
   localparam logic [15:0] R_ERR_CAUSE = 16'h0028;  // W1C
@@ -36,6 +38,15 @@ package ers_reg_pkg;
   localparam int CTRL_ENABLE = 0;
   localparam int STATUS_IDLE = 0;
   localparam int STATUS_HALTED = 1;
+  // PACE_CTRL: 15:0 fixed allowance in bytes, 16 FIXED (1: the fixed allowance replaces the
+  // measured one). PACE_STATUS: 15:0 allowance in use in bytes, 31:16 measured read latency in
+  // core cycles (the filter's integer part).
+  localparam int PACE_BYTES_LSB = 0;
+  localparam int PACE_BYTES_W = 16;
+  localparam int PACE_FIXED_BIT = 16;
+  localparam int PACE_ALLOW_LSB = 0;
+  localparam int PACE_LAT_LSB = 16;
+  localparam int PACE_LAT_W = 16;
   localparam int IRQ_ERROR = 0;
   localparam int IRQ_HALT = 1;
   localparam int N_ERR_CAUSES = 4;

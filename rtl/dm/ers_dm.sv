@@ -22,72 +22,77 @@ module ers_dm #(
     parameter int T_MAX = 16,  // correctable symbols (profile interface sizing)
     parameter int N_PROFILES = 8
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst,
+    input  logic                                              clk,
+    input  logic                                              rst,
     // AXI4 manager: write address
-    output logic              [ers_pkg::AXI_ID_W-1:0] m_axi_awid,
-    output logic              [  ers_pkg::ADDR_W-1:0] m_axi_awaddr,
-    output logic              [                  7:0] m_axi_awlen,
-    output logic              [                  2:0] m_axi_awsize,
-    output logic              [                  1:0] m_axi_awburst,
-    output logic                                      m_axi_awlock,
-    output logic              [                  3:0] m_axi_awcache,
-    output logic              [                  2:0] m_axi_awprot,
-    output logic                                      m_axi_awvalid,
-    input  logic                                      m_axi_awready,
+    output logic              [        ers_pkg::AXI_ID_W-1:0] m_axi_awid,
+    output logic              [          ers_pkg::ADDR_W-1:0] m_axi_awaddr,
+    output logic              [                          7:0] m_axi_awlen,
+    output logic              [                          2:0] m_axi_awsize,
+    output logic              [                          1:0] m_axi_awburst,
+    output logic                                              m_axi_awlock,
+    output logic              [                          3:0] m_axi_awcache,
+    output logic              [                          2:0] m_axi_awprot,
+    output logic                                              m_axi_awvalid,
+    input  logic                                              m_axi_awready,
     // AXI4 manager: write data
-    output logic              [           AXI_DW-1:0] m_axi_wdata,
-    output logic              [         AXI_DW/8-1:0] m_axi_wstrb,
-    output logic                                      m_axi_wlast,
-    output logic                                      m_axi_wvalid,
-    input  logic                                      m_axi_wready,
+    output logic              [                   AXI_DW-1:0] m_axi_wdata,
+    output logic              [                 AXI_DW/8-1:0] m_axi_wstrb,
+    output logic                                              m_axi_wlast,
+    output logic                                              m_axi_wvalid,
+    input  logic                                              m_axi_wready,
     // AXI4 manager: write response
-    input  logic              [ers_pkg::AXI_ID_W-1:0] m_axi_bid,
-    input  logic              [                  1:0] m_axi_bresp,
-    input  logic                                      m_axi_bvalid,
-    output logic                                      m_axi_bready,
+    input  logic              [        ers_pkg::AXI_ID_W-1:0] m_axi_bid,
+    input  logic              [                          1:0] m_axi_bresp,
+    input  logic                                              m_axi_bvalid,
+    output logic                                              m_axi_bready,
     // AXI4 manager: read address
-    output logic              [ers_pkg::AXI_ID_W-1:0] m_axi_arid,
-    output logic              [  ers_pkg::ADDR_W-1:0] m_axi_araddr,
-    output logic              [                  7:0] m_axi_arlen,
-    output logic              [                  2:0] m_axi_arsize,
-    output logic              [                  1:0] m_axi_arburst,
-    output logic                                      m_axi_arlock,
-    output logic              [                  3:0] m_axi_arcache,
-    output logic              [                  2:0] m_axi_arprot,
-    output logic                                      m_axi_arvalid,
-    input  logic                                      m_axi_arready,
+    output logic              [        ers_pkg::AXI_ID_W-1:0] m_axi_arid,
+    output logic              [          ers_pkg::ADDR_W-1:0] m_axi_araddr,
+    output logic              [                          7:0] m_axi_arlen,
+    output logic              [                          2:0] m_axi_arsize,
+    output logic              [                          1:0] m_axi_arburst,
+    output logic                                              m_axi_arlock,
+    output logic              [                          3:0] m_axi_arcache,
+    output logic              [                          2:0] m_axi_arprot,
+    output logic                                              m_axi_arvalid,
+    input  logic                                              m_axi_arready,
     // AXI4 manager: read data
-    input  logic              [ers_pkg::AXI_ID_W-1:0] m_axi_rid,
-    input  logic              [           AXI_DW-1:0] m_axi_rdata,
-    input  logic              [                  1:0] m_axi_rresp,
-    input  logic                                      m_axi_rlast,
-    input  logic                                      m_axi_rvalid,
-    output logic                                      m_axi_rready,
+    input  logic              [        ers_pkg::AXI_ID_W-1:0] m_axi_rid,
+    input  logic              [                   AXI_DW-1:0] m_axi_rdata,
+    input  logic              [                          1:0] m_axi_rresp,
+    input  logic                                              m_axi_rlast,
+    input  logic                                              m_axi_rvalid,
+    output logic                                              m_axi_rready,
     // read commands, read data per stream, read completions
-           ers_rdcmd_if.dst                           rdcmd,
-           ers_rddata_if.src                          desc_rd,
-           ers_rddata_if.src                          bmp_rd,
-           ers_rddata_if.src                          copy0_rd,
-           ers_rddata_if.src                          copy1_rd,
-           ers_rddata_if.src                          copy2_rd,
-           ers_rddone_if.src                          rddone,
+           ers_rdcmd_if.dst                                   rdcmd,
+           ers_rddata_if.src                                  desc_rd,
+           ers_rddata_if.src                                  bmp_rd,
+           ers_rddata_if.src                                  copy0_rd,
+           ers_rddata_if.src                                  copy1_rd,
+           ers_rddata_if.src                                  copy2_rd,
+           ers_rddone_if.src                                  rddone,
     // write commands, completion-entry bytes, write completions
-           ers_wrcmd_if.dst                           data_wcmd,
-           ers_wrcmd_if.dst                           status_wcmd,
-           ers_wrcmd_if.dst                           cpl_wcmd,
-           ers_wrdata_if.dst                          cpl_wdata,
-           ers_wrdone_if.src                          wrdone,
+           ers_wrcmd_if.dst                                   data_wcmd,
+           ers_wrcmd_if.dst                                   status_wcmd,
+           ers_wrcmd_if.dst                                   cpl_wcmd,
+           ers_wrdata_if.dst                                  cpl_wdata,
+           ers_wrdone_if.src                                  wrdone,
     // failed job slots
-           ers_jobstat_if.mon                         jobstat,
+           ers_jobstat_if.mon                                 jobstat,
     // job order, codeword streams, status records, profiles
-           ers_job_if.dst                             order,
-           ers_sym_if.dst                             enc_in,
-           ers_sym_if.dst                             dec_in,
-           ers_rec_if.dst                             rec,
-           ers_prof_if.user                           prof,
+           ers_job_if.dst                                     order,
+           ers_sym_if.dst                                     enc_in,
+           ers_sym_if.dst                                     dec_in,
+           ers_rec_if.dst                                     rec,
+           ers_prof_if.user                                   prof,
     // last codeword of a job has passed the merge
-           ers_evt_if.src                             out_done
+           ers_evt_if.src                                     out_done,
+    // read pacing: read-ahead allowance control (register block) and its status
+    input  logic                                              pace_fixed,
+    input  logic              [ers_reg_pkg::PACE_BYTES_W-1:0] pace_fixed_bytes,
+    output logic              [ers_reg_pkg::PACE_BYTES_W-1:0] pace_allow,
+    output logic              [  ers_reg_pkg::PACE_LAT_W-1:0] pace_lat
 );
   import ers_pkg::*;
 
@@ -377,6 +382,12 @@ module ers_dm #(
   assign lim_sel   = lim_q[c0_slot];
   assign pace_full = (sum_q >= lim_sel);
   assign pace_hold = pace_full || !known_q[c0_slot] || inc_v_q || inc_v2_q;
+
+  // Read-ahead allowance: not built yet; its status reads zero.
+  logic pace_ctrl_unused;
+  assign pace_ctrl_unused = ^{pace_fixed, pace_fixed_bytes};
+  assign pace_allow = '0;
+  assign pace_lat = '0;
 
   // ---------------------------------------------------------------- write engine
   ers_dm_wr #(

@@ -35,6 +35,11 @@ module ers_regs_file #(
     output logic                                              eng_enable,
     input  logic                                              eng_idle,
     input  logic                                              eng_halted,
+    // read pacing: read-ahead allowance control to the data mover, and its status
+    output logic                                              pace_fixed,
+    output logic              [ers_reg_pkg::PACE_BYTES_W-1:0] pace_fixed_bytes,
+    input  logic              [ers_reg_pkg::PACE_BYTES_W-1:0] pace_allow,
+    input  logic              [  ers_reg_pkg::PACE_LAT_W-1:0] pace_lat,
     // events setting interrupt status bits
     input  logic              [ers_reg_pkg::N_ERR_CAUSES-1:0] err_event,
     input  logic                                              halt_event,
@@ -83,6 +88,8 @@ module ers_regs_file #(
   // Global registers.
   logic                       ctrl_enable;
   logic    [            31:0] scratch;
+  logic                       pace_fixed_q;
+  logic    [PACE_BYTES_W-1:0] pace_bytes_q;
   logic    [             1:0] irq_status;
   logic    [             1:0] irq_enable;
   logic    [N_ERR_CAUSES-1:0] err_cause;
@@ -190,6 +197,14 @@ module ers_regs_file #(
         R_CONFIG1: global_rdata = CONFIG1_VALUE;
         R_CTRL: global_rdata = 32'(ctrl_enable);
         R_STATUS: global_rdata = 32'({eng_halted, eng_idle});
+        R_PACE_CTRL: begin
+          global_rdata[PACE_BYTES_LSB+:PACE_BYTES_W] = pace_bytes_q;
+          global_rdata[PACE_FIXED_BIT] = pace_fixed_q;
+        end
+        R_PACE_STATUS: begin
+          global_rdata[PACE_ALLOW_LSB+:PACE_BYTES_W] = pace_allow;
+          global_rdata[PACE_LAT_LSB+:PACE_LAT_W] = pace_lat;
+        end
         R_IRQ_STATUS: global_rdata = 32'(irq_status);
         R_IRQ_ENABLE: global_rdata = 32'(irq_enable);
         R_ERR_CAUSE: global_rdata = 32'(err_cause);
@@ -208,12 +223,19 @@ module ers_regs_file #(
       irq_enable <= '0;
       cq_irq_enable <= '0;
       scratch <= '0;
+      pace_fixed_q <= 1'b0;
+      pace_bytes_q <= '0;
     end else if (global_wr) begin
       case (req_addr)
         R_CTRL: if (req_wstrb[0]) ctrl_enable <= req_wdata[CTRL_ENABLE];
         R_IRQ_ENABLE: if (req_wstrb[0]) irq_enable <= req_wdata[1:0];
         R_CQ_IRQ_ENABLE: if (req_wstrb[0]) cq_irq_enable <= req_wdata[N_QUEUES-1:0];
         R_SCRATCH: scratch <= (scratch & ~wmask) | (req_wdata & wmask);
+        R_PACE_CTRL: begin
+          pace_bytes_q <= (pace_bytes_q & ~wmask[PACE_BYTES_LSB+:PACE_BYTES_W])
+              | (req_wdata[PACE_BYTES_LSB+:PACE_BYTES_W] & wmask[PACE_BYTES_LSB+:PACE_BYTES_W]);
+          if (req_wstrb[PACE_FIXED_BIT/8]) pace_fixed_q <= req_wdata[PACE_FIXED_BIT];
+        end
         default: ;
       endcase
     end
@@ -262,6 +284,8 @@ module ers_regs_file #(
   end
 
   assign eng_enable = ctrl_enable;
+  assign pace_fixed = pace_fixed_q;
+  assign pace_fixed_bytes = pace_bytes_q;
 
   // ---------------------------------------------------------------- response
   always_ff @(posedge clk) begin
