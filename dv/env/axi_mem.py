@@ -3,11 +3,16 @@ random stalls on every channel (AR/AW/W ready, R/B valid gaps that make random r
 latency and backpressure) and SLVERR/DECERR responses injected on chosen bursts: by address
 range, by AXI ID (the read stream or write channel) and burst number, on chosen beats of a read
 burst, or at random with a seed. Every error given is logged, so that a test can tell which job
-and stream it hit."""
+and stream it hit. A fixed read latency (set_read_latency) replaces AxiRam's read process with a
+pipelined one: every read burst answers a set number of cycles after its AR, many bursts in
+flight at once."""
 
 import random
+from collections import deque
 from dataclasses import dataclass
 
+import cocotb
+from cocotb.triggers import FallingEdge
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.constants import AxiResp
 
@@ -82,6 +87,7 @@ class ErsMemory:
         self.rules = []
         self.random_rules = []
         self.errors_given = []  # ErrorGiven, in the order given
+        self.read_latency = None  # fixed read latency (set_read_latency), None: AxiRam's
         self._rd = None  # read burst being served: [id, addr, len, beat, {beat: resp}]
         self._wr = None  # write burst being served: [id, addr, len, resp or None]
         rd, wr = self.ram.read_if, self.ram.write_if
@@ -149,6 +155,86 @@ class ErsMemory:
         """How many AR requests the memory accepts ahead of the burst it is serving (AxiRam
         takes two by default, which caps the reads outstanding at about three)."""
         self.ram.read_if.ar_channel.queue_occupancy_limit = depth
+
+    # -------------------------------------------------------------- read latency
+    def set_read_latency(self, cycles):
+        """Fixed memory read latency of `cycles` core_clk cycles (at least 2), or None for
+        AxiRam's own read process (one burst at a time, one or two cycles from AR to R).
+
+        The number is counted from the core_clk edge of a burst's AR handshake to the edge of
+        its first R handshake: a burst whose AR handshake is at edge a has its first R beat
+        valid from edge a + cycles - 1 on, so that beat's handshake is at edge a + cycles when
+        RREADY is high and no R stall holds it, later otherwise; never earlier. Cycle numbers
+        are those of the AXI monitor (its read_latencies() gives the measured figure).
+
+        Bursts are pipelined: the memory takes every AR at once (ARREADY drops only for AR
+        stalls), so it never limits the reads outstanding, and each burst's latency runs from
+        its own AR. Bursts answer in AR order, whatever their IDs, one after another; once a
+        burst is due its beats follow back to back (as fast as RREADY and the R stalls allow),
+        and the next burst's first beat follows the previous burst's last beat at once when it
+        is due. Error injection (add_error, add_random_errors) and R stalls (set_stalls) work
+        as with AxiRam's process; an error rule sees bursts in AR order."""
+        rd = self.ram.read_if
+        if cycles is not None and int(cycles) < 2:
+            raise ValueError("the fixed read latency is at least 2 cycles")
+        self.read_latency = None if cycles is None else int(cycles)
+        if rd._process_read_cr is not None:
+            rd._process_read_cr.kill()
+            rd._process_read_cr = None
+        if cycles is None:
+            # Back to AxiRam's process (the read interface's reset handler restarts it).
+            if "_process_read" in vars(rd):
+                del rd._process_read
+        else:
+            # An instance attribute: the read interface's reset handler restarts this one.
+            rd._process_read = self._process_read_fixed
+        rd._process_read_cr = cocotb.start_soon(rd._process_read())
+
+    async def _process_read_fixed(self):
+        """The read process of set_read_latency. It runs at the falling edge of core_clk: an
+        AR taken at a rising edge is in the AR queue at the next falling edge (numbered the
+        same as that rising edge), and an R beat put into the R channel at a falling edge is
+        driven from the next rising edge on, whichever order the channel's own process runs
+        in. A beat is put at falling edge a + cycles - 2 or later, so it is valid from edge
+        a + cycles - 1 and its handshake is at edge a + cycles at the earliest."""
+        rd = self.ram.read_if
+        lanes = rd.byte_lanes
+        r_ch = rd.r_channel
+        edge = FallingEdge(rd.clock)
+        pending = deque()  # [due edge, rid, bus-word address of the next beat, beats left,
+        #                     beat index, {beat: resp}, burst address, arlen], in AR order
+        now = 0
+        while True:
+            await edge
+            now += 1
+            while not rd.ar_channel.empty():
+                ar = rd.ar_channel.recv_nowait()
+                rid, addr, alen = int(ar.arid), int(ar.araddr), int(ar.arlen)
+                errs = self._read_burst(rid, addr, alen)[4]
+                pending.append([now + self.read_latency - 2, rid, addr // lanes * lanes,
+                                alen + 1, 0, errs, addr, alen])
+            # The R channel holds two beats: refilled every cycle, it never runs dry while a
+            # due burst has beats left.
+            while pending and pending[0][0] <= now and not r_ch.full():
+                cur = pending[0]
+                r = r_ch._transaction_obj()
+                r.rid = cur[1]
+                r.rlast = cur[3] == 1
+                r.rresp = AxiResp.OKAY
+                resp = cur[5].get(cur[4])
+                if resp is not None:
+                    r.rresp = resp
+                    self.errors_given.append(ErrorGiven("r", cur[1], cur[6], cur[7], cur[4],
+                                                        self._word(cur[6]) + cur[4] * self.nb,
+                                                        resp))
+                data = await self._read(cur[2], lanes)
+                r.rdata = int.from_bytes(data, "little")
+                r_ch.send_nowait(r)
+                cur[2] += lanes
+                cur[3] -= 1
+                cur[4] += 1
+                if cur[3] == 0:
+                    pending.popleft()
 
     # -------------------------------------------------------------- errors
     def add_error(self, side, lo=0, hi=1 << 64, resp=AxiResp.SLVERR, count=1, ids=None,

@@ -175,6 +175,34 @@ class AxiMonitor:
             out.append(by_id[bu.id][k] if k < len(by_id[bu.id]) else None)
         return out
 
+    def read_latencies(self, ids=None, after=0):
+        """For each AR burst (of the IDs given, None: all) whose AR handshake is at or after
+        cycle `after` and whose first R beat has been seen: the cycles from its AR handshake to
+        its first R handshake (the read latency that the test memory's set_read_latency sets).
+        The R beats of one ID belong to its bursts in AR order."""
+        bursts = defaultdict(list)  # id -> AR bursts in AR order
+        for bu in self.ar:
+            bursts[bu.id].append(bu)
+        first_r = defaultdict(list)  # id -> first R cycle of each burst, in AR order
+        taken = defaultdict(int)  # id -> beats of its current burst seen
+        for beat in self.r:
+            k = len(first_r[beat.id]) - (1 if taken[beat.id] else 0)
+            if k >= len(bursts[beat.id]):
+                continue
+            if taken[beat.id] == 0:
+                first_r[beat.id].append(beat.cycle)
+            taken[beat.id] += 1
+            if taken[beat.id] == bursts[beat.id][k].len + 1 or beat.last:
+                taken[beat.id] = 0
+        out = []
+        for i, lst in bursts.items():
+            if ids is not None and i not in ids:
+                continue
+            for bu, r in zip(lst, first_r[i]):
+                if bu.cycle >= after:
+                    out.append(r - bu.cycle)
+        return out
+
     def burst_rule_errors(self, max_beats=16):
         """AR and AW bursts longer than max_beats or crossing a 4 KB boundary."""
         errs = []

@@ -128,6 +128,8 @@ PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf",
 ]
+# The test memory's fixed read latency, which the performance tests set, checked first.
+PERF_TESTS.insert(0, "tests.test_mem_read_latency")
 # Monitor, trace, error injection, halt and interrupt tests: a bench of their own on each
 # build (top_<cfg>_dbg, added below), and the decode rate with the monitor running in the
 # enterprise performance bench.
