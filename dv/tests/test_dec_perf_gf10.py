@@ -1,11 +1,13 @@
 """Decode rate of RS(528,514) in GF(2^10) (enterprise profile 1, no backpressure), as the
 specification's targets table measures it: 64 x 660 B / cycles from the job's first to last
 data R handshake, over one job of 64 contiguous codewords with at most 7 errors each (target
->= 12 input bytes per cycle). Also reported: AXI read busy over the same cycles, the cycles with
-RVALID high and RREADY low (the engine holding the read data back), and the first R to first
-data W and last R to last data W distances. The figures are printed and written to
-perf_dec_gf10.json in the simulation's build folder; a missed target fails the test, and wrong
-data always fails."""
+>= 12 input bytes per cycle), at a memory read latency of 2 cycles (DecPerfGf10Test) and 128
+cycles (DecPerfGf10Lat128Test), set with the test memory's fixed read latency (AR handshake to
+first R handshake, every burst, pipelined). Also reported: AXI read busy over the same cycles,
+the cycles with RVALID high and RREADY low (the engine holding the read data back), and the
+first R to first data W and last R to last data W distances. The figures are printed and written to
+perf_dec_gf10.json (latency 2) or perf_dec_gf10_lat128.json in the simulation's build folder; a
+missed target fails the test, and wrong data always fails."""
 
 import json
 
@@ -23,11 +25,14 @@ TARGET_BPC = 12.0
 @pyuvm.test()
 class DecPerfGf10Test(ErsBaseTest):
     budget_cycles = 1_000_000
+    read_latency = 2
+    json_name = "perf_dec_gf10.json"
 
     async def body(self):
         require_units(*DECODE_UNITS)
         env = self.env
         rng = env.rng
+        env.mem.set_read_latency(self.read_latency)
         await self.bring_up()
         prof = env.profiles[1]
         if (prof.m, prof.n, prof.k) != (10, 528, 514):
@@ -43,6 +48,7 @@ class DecPerfGf10Test(ErsBaseTest):
         cycles = r1 - r0 + 1
         res = {
             "bench": env.cfg_name,
+            "read_latency": self.read_latency,
             "decode_input_bytes_per_cycle": round(64 * prof.cw_bytes / cycles, 3),
             "r_window_cycles": cycles,
             "axi_read_busy": round(sum(1 for b in mon.r if r0 <= b.cycle <= r1) / cycles, 4),
@@ -53,9 +59,16 @@ class DecPerfGf10Test(ErsBaseTest):
         }
         for key, val in res.items():
             env.logger.info(f"PERF {key}: {val}")
-        with open(results_dir() / "perf_dec_gf10.json", "w") as fh:
+        with open(results_dir() / self.json_name, "w") as fh:
             json.dump(res, fh, indent=1)
         if res["decode_input_bytes_per_cycle"] < TARGET_BPC:
-            raise AssertionError(f"PERF TARGET MISSED: RS(528,514) decode "
+            raise AssertionError(f"PERF TARGET MISSED at read latency {self.read_latency}: "
+                                 f"RS(528,514) decode "
                                  f"{res['decode_input_bytes_per_cycle']} input B/cycle < "
                                  f"{TARGET_BPC} ({res})")
+
+
+@pyuvm.test()
+class DecPerfGf10Lat128Test(DecPerfGf10Test):
+    read_latency = 128
+    json_name = "perf_dec_gf10_lat128.json"

@@ -1,10 +1,12 @@
 """Encode throughput of RS(255,239) (enterprise, no backpressure), as the specification's
 targets table measures it: codeword bytes written / cycles from the job's first to its last
-data W handshake, over a 64-codeword job (target >= 15 B/cycle). Also reported: the cycles
+data W handshake, over a 64-codeword job (target >= 15 B/cycle), at a memory read latency of
+2 cycles (EncPerfTest) and 128 cycles (EncPerfLat128Test), set with the test memory's fixed read
+latency (AR handshake to first R handshake, every burst, pipelined). Also reported: the cycles
 from the first data R to the first data W handshake, and the W beats with a partial strobe.
-The figures are printed and written to perf_enc.json in the simulation's build folder; a
-missed target is reported (for the known-issues list), it does not fail the test; wrong data
-always fails."""
+The figures are printed and written to perf_enc.json (latency 2) or perf_enc_lat128.json in the
+simulation's build folder; a missed target fails the test after the figures are written; wrong
+data always fails."""
 
 import json
 
@@ -39,10 +41,13 @@ def w_figures(env, job):
 @pyuvm.test()
 class EncPerfTest(ErsBaseTest):
     budget_cycles = 600_000
+    read_latency = 2
+    json_name = "perf_enc.json"
 
     async def body(self):
         require_units(*ENCODE_UNITS)
         env = self.env
+        env.mem.set_read_latency(self.read_latency)
         await self.bring_up()
         prof = env.profiles[0]
         if (prof.n, prof.k) != (255, 239) or env.params["P"] != 16:
@@ -53,7 +58,8 @@ class EncPerfTest(ErsBaseTest):
         await env.drv.run_until_done([0], interval=100)
         fig = w_figures(env, job)
         await self.finish()
-        res = {"encode_bytes_per_cycle": round(fig["bytes_per_cycle"], 3)}
+        res = {"read_latency": self.read_latency,
+               "encode_bytes_per_cycle": round(fig["bytes_per_cycle"], 3)}
         res.update({k: v for k, v in fig.items() if k != "bytes_per_cycle"})
         misses = []
         if res["encode_bytes_per_cycle"] < TARGET_BPC:
@@ -61,7 +67,14 @@ class EncPerfTest(ErsBaseTest):
         res["targets_missed"] = misses
         for key, val in res.items():
             env.logger.info(f"PERF {key}: {val}")
-        for miss in misses:
-            env.logger.warning(f"PERF TARGET MISSED: {miss}")
-        with open(results_dir() / "perf_enc.json", "w") as fh:
+        with open(results_dir() / self.json_name, "w") as fh:
             json.dump(res, fh, indent=1)
+        if misses:
+            raise AssertionError(f"PERF TARGET MISSED at read latency {self.read_latency}: "
+                                 + "; ".join(misses))
+
+
+@pyuvm.test()
+class EncPerfLat128Test(EncPerfTest):
+    read_latency = 128
+    json_name = "perf_enc_lat128.json"
