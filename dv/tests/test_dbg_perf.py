@@ -5,8 +5,10 @@ snapshots of the counters taken at random cycles during the job, and injection a
 disarmed (the counters always run). The second run must take no more cycles between its first
 and last data R handshake than the first (two cycles of alignment allowed), its read busy must
 be the same within 0.5 %, and both must write the same correct data (scoreboard). The trace
-must have recorded the job's events (its decisions) and the counters its codewords. Figures
-are printed and written to perf_dbg.json."""
+must have recorded the job's events (its decisions) and the counters its codewords. Both runs
+must also meet the specification's decode targets (at least 14 input bytes per cycle and AXI
+read busy at least 85 %, measured as the decode performance test measures them): a missed
+target fails the test. Figures are printed and written to perf_dbg.json."""
 
 import copy
 import json
@@ -20,6 +22,9 @@ from env.dbg_access import MonitorAccess
 from env.stimulus import decode_job
 from model.dbg_model import TEV
 from model.top_model import PKGC
+
+TARGET_BPC = 14.0
+TARGET_BUSY = 0.85
 
 
 class MonitorPerfError(AssertionError):
@@ -96,6 +101,13 @@ class DbgPerfTest(ErsBaseTest):
         if on["read_busy"] < off["read_busy"] - 0.005:
             errs.append(f"read busy {on['read_busy']:.3f} with the monitor, "
                         f"{off['read_busy']:.3f} without")
+        for name, fig in (("trace off", off), ("trace on", on)):
+            if fig["bytes_per_cycle"] < TARGET_BPC:
+                errs.append(f"PERF TARGET MISSED ({name}): decode input "
+                            f"{fig['bytes_per_cycle']:.3f} B/cycle < {TARGET_BPC}")
+            if fig["read_busy"] < TARGET_BUSY:
+                errs.append(f"PERF TARGET MISSED ({name}): AXI read busy "
+                            f"{fig['read_busy']:.1%} < {TARGET_BUSY:.0%}")
         if st["ptr"] < 64 and not st["wrapped"]:
             errs.append(f"trace holds {st['ptr']} entries for a 64-codeword job")
         last = await mon.read_entry((st["ptr"] - 1) % env.params["TRACE_DEPTH"])
