@@ -183,6 +183,10 @@ DEC_PERF_TESTS = [
     "tests.test_combine_perf",
 ]
 PERF_TESTS = PERF_TESTS + DEC_PERF_TESTS
+# Job rate of one-codeword decode jobs on every queue (a measurement, not a target).
+PERF_TESTS += [
+    "tests.test_dec_job_rate",
+]
 
 
 def _benches(cfg, seed, perf):
