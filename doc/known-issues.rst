@@ -91,8 +91,11 @@ Known weaknesses
   slot from grant until its completion entry is written.
 * Codeword buffer: one-row codewords are released at one every two cycles; the errata store is
   a second RAM of twice the longest codeword.
-* Test environment: the memory model writes one burst at a time; AxiRam queues two ARs unless a
-  test raises it, so the read-busy figure of ``DecPerfTest`` is measured with two; the
+* Test environment: the memory model writes one burst at a time; AxiRam's own read process
+  serves one read burst at a time and queues two ARs unless a test raises it, so the combine and
+  monitor performance figures are measured with two (the decode, encode and RS(528,514)
+  performance tests use the memory's fixed read latency, which takes every AR at once); the
+  fixed read latency is at least 2 cycles and answers bursts in AR order only; the
   random-error test uses rings that do not wrap; the paired-solver test cannot observe that
   both solvers were busy at once.
 * Read pacing: copy-0 reads are held once three and a half codewords of the job being read are

@@ -21,8 +21,9 @@ Method
 * Each bench is one simulation: a failing concurrent assertion stops Verilator at once
   (``$stop``), and the bench's remaining tests are reported failed without a message of their
   own; the first failure in the log is the one to read.
-* A test's figures (``perf_enc.json``, ``perf_dec.json``) are written to the build folder; the
-  simulator runs in the bench's source folder, so no test writes a file there.
+* A test's figures (``perf_enc.json``, ``perf_dec.json`` and the others named below) are written
+  to the build folder; the simulator runs in the bench's source folder, so no test writes a
+  file there.
 * Every top-level test starts from random state, drives both resets, and runs under a cycle
   watchdog that fails the test with a list of what is still outstanding.
 * A test that needs a unit not yet listed in ``rtl/ers.f`` fails at once and names the unit
@@ -41,7 +42,12 @@ clocks              core_clk and reg_clk at any period and phase; both resets to
 memory              cocotbext-axi AxiRam on ``m_axi_*`` over a 2 MB random background; random
                     stalls on every channel (AR/AW/W ready low, R/B valid gaps: random read and
                     write latency and backpressure); SLVERR/DECERR scheduled per address range
-                    and beat count; reset with ``core_rst_n``
+                    and beat count; reset with ``core_rst_n``; a fixed read latency
+                    (``set_read_latency(L)``, L >= 2): AxiRam's read process replaced by a
+                    pipelined one that takes every AR at once and answers each burst, in AR
+                    order, with its first R handshake L core cycles after its AR handshake at
+                    the earliest (exactly L with RREADY high and no R stall), its beats and the
+                    next due burst's back to back; error injection and R stalls kept
 AXI monitor         every AR, R, AW, W, B handshake with its core cycle; the byte range of
                     every R and W beat; outstanding bursts; RVALID-without-RREADY cycles
 register agent      cocotbext-axi AxiLiteMaster on reg_clk: reads and writes with their
@@ -168,18 +174,30 @@ test_multi_queue             both   every queue, weights 1..4 (boot 1 and 3), jo
 test_reset_traffic           both   both resets in the middle of three 32-codeword jobs with
                                     stalls; bring-up on fresh rings and two clean jobs with
                                     every check
-test_enc_perf                ent.   64-codeword RS(255,239) encode job, no stalls: codeword bytes
-                                    written / cycles from the first to the last data W
-                                    handshake; also the cycles from the first data R to the
-                                    first data W and the W beats with partial strobes; figures
-                                    printed and written to ``perf_enc.json``; a missed target
-                                    is reported, not failed; wrong data fails
+test_mem_read_latency        ent.   the test memory's fixed read latency at 2, 64 and 128 cycles:
+                                    a four-codeword decode job each; every read burst's AR to
+                                    first R at least L cycles and exactly L for one, more than
+                                    one burst outstanding at once
+test_enc_perf                ent.   64-codeword RS(255,239) encode job, no stalls, memory read
+                                    latency 2 (``EncPerfTest``) and 128 (``EncPerfLat128Test``):
+                                    codeword bytes written / cycles from the first to the last
+                                    data W handshake; also the cycles from the first data R to
+                                    the first data W and the W beats with partial strobes;
+                                    figures printed and written to ``perf_enc.json`` and
+                                    ``perf_enc_lat128.json``; a missed target fails (after the
+                                    figures are written); wrong data fails
 test_dec_perf                ent.   64-codeword RS(255,239) job, at most 8 errors per codeword, no
-                                    stalls: input bytes per cycle and AXI read busy over the
-                                    first to last data R handshake, latency from each codeword's
-                                    last data R to its first W byte, and of an isolated codeword;
-                                    figures printed and written to ``perf_dec.json``; a missed
-                                    target is reported, not failed; wrong data fails
+                                    stalls, at memory read latencies 2 (``DecPerfTest``), 64
+                                    (``DecPerfLat64Test``) and 128 (``DecPerfLat128Test``),
+                                    measured the same way at each: input bytes per cycle and
+                                    AXI read busy over the first to last data R handshake,
+                                    latency from each codeword's last data R to its first W byte
+                                    (minimum, median, maximum), and of an isolated codeword; the
+                                    memory latency seen on the copy-0 bursts (must be the one
+                                    set) and PACE_STATUS reported; figures printed and written to
+                                    ``perf_dec.json``, ``perf_dec_lat64.json`` and
+                                    ``perf_dec_lat128.json``; a missed target fails (after the
+                                    figures are written); wrong data fails
 test_dec_erasures            both   bitmap erasures with random errors (2v+e up to n-k), 2v+e =
                                     n-k and n-k+1, erasures at the first and last transmitted
                                     symbols and on correct symbols, e = n-k, overflow (e = n-k+1
@@ -224,7 +242,9 @@ test_dec_short_codewords     both   random profiles of one beat (n <= P), up to 
                                     overflow back to back; one-codeword bitmap jobs back to back;
                                     encode of one-beat messages; three-copy combine
 test_dec_perf_gf10           ent.   RS(528,514) decode rate over 64 codewords with at most 7
-                                    errors (target >= 12 input B/cycle); a miss fails
+                                    errors (target >= 12 input B/cycle), at memory read latency
+                                    2 (``DecPerfGf10Test``) and 128 (``DecPerfGf10Lat128Test``);
+                                    a miss fails
 test_combine_perf            ent.   three-read combine-and-decode rate of RS(255,239) over 64
                                     codewords (target >= 4.5 output B/cycle); a miss fails
 test_err_read                both   SLVERR/DECERR on copy-0, bitmap and encode source reads:
@@ -337,7 +357,16 @@ test_dbg_stalls              both   stall counters predicted exactly: zero when 
                                     isolated codeword up to the codeword buffer, STALL_CBUF
                                     against HALT_CYCLES for a halted codeword
 test_dbg_perf                ent.   decode rate of test_dec_perf unchanged with every trace event
-                                    and counter snapshots running
+                                    and counter snapshots running; both runs meet the decode
+                                    targets (>= 14 input B/cycle, read busy >= 85 %); a miss
+                                    fails
+test_dec_job_rate            ent.   job rate of short jobs (a measurement, no target): 256
+                                    one-codeword RS(255,239) decode jobs, 32 on each of the eight
+                                    queues, 0..t errors, memory read latency 2; input bytes per
+                                    cycle and completions per 1,000 cycles from the first data R
+                                    to the last completion-entry W handshake (and to the last
+                                    data W), written to ``perf_job_rate.json``; every byte,
+                                    record and completion checked
 static_dbg_model             -      the monitor model's halt snapshot and injection lane map
                                     against galois and reedsolo
 static_discard_model         -      the monitor model's rule for a failed job's codewords:
@@ -360,7 +389,10 @@ static_model                 -      model against reedsolo and galois for every 
 Targets measured (enterprise; the specification's targets table): decode input bytes per
 cycle (>= 14), AXI read busy (>= 85 %), latency (<= 48 cycles), encode bytes per cycle
 (>= 15), RS(528,514) decode input bytes per cycle (>= 12), three-read combine output bytes
-per cycle (>= 4.5).
+per cycle (>= 4.5). The decode figures of RS(255,239) are measured at memory read latencies of
+2, 64 and 128 cycles (Architecture, "Read-ahead allowance"), the encode and RS(528,514) figures
+at 2 and 128, the combine and monitor figures with AxiRam's own read process. Every
+performance test fails on a missed target.
 
 Formal (``make formal``): SymbiYosys proofs (abc pdr) of the FIFO (depths 1, 3 and 4), the
 skid buffer and the round-robin and weighted round-robin arbiters (3 and 4 requesters): count
@@ -600,9 +632,12 @@ Monitor
 
 Performance
 
-* decode rate, read busy, latency of RS(255,239): test_dec_perf
-* encode rate of RS(255,239): test_enc_perf
-* RS(528,514) decode rate: test_dec_perf_gf10
+* decode rate, read busy, latency of RS(255,239) at memory read latencies 2, 64 and 128:
+  test_dec_perf
+* encode rate of RS(255,239) at memory read latencies 2 and 128: test_enc_perf
+* RS(528,514) decode rate at memory read latencies 2 and 128: test_dec_perf_gf10
+* fixed memory read latency of the test memory: test_mem_read_latency
+* job rate of one-codeword jobs on eight queues (measured, no target): test_dec_job_rate
 * three-read combine rate: test_combine_perf
 * decode rate with the monitor running: test_dbg_perf
 
