@@ -162,9 +162,10 @@ class ErsMemory:
         AxiRam's own read process (one burst at a time, one or two cycles from AR to R).
 
         The number is counted from the core_clk edge of a burst's AR handshake to the edge of
-        its first R handshake: a burst whose AR handshake is at edge a has its first R beat
-        valid from edge a + cycles - 1 on, so that beat's handshake is at edge a + cycles when
-        RREADY is high and no R stall holds it, later otherwise; never earlier. Cycle numbers
+        its first R handshake: a burst whose AR handshake is at edge a drives its first R beat
+        from edge a + cycles - 1 at the earliest, so that beat's handshake is at edge
+        a + cycles when RREADY is high, no R stall holds it and no earlier burst still has
+        beats to send; later otherwise; never earlier. Cycle numbers
         are those of the AXI monitor (its read_latencies() gives the measured figure).
 
         Bursts are pipelined: the memory takes every AR at once (ARREADY drops only for AR
@@ -173,7 +174,8 @@ class ErsMemory:
         burst is due its beats follow back to back (as fast as RREADY and the R stalls allow),
         and the next burst's first beat follows the previous burst's last beat at once when it
         is due. Error injection (add_error, add_random_errors) and R stalls (set_stalls) work
-        as with AxiRam's process; an error rule sees bursts in AR order."""
+        as with AxiRam's process; an error rule sees bursts in AR order. Full-width INCR bursts
+        only (the engine issues no other)."""
         rd = self.ram.read_if
         if cycles is not None and int(cycles) < 2:
             raise ValueError("the fixed read latency is at least 2 cycles")
@@ -210,6 +212,10 @@ class ErsMemory:
             while not rd.ar_channel.empty():
                 ar = rd.ar_channel.recv_nowait()
                 rid, addr, alen = int(ar.arid), int(ar.araddr), int(ar.arlen)
+                if 1 << int(ar.arsize) != lanes or int(ar.arburst) != 1:
+                    raise AssertionError(f"read burst ID {rid} at 0x{addr:x}: ARSIZE "
+                                         f"{int(ar.arsize)}, ARBURST {int(ar.arburst)}; the "
+                                         f"fixed read latency serves full-width INCR bursts")
                 errs = self._read_burst(rid, addr, alen)[4]
                 pending.append([now + self.read_latency - 2, rid, addr // lanes * lanes,
                                 alen + 1, 0, errs, addr, alen])
