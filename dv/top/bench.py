@@ -197,8 +197,10 @@ def _benches(cfg, seed, perf):
     # (about six minutes for enterprise on a loaded two-core machine).
     out = [dict(base, name=f"top_{cfg}_regs", module=REG_TESTS, timeout_s=1800),
            dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS, timeout_s=2400)]
+    # The performance bench alone (--only top_enterprise_perf) is the first bench of its build:
+    # its simulation takes about 3 minutes on a loaded machine, the build 6 to 18 minutes.
     if perf:
-        out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=1200))
+        out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=1500))
     # About 2,500 s for the error tests at today's enterprise simulation speed.
     out.append(dict(base, name=f"top_{cfg}_errors", module=ERROR_TESTS, timeout_s=4800))
     return out
