@@ -177,7 +177,9 @@ test_reset_traffic           both   both resets in the middle of three 32-codewo
 test_mem_read_latency        ent.   the test memory's fixed read latency at 2, 64 and 128 cycles:
                                     a four-codeword decode job each; every read burst's AR to
                                     first R at least L cycles and exactly L for one, more than
-                                    one burst outstanding at once
+                                    one burst outstanding at once; at 64 with R stalls, an
+                                    SLVERR on a copy-0 burst given once and reported in the
+                                    job's completion, the job behind it correct
 test_enc_perf                ent.   64-codeword RS(255,239) encode job, no stalls, memory read
                                     latency 2 (``EncPerfTest``) and 128 (``EncPerfLat128Test``):
                                     codeword bytes written / cycles from the first to the last
