@@ -87,7 +87,7 @@ class ErsMemory:
         self.rules = []
         self.random_rules = []
         self.errors_given = []  # ErrorGiven, in the order given
-        self.read_latency = None  # fixed read latency (set_read_latency), None: AxiRam's
+        self.read_latency = None  # set_read_latency's cycles; None: AxiRam's read process
         self._rd = None  # read burst being served: [id, addr, len, beat, {beat: resp}]
         self._wr = None  # write burst being served: [id, addr, len, resp or None]
         rd, wr = self.ram.read_if, self.ram.write_if
@@ -159,14 +159,15 @@ class ErsMemory:
     # -------------------------------------------------------------- read latency
     def set_read_latency(self, cycles):
         """Fixed memory read latency of `cycles` core_clk cycles (at least 2), or None for
-        AxiRam's own read process (one burst at a time, one or two cycles from AR to R).
+        AxiRam's own read process (one burst at a time, two ARs queued unless set_read_queue
+        raises it).
 
         The number is counted from the core_clk edge of a burst's AR handshake to the edge of
         its first R handshake: a burst whose AR handshake is at edge a drives its first R beat
         from edge a + cycles - 1 at the earliest, so that beat's handshake is at edge
         a + cycles when RREADY is high, no R stall holds it and no earlier burst still has
-        beats to send; later otherwise; never earlier. Cycle numbers
-        are those of the AXI monitor (its read_latencies() gives the measured figure).
+        beats to send; later otherwise; never earlier. Cycle numbers are those of the AXI
+        monitor (its read_latencies() gives the measured figure).
 
         Bursts are pipelined: the memory takes every AR at once (ARREADY drops only for AR
         stalls), so it never limits the reads outstanding, and each burst's latency runs from
