@@ -350,7 +350,10 @@ static_sw_driver             -      ``sw/ers_drv.c`` with gcc ``-fsyntax-only`` 
                                     -Wextra -Werror -pedantic) and a host build against a register
                                     model: CONFIG decoding, register writes of queue set-up and
                                     submission, descriptor packing and completion / record
-                                    unpacking against the model
+                                    unpacking against the model; the read-ahead allowance
+                                    calls: PACE_CTRL writes of a fixed and of the measured
+                                    allowance, a fixed value past BYTES refused with no write,
+                                    the cap from CONFIG1, PACE_STATUS decoded into ALLOW and LAT
 static_model                 -      model against reedsolo and galois for every shipped profile
                                     and shortened, fcr != 0 and punctured codes: decoding at
                                     2v+e+p = n-k, one past it, erasure overflow; packing round

@@ -43,6 +43,7 @@ int ers_init(struct ers_dev *dev, unsigned max_polls) {
   dev->n_queues = (c0 >> ERS_CONFIG0_N_QUEUES_SHIFT) & ERS_CONFIG0_N_QUEUES_MASK;
   dev->n_profiles = (c0 >> ERS_CONFIG0_N_PROFILES_SHIFT) & ERS_CONFIG0_N_PROFILES_MASK;
   dev->axi_bytes = (c1 >> ERS_CONFIG1_AXI_BYTES_SHIFT) & ERS_CONFIG1_AXI_BYTES_MASK;
+  dev->axi_max_rd = (c1 >> ERS_CONFIG1_AXI_MAX_RD_SHIFT) & ERS_CONFIG1_AXI_MAX_RD_MASK;
   /* The shipped profiles are computed after reset: wait until none is COMPUTING. */
   for (p = 0; p < dev->n_profiles; p++) {
     unsigned n = 0;
@@ -206,3 +207,22 @@ int ers_halted(struct ers_dev *dev) {
 }
 
 void ers_halt_resume(struct ers_dev *dev) { wr(dev, ERS_R_HALT_RESUME, 1u << ERS_HALT_RESUME_BIT); }
+
+void ers_pace_measured(struct ers_dev *dev) { wr(dev, ERS_R_PACE_CTRL, 0u); }
+
+int ers_pace_fixed(struct ers_dev *dev, unsigned bytes) {
+  if (bytes > ERS_PACE_BYTES_MASK) return ERS_ERR_INVAL;
+  wr(dev, ERS_R_PACE_CTRL, ERS_PACE_FIXED | ((uint32_t)bytes << ERS_PACE_BYTES_SHIFT));
+  return ERS_OK;
+}
+
+/* AXI_MAX_RD bursts of 16 beats. */
+unsigned ers_pace_cap(const struct ers_dev *dev) {
+  return dev->axi_max_rd * 16u * dev->axi_bytes;
+}
+
+void ers_pace_status(struct ers_dev *dev, unsigned *allow, unsigned *lat) {
+  uint32_t v = rd(dev, ERS_R_PACE_STATUS);
+  if (allow) *allow = (v >> ERS_PACE_ALLOW_SHIFT) & ERS_PACE_ALLOW_MASK;
+  if (lat) *lat = (v >> ERS_PACE_LAT_SHIFT) & ERS_PACE_LAT_MASK;
+}

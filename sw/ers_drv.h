@@ -32,6 +32,7 @@ struct ers_dev {
   unsigned n_queues;
   unsigned n_profiles;
   unsigned axi_bytes;
+  unsigned axi_max_rd;
 };
 
 struct ers_ring {
@@ -126,6 +127,18 @@ uint64_t ers_mon_counter(struct ers_dev *dev, unsigned i);
 void ers_trace_read(struct ers_dev *dev, unsigned i, uint32_t out[4]);
 int ers_halted(struct ers_dev *dev);
 void ers_halt_resume(struct ers_dev *dev);
+
+/* Read-ahead allowance of the read pacing (register map, PACE_CTRL and PACE_STATUS). After
+ * reset the engine measures the memory's read latency on copy-0 bursts and allows the bytes
+ * that the R port takes over it (ers_pace_measured returns to that mode). ers_pace_fixed sets
+ * the allowance to `bytes` instead (0: no allowance, the pacing limit alone); the engine
+ * caps it at ers_pace_cap bytes. A value past the 16-bit field returns ERS_ERR_INVAL and
+ * writes nothing. ers_pace_status reads the allowance in use (bytes) and the filtered read
+ * latency (core cycles); either pointer may be NULL. */
+void ers_pace_measured(struct ers_dev *dev);
+int ers_pace_fixed(struct ers_dev *dev, unsigned bytes);
+unsigned ers_pace_cap(const struct ers_dev *dev);
+void ers_pace_status(struct ers_dev *dev, unsigned *allow, unsigned *lat);
 
 #ifdef __cplusplus
 }

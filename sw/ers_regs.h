@@ -46,6 +46,13 @@
 #define ERS_PACE_ALLOW_MASK 0xFFFFu
 #define ERS_PACE_LAT_SHIFT 16
 #define ERS_PACE_LAT_MASK 0xFFFFu
+/* The same fields as bit positions and widths (the register package's names). */
+#define ERS_PACE_BYTES_LSB 0
+#define ERS_PACE_BYTES_W 16
+#define ERS_PACE_FIXED_BIT 16
+#define ERS_PACE_ALLOW_LSB 0
+#define ERS_PACE_LAT_LSB 16
+#define ERS_PACE_LAT_W 16
 
 /* CONFIG0 / CONFIG1: the build parameters (see the register map chapter). */
 #define ERS_CONFIG0_P_SHIFT 0

@@ -2,10 +2,12 @@
  * sw_host_check.c: host build of the driver against a register model, run by
  * test_static_sw_driver.py. It prints, one item per line, what the Python side compares with the
  * reference model: the values the driver decoded from CONFIG0/1, every register write of a
- * queue set-up and a submission (offset and value), the packed descriptor, and a completion
- * entry and a status record unpacked from bytes given on the command line.
+ * queue set-up and a submission (offset and value), the packed descriptor, a completion
+ * entry and a status record unpacked from bytes given on the command line, the writes of the
+ * read-ahead allowance settings (fixed, a fixed value past the field refused, measured), the
+ * allowance cap, and PACE_STATUS decoded from a value given on the command line.
  *
- * usage: sw_host_check CONFIG0 CONFIG1 CPL_HEX16 REC_HEX8
+ * usage: sw_host_check CONFIG0 CONFIG1 CPL_HEX16 REC_HEX8 PACE_STATUS
  */
 #include <stdio.h>
 #include <stdlib.h>
@@ -45,19 +47,20 @@ int main(int argc, char **argv) {
   struct ers_cpl cpl;
   struct ers_rec rec;
   uint8_t recb[ERS_REC_BYTES];
-  unsigned i;
+  unsigned i, allow, lat;
   int rc;
-  if (argc != 5 || strlen(argv[3]) != 32 || strlen(argv[4]) != 16) return 2;
+  if (argc != 6 || strlen(argv[3]) != 32 || strlen(argv[4]) != 16) return 2;
   regs[ERS_R_ID / 4] = ERS_ID_VALUE;
   regs[ERS_R_VERSION / 4] = ERS_VERSION_VALUE;
   regs[ERS_R_CONFIG0 / 4] = (uint32_t)strtoul(argv[1], NULL, 0);
   regs[ERS_R_CONFIG1 / 4] = (uint32_t)strtoul(argv[2], NULL, 0);
+  regs[ERS_R_PACE_STATUS / 4] = (uint32_t)strtoul(argv[5], NULL, 0);
   memset(&dev, 0, sizeof dev);
   dev.rd32 = mock_rd;
   dev.wr32 = mock_wr;
   rc = ers_init(&dev, 10);
-  printf("init %d p %u t_max %u queues %u profiles %u axi_bytes %u\n", rc, dev.p, dev.t_max,
-         dev.n_queues, dev.n_profiles, dev.axi_bytes);
+  printf("init %d p %u t_max %u queues %u profiles %u axi_bytes %u axi_max_rd %u\n", rc, dev.p,
+         dev.t_max, dev.n_queues, dev.n_profiles, dev.axi_bytes, dev.axi_max_rd);
   memset(&ring, 0, sizeof ring);
   memset(cq, 0xEE, sizeof cq);
   ring.sq = sq;
@@ -99,5 +102,14 @@ int main(int argc, char **argv) {
   ers_rec_unpack(recb, &rec);
   printf("rec cw_idx %u n_errors %u n_erasures %u unc %u reason %u\n", rec.cw_idx,
          rec.n_errors, rec.n_erasures, rec.uncorrectable, rec.reason);
+  rc = ers_pace_fixed(&dev, 0x1234u);
+  printf("pace_fixed %d\n", rc);
+  rc = ers_pace_fixed(&dev, ERS_PACE_BYTES_MASK + 1u);
+  printf("pace_too_big %d\n", rc);
+  ers_pace_measured(&dev);
+  allow = lat = 0xFFFFFFFFu;
+  ers_pace_status(&dev, &allow, &lat);
+  ers_pace_status(&dev, NULL, NULL);
+  printf("pace_status 0 allow %u lat %u cap %u\n", allow, lat, ers_pace_cap(&dev));
   return 0;
 }
