@@ -89,6 +89,7 @@ def global_regs(params):
     nq = (1 << params["N_QUEUES"]) - 1
     c0, c1 = config_values(params)
     full = 0xFFFFFFFF
+    pace_ctrl = (R["ERS_PACE_BYTES_MASK"] << R["ERS_PACE_BYTES_SHIFT"]) | R["ERS_PACE_FIXED"]
     return [
         RegSpec("ID", R["ERS_R_ID"], R["ERS_ID_VALUE"], "RO", full),
         RegSpec("VERSION", R["ERS_R_VERSION"], R["ERS_VERSION_VALUE"], "RO", full),
@@ -97,6 +98,14 @@ def global_regs(params):
         RegSpec("CTRL", R["ERS_R_CTRL"], 0, "RW", R["ERS_CTRL_ENABLE"]),
         RegSpec("STATUS", R["ERS_R_STATUS"], R["ERS_STATUS_IDLE"], "RO",
                 R["ERS_STATUS_IDLE"] | R["ERS_STATUS_HALTED"], volatile=True),
+        # Read pacing (Architecture, "Read-ahead allowance"): BYTES and FIXED.
+        RegSpec("PACE_CTRL", R["ERS_R_PACE_CTRL"], 0, "RW", pace_ctrl),
+        # ALLOW and LAT follow the copy-0 read bursts and PACE_CTRL: 0 from reset until the
+        # first copy-0 burst (no job) with PACE_CTRL at its reset value, which is how every
+        # test that takes this table reads it (each test starts from reset, the global
+        # registers are checked before any job, and PACE_CTRL is restored before PACE_STATUS
+        # is read). So it is not volatile: a write to it that changed it would be seen.
+        RegSpec("PACE_STATUS", R["ERS_R_PACE_STATUS"], 0, "RO", full),
         RegSpec("IRQ_STATUS", R["ERS_R_IRQ_STATUS"], 0, "W1C",
                 R["ERS_IRQ_ERROR"] | R["ERS_IRQ_HALT"], volatile=True),
         RegSpec("IRQ_ENABLE", R["ERS_R_IRQ_ENABLE"], 0, "RW",

@@ -1,8 +1,8 @@
 """Global registers through AxiLiteMaster: reset value and access type of every register (ID,
-VERSION, CONFIG0/1 from the parameters, CTRL, STATUS, interrupt registers, SCRATCH), W1C
-registers not set by writes of ones, interrupt outputs low, SLVERR on unmapped addresses
-without side effects, and back-to-back (pipelined) reads and writes with the responses in
-order."""
+VERSION, CONFIG0/1 from the parameters, CTRL, STATUS, PACE_CTRL, PACE_STATUS, interrupt
+registers, SCRATCH), W1C registers not set by writes of ones, interrupt outputs low, SLVERR on
+unmapped addresses without side effects, and back-to-back (pipelined) reads and writes with the
+responses in order."""
 
 import pyuvm
 
