@@ -15,6 +15,13 @@ Failing tests
   not a wrong completion). The enterprise test passes. The corner itself is reached and checked
   in both configurations by ``AbortSolverHaltTest``, which starts each attempt from an idle
   engine, where the specification's latencies place the codeword in its solver exactly.
+* ``top_enterprise_regs.RegsPaceTest``, ``top_boot_regs.RegsPaceTest``: the data mover's side
+  of the read-ahead allowance (Architecture, "Read-ahead allowance": the latency measurement,
+  its filter and the allowance in use) is not built yet, and PACE_STATUS reads 0 whatever
+  PACE_CTRL holds and whatever the memory's latency: ALLOW with FIXED = 1 (expected min(BYTES,
+  cap)), LAT after the phases at a fixed memory read latency (expected that latency within 2 +
+  L/16 cycles) and ALLOW after jobs with FIXED = 1 fail. PACE_CTRL's reset value and read-back,
+  PACE_STATUS's reset value, the reset values after both resets and every job's data pass.
 
 Missed targets
 --------------

@@ -127,6 +127,19 @@ test_regs_irq_events         both   commit of k > n (answered OKAY): STATE INVAL
                                     ERR_CAUSE.PROF_BAD and IRQ_STATUS.ERROR set; irq_error =
                                     status AND enable; each W1C bit cleared on its own, writes
                                     of 0 change nothing
+test_regs_pace               both   PACE_CTRL and PACE_STATUS (cap AXI_MAX_RD x 16 x AXI_DW/8
+                                    from CONFIG1): both 0 after reset and after both resets that
+                                    follow jobs; PACE_CTRL writable bits only; FIXED = 1 with
+                                    BYTES of 0, 1, below, at, just above and far above the cap:
+                                    ALLOW = min(BYTES, cap), LAT unchanged; FIXED = 0 with BYTES
+                                    set: the measured allowance. Single-codeword decode jobs one
+                                    after another with the test memory's fixed read latency (32
+                                    copy-0 bursts a phase, each checked on the bus at that
+                                    latency): at the latency of half the cap's allowance (128
+                                    cycles enterprise, 32 boot), then at a slower memory past the
+                                    cap (320, 80), LAT within 2 + L/16 cycles of L and ALLOW =
+                                    min(cap, LAT x AXI_DW/8); a phase with FIXED = 1 keeps ALLOW
+                                    at BYTES under traffic
 test_desc_checks             both   bad opcode (0, 4, 15), count 0, combine with 0 or 1 copies,
                                     profile past the table (boot) or INVALID (enterprise):
                                     error status, zero counts, no AXI error detail, no data
@@ -509,6 +522,8 @@ Registers and clocks
 * queue and profile registers, profile commit and STATE: test_regs_queue, test_regs_profile,
   test_regs_irq_events
 * core-domain reset during a register access: test_reg_core_reset
+* read-ahead allowance: PACE_CTRL fixed and measured modes, the cap, PACE_STATUS latency and
+  allowance at set memory read latencies: test_regs_pace
 
 Queues and ordering
 

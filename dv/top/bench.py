@@ -61,6 +61,11 @@ REG_TESTS += [
 REG_TESTS += [
     "tests.test_regs_aw_w_order",
 ]
+# Read-ahead allowance of the read pacing: PACE_CTRL and PACE_STATUS, with decode jobs at set
+# memory read latencies.
+REG_TESTS += [
+    "tests.test_regs_pace",
+]
 # Tests written for the mutant table (dv/mutants/mutants.tsv): each catches a planted bug that
 # the other tests let through.
 MUTANT_REG_TESTS = [
