@@ -22,6 +22,12 @@ Failing tests
   cap)), LAT after the phases at a fixed memory read latency (expected that latency within 2 +
   L/16 cycles) and ALLOW after jobs with FIXED = 1 fail. PACE_CTRL's reset value and read-back,
   PACE_STATUS's reset value, the reset values after both resets and every job's data pass.
+* ``top_enterprise_errors.ReadsAheadFixedTest``, ``top_boot_errors.ReadsAheadFixedTest``: the
+  same cause. With PACE_CTRL.FIXED = 1 and BYTES at the cap (4096 bytes) the enterprise limit
+  stays at K codewords alone, so with R stopped under the three-copy RS(255,239) job 10 read
+  bursts are outstanding (4 of copy 0, 2 each of copies 1 and 2 and of the bitmap), not
+  AXI_MAX_RD = 16, and PACE_STATUS.ALLOW reads 0, not 4096. Boot reaches its AXI_MAX_RD = 4
+  (one slot per stream) and fails only on ALLOW (0, not 256). Both jobs' data pass.
 
 Missed targets
 --------------

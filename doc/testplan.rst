@@ -314,6 +314,10 @@ test_burst_4k                both   bursts at 4 KB boundaries from unaligned add
                                     over 16 beats or across 4 KB
 test_reads_outstanding       both   AXI_MAX_RD read bursts outstanding at once (16 enterprise, 4
                                     boot), never more
+test_reads_ahead_fixed       both   the same at the shipped profile (RS(255,239) enterprise,
+                                    RS(255,247) boot) with PACE_CTRL.FIXED = 1 and BYTES = the
+                                    cap: AXI_MAX_RD read bursts outstanding, never more, and
+                                    PACE_STATUS.ALLOW = the cap with R stopped
 test_desc_check_order        both   descriptor-check failures completing in their queue's order
 test_regs_byte_lanes         both   each single-byte strobe on every read/write register of the
                                     global range, the first and last queue and a profile: only
@@ -545,6 +549,8 @@ Queues and ordering
 * descriptor checks, completing in order: test_desc_checks, test_desc_check_order
 * bursts at 4 KB boundaries, unaligned addresses: test_burst_4k, test_dec_jobs
 * reads outstanding up to AXI_MAX_RD: test_reads_outstanding
+* reads outstanding up to AXI_MAX_RD at the shipped profile with a fixed read-ahead allowance
+  at the cap: test_reads_ahead_fixed
 
 Decoding
 

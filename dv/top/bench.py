@@ -106,6 +106,7 @@ ERROR_TESTS = [
     "tests.test_queue_interleave",
     "tests.test_burst_4k",
     "tests.test_reads_outstanding",
+    "tests.test_reads_ahead_fixed",
     "tests.test_abort_inflight",
     "tests.test_abort_prefetch",
     "tests.test_err_random",
