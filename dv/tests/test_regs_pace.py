@@ -9,9 +9,10 @@ pacing" and "Read-ahead allowance"). The cap is AXI_MAX_RD x 16 x AXI_DW/8 bytes
 * Measurement: single-codeword decode jobs one after another, each with its copy-0 data in one
   read burst (boot: bursts one at a time), with the test memory answering every read burst a
   fixed number of cycles after its AR (checked on the bus: every copy-0 burst of the phase has
-  that latency). After each phase, at FIXED = 0, LAT reads that latency within LAT_TOL and
-  ALLOW = min(cap, LAT x AXI_DW/8): a latency whose allowance is half the cap, then a slower
-  memory whose allowance passes the cap.
+  that latency). After each phase, at FIXED = 0, ALLOW = min(cap, LAT x AXI_DW/8), and LAT
+  reads that latency within lat_tol: the latency whose allowance is half the cap, then the one
+  whose allowance is the cap (cap / (AXI_DW/8) cycles); then a slower memory, past the cap:
+  ALLOW is the cap and LAT reads from about the cap's latency up to the memory's.
 * Fixed mode under traffic: a phase of jobs with FIXED = 1 keeps ALLOW at min(BYTES, cap);
   back at FIXED = 0 the allowance is the measured one again.
 Every job is checked by the scoreboard."""
@@ -131,23 +132,37 @@ class RegsPaceTest(ErsBaseTest):
 
         async def check_measured(latency, what):
             allow, lat, raw = await status()
-            tol = lat_tol(latency)
             env.logger.info(f"{what}: PACE_STATUS ALLOW {allow} LAT {lat} (memory {latency})")
-            if abs(lat - latency) > tol:
-                errs.append(f"{what}: LAT {lat}, memory latency {latency} cycles (tolerance "
-                            f"{tol})")
+            if latency <= cap_lat:
+                tol = lat_tol(latency)
+                if abs(lat - latency) > tol:
+                    errs.append(f"{what}: LAT {lat}, memory latency {latency} cycles "
+                                f"(tolerance {tol})")
+            elif not cap_lat - lat_tol(cap_lat) <= lat <= latency + lat_tol(latency):
+                errs.append(f"{what}: LAT {lat}, memory latency {latency} cycles, past the "
+                            f"cap's {cap_lat}: expected from {cap_lat - lat_tol(cap_lat)} to "
+                            f"{latency + lat_tol(latency)}")
             if allow != measured(lat):
                 errs.append(f"{what}: ALLOW {allow} at LAT {lat}, expected min({cap}, LAT x "
                             f"{nb}) = {measured(lat)}")
+            if latency > cap_lat and allow != cap:
+                errs.append(f"{what}: ALLOW {allow} at a memory latency past the cap's, "
+                            f"expected the cap {cap}")
             return lat
 
-        # A latency whose allowance is half the cap, then a slower memory past the cap.
-        slow = [cap // (2 * nb), 5 * cap // (4 * nb)]
+        # A latency whose allowance is half the cap, the latency whose allowance is the cap,
+        # then a slower memory past it. The specification says only that the allowance is
+        # capped there: LAT is asked to read at least about the cap's latency, and no more
+        # than the memory's.
+        cap_lat = cap // nb
+        slow = [cap_lat // 2, cap_lat, 5 * cap_lat // 4]
         await phase(slow[0], "first latency")
         lat = await check_measured(slow[0], "first latency")
         await override(lat, "after the first latency")
-        await phase(slow[1], "slower memory")
-        lat = await check_measured(slow[1], "slower memory")
+        await phase(slow[1], "the cap's latency")
+        await check_measured(slow[1], "the cap's latency")
+        await phase(slow[2], "slower memory")
+        await check_measured(slow[2], "slower memory")
 
         # Fixed mode under traffic: the allowance stays BYTES (capped).
         nbytes = cap // 4 + 5
