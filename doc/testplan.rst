@@ -133,6 +133,20 @@ test_regs_irq_events         both   commit of k > n (answered OKAY): STATE INVAL
                                     ERR_CAUSE.PROF_BAD and IRQ_STATUS.ERROR set; irq_error =
                                     status AND enable; each W1C bit cleared on its own, writes
                                     of 0 change nothing
+test_regs_pace               both   PACE_CTRL and PACE_STATUS (cap AXI_MAX_RD x 16 x AXI_DW/8
+                                    from CONFIG1): both 0 after reset and after both resets that
+                                    follow jobs; PACE_CTRL writable bits only; FIXED = 1 with
+                                    BYTES of 0, 1, below, at, just above and far above the cap:
+                                    ALLOW = min(BYTES, cap), LAT unchanged; FIXED = 0 with BYTES
+                                    set: the measured allowance. Single-codeword decode jobs one
+                                    after another with the test memory's fixed read latency (32
+                                    copy-0 bursts a phase, each checked on the bus at that
+                                    latency): at the latency of half the cap's allowance (128
+                                    cycles enterprise, 32 boot) and at the cap's (256, 64), LAT
+                                    within 2 + L/16 cycles of L; at a slower memory (320, 80)
+                                    ALLOW the cap, LAT from about the cap's latency up to L;
+                                    always ALLOW = min(cap, LAT x AXI_DW/8); a phase with FIXED
+                                    = 1 keeps ALLOW at BYTES under traffic
 test_desc_checks             both   bad opcode (0, 4, 15), count 0, combine with 0 or 1 copies,
                                     profile past the table (boot) or INVALID (enterprise):
                                     error status, zero counts, no AXI error detail, no data
@@ -323,6 +337,10 @@ test_burst_4k                both   bursts at 4 KB boundaries from unaligned add
                                     over 16 beats or across 4 KB
 test_reads_outstanding       both   AXI_MAX_RD read bursts outstanding at once (16 enterprise, 4
                                     boot), never more
+test_reads_ahead_fixed       both   the same at the shipped profile (RS(255,239) enterprise,
+                                    RS(255,247) boot) with PACE_CTRL.FIXED = 1 and BYTES = the
+                                    cap: AXI_MAX_RD read bursts outstanding, never more, and
+                                    PACE_STATUS.ALLOW = the cap with R stopped
 test_desc_check_order        both   descriptor-check failures completing in their queue's order
 test_regs_byte_lanes         both   each single-byte strobe on every read/write register of the
                                     global range, the first and last queue and a profile: only
@@ -381,7 +399,10 @@ static_sw_driver             -      ``sw/ers_drv.c`` with gcc ``-fsyntax-only`` 
                                     -Wextra -Werror -pedantic) and a host build against a register
                                     model: CONFIG decoding, register writes of queue set-up and
                                     submission, descriptor packing and completion / record
-                                    unpacking against the model
+                                    unpacking against the model; the read-ahead allowance
+                                    calls: PACE_CTRL writes of a fixed and of the measured
+                                    allowance, a fixed value past BYTES refused with no write,
+                                    the cap from CONFIG1, PACE_STATUS decoded into ALLOW and LAT
 static_model                 -      model against reedsolo and galois for every shipped profile
                                     and shortened, fcr != 0 and punctured codes: decoding at
                                     2v+e+p = n-k, one past it, erasure overflow; packing round
@@ -540,6 +561,8 @@ Registers and clocks
 * queue and profile registers, profile commit and STATE: test_regs_queue, test_regs_profile,
   test_regs_irq_events
 * core-domain reset during a register access: test_reg_core_reset
+* read-ahead allowance: PACE_CTRL fixed and measured modes, the cap, PACE_STATUS latency and
+  allowance at set memory read latencies: test_regs_pace
 
 Queues and ordering
 
@@ -561,6 +584,8 @@ Queues and ordering
 * descriptor checks, completing in order: test_desc_checks, test_desc_check_order
 * bursts at 4 KB boundaries, unaligned addresses: test_burst_4k, test_dec_jobs
 * reads outstanding up to AXI_MAX_RD: test_reads_outstanding
+* reads outstanding up to AXI_MAX_RD at the shipped profile with a fixed read-ahead allowance
+  at the cap: test_reads_ahead_fixed
 
 Decoding
 
