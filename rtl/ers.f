@@ -61,6 +61,7 @@ dm/ers_dm_rob.sv
 dm/ers_dm_wr.sv
 dm/ers_dm_wr_chan.sv
 dm/ers_dm_wr_resp.sv
+dm/ers_dm_pace.sv
 dm/ers_dm.sv
 rc/ers_rc_bmsel.sv
 rc/ers_rc_ctrl.sv

@@ -29,7 +29,8 @@ ers_dm_gather      status-record gatherer of the status channel
 ers_dm_wr          write engine: three channels, AW arbiter, W engine
 ers_dm_wr_chan     one write channel: command FIFO, realigner, burst buffer, burst issuer
 ers_dm_wr_resp     B tracking per channel, wrdone per command
-ers_dm (top)       read pacing: copy-0 reads held by the exact count of bytes ahead of the W port
+ers_dm_pace        read pacing: exact count of bytes ahead of the W port, copy-0 read latency
+                   measurement and filter, read-ahead allowance, limit per job slot
 =================  ===========================================================================
 
 Read engine
@@ -257,15 +258,20 @@ three-entry output FIFO that drives ``W`` and covers the RAM read latency. Each 
 the beat's channel (data or not) and job slot for the read pacing. A burst's first beat waits for
 its own AW handshake. WSTRB is cleared for a burst of a failed job (data and status channels).
 
-Read pacing (Architecture, "Read pacing"). The write port is the engine's narrowest point: an
-RS(255,239) codeword takes 16 R beats, but its data and its status record take 16.4 W beats.
-Without pacing the reads run ahead and the difference queues inside the engine (reorder buffer,
-codeword buffer, burst buffer), which lengthens the latency of every later codeword of a long
-job and buys no throughput. ``ers_dm`` therefore holds copy-0 bursts (ARID = copy 0) at the read
-scheduler while the bytes between the scheduler and the write port reach a limit of ``K``
-codewords' input bytes of the job being read: ``cw_bytes`` of its profile for decode and combine
-jobs, ``msg_bytes`` for encode jobs. ``K`` is ``PACE_KX2 / 2``, 3.5, chosen by measurement
-(below).
+Read pacing (Architecture, "Read pacing" and "Read-ahead allowance"). The write port is the
+engine's narrowest point: an RS(255,239) codeword takes 16 R beats, but its data and its status
+record take 16.4 W beats. Without pacing the reads run ahead and the difference queues inside
+the engine (reorder buffer, codeword buffer, burst buffer), which lengthens the latency of every
+later codeword of a long job and buys no throughput. The pacing (``ers_dm_pace``) therefore
+holds copy-0 bursts (ARID = copy 0) at the read scheduler while the bytes between the scheduler
+and the write port reach the limit of the job being read:
+
+    limit = ``K`` x (input bytes of one codeword) + allowance
+
+with ``cw_bytes`` of its profile for decode and combine jobs, ``msg_bytes`` for encode jobs.
+``K`` is ``PACE_KX2 / 2``, 3.5, chosen by measurement (Choice of ``K``, below). The allowance
+covers the bytes still in memory, which count against the limit: the bytes that the R port takes
+at full rate over the memory's read latency.
 
 The count is exact. It is kept per job slot: it rises by the command bytes of each copy-0 burst
 granted (the burst's bytes less those before the command's address in its first beat and after
@@ -276,44 +282,102 @@ list, which holds the bursts in AW order, so W beats are matched to their slot a
 A slot's count is cleared by its copy-0 read command (the job's dispatch: every job reads copy 0,
 and its first) and held at zero while ``jobstat.failed`` of the slot is high (a failed job's
 codewords are discarded, and its writes carry no strobes). There is no timeout. The sum over the
-slots is compared with the limit of the job whose copy-0 burst is presented. The limit of a job
-is computed when the packer announces the job on ``order`` (its opcode and profile: ``K`` times
-``cw_bytes`` or ``msg_bytes``, a constant factor) and kept per slot until the job's last codeword
-has passed the merge (``out_done``); until the announcement, the job's copy-0 bursts are held.
+slots is compared with the limit of the job whose copy-0 burst is presented.
 
 The count runs in registered steps: the granted burst's bytes and the W beat's strobes; the
 strobed bytes (a population count); the slots' counts; their sum. A grant is in the sum from the
 third cycle after it, so a copy-0 burst is held for the two cycles after a grant (a copy-0 burst
 of 16 beats takes 16 cycles of R, so this costs no read rate), and no grant is made on a sum that
-lacks the one before: the sum never passes the limit by more than one burst. A W beat is in the
-sum from the fourth cycle, so a hold lasts at most three cycles longer than the exact count
-stays at the limit. The hold acts at the scheduler: while held, the copy-0 stream requests no
-grant (a cut, which issues nothing, still does), and the other streams, descriptor fetches
-included, are scheduled meanwhile. A held burst has no reorder-buffer slot and no AR yet, so a
-job that fails or is aborted while its copy-0 reads are held is cut like any other. Holding back
-reads is needed here and not at the symbol packer: a read whose data wait in the reorder buffer
-has already had its R handshake, so only a read not yet issued keeps the backlog in memory.
+lacks the one before: under a constant limit the sum never passes it by more than one burst. A W
+beat is in the sum from the fourth cycle, so a hold lasts at most three cycles longer than the
+exact count stays at the limit. The hold acts at the scheduler: while held, the copy-0 stream
+requests no grant (a cut, which issues nothing, still does), and the other streams, descriptor
+fetches included, are scheduled meanwhile. A held burst has no reorder-buffer slot and no AR yet,
+so a job that fails or is aborted while its copy-0 reads are held is cut like any other. Holding
+back reads is needed here and not at the symbol packer: a read whose data wait in the reorder
+buffer has already had its R handshake, so only a read not yet issued keeps the backlog in
+memory.
+
+Latency measurement. Each copy-0 burst is one sample: the number of core cycles from the clock
+edge of its AR handshake (``ARID`` = copy 0, at the unit's AR port) to the edge of its first R
+handshake (``RID`` = copy 0), so a memory whose first R beat is taken ``L`` cycles after the AR
+handshake reads ``L`` (the AR cycle is not counted, the R cycle is). AXI returns the bursts of
+one ID in order, so a FIFO of ``AXI_MAX_RD`` entries in AR order pairs them: the AR handshake
+writes an entry, each entry counts the cycles since (reading 1 in the cycle after its AR) and
+saturates at the cap's latency, ``CAP_LAT`` = ``AXI_MAX_RD x 16`` cycles (256 at the enterprise
+set, 64 at boot); the copy-0 R beat that starts a burst (the first after reset or after a
+copy-0 ``RLAST``) pops the head entry. It is a sample only if the R channel carried no beat (of
+any ID) in the cycle before: a first beat that follows another beat at once may have waited
+behind earlier bursts on R, and that wait is queueing at the R port, not memory latency (counted,
+it would raise the allowance, so the reads outstanding, so the wait: the allowance would run to
+the cap). A sample ``x`` is the popped entry's count (so ``x`` <= ``CAP_LAT``). At a memory
+that answers every burst ``L`` cycles after its AR, at the earliest, and then as fast as R
+allows, every sample is ``L``; with the R channel saturated no sample is taken, and the
+filtered latency keeps its value.
+
+Filter. The filtered latency ``lf`` is kept in 1/16 cycles (4 fractional bits), reset to 0. The
+first sample after reset loads it: ``lf = 16 x``. Every later sample moves it a quarter of the
+way, the division an arithmetic shift that rounds down: ``lf = lf + floor((16 x - lf) / 4)``.
+``PACE_STATUS.LAT`` reads ``lf`` rounded to whole cycles, ``floor((lf + 8) / 16)``. So with
+every burst answered after ``L`` cycles, ``LAT`` reads ``L`` from the first sample on (the
+first copy-0 burst after reset is one: no other R beat precedes it at once, unless another
+stream's burst ends in the cycle before); after a
+change of the samples to ``L`` the difference shrinks to 3/4 at each sample (above ``L`` it
+reaches ``L`` exactly; from below it ends within 3/16 cycle under it, which reads ``L``): a
+difference of ``D`` cycles is within 2 cycles after ``ceil(log(D/2) / log(4/3))`` samples (8
+for 20 cycles, 13 for 64). One burst of ``CAP_LAT`` raises ``LAT`` by at most a quarter of
+``CAP_LAT - LAT``.
+
+Allowance. In measured mode (``PACE_CTRL.FIXED`` = 0) it is ``LAT x AXI_DW/8`` bytes (a shift),
+which never exceeds the cap ``AXI_MAX_RD x 16 x AXI_DW/8`` (4096 bytes at the enterprise set,
+256 at boot) since ``LAT`` <= ``CAP_LAT``; with ``PACE_CTRL.FIXED`` = 1 it is
+``min(PACE_CTRL.BYTES, cap)``. ``PACE_STATUS.ALLOW`` reads the allowance in use, ``LAT`` the
+filtered latency (Registers, ``PACE_CTRL`` and ``PACE_STATUS``); both are registers. Until the
+first sample after reset the allowance is 0 in measured mode: the limit is ``K`` codewords.
+
+Registered steps of the limit. The sample is registered in the cycle after its R beat, ``lf`` in
+the next, ``LAT`` in the next (PACE_STATUS.LAT changes three cycles after the R beat), the
+allowance in the next (four cycles; ``PACE_CTRL`` is registered once before it, so a new
+``PACE_CTRL`` value is in the allowance two cycles after it reaches the unit). The limit of each
+job slot is a register, the ``K`` part plus the allowance, formed in the cycle after the
+allowance changes: a sample is in the limit in use from the fifth cycle after its R beat. The
+``K`` part of a job is computed when the packer announces the job on ``order`` (its opcode and
+profile: ``K`` times ``cw_bytes`` or ``msg_bytes``, a constant factor), registered and written to
+the slot in the next cycle, and kept until the job's last codeword has passed the merge
+(``out_done``); the slot's limit is in use from the third cycle after the announcement, and until
+then the job's copy-0 bursts are held. The longest paths of the pacing are the filter's step (a
+subtraction and an addition of 13 bits in series at the enterprise set) and, as before, the
+comparison of the sum with the limit of the presented slot into the scheduler's hold.
 
 Encode jobs write more bytes than they read (``cw_bytes`` for ``msg_bytes``), so their count
 stays near zero and they are held only by the counts of other jobs.
 
-Freedom from deadlock of the pacing. A hold needs the sum at the limit of the job being read,
-``J``, the current job of the read scheduler; every earlier job's bursts are all granted, and
-later jobs have none. Every codeword whose input bytes are all granted reaches the write port
-without any further read: its other streams (bitmap, copies 1 and 2) are never held, the packer
-forms a beat once the bus beat holding its last data bit is in (no look-ahead), and the decode
-pipeline, the merge and the write engine never wait for a later codeword (the data channel
-queues a burst only for written or promised beats, above; the status records drain, above).
-Such a codeword's data lower the count by its ``cw_bytes`` (a decode or combine codeword was
-counted with ``cw_bytes``, an encode codeword with ``msg_bytes``, fewer), or its job fails and
-its count is cleared. So the counts of the earlier jobs fall to zero, and ``J``'s falls to the
-granted bytes of the one codeword whose input is not all granted, fewer than one codeword of
-``J``'s input bytes, below ``J``'s limit of ``K`` > 1 codewords: the hold ends. The wait for a
-job's announcement ends too: the packer announces job ``J`` once it has started job ``J-1``,
-that is once job ``J-2``'s codewords have all been packed; the reads of ``J-2`` and ``J-1`` are
-all granted, so the announcement needs no read of ``J``. A stall of the W channel holds copy-0 reads for as long as it lasts (the data
-ahead are in the engine, as the pacing intends); the bound checker's hold bound is stated in
-terms of the W channel's progress (Checkers).
+Freedom from deadlock of the pacing. A hold needs the sum at the limit in use of the job being
+read, ``J``, the current job of the read scheduler; every earlier job's bursts are all granted,
+and later jobs have none. The limit in use is at least ``K`` codewords of ``J``'s input bytes
+whatever the allowance (0 to the cap) and whatever cycle's allowance it was formed from: the
+allowance can change during a hold (bursts already granted still return and give samples, and
+``PACE_CTRL`` can be written), but it never takes the limit below ``K`` codewords, and its lag
+of a cycle only means that the limit in use is formed from an allowance of the cycle before.
+The argument below uses this lower bound only. Every codeword whose input bytes are all granted
+reaches the write port without any further read: its other streams (bitmap, copies 1 and 2) are
+never held, the packer forms a beat once the bus beat holding its last data bit is in (no
+look-ahead), and the decode pipeline, the merge and the write engine never wait for a later
+codeword (the data channel queues a burst only for written or promised beats, above; the status
+records drain, above). Such a codeword's data lower the count by its ``cw_bytes`` (a decode or
+combine codeword was counted with ``cw_bytes``, an encode codeword with ``msg_bytes``, fewer),
+or its job fails and its count is cleared. So the counts of the earlier jobs fall to zero, and
+``J``'s falls to the granted bytes of the one codeword whose input is not all granted, fewer
+than one codeword of ``J``'s input bytes, below ``K`` > 1 codewords and so below the limit in
+use: the hold ends. The allowance is bounded by the cap, so the count and the sum stay below
+the largest ``K`` part plus the cap plus one burst, which their width holds (checked at
+elaboration); an allowance that falls can leave the sum more than one burst above the new limit,
+which only lengthens a hold by the bytes above it. The wait for a job's announcement ends too:
+the packer announces job ``J`` once it has started job ``J-1``, that is once job ``J-2``'s
+codewords have all been packed; the reads of ``J-2`` and ``J-1`` are all granted, so the
+announcement needs no read of ``J``. A stall of the W channel holds copy-0 reads for as long as
+it lasts (the data ahead are in the engine, as the pacing intends); the bound checker's hold
+bound is stated in terms of the W channel's progress (Checkers).
 
 Choice of ``K``. The bytes counted are those in memory (granted, not yet read), in the reorder
 buffer, in the decode pipeline and queued at the write port. At a rate of ``r`` input bytes per
@@ -341,6 +405,30 @@ The rows for 3.5, 4.5 and 5 before the decision scan were taken before the W eng
 skip and the data channel's one-beat minimum burst, which took a cycle off most codewords.
 ``K`` = 3.5 holds the rate above the specification's 14 bytes per cycle with the write port
 not saturated.
+
+Read-ahead allowance measured. Bench ``top_enterprise_perf`` (``dv/run.py --only
+top_enterprise_perf``), RS(255,239) decode, 64 codewords, at most 8 errors each, no
+backpressure, the test memory's fixed read latency (AR handshake to first R handshake) set to 2,
+64 and 128 cycles (``DecPerfTest``, ``DecPerfLat64Test``, ``DecPerfLat128Test``), measured
+allowance (``PACE_CTRL`` at reset), ``K`` = 3.5; latency from a codeword's last data R handshake
+to the W handshake of its first byte; ``PACE_STATUS`` read after the job:
+
+=======  =============  =========  ============  ============  ==========  =================
+memory   input B/cycle  read busy  latency (64)  latency (64)  isolated    PACE_STATUS
+latency  (>= 14)        (>= 85%)   worst, cyc    median, cyc   codeword    LAT, ALLOW
+=======  =============  =========  ============  ============  ==========  =================
+2        15.44          96.5%      39            37.5          38          2, 32
+64       15.50          96.9%      40            39            39          64, 1024
+128      14.64          91.5%      43            41            39          128, 2048
+=======  =============  =========  ============  ============  ==========  =================
+
+The memory's own figures on the job's 64 copy-0 bursts (AXI monitor): AR to first R at least
+the latency set and at most 41, 103 and 219 cycles (bursts that waited behind earlier ones on
+R); ``RREADY`` never low. With the limit of ``K`` codewords alone the rate would fall to about
+``892 / (38 + L)`` bytes per cycle, 8.7 at ``L`` = 64 (an estimate; not measured with this
+memory). At 128 cycles the longest latencies come among the job's first 20 codewords (43 at the
+16th) and the later ones are 41 or 42 cycles; why the rate at 128 cycles is below the one at 64
+was not analysed.
 
 B tracking. Per channel, a FIFO holds every arbitrated burst or marker in order, and a FIFO holds
 the B responses (``BID`` = channel; the B responses of one ID come in order). ``BREADY`` is high
@@ -451,9 +539,15 @@ Checkers
   order (pushed as the W order list is), never below zero, cleared by the slot's copy-0 read
   command, zero while failed. Hold bound: a copy-0 burst held by the pacing's count is released
   at most three cycles (the engine's lag) after the data bytes written on W have brought this
-  exact count below the limit; so a hold lasts only as long as the W channel takes to write the
-  bytes above the limit. It fails if a data W beat is not counted, is counted for another slot
-  or for fewer bytes, or if the count rises without a grant. The bursts of each copy-0 command
+  exact count below the limit in use, which the checker forms as the ``K`` part of the job's
+  limit plus the allowance that the unit reports on ``pace_allow`` (the lower of this cycle's and
+  the previous cycle's, since the engine forms its limit one cycle after the allowance changes);
+  so a hold lasts only as long as the W channel takes to write the bytes above the limit. A
+  fall of the allowance restarts the bound's measure (the engine then holds to the lower limit,
+  as it should, though the count was below the one before). It
+  fails if a data W beat is not counted, is counted for another slot or for fewer bytes, if the
+  count rises without a grant, or if the engine's limit is below ``K`` codewords plus the
+  allowance it reports. The allowance never exceeds its cap. The bursts of each copy-0 command
   count exactly its length (the sum of their command bytes equals ``rdcmd.len``).
 * The merge inputs' valid lanes are contiguous. Every internal valid/ready stream passes
   ``ers_chk_vr``, and every arbiter passes ``ers_chk_onehot``.
@@ -461,11 +555,12 @@ Checkers
 Known limitations
 -----------------
 
-* The pacing's limit is a fixed number of codewords (``K``, above), measured with the bench's
-  memory, which answers reads in two cycles. Bytes in flight in memory count against it, so with
-  a memory read latency of ``L`` cycles more the input rate falls to about ``K x 255 / (T + L)``;
-  a system with a long read latency needs a larger ``K``, and the queue at the write port then
-  forms only when the input rate passes the write port's.
+* The read-ahead allowance follows the copy-0 read latency measured on bursts whose first beat
+  comes after an idle R cycle; while R is saturated no sample is taken, and a memory whose
+  latency varies from burst to burst is followed a quarter of the way per sample. Its cap
+  (``AXI_MAX_RD`` bursts) is above copy 0's list cap (11 bursts of 16 at the enterprise set), so
+  at read latencies beyond what 11 bursts cover the reads outstanding, not the allowance, set
+  the rate; only 2, 64 and 128 cycles were measured (above).
 * A job's copy-0 reads wait for the packer's announcement of the job, which comes once the job
   two ahead of it has been packed; many short jobs in a row are read with up to two jobs ahead
   of the packer only.
@@ -475,8 +570,8 @@ Known limitations
   back.
 * A W port saturated by other jobs' encode data delays a decode job's status records, and so
   its completion, until that traffic pauses (Status records drain, above).
-* With the R channel stopped, copy-0 reads stop at the pacing limit (``K`` codewords and at
-  most one burst more), so the reorder buffer does not fill with one job's reads:
+* With the R channel stopped, copy-0 reads stop at the pacing limit (``K`` codewords plus the
+  allowance, and at most one burst more), so the reorder buffer does not fill with one job's reads:
   ``top_enterprise_errors.ReadsOutstandingTest``, which stops R under a three-copy RS(255,239)
   combine job and expects ``AXI_MAX_RD`` = 16 bursts outstanding, saw 10 (4 of copy 0, 2 each
   of copies 1 and 2 and of the bitmap); it passed with the approximate count, whose 64-cycle

@@ -12,7 +12,9 @@
 // go. Read pacing: the command bytes of a copy-0 command's bursts add up to its length, and a
 // copy-0 burst held by the pacing's count is released within PACE_LAG cycles once the data
 // bytes written on W have brought the exact count (kept here from the grants and the W beats)
-// below the limit. Merge: the valid lanes of an input beat are contiguous.
+// below the limit (K codewords plus the allowance output, its lower value of this cycle and
+// the one before); the allowance never exceeds its cap. Merge: the valid lanes of an input
+// beat are contiguous.
 // After a data beat with an error response no burst of that job is issued. Every internal
 // valid/ready stream is checked with ers_chk_vr, every arbiter grant with ers_chk_onehot.
 module ers_dm_chk #(
@@ -27,7 +29,9 @@ module ers_dm_chk #(
     localparam int N_S = 5,
     localparam int N_C = 3,
     localparam int N_J = ers_pkg::N_JOBS,
-    localparam int PC_W = ers_pkg::CWB_W + 3,
+    localparam int CAP = AXI_MAX_RD * 16 * BW,  // cap of the read-ahead allowance, bytes
+    localparam int PC_W = $clog2((7 * 1279) / 2 + 1 + CAP + 16 * BW + 1),  // as the engine's
+    localparam int AL_W = ers_reg_pkg::PACE_BYTES_W,
     localparam int PB_W = $clog2(BW) + 5
 ) (
     input logic                  clk,
@@ -101,7 +105,8 @@ module ers_dm_chk #(
     input logic [           1:0] c0_slot,
     input logic                  pace_full,         // the pacing's sum reaches the limit
     input logic                  pace_known,        // the limit of the job being read is known
-    input logic [      PC_W-1:0] pace_lim,          // that limit
+    input logic [      PC_W-1:0] pace_lim,          // its K codewords' part
+    input logic [      AL_W-1:0] pace_allow,        // the read-ahead allowance in use
     input logic [       N_J-1:0] failed,            // jobstat
     input logic                  aw_push,           // a burst enters the W order list
     input logic                  aw_push_data,      // of the data channel
@@ -379,13 +384,32 @@ module ers_dm_chk #(
 
   // A hold by the count outlasts the exact count's fall below the limit by at most the
   // engine's lag: the data bytes written since the hold began bound its length. The check
-  // fails if a data W beat is not counted, or counted for another slot or too little.
+  // fails if a data W beat is not counted, or counted for another slot or too little, or if
+  // the engine's limit is below K codewords plus the allowance it reports. The engine forms
+  // its limit from the allowance one cycle after the allowance output changes, so the limit
+  // checked takes the lower of this cycle's allowance and the previous cycle's. A fall of the
+  // allowance restarts the measure: the count may have been below the old limit and not below
+  // the new one, which the engine then holds to as it should.
+  logic [AL_W-1:0] allow_prev_q;  // the allowance output one cycle ago
+  logic [AL_W-1:0] allow_min;
+  logic [PC_W-1:0] chk_lim;  // the limit in use, as the checker forms it
   logic [2:0] pace_over_q;  // cycles held by the count while the exact count is below the limit
 
+  always_ff @(posedge clk) allow_prev_q <= pace_allow;
+
+  assign allow_min = (allow_prev_q < pace_allow) ? allow_prev_q : pace_allow;
+  assign chk_lim   = pace_lim + PC_W'(allow_min);
+
   always_ff @(posedge clk) begin
-    if (rst || !(c0_wait && pace_known && pace_full) || m_sum >= pace_lim) pace_over_q <= '0;
+    if (rst || !(c0_wait && pace_known && pace_full) || m_sum >= chk_lim
+        || pace_allow < allow_prev_q)
+      pace_over_q <= '0;
     else if (pace_over_q != 3'd7) pace_over_q <= pace_over_q + 3'd1;
   end
+
+  a_pace_allow_cap :
+  assert property (@(posedge clk) disable iff (chk_off) pace_allow <= AL_W'(CAP))
+  else $error("ers_dm: read-ahead allowance %0d above its cap %0d", pace_allow, CAP);
 
   a_pace_hold_bounded :
   assert property (@(posedge clk) disable iff (chk_off) pace_over_q <= 3'(PACE_LAG))
@@ -393,7 +417,7 @@ module ers_dm_chk #(
     $error(
         "ers_dm: copy-0 burst held by the read pacing %0d cycles after its count fell below %0d",
         pace_over_q,
-        pace_lim
+        chk_lim
     );
 
   // The bursts of a copy-0 command count its bytes exactly: their command bytes add up to its

@@ -236,158 +236,46 @@ module ers_dm #(
   );
 
   // ---------------------------------------------------------------- read pacing
-  // The write port is the engine's narrowest point (a codeword's data and its status record
-  // take more W beats than its data take R beats). Copy-0 bursts are held at the read engine's
-  // scheduler while the bytes between the scheduler and the write port reach PACE_KX2 / 2
-  // codewords' input bytes of the job being read (cw_bytes of its profile for decode and
-  // combine, msg_bytes for encode), so that the backlog stays in memory. The count is kept per
-  // job slot: it rises by the command bytes of each copy-0 burst granted and falls by the
-  // strobed bytes of each data channel W beat of the slot (the write engine tags each W beat
-  // with its channel and slot, in AW order), never below zero; it is cleared by the slot's
-  // copy-0 read command (its job's dispatch) and held at zero while the slot has failed. There
-  // is no timeout: every byte counted belongs to a codeword whose earlier bytes are all
-  // granted, so the count falls below the limit once those codewords are written, and the
-  // limit exceeds one codeword of the job being read. The limit of a job is known from its
-  // announcement on `order` (the packer's, which never waits for the job's own reads); until
-  // then its copy-0 bursts are held. The count runs in registered steps (a granted burst's
-  // bytes and a W beat's strobes; the strobed bytes; the slots' counts; their sum): a grant is
-  // in the sum from the third cycle after it, a W beat from the fourth. A copy-0 burst is held
-  // for the two cycles after a grant, so that no grant is made on a sum that lacks the one
-  // before; the W beats' lag only delays a release by up to three cycles.
-  localparam int PACE_KX2 = 7;  // twice the codewords' input bytes read ahead of the write port
-  localparam int PC_W = CWB_W + 3;  // pace counts and limits, in bytes
-  localparam int SB_W = BEAT_LG + 1;  // strobed bytes of one W beat
-  localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
-
-  if (PACE_KX2 <= 2 || (PACE_KX2 * 1279) / 2 + 16 * (AXI_DW / 8) >= (1 << PC_W)) begin : g_bad_pace
-    $fatal(1, "ers_dm: the read pacing limit must exceed one codeword and fit its count");
-  end
-
-  logic                          data_w;  // a W handshake of a data channel beat
-  logic [  N_JOBS-1:0]           pace_clr;  // the slot's copy-0 read command: its job dispatched
-  logic                          ord_fire;
-  logic [    PI_W-1:0]           ord_pi;
-  logic [   CWB_W-1:0]           ord_bytes;  // input bytes of one codeword of the announced job
-  logic [    PC_W-1:0]           ord_lim;  // its limit
-  logic                          ord_lim_half_unused;  // half a byte: dropped
-  logic [  N_JOBS-1:0][PC_W-1:0] lim_q;  // limit of the job of each slot
-  logic [  N_JOBS-1:0]           known_q;  // the slot's job is announced and has a limit
-  logic                          inc_v_q;  // a copy-0 burst was granted one cycle ago
-  logic                          inc_v2_q;  // two cycles ago
-  logic [   JOB_W-1:0]           inc_slot_q;
-  logic [    PB_W-1:0]           inc_q;
-  logic                          dec1_v_q;  // a data W beat was taken one cycle ago
-  logic [   JOB_W-1:0]           dec1_slot_q;
-  logic [AXI_DW/8-1:0]           dec1_strb_q;
-  logic                          dec_v_q;  // two cycles ago: its strobed bytes counted
-  logic [   JOB_W-1:0]           dec_slot_q;
-  logic [    SB_W-1:0]           dec_q;
-  logic [  N_JOBS-1:0][PC_W-1:0] cnt_q;  // bytes of the slot between scheduler and write port
-  logic [    PC_W-1:0]           sum_q;  // the sum over the slots
-  logic [    PC_W-1:0]           lim_sel;  // limit of the job being read
-  logic                          pace_full;  // the sum reaches the limit of the job being read
-
-  assign data_w = m_axi_wvalid && m_axi_wready && w_tag_data;
-
-  always_comb begin
-    for (int j = 0; j < N_JOBS; j++) begin
-      pace_clr[j] = rdcmd.valid && rdcmd.ready && (rdcmd.stream == RS_COPY0)
-                    && (rdcmd.slot == JOB_W'(j));
-    end
-  end
-
-  // Limit of an announced job: PACE_KX2 / 2 of its codewords' input bytes (constant factor).
-  assign ord_fire = order.valid && order.ready;
-  assign ord_pi = (int'(order.job.prof) < N_PROFILES) ? PI_W'(order.job.prof) : '0;
-  assign ord_bytes = (order.job.opcode == OP_ENCODE) ? prof.msg_bytes[ord_pi]
-                                                     : prof.cw_bytes[ord_pi];
-  assign {ord_lim, ord_lim_half_unused} = (PC_W + 1)'(ord_bytes) * (PC_W + 1)'(PACE_KX2);
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      known_q <= '0;
-    end else begin
-      for (int j = 0; j < N_JOBS; j++) begin
-        if (ord_fire && order.job.slot == JOB_W'(j)) known_q[j] <= 1'b1;
-        else if (out_done.valid && out_done.slot == JOB_W'(j)) known_q[j] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < N_JOBS; j++) begin
-      if (ord_fire && order.job.slot == JOB_W'(j)) lim_q[j] <= ord_lim;
-    end
-  end
-
-  function automatic logic [SB_W-1:0] popcount(input logic [AXI_DW/8-1:0] m);
-    logic [SB_W-1:0] n;
-    n = '0;
-    for (int i = 0; i < AXI_DW / 8; i++) n = n + SB_W'(m[i]);
-    return n;
-  endfunction
-
-  // Step 1: the granted burst's bytes; the data W beat's strobes. Step 2: its strobed bytes.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      inc_v_q  <= 1'b0;
-      inc_v2_q <= 1'b0;
-      dec1_v_q <= 1'b0;
-      dec_v_q  <= 1'b0;
-    end else begin
-      inc_v_q  <= (c0_bytes != '0);
-      inc_v2_q <= inc_v_q;
-      dec1_v_q <= data_w;
-      dec_v_q  <= dec1_v_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (c0_bytes != '0) begin
-      inc_slot_q <= c0_slot;
-      inc_q      <= c0_bytes;
-    end
-    if (data_w) begin
-      dec1_slot_q <= w_tag_slot;
-      dec1_strb_q <= m_axi_wstrb;
-    end
-    if (dec1_v_q) begin
-      dec_slot_q <= dec1_slot_q;
-      dec_q      <= popcount(dec1_strb_q);
-    end
-  end
-
-  // Step 3: the slots' counts, never below zero, cleared at dispatch, zero while failed.
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < N_JOBS; j++) begin
-      logic [PC_W:0] up;
-      logic [PC_W:0] nx;
-      up = {1'b0, cnt_q[j]} + ((inc_v_q && inc_slot_q == JOB_W'(j)) ? (PC_W + 1)'(inc_q) : '0);
-      nx = up - ((dec_v_q && dec_slot_q == JOB_W'(j)) ? (PC_W + 1)'(dec_q) : '0);
-      if (rst || pace_clr[j] || jobstat.failed[j]) cnt_q[j] <= '0;
-      else cnt_q[j] <= nx[PC_W] ? '0 : nx[PC_W-1:0];
-    end
-  end
-
-  // Step 4: the sum over the slots. Grants stop at the limit, so the sum stays below the
-  // largest limit plus one burst, which the width holds (checked at elaboration above).
-  always_ff @(posedge clk) begin
-    logic [PC_W-1:0] acc;
-    acc = '0;
-    for (int j = 0; j < N_JOBS; j++) acc = acc + cnt_q[j];
-    if (rst) sum_q <= '0;
-    else sum_q <= acc;
-  end
-
-  assign lim_sel   = lim_q[c0_slot];
-  assign pace_full = (sum_q >= lim_sel);
-  assign pace_hold = pace_full || !known_q[c0_slot] || inc_v_q || inc_v2_q;
-
-  // Read-ahead allowance: not built yet; its status reads zero.
-  logic pace_ctrl_unused;
-  assign pace_ctrl_unused = ^{pace_fixed, pace_fixed_bytes};
-  assign pace_allow = '0;
-  assign pace_lat = '0;
+  // Copy-0 bursts are held at the read scheduler while the exact count of bytes between the
+  // scheduler and the write port reaches the limit of the job being read: K codewords of its
+  // input bytes plus the read-ahead allowance, from the copy-0 read latency measured on AR and
+  // R (ers_dm_pace).
+  ers_dm_pace #(
+      .AXI_DW    (AXI_DW),
+      .AXI_MAX_RD(AXI_MAX_RD),
+      .N_PROFILES(N_PROFILES)
+  ) u_pace (
+      .clk             (clk),
+      .rst             (rst),
+      .c0_bytes        (c0_bytes),
+      .c0_slot         (c0_slot),
+      .pace_hold       (pace_hold),
+      .c0_cmd          (rdcmd.valid && rdcmd.ready && (rdcmd.stream == RS_COPY0)),
+      .c0_cmd_slot     (rdcmd.slot),
+      .ord_fire        (order.valid && order.ready),
+      .ord_slot        (order.job.slot),
+      .ord_encode      (order.job.opcode == OP_ENCODE),
+      .ord_prof        (order.job.prof),
+      .prof_cw_bytes   (prof.cw_bytes),
+      .prof_msg_bytes  (prof.msg_bytes),
+      .out_done_valid  (out_done.valid),
+      .out_done_slot   (out_done.slot),
+      .failed          (jobstat.failed),
+      .data_w          (m_axi_wvalid && m_axi_wready && w_tag_data),
+      .data_w_slot     (w_tag_slot),
+      .wstrb           (m_axi_wstrb),
+      .arid            (m_axi_arid),
+      .arvalid         (m_axi_arvalid),
+      .arready         (m_axi_arready),
+      .rid             (m_axi_rid),
+      .rvalid          (m_axi_rvalid),
+      .rready          (m_axi_rready),
+      .rlast           (m_axi_rlast),
+      .pace_fixed      (pace_fixed),
+      .pace_fixed_bytes(pace_fixed_bytes),
+      .pace_allow      (pace_allow),
+      .pace_lat        (pace_lat)
+  );
 
   // ---------------------------------------------------------------- write engine
   ers_dm_wr #(
