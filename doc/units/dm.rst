@@ -35,7 +35,12 @@ ers_dm (top)       read pacing: copy-0 reads held by the exact count of bytes ah
 Read engine
 -----------
 
-Commands. ``rdcmd`` (stream, job slot, byte address, byte length) is queued per stream.
+Commands. ``rdcmd`` (stream, job slot, byte address, byte length) is queued per stream. A
+queue keeps the low bits of the length only: ``CW_IDX_W + CWB_W`` = 27 on a data stream (a
+command reads at most the job's count times the bytes of one codeword, 65535 x 1279 < 2^27,
+the queue manager's length width, which elaboration checks against it) and 8 on the
+descriptor stream (a fetch reads at most ``PF_DEPTH`` = 4 descriptors of 32 bytes); the bound
+checker asserts that the bits above are zero.
 ``rdcmd.ready`` is high while every queue has room, and the queues are deep enough never to
 fill: a data stream's queue holds ``N_JOBS`` commands (a stream has at most one command per job
 slot, and a slot is reused only after every command of its job has completed), the descriptor
@@ -185,7 +190,10 @@ has 92 and 2 (98 and 4), the data channel's 101 and 1 (103 and 1). The three ben
 they did with the run-time switches (42 tests, and ``AbortSolverTest``, the known failure).
 
 Writer (per channel). A command (slot, byte address, byte length) is taken from a two-entry
-FIFO. Its output beats number ``ceil((off + len) / (DW/8))``, ``off`` being the destination's byte
+FIFO, which keeps, like the channel's byte and beat counters, 27 length bits on the data and
+status channels (as the read queues) and on the completion channel the bits of one burst of
+four beats (``max(log2(4 x DW/8 + 1), log2(DW/8) + 4)``: 6 at boot, 8 at the enterprise set;
+the beat counters hold at least 16). Its output beats number ``ceil((off + len) / (DW/8))``, ``off`` being the destination's byte
 offset in the first beat. Each input beat (all full but the last) is rotated left by ``off``
 bytes and written into the burst buffer (``ers_ram_1r1w``) together with the previous beat's
 bytes below ``off``. WSTRB covers exactly the bytes delivered, so the first and last beats of an
@@ -429,6 +437,67 @@ order list skip, +175.8 ps worst then, on the old pacing count); the pacing's pa
 among the 20 worst (above +366 ps). Hold at the fast corner before placement: -42.5 ps at the
 data burst buffer's macro write address, the same as before these changes (layout repairs hold).
 
+Area in both configurations
+---------------------------
+
+The flow's unit synthesis, ``make synth CONFIG=boot UNIT=ers_dm``, stops at elaboration: a unit
+synthesized on its own has its interface ports as top-level ports, and these take the
+interfaces' default parameters (those of the enterprise set: 128-bit read and write data, 16
+lanes, ``T_MAX`` = 16, 8 profiles), which the unit's parameter checks reject against the boot
+parameters. ``make synth CONFIG=enterprise UNIT=ers_dm`` runs (its parameters are the
+defaults). The breakdown below is therefore that of a generic Yosys run on the unit as
+instantiated in the top level (``read_slang`` of ``rtl/cfg/<config>.f`` with the flow's options
+and ``ERS_ASAP7``, ``hierarchy -top ers_dm$ers_top.u_dm``, the processes converted as in ``make
+elab``, ``synth -noabc``, ``dfflibmap`` and ``abc`` with the ASAP7 RVT slow-corner libraries,
+``stat``), every instance kept as a module of its own. Its cell counts are not the flow's (the
+flow flattens modules below 5,000 cells and its ABC script differs), but they show where the
+cells are; the same run flattened (``synth -flatten``) gives the unit's total.
+
+Boot, cells per block (generic Yosys run above, hierarchy kept):
+
+=================================================  ========  ========
+block                                              before    after
+=================================================  ========  ========
+reorder buffer RAM (64 x 34, flops)                9,797     9,821
+reorder buffer: lists, read-out, output FIFOs      4,086     4,074
+read command FIFO, descriptor stream (8 deep)      3,516     2,674
+read command FIFOs, four data streams (4 deep)     6,876     6,536
+burst generators (five)                            3,369     3,036
+read engine: order list, scheduler, AR             1,826     1,822
+data channel burst buffer (32 x 36, flops)         5,234     5,234
+data channel: command FIFO, writer, issuer         2,865     2,716
+status channel burst buffer (16 x 36, flops)       2,634     2,635
+status channel: command FIFO, writer, issuer       2,619     2,457
+completion channel burst buffer (4 x 36, flops)    696       696
+completion channel: command FIFO, writer           2,210     1,415
+B tracking                                         904       904
+write engine: AW arbiter, W order list, W engine   2,217     2,217
+byte packer                                        1,381     1,381
+output merge                                       203       203
+status gatherer                                    118       118
+``ers_dm`` itself (read pacing)                    1,146     1,146
+total, hierarchy kept                              51,697    49,085
+total, flattened                                   50,760    48,334
+=================================================  ========  ========
+
+What was cut (both configurations): the command lengths. Every command of the engine is below
+2^27 bytes (Commands, Writer, above), yet the command FIFOs held the interface's 32 length bits
+and every burst generator and write channel counted bytes and beats in 32 and 31 bits, with
+adders of that width. The read queues and the data and status channels now keep 27 bits, the
+descriptor queue 8 and the completion channel the bits of its one burst; the beat counters
+follow (``CL_W - log2(DW/8) + 1`` bits). The ports, the AXI traffic and the timing of every
+handshake are unchanged; the paths only get shorter.
+
+What stays, and why: the reorder buffer is four slots of 16 beats, one per read outstanding
+(``AXI_MAX_RD`` = 4, bursts of up to 16 beats), 2,176 bits, below the wrapper's 4,096-bit limit
+for macros, so flops. The command FIFOs are as deep as the commands that can be outstanding, so
+that a read command is never refused (Commands, above), and their addresses are 64 bits wide
+(the ring bases and ``ADDR_EXT`` set address bits 63:32 and 63:40). The burst buffers' depths
+(two bursts on the data channel, one on the status channel) and the three-beat output FIFOs were
+left as they are: they set how long the W port can serve the other channels, and the read
+latency cover of every stream, and no boot rate is measured that would show the effect of a
+smaller one.
+
 Checkers
 --------
 
@@ -439,7 +508,9 @@ Checkers
   only when free and released only when allocated. No list entry goes beyond its cap. Every R
   beat finds an unfilled burst entry of its stream (never a dummy), and RLAST falls on the entry's
   last beat. Every RID is a stream. A dummy fills without an R beat. RREADY stays high. A read
-  command is never refused (``rdcmd.valid`` implies ``rdcmd.ready``).
+  command is never refused (``rdcmd.valid`` implies ``rdcmd.ready``), and its length fits the
+  bits its queue keeps (below 2^27 bytes on a data stream, at most four descriptors on the
+  descriptor stream).
 * Writes outstanding within ``AXI_MAX_WR`` and agreeing with the engine's credit counter. No W
   burst starts before its AW. A status burst is never granted while a data burst can go. The
   burst buffers never over- or underflow. The data channel never takes a byte that was not

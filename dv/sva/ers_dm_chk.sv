@@ -2,7 +2,8 @@
 // Read engine: reads outstanding within AXI_MAX_RD and each covered by an allocated reorder-
 // buffer slot; a slot is allocated only when free and released only when allocated; no list
 // entry beyond its stream's cap; every R beat finds an unfilled burst entry (never a dummy) and
-// RLAST falls on the entry's last beat; RREADY stays high; a read command is never refused.
+// RLAST falls on the entry's last beat; RREADY stays high; a read command is never refused, and
+// its length fits the length bits of its stream's command queue.
 // Write engine: writes outstanding within AXI_MAX_WR and matching the engine's counter; no W
 // burst starts before its AW; burst buffers never over- or underflow; internal byte streams
 // carry full beats but the last; the data channel never takes a byte that the packer has not
@@ -171,6 +172,15 @@ module ers_dm_chk #(
   a_rdcmd_taken :
   assert property (@(posedge clk) disable iff (chk_off) rdcmd_valid |-> rdcmd_ready)
   else $error("ers_dm: read command refused (a command queue is full)");
+
+  // The read engine keeps CW_IDX_W + CWB_W length bits of a data command (count x codeword
+  // bytes at most) and those of PF_DEPTH descriptors of a descriptor fetch.
+  a_rdcmd_len :
+  assert property (@(posedge clk) disable iff (chk_off) rdcmd_valid && rdcmd_ready |->
+      (rdcmd_stream == 3'(ers_pkg::RS_DESC)
+       ? (rdcmd_len <= 32'(ers_qm_pkg::PF_DEPTH * ers_pkg::DESC_BYTES))
+       : (rdcmd_len < (32'd1 << (ers_pkg::CW_IDX_W + ers_pkg::CWB_W)))))
+  else $error("ers_dm: read command length beyond the read engine's length width");
 
   a_rd_outstanding :
   assert property (@(posedge clk) disable iff (chk_off) rd_out <= RC_W'(AXI_MAX_RD))

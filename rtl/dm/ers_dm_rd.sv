@@ -56,7 +56,12 @@ module ers_dm_rd #(
 );
   import ers_pkg::*;
 
-  localparam int CMD_W = ADDR_W + LEN_W + JOB_W;
+  // Command lengths kept: a data command is at most count x codeword bytes of its job (below
+  // 2^(CW_IDX_W + CWB_W), the queue manager's length width), a descriptor fetch at most
+  // PF_DEPTH descriptors; the higher length bits of rdcmd are zero (bound checker).
+  localparam int DATA_CL_W = CW_IDX_W + CWB_W;
+  localparam int DESC_CL_MIN = $clog2(ers_qm_pkg::PF_DEPTH * DESC_BYTES + 1);
+  localparam int DESC_CL_W = (DESC_CL_MIN > BEAT_LG + 4) ? DESC_CL_MIN : BEAT_LG + 4;
   // Command queues deep enough that no command is ever refused, so that one stream's queue
   // never holds a command of another stream at rdcmd (the queue manager's output register):
   // a data stream has at most one command per job slot (a slot is reused only after every
@@ -74,13 +79,15 @@ module ers_dm_rd #(
   if (int'(RS_DESC) != 0) begin : g_bad_param1
     $fatal(1, "ers_dm_rd: the descriptor stream must be stream 0");
   end
+  if (ers_qm_pkg::XLEN_W > DATA_CL_W || DATA_CL_W > LEN_W) begin : g_bad_param2
+    $fatal(1, "ers_dm_rd: the data command length width must hold the queue manager's lengths");
+  end
 
   // ---------------------------------------------------------------- command intake
   logic [N_S-1:0] cf_wr_ready;
   logic [N_S-1:0] cf_wr;
   logic [N_S-1:0] cf_valid;
   logic [N_S-1:0] cf_pop;
-  logic [CMD_W-1:0] cf_data[N_S];
   logic ord_wr_ready;
   logic ord_valid;
   logic ord_pop;
@@ -90,12 +97,14 @@ module ers_dm_rd #(
   logic [JOB_W-1:0] cur_slot;
   logic cmd_fire;
   logic cmd_is_data;
+  logic len_hi_unused;  // length bits above the data commands' width: zero
 
   // Ready only when every queue has room: a registered condition, independent of the payload.
   // With the depths above the queues never fill, so ready stays high (bound checker).
   assign rdcmd.ready = (&cf_wr_ready) && ord_wr_ready;
   assign cmd_fire    = rdcmd.valid && rdcmd.ready;
   assign cmd_is_data = (rdcmd.stream != RS_DESC);
+  assign len_hi_unused = ^rdcmd.len[LEN_W-1:DATA_CL_W];
 
   always_comb begin
     for (int s = 0; s < N_S; s++) begin
@@ -138,10 +147,14 @@ module ers_dm_rd #(
   logic [N_S-1:0] g_done;
 
   for (genvar s = 0; s < N_S; s++) begin : g_gen
+    localparam bit IS_DESC = (s == int'(RS_DESC));
+    localparam int CMD_DEPTH = IS_DESC ? DESC_CMD_DEPTH : DATA_CMD_DEPTH;
+    localparam int CL_W = IS_DESC ? DESC_CL_W : DATA_CL_W;
+    localparam int CMD_W = ADDR_W + CL_W + JOB_W;
+    logic [CMD_W-1:0] cf_data;
     logic [ADDR_W-1:0] c_addr;
-    logic [ LEN_W-1:0] c_len;
-    logic [ JOB_W-1:0] c_slot;
-    localparam int CMD_DEPTH = (s == int'(RS_DESC)) ? DESC_CMD_DEPTH : DATA_CMD_DEPTH;
+    logic [CL_W-1:0] c_len;
+    logic [JOB_W-1:0] c_slot;
     logic [$clog2(CMD_DEPTH+1)-1:0] cf_count_unused;
 
     ers_fifo #(
@@ -152,17 +165,18 @@ module ers_dm_rd #(
         .rst     (rst),
         .wr_valid(cf_wr[s]),
         .wr_ready(cf_wr_ready[s]),
-        .wr_data ({rdcmd.addr, rdcmd.len, rdcmd.slot}),
+        .wr_data ({rdcmd.addr, rdcmd.len[CL_W-1:0], rdcmd.slot}),
         .rd_valid(cf_valid[s]),
         .rd_ready(cf_pop[s]),
-        .rd_data (cf_data[s]),
+        .rd_data (cf_data),
         .count   (cf_count_unused)
     );
 
-    assign {c_addr, c_len, c_slot} = cf_data[s];
+    assign {c_addr, c_len, c_slot} = cf_data;
 
     ers_dm_rd_gen #(
-        .BEAT_LG(BEAT_LG)
+        .BEAT_LG(BEAT_LG),
+        .CL_W   (CL_W)
     ) u_gen (
         .clk      (clk),
         .rst      (rst),

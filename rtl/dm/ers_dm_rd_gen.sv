@@ -8,9 +8,11 @@
 // the first beat and after addr+len in the last).
 // Latency: a command at the FIFO head is presented in the next cycle; the next command is
 // loaded in the cycle the previous one ends, so bursts follow back to back.
+// CL_W: bits of the command length kept by the stream (every command is below 2^CL_W bytes).
 module ers_dm_rd_gen #(
     parameter int BEAT_LG = 4,  // log2 of bytes per beat
-    localparam int REM_W = ers_pkg::LEN_W - BEAT_LG + 1,
+    parameter int CL_W = ers_pkg::LEN_W,  // command length bits
+    localparam int REM_W = CL_W - BEAT_LG + 1,
     localparam int PB_W = 12 - BEAT_LG
 ) (
     input  logic                               clk,
@@ -19,7 +21,7 @@ module ers_dm_rd_gen #(
     input  logic                               cmd_valid,
     output logic                               cmd_pop,
     input  logic [        ers_pkg::ADDR_W-1:0] cmd_addr,
-    input  logic [         ers_pkg::LEN_W-1:0] cmd_len,
+    input  logic [                   CL_W-1:0] cmd_len,
     input  logic [         ers_pkg::JOB_W-1:0] cmd_slot,
     // burst presented to the scheduler
     output logic                               valid,
@@ -44,7 +46,7 @@ module ers_dm_rd_gen #(
   logic page_carry;
   logic [REM_W-1:0] load_beats;  // beats of the command
   logic [BEAT_LG-1:0] load_lo_unused;  // low bits of the sum: not needed
-  logic [LEN_W:0] load_off;  // byte offset in the first beat, widened
+  logic [CL_W:0] load_off;  // byte offset in the first beat, widened
   logic [BEAT_LG-1:0] load_end_lo;  // byte offset of addr+len in its beat
   logic [BEAT_LG-1:0] off_q;  // bytes before the command in its first beat
   logic [BEAT_LG-1:0] tail_q;  // bytes after the command in its last beat
@@ -70,8 +72,8 @@ module ers_dm_rd_gen #(
   assign cmd_pop = load;
 
   // Beats of the command: the offset inside the first beat plus the length, rounded up.
-  assign load_off = {{(LEN_W + 1 - BEAT_LG) {1'b0}}, cmd_addr[BEAT_LG-1:0]};
-  assign {load_beats, load_lo_unused} = load_off + {1'b0, cmd_len} + (LEN_W + 1)'(BW - 1);
+  assign load_off = {{(CL_W + 1 - BEAT_LG) {1'b0}}, cmd_addr[BEAT_LG-1:0]};
+  assign {load_beats, load_lo_unused} = load_off + {1'b0, cmd_len} + (CL_W + 1)'(BW - 1);
   assign load_end_lo = cmd_addr[BEAT_LG-1:0] + cmd_len[BEAT_LG-1:0];
 
   // Command bytes of the presented burst: its beats, less the head of the first beat and the tail
@@ -82,6 +84,9 @@ module ers_dm_rd_gen #(
 
   if (BEAT_LG < 2 || BEAT_LG > 7) begin : g_bad_param0
     $fatal(1, "ers_dm_rd_gen: bus width must be 32 to 1024 bits");
+  end
+  if (CL_W > LEN_W || REM_W < 5) begin : g_bad_param1
+    $fatal(1, "ers_dm_rd_gen: CL_W must be at most LEN_W and cover 16 beats");
   end
 
   always_ff @(posedge clk) begin

@@ -91,12 +91,22 @@ module ers_dm_wr #(
   localparam int WF_DEPTH = 3;  // W output FIFO: covers the buffer read latency
   localparam int WF_CW = $clog2(WF_DEPTH + 1);
   localparam logic [N_C-1:0] KILL_MASK = 3'b011;  // data and status channels
+  // Command lengths kept: data and status commands are at most count x codeword bytes of their
+  // job (below 2^(CW_IDX_W + CWB_W), the queue manager's length width), a completion entry is
+  // one burst of at most CPL_BURST beats; the higher length bits are zero.
+  localparam int CPL_BURST = 4;
+  localparam int DATA_CL_W = CW_IDX_W + CWB_W;
+  localparam int CPL_CL_MIN = $clog2(CPL_BURST * BW + 1);
+  localparam int CPL_CL_W = (CPL_CL_MIN > $clog2(BW) + 4) ? CPL_CL_MIN : $clog2(BW) + 4;
 
   if (N_C != 3) begin : g_bad_param0
     $fatal(1, "ers_dm_wr: the channel ports assume three write channels");
   end
   if (MAX_WR < 1 || MAX_WR > 16) begin : g_bad_param1
     $fatal(1, "ers_dm_wr: MAX_WR must be 1..16");
+  end
+  if (ers_qm_pkg::XLEN_W > DATA_CL_W || DATA_CL_W > LEN_W) begin : g_bad_param2
+    $fatal(1, "ers_dm_wr: the data command length width must hold the queue manager's lengths");
   end
 
   // ---------------------------------------------------------------- channels
@@ -124,7 +134,8 @@ module ers_dm_wr #(
       .MIN_BURST(1),
       .KILL     (KILL_MASK[WC_DATA]),
       .PROMISE  (1'b1),
-      .ONE_BURST(1'b0)
+      .ONE_BURST(1'b0),
+      .CL_W     (DATA_CL_W)
   ) u_data (
       .clk        (clk),
       .rst        (rst),
@@ -157,7 +168,8 @@ module ers_dm_wr #(
       .MIN_BURST(1),
       .KILL     (KILL_MASK[WC_STATUS]),
       .PROMISE  (1'b0),
-      .ONE_BURST(1'b0)
+      .ONE_BURST(1'b0),
+      .CL_W     (DATA_CL_W)
   ) u_status (
       .clk        (clk),
       .rst        (rst),
@@ -185,12 +197,13 @@ module ers_dm_wr #(
   // data), so the channel has no address advance; entries are never cut, so no kill logic.
   ers_dm_wr_chan #(
       .DW       (DW),
-      .BUF_DEPTH(4),
-      .MAX_BURST(4),
-      .MIN_BURST(4),
+      .BUF_DEPTH(CPL_BURST),
+      .MAX_BURST(CPL_BURST),
+      .MIN_BURST(CPL_BURST),
       .KILL     (KILL_MASK[WC_CPL]),
       .PROMISE  (1'b0),
-      .ONE_BURST(1'b1)
+      .ONE_BURST(1'b1),
+      .CL_W     (CPL_CL_W)
   ) u_cpl (
       .clk        (clk),
       .rst        (rst),

@@ -18,6 +18,7 @@
 // empty); a burst is offered to the AW arbiter the cycle after its beats are guaranteed.
 // Throughput: one beat per cycle, one burst per two cycles; one idle cycle between commands.
 // Handshakes: valid/ready; the queued burst is a register, held until bq_ready.
+// CL_W: bits of the command length kept (every command of the channel is below 2^CL_W bytes).
 module ers_dm_wr_chan #(
     parameter int DW = 128,  // AXI data width
     parameter int BUF_DEPTH = 32,  // burst buffer beats, a power of two, >= MAX_BURST
@@ -27,6 +28,7 @@ module ers_dm_wr_chan #(
     parameter bit PROMISE = 1'b0,  // the producer promises bytes ahead of the stream
     parameter bit ONE_BURST = 1'b0,  // every command is one burst of at most MAX_BURST beats,
                                      // not crossing 4 KB (a guarantee of the producer)
+    parameter int CL_W = ers_pkg::LEN_W,  // command length bits
     localparam int BW = DW / 8,
     localparam int BUF_AW = $clog2(BUF_DEPTH),
     localparam int PW = BUF_AW + 1
@@ -60,10 +62,10 @@ module ers_dm_wr_chan #(
   import ers_pkg::*;
 
   localparam int BEAT_LG = $clog2(BW);
-  localparam int REM_W = LEN_W - BEAT_LG + 1;
+  localparam int REM_W = CL_W - BEAT_LG + 1;
   localparam int PB_W = 12 - BEAT_LG;
   localparam int UA_W = ADDR_W - 12;
-  localparam int CMD_W = ADDR_W + LEN_W + JOB_W;
+  localparam int CMD_W = ADDR_W + CL_W + JOB_W;
   localparam int PEND_W = CWB_W + 3;  // promised bytes not yet taken: about one codeword
   localparam int LAG_W = 12;  // issued minus written beats, two's complement
   localparam int LAG_LIMIT = 1 << (LAG_W - 2);
@@ -84,6 +86,9 @@ module ers_dm_wr_chan #(
   if (ONE_BURST && MIN_BURST < MAX_BURST) begin : g_bad_param4
     $fatal(1, "ers_dm_wr_chan: ONE_BURST needs MIN_BURST >= MAX_BURST (no partial bursts)");
   end
+  if (CL_W > LEN_W || REM_W < 5 || (PROMISE && CL_W <= PEND_W)) begin : g_bad_param5
+    $fatal(1, "ers_dm_wr_chan: CL_W must be at most LEN_W, cover 16 beats and the promises");
+  end
 
   typedef enum logic [1:0] {
     ST_IDLE,  // no command
@@ -100,7 +105,7 @@ module ers_dm_wr_chan #(
   logic              c_pop;
   logic [ CMD_W-1:0] c_data;
   logic [ADDR_W-1:0] c_addr;
-  logic [ LEN_W-1:0] c_len;
+  logic [  CL_W-1:0] c_len;
   logic [ JOB_W-1:0] c_slot;
   logic [       1:0] c_count_unused;
 
@@ -112,7 +117,7 @@ module ers_dm_wr_chan #(
       .rst     (rst),
       .wr_valid(cmd.valid),
       .wr_ready(cmd.ready),
-      .wr_data ({cmd.addr, cmd.len, cmd.slot}),
+      .wr_data ({cmd.addr, cmd.len[CL_W-1:0], cmd.slot}),
       .rd_valid(c_valid),
       .rd_ready(c_pop),
       .rd_data (c_data),
@@ -120,13 +125,17 @@ module ers_dm_wr_chan #(
   );
 
   assign {c_addr, c_len, c_slot} = c_data;
+  if (CL_W < LEN_W) begin : g_len_hi
+    logic len_hi_unused;  // length bits above CL_W: zero (the producer's lengths)
+    assign len_hi_unused = ^cmd.len[LEN_W-1:CL_W];
+  end
 
   // ---------------------------------------------------------------- command state
   logic        [BEAT_LG-1:0] off_q;  // destination byte offset in the first beat
   logic        [  JOB_W-1:0] slot_q;
   logic        [  REM_W-1:0] wleft_q;  // output beats still to write
   logic        [  REM_W-1:0] ileft_q;  // output beats still to issue
-  logic        [  LEN_W-1:0] bl_q;  // stream bytes of the command still to come
+  logic        [   CL_W-1:0] bl_q;  // stream bytes of the command still to come
   logic                      in_done_q;  // the stream's last beat of the command is taken
   logic        [ PEND_W-1:0] pend_q;  // promised stream bytes not yet taken
   logic signed [  LAG_W-1:0] lag_q;  // beats issued minus beats written
@@ -135,14 +144,14 @@ module ers_dm_wr_chan #(
   logic        [     PW-1:0] count;  // beats in the buffer
   logic        [  REM_W-1:0] load_beats;  // output beats of the command
   logic        [BEAT_LG-1:0] load_lo_unused;  // low bits of the sum: not needed
-  logic        [    LEN_W:0] load_off;  // byte offset in the first beat, widened
+  logic        [     CL_W:0] load_off;  // byte offset in the first beat, widened
   logic                      kill_now;
   logic                      run;
   logic                      src_done;  // no more bytes of the command will come
   logic                      cmd_end;
 
-  assign load_off                     = {{(LEN_W + 1 - BEAT_LG) {1'b0}}, c_addr[BEAT_LG-1:0]};
-  assign {load_beats, load_lo_unused} = load_off + {1'b0, c_len} + (LEN_W + 1)'(BW - 1);
+  assign load_off                     = {{(CL_W + 1 - BEAT_LG) {1'b0}}, c_addr[BEAT_LG-1:0]};
+  assign {load_beats, load_lo_unused} = load_off + {1'b0, c_len} + (CL_W + 1)'(BW - 1);
 
   assign count                        = wp_q - rp_q;
   assign rd_avail                     = (count != '0);
@@ -286,7 +295,7 @@ module ers_dm_wr_chan #(
     assign new_beats_s = prom_valid ? $signed(
         {{(LAG_W + 1 + BEAT_LG - CWB_W) {1'b0}}, prom_bytes[CWB_W-1:BEAT_LG]}
     ) : '0;
-    assign bl_small = (bl_q[LEN_W-1:PEND_W] == '0);
+    assign bl_small = (bl_q[CL_W-1:PEND_W] == '0);
     assign deficit = {1'b0, bl_q[PEND_W-1:0]} - {1'b0, pend_q};
     assign covered = src_done || (bl_small && (deficit[PEND_W] || (deficit == '0)
                      || (prom_valid && ({{(PEND_W + 1 - CWB_W) {1'b0}}, prom_bytes} >= deficit))));
@@ -377,9 +386,9 @@ module ers_dm_wr_chan #(
   end
 
   // ---------------------------------------------------------------- counters
-  logic [LEN_W:0] bl_sub;
+  logic [CL_W:0] bl_sub;
 
-  assign bl_sub = {1'b0, bl_q} - (LEN_W + 1)'(stream.nbytes);
+  assign bl_sub = {1'b0, bl_q} - (CL_W + 1)'(stream.nbytes);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -399,7 +408,7 @@ module ers_dm_wr_chan #(
     end else begin
       if (wr_in || wr_close) wleft_q <= wleft_q - REM_W'(1);
       if (iss_take) ileft_q <= ileft_q - REM_W'(iss_blen_q);
-      if (consume) bl_q <= bl_sub[LEN_W] ? '0 : bl_sub[LEN_W-1:0];
+      if (consume) bl_q <= bl_sub[CL_W] ? '0 : bl_sub[CL_W-1:0];
       if (consume && stream.last) in_done_q <= 1'b1;
     end
   end
