@@ -65,8 +65,41 @@ module ers_dbg
   localparam int TA_W = $clog2(TRACE_DEPTH);
   localparam int N_LOW = 31;  // counters 1..31 (index 0 is the cycle count)
   localparam int N_HIST = T_MAX + 2;  // bins 0..T_MAX and uncorrectable
-  localparam int N_B32 = N_LOW + N_HIST;
-  localparam int B_HIST = N_LOW;  // histogram bins in the 32-bit bank
+  localparam int N_B32 = N_LOW + N_HIST;  // increment vector, in counter-index order
+  localparam int B_HIST = N_LOW;  // histogram bins in the increment vector
+  // The 32-bit counters are built in two banks: one-event increments (histogram bins after the
+  // listed counters) and multi-event increments; unlisted indices have no counter.
+  localparam int N_EV1 = 19;
+  localparam int EV1_IDX[N_EV1] = '{
+      CNT_CW_DECODED,
+      CNT_CW_ENCODED,
+      CNT_UNC_ERASURE_OVF,
+      CNT_UNC_DEGREE_FAIL,
+      CNT_UNC_ROOT_COUNT,
+      CNT_CW_INJECTED,
+      CNT_RD_BEATS,
+      CNT_WR_BEATS,
+      CNT_RD_ERR,
+      CNT_WR_ERR,
+      CNT_STALL_PACK,
+      CNT_STALL_SYN,
+      CNT_STALL_ERA,
+      CNT_STALL_KES,
+      CNT_STALL_CSEE,
+      CNT_STALL_CBUF,
+      CNT_STALL_WRITE,
+      CNT_STALL_ENC,
+      CNT_HALT_CYCLES
+  };
+  localparam int N_ONE = N_EV1 + N_HIST;  // one-event bank
+  localparam int N_MULTI = 4;  // multi-event bank
+  localparam int MULTI_IDX[N_MULTI] = '{
+      CNT_CW_DISCARDED,
+      CNT_SYM_CORRECTED,
+      CNT_ERASURES,
+      CNT_TRACE_DROPS
+  };
+  localparam logic [8:0] CNT_ADDR_BASE = 9'h080;  // address bits 11:3 of counter 0
 
   if (P < 1 || T_MAX < 1 || T_MAX > 16 || N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param0
     $fatal(1, "ers_dbg: P, T_MAX (1..16) or N_QUEUES (1..8) out of range");
@@ -79,6 +112,8 @@ module ers_dbg
   // ---------------------------------------------------------------- register block
   logic                                         snap;
   logic        [N_CNT_SLOTS-1:0][DBG_SUM_W-1:0] cnt_snap;
+  logic        [N_CNT_SLOTS-1:0]                cnt_sel;  // counter at the bus address
+  logic        [           31:0]                cnt_rdata;
   logic                                         trc_enable;
   logic                                         trc_stop_full;
   logic                                         trc_trig_unc;
@@ -198,7 +233,7 @@ module ers_dbg
       .rst          (rst),
       .bus          (bus),
       .snap         (snap),
-      .cnt_snap     (cnt_snap),
+      .cnt_rdata    (cnt_rdata),
       .trc_enable   (trc_enable),
       .trc_stop_full(trc_stop_full),
       .trc_trig_unc (trc_trig_unc),
@@ -343,8 +378,16 @@ module ers_dbg
   end
 
   // ---------------------------------------------------------------- counters
-  logic [N_B32-1:0][CNT_W-1:0] inc32;
-  logic [N_B32-1:0][DBG_CNT_W-1:0] snap32;
+  logic [N_B32-1:0][CNT_W-1:0] inc32;  // every index; those without a counter stay zero
+  logic unused_inc32;  // the unlisted indices and the one-event increments' upper bits
+  logic [N_ONE-1:0][0:0] inc_one;
+  logic [N_ONE-1:0][DBG_CNT_W-1:0] snap_one;
+  logic [N_MULTI-1:0][CNT_W-1:0] inc_multi;
+  logic [N_MULTI-1:0][DBG_CNT_W-1:0] snap_multi;
+  logic [31:0][N_CNT_SLOTS-1:0] rd_lo_bits;  // bit b of each selected snapshot, low word
+  logic [DBG_SUM_W-33:0][N_CNT_SLOTS-1:0] rd_hi_bits;  // bits 47:32
+  logic [31:0] rd_lo;
+  logic [DBG_SUM_W-33:0] rd_hi;
   logic [0:0][DBG_SUM_W-1:0] snap_cycles;
   logic [N_QUEUES-1:0][DBG_SUM_W-1:0] sq_sum;
   logic [N_QUEUES-1:0][DBG_MAX_W-1:0] sq_max;
@@ -387,17 +430,44 @@ module ers_dbg
     inc32[B_HIST+T_MAX+1] = CNT_W'(cw_unc);
   end
 
+  always_comb begin
+    for (int i = 0; i < N_EV1; i++) begin
+      inc_one[i] = inc32[EV1_IDX[i]-1][0];
+    end
+    for (int b = 0; b < N_HIST; b++) begin
+      inc_one[N_EV1+b] = inc32[B_HIST+b][0];
+    end
+    for (int i = 0; i < N_MULTI; i++) begin
+      inc_multi[i] = inc32[MULTI_IDX[i]-1];
+    end
+  end
+
+  assign unused_inc32 = ^inc32;
+
   ers_dbg_cnt #(
-      .N    (N_B32),
+      .N    (N_ONE),
+      .LO_W (DBG_CNT_W / 2),
+      .HI_W (DBG_CNT_W / 2),
+      .INC_W(1)
+  ) u_cnt_one (
+      .clk     (clk),
+      .rst     (rst),
+      .inc     (inc_one),
+      .snap    (snap),
+      .snap_val(snap_one)
+  );
+
+  ers_dbg_cnt #(
+      .N    (N_MULTI),
       .LO_W (DBG_CNT_W / 2),
       .HI_W (DBG_CNT_W / 2),
       .INC_W(CNT_W)
-  ) u_cnt32 (
+  ) u_cnt_multi (
       .clk     (clk),
       .rst     (rst),
-      .inc     (inc32),
+      .inc     (inc_multi),
       .snap    (snap),
-      .snap_val(snap32)
+      .snap_val(snap_multi)
   );
 
   ers_dbg_cnt #(
@@ -430,11 +500,14 @@ module ers_dbg
   always_comb begin
     cnt_snap = '0;
     cnt_snap[CNT_CYCLES] = snap_cycles[0];
-    for (int i = 1; i <= N_LOW; i++) begin
-      cnt_snap[i] = DBG_SUM_W'(snap32[i-1]);
+    for (int i = 0; i < N_EV1; i++) begin
+      cnt_snap[EV1_IDX[i]] = DBG_SUM_W'(snap_one[i]);
     end
     for (int b = 0; b < N_HIST; b++) begin
-      cnt_snap[CNT_HIST+b] = DBG_SUM_W'(snap32[B_HIST+b]);
+      cnt_snap[CNT_HIST+b] = DBG_SUM_W'(snap_one[N_EV1+b]);
+    end
+    for (int i = 0; i < N_MULTI; i++) begin
+      cnt_snap[MULTI_IDX[i]] = DBG_SUM_W'(snap_multi[i]);
     end
     for (int q = 0; q < N_QUEUES; q++) begin
       cnt_snap[CNT_OCC+CNT_OCC_STRIDE*q]   = sq_sum[q];
@@ -443,6 +516,39 @@ module ers_dbg
       cnt_snap[CNT_OCC+CNT_OCC_STRIDE*q+3] = DBG_SUM_W'(cq_max[q]);
     end
   end
+
+  // Window read of the snapshots: the word at the bus address (counter i at address bits 11:3 =
+  // 0x80 + i, bit 2 the upper word), an AND-OR select over the counters that exist (the zero
+  // indices drop out); the register answer registers it in the request's first cycle.
+  always_comb begin
+    for (int i = 0; i < N_CNT_SLOTS; i++) begin
+      cnt_sel[i] = bus.addr[11:3] == CNT_ADDR_BASE + 9'(i);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 32; b++) begin
+      for (int i = 0; i < N_CNT_SLOTS; i++) begin
+        rd_lo_bits[b][i] = cnt_sel[i] && cnt_snap[i][b];
+      end
+    end
+    for (int b = 0; b < DBG_SUM_W - 32; b++) begin
+      for (int i = 0; i < N_CNT_SLOTS; i++) begin
+        rd_hi_bits[b][i] = cnt_sel[i] && cnt_snap[i][32+b];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 32; b++) begin
+      rd_lo[b] = |rd_lo_bits[b];
+    end
+    for (int b = 0; b < DBG_SUM_W - 32; b++) begin
+      rd_hi[b] = |rd_hi_bits[b];
+    end
+  end
+
+  assign cnt_rdata = bus.addr[2] ? 32'(rd_hi) : rd_lo;
 
   // ---------------------------------------------------------------- trace
   ers_dbg_trace #(

@@ -1,6 +1,7 @@
 // ers_dbg_regs: register answer of the monitor range and the debug window.
 // Holds the monitor's control registers (snapshot, trace, injection and halt control), the
-// snapshot count and the trace drop count, and reads the counter snapshots, the trace RAM (one
+// snapshot count and the trace drop count, and reads the counter snapshots (the word at the bus
+// address, selected by ers_dbg from the counters it has), the trace RAM (one
 // RAM read through the trace block), the halt snapshot and the profile constants (read by
 // ers_dbg_pconst). Writes take effect at the edge of the
 // request's first cycle; reads register their candidates in the next cycle and answer one cycle
@@ -19,64 +20,63 @@ module ers_dbg_regs
     localparam int NS = 2 * T_MAX,
     localparam int TA_W = $clog2(TRACE_DEPTH)
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst,
+    input  logic                                         clk,
+    input  logic                                         rst,
     // register bus (monitor range and debug window)
-           ers_regbus_if.unit                                  bus,
+           ers_regbus_if.unit                            bus,
     // counters
-    output logic                                               snap,
-    input  logic              [N_CNT_SLOTS-1:0][DBG_SUM_W-1:0] cnt_snap,
+    output logic                                         snap,
+    input  logic              [         31:0]            cnt_rdata,      // at bus.addr
     // trace control and status
-    output logic                                               trc_enable,
-    output logic                                               trc_stop_full,
-    output logic                                               trc_trig_unc,
-    output logic              [            7:0]                trc_mask,
-    output logic              [           15:0]                trc_post,
-    output logic                                               trc_clear,
-    input  logic              [       TA_W-1:0]                trc_wr_ptr,
-    input  logic                                               trc_wrapped,
-    input  logic                                               trc_stopped,
-    input  logic                                               trc_triggered,
-    input  logic              [            3:0]                trc_drop_n,
-    input  logic              [   DBG_TS_W-1:0]                timestamp,
-    output logic                                               trc_rd_req,
-    output logic              [       TA_W-1:0]                trc_rd_idx,
-    input  logic                                               trc_rd_ack,
-    input  logic              [  DBG_TRC_W-1:0]                trc_rd_data,
+    output logic                                         trc_enable,
+    output logic                                         trc_stop_full,
+    output logic                                         trc_trig_unc,
+    output logic              [          7:0]            trc_mask,
+    output logic              [         15:0]            trc_post,
+    output logic                                         trc_clear,
+    input  logic              [     TA_W-1:0]            trc_wr_ptr,
+    input  logic                                         trc_wrapped,
+    input  logic                                         trc_stopped,
+    input  logic                                         trc_triggered,
+    input  logic              [          3:0]            trc_drop_n,
+    input  logic              [ DBG_TS_W-1:0]            timestamp,
+    output logic                                         trc_rd_req,
+    output logic              [     TA_W-1:0]            trc_rd_idx,
+    input  logic                                         trc_rd_ack,
+    input  logic              [DBG_TRC_W-1:0]            trc_rd_data,
     // injection control
-    output logic                                               inj_arm,
-    output logic                                               inj_every,
-    output logic                                               inj_by_tag,
-    output logic                                               inj_by_index,
-    output logic                                               inj_erase,
-    output logic              [      TAG_W-1:0]                inj_tag,
-    output logic              [   CW_IDX_W-1:0]                inj_index,
-    output logic              [     BEAT_W-1:0]                inj_beat,
-    output logic              [          P-1:0]                inj_lanes,
-    output logic              [      SYM_W-1:0]                inj_sym,
-    input  logic                                               inj_fired,
+    output logic                                         inj_arm,
+    output logic                                         inj_every,
+    output logic                                         inj_by_tag,
+    output logic                                         inj_by_index,
+    output logic                                         inj_erase,
+    output logic              [    TAG_W-1:0]            inj_tag,
+    output logic              [ CW_IDX_W-1:0]            inj_index,
+    output logic              [   BEAT_W-1:0]            inj_beat,
+    output logic              [        P-1:0]            inj_lanes,
+    output logic              [    SYM_W-1:0]            inj_sym,
+    input  logic                                         inj_fired,
     // halt control, status and snapshot
-    output logic                                               halt_arm,
-    output logic                                               halt_any,
-    output logic                                               halt_resume,
-    input  logic                                               halt_trigger,
-    input  logic                                               halted,
-    input  logic                                               snap_valid,
-    input  logic                                               snap_match,
-    input  logic              [         NS-1:0][    SYM_W-1:0] s_synd,
-    input  logic              [         NS-1:0][    SYM_W-1:0] s_tsyn,
-    input  logic              [           NS:0][    SYM_W-1:0] s_gamma,
-    input  logic              [        T_MAX:0][    SYM_W-1:0] s_sigma,
-    input  logic              [         NS-1:0][    SYM_W-1:0] s_omega,
-    input  logic              [           31:0]                s_ctx_word,     // HALT_CTX
-    input  logic              [           31:0]                s_tag_word,     // HALT_TAG
-    input  logic              [           31:0]                s_dec_word,     // HALT_DEC
-    input  logic              [           31:0]                s_era_word,     // HALT_ERA
+    output logic                                         halt_arm,
+    output logic                                         halt_any,
+    output logic                                         halt_resume,
+    input  logic                                         halt_trigger,
+    input  logic                                         halted,
+    input  logic                                         snap_valid,
+    input  logic                                         snap_match,
+    input  logic              [       NS-1:0][SYM_W-1:0] s_synd,
+    input  logic              [       NS-1:0][SYM_W-1:0] s_tsyn,
+    input  logic              [         NS:0][SYM_W-1:0] s_gamma,
+    input  logic              [      T_MAX:0][SYM_W-1:0] s_sigma,
+    input  logic              [       NS-1:0][SYM_W-1:0] s_omega,
+    input  logic              [         31:0]            s_ctx_word,     // HALT_CTX
+    input  logic              [         31:0]            s_tag_word,     // HALT_TAG
+    input  logic              [         31:0]            s_dec_word,     // HALT_DEC
+    input  logic              [         31:0]            s_era_word,     // HALT_ERA
     // profile constants: address decode and the read two edges after the address
-    input  logic                                               pc_hit,
-    input  logic              [           31:0]                pc_rdata
+    input  logic                                         pc_hit,
+    input  logic              [         31:0]            pc_rdata
 );
-  localparam int CI_W = $clog2(N_CNT_SLOTS);
   localparam logic [11:0] OFF_CNT_LO = 12'h400;
   localparam logic [11:0] OFF_CNT_HI = 12'h700;
   localparam int N_BLK = 5;  // snapshot blocks: synd, tsyn, gamma, sigma, omega
@@ -90,31 +90,30 @@ module ers_dbg_regs
     ST_DONE  // ack given, wait for req to fall
   } acc_state_e;
 
-  acc_state_e          state;
-  logic                acc;  // first cycle of a request
-  logic       [  11:0] off;
-  logic       [  31:0] wmask;
-  logic       [  31:0] old_img;
-  logic       [  31:0] wval;
-  logic                wr;
-  logic                mon_hit;  // a listed monitor register
-  logic                cnt_hit;
-  logic                trc_hit;
-  logic                blk_hit;
-  logic       [  31:0] reg_rdata;
-  logic       [CI_W:0] cnt_idx;
-  logic       [   2:0] blk;
-  logic       [   5:0] blk_j;
-  logic       [  31:0] cnt_q;
-  logic       [  31:0] reg_q;
-  logic       [  31:0] blk_q;
-  logic       [   2:0] rsel_q;  // 0 register, 1 counter, 2 snapshot block, 3 trace, 4 constant
-  logic       [   1:0] tword_q;
-  logic       [  31:0] rdata_d;
-  logic                err_d;
-  logic       [  31:0] snap_count;
-  logic       [  31:0] trc_drops;
-  logic       [  31:0] trc_drops_sum;
+  acc_state_e        state;
+  logic              acc;  // first cycle of a request
+  logic       [11:0] off;
+  logic       [31:0] wmask;
+  logic       [31:0] old_img;
+  logic       [31:0] wval;
+  logic              wr;
+  logic              mon_hit;  // a listed monitor register
+  logic              cnt_hit;
+  logic              trc_hit;
+  logic              blk_hit;
+  logic       [31:0] reg_rdata;
+  logic       [ 2:0] blk;
+  logic       [ 5:0] blk_j;
+  logic       [31:0] cnt_q;
+  logic       [31:0] reg_q;
+  logic       [31:0] blk_q;
+  logic       [ 2:0] rsel_q;  // 0 register, 1 counter, 2 snapshot block, 3 trace, 4 constant
+  logic       [ 1:0] tword_q;
+  logic       [31:0] rdata_d;
+  logic              err_d;
+  logic       [31:0] snap_count;
+  logic       [31:0] trc_drops;
+  logic       [31:0] trc_drops_sum;
 
   assign acc = bus.req && (state == ST_IDLE);
   assign off = bus.addr[11:0];
@@ -124,7 +123,6 @@ module ers_dbg_regs
 
   // ---------------------------------------------------------------- decode
   assign cnt_hit = !bus.addr[15] && (off >= OFF_CNT_LO) && (off < OFF_CNT_HI);
-  assign cnt_idx = (CI_W + 1)'((off - OFF_CNT_LO) >> 3);
   assign trc_hit = bus.addr[15] && !bus.addr[14] && ({6'd0, bus.addr[13:4]} < 16'(TRACE_DEPTH));
   assign blk = bus.addr[10:8];
   assign blk_j = bus.addr[7:2];
@@ -255,11 +253,7 @@ module ers_dbg_regs
   always_ff @(posedge clk) begin
     if (acc) begin
       reg_q <= reg_rdata;
-      cnt_q <= '0;
-      if (cnt_idx < (CI_W + 1)'(N_CNT_SLOTS)) begin
-        cnt_q <= off[2] ? 32'(cnt_snap[CI_W'(cnt_idx)][DBG_SUM_W-1:32]) :
-            cnt_snap[CI_W'(cnt_idx)][31:0];
-      end
+      cnt_q <= cnt_rdata;
       blk_q <= '0;
       if (snap_valid)
         unique case (blk)
