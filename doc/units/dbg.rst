@@ -351,6 +351,72 @@ Hazards
   are at most ``N_SLOTS + 3`` apart, far within the wrap; a first beat never leaves before its
   decision is taken, so the release count does not run ahead.
 
+Area
+----
+
+Counter banks. The 32-bit counters of the table are built in two ``ers_dbg_cnt`` banks: the
+one-event counters (one increment bit: the decision, error, beat, stall and halt counters and
+the histogram bins) and the multi-event counters (``CW_DISCARDED``, ``SYM_CORRECTED``,
+``ERASURES``, ``TRACE_DROPS``, increments of ``CNT_W`` bits); the unlisted indices 15 and 25 to
+31 have no counter and read zero. The cycle count and the occupancy sums keep their 48-bit
+banks. The window read of a snapshot is an AND-OR select in ``ers_dbg`` of the counter whose
+index is in address bits 11:3 (``0x80 + i``), over the counters that exist, so the indices
+without a counter and the upper words of the 32-bit counters drop out; the register answer
+registers the selected word in the request's first cycle, as before.
+
+Boot configuration, ``make synth CONFIG=boot UNIT=ers_dbg`` (stock OpenROAD flow, ASAP7, the
+Yosys statistics of the synthesis report, before placement). The flow keeps the modules past
+5,000 cells; the smaller ones are counted in ``ers_dbg`` itself, which after the cut includes
+the register answer and the multi-event bank.
+
+=============================  ==========  ==========
+module                         before      after
+=============================  ==========  ==========
+ers_dbg (own and flattened)    14,711      19,630
+ers_dbg_regs                   12,100      (flattened)
+ers_dbg_cnt, 32-bit counters   10,521      6,561 (one-event bank)
+ers_dbg_halt                   10,473      10,448
+ers_dbg_occ                    3,946       3,941
+total cells                    51,751      40,580
+flip-flops                     8,873       8,345
+area (um^2)                    7,280       6,156
+=============================  ==========  ==========
+
+Relative breakdown of every module (generic ``yosys``: ``read_slang -F rtl/cfg/boot.f --top
+ers_dbg --keep-hierarchy``, ``synth``, ``stat``, every module kept, so no constant crosses a
+module boundary; generic gates, not ASAP7 cells):
+
+=============================  ==========  ==========
+module                         before      after
+=============================  ==========  ==========
+ers_dbg (own logic)            417         2,967
+ers_dbg_regs                   12,312      2,398
+ers_dbg_cnt, 32-bit counters   6,917       4,126 + 749
+ers_dbg_cnt, cycle count       246         246
+ers_dbg_occ (with its bank)    1,442       1,442
+ers_dbg_halt                   3,866       3,866
+ers_dbg_trace                  2,044       2,044
+ers_ram_1p, trace (16 x 128)   6,686       6,686
+ers_dbg_pconst                 1,725       1,727
+ers_dbg_tap                    537         535
+ers_dbg_inj                    284         284
+total                          37,716      28,317
+=============================  ==========  ==========
+
+The cut removes the read multiplexer that the register answer built over the 96 x 48 bits of
+its snapshot port (a shift by a computed index, with no constant known inside the module) and
+the eight counters without an index; no counter, register or feature changes, and
+nothing of it is on a datapath handshake.
+
+Not over-built for boot, and kept: the capture rings are sized by the parameters (``N_SLOTS +
+2`` entries of ``2*T_MAX``-symbol blocks: 4 entries, 1,796 bits of flip-flops in boot, each ring
+in both configurations below the 4,096 bits from which the RAM wrappers use a macro, so a
+wrapper would build the same flip-flops); the halt snapshot (432 bits in boot) likewise; the
+counter and snapshot widths are the specification's (32, 48 and 16 bits) and every counter
+increments in the cycle after its event, so no incrementer is shared (the snapshot takes every
+counter in one edge, and a shared adder would need a multiplexer as large as the adders it
+replaces); the trace RAM is 16 x 128 flip-flops in boot, as specified.
+
 Built and not built
 -------------------
 
