@@ -403,6 +403,22 @@ ers_dbg_inj                    284         284
 total                          37,716      28,317
 =============================  ==========  ==========
 
+Timing of the same runs (static timing of ``make synth``, slow corner, 2.0 ns, unplaced, ideal
+clock, the unit's ports with their external delays): worst setup slack +282.3 ps before and
++236.5 ps after, both on the port-to-port path through the injection stage (``pk_dec`` context
+in, ``dec_out`` symbol out, 600 ps of external delay on either side), which the cut does not
+touch; the counter read select is not among the worst paths. Hold at the fast corner -2.2 ps
+before and -2.4 ps after on a counter carry flop (unbuffered netlist; the layout repairs hold).
+
+Enterprise configuration after the cut, ``make synth CONFIG=enterprise UNIT=ers_dbg`` (same
+flow): 100,073 cells, 18,094 flip-flops and the 16 single-port macros of the trace RAM;
+``ers_dbg`` with its flattened modules 15,808, one-event bank 9,577, ``ers_dbg_halt`` 49,066
+(10,726 flip-flops: six positions of the three rings, 1,529 bits each, and the 1,512-bit
+snapshot), ``ers_dbg_occ``
+7,576 and its sum bank 7,384, ``ers_dbg_pconst`` 10,646. The enterprise configuration was not
+synthesized before the cut. The capture rings are the largest block of the enterprise monitor;
+each ring stays below the wrappers' macro limit, so they remain flip-flops.
+
 The cut removes the read multiplexer that the register answer built over the 96 x 48 bits of
 its snapshot port (a shift by a computed index, with no constant known inside the module) and
 the eight counters without an index; no counter, register or feature changes, and
@@ -434,8 +450,8 @@ injection path, boot configuration only (``make synth CONFIG=boot``, unplaced ne
 corner, 2.0 ns): the worst path through the stage runs from the packer's context register
 through the codeword-index compare, the lane select and the XOR into the syndrome computer's
 first-stage multiplier, 1188 ps, slack +743 ps (the design's worst setup slack is +338 ps, in
-the data mover); into the erasure unit's capture +823 ps. Not run: enterprise synthesis and
-timing of the monitor; the capture rings (``N_SLOTS + 2`` entries of about 1,700 bits in the
-enterprise configuration) and the trace RAM (1024 x 128, which needs a single-port macro in the
-layout flow) have not been through the flow.
+the data mover); into the erasure unit's capture +823 ps. Enterprise synthesis of the
+monitor: section "Area". Not run: an enterprise layout of the monitor; its capture rings
+(``N_SLOTS + 2`` positions of 1,529 bits) and its trace RAM (1024 x 128, 16 single-port
+macros) have not been through placement and routing.
 
