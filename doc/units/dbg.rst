@@ -365,22 +365,30 @@ without a counter and the upper words of the 32-bit counters drop out; the regis
 registers the selected word in the request's first cycle, as before.
 
 Boot configuration, ``make synth CONFIG=boot UNIT=ers_dbg`` (stock OpenROAD flow, ASAP7, the
-Yosys statistics of the synthesis report, before placement). The flow keeps the modules past
-5,000 cells; the smaller ones are counted in ``ers_dbg`` itself, which after the cut includes
-the register answer and the multi-event bank.
+target's summary of cells and area by instance, area in um^2 in brackets, before placement).
+The flow keeps the modules past 5,000 cells; a smaller module is flattened, and then only its
+flip-flops keep its instance name (tap, trace, cycle count, profile constants, injection, and
+after the cut the register answer and the multi-event bank): its logic counts in "top".
 
-=============================  ==========  ==========
-module                         before      after
-=============================  ==========  ==========
-ers_dbg (own and flattened)    14,711      19,630
-ers_dbg_regs                   12,100      (flattened)
-ers_dbg_cnt, 32-bit counters   10,521      6,561 (one-event bank)
-ers_dbg_halt                   10,473      10,448
-ers_dbg_occ                    3,946       3,941
-total cells                    51,751      40,580
-flip-flops                     8,873       8,345
-area (um^2)                    7,280       6,156
-=============================  ==========  ==========
+=======================  ===============  ===============
+instance                 cells before     cells after
+=======================  ===============  ===============
+top                      11,642 (1,136)   16,019 (1,573)
+u_regs                   12,100 (1,141)   278 (101)
+u_cnt32                  10,521 (1,743)   (removed)
+u_cnt_one                (none)           6,561 (1,119)
+u_cnt_multi              (none)           264 (96)
+u_halt                   10,473 (1,543)   10,448 (1,543)
+u_trace                  2,576 (939)      2,576 (939)
+u_occ                    3,946 (602)      3,941 (606)
+u_tap                    270 (98)         270 (98)
+u_cycles                 98 (36)          98 (36)
+u_pconst                 67 (24)          67 (24)
+u_inj                    58 (21)          58 (21)
+total                    51,751 (7,284)   40,580 (6,156)
+=======================  ===============  ===============
+
+Flip-flops: 8,873 before, 8,345 after.
 
 Relative breakdown of every module (generic ``yosys``: ``read_slang -F rtl/cfg/boot.f --top
 ers_dbg --keep-hierarchy``, ``synth``, ``stat``, every module kept, so no constant crosses a
