@@ -415,8 +415,9 @@ Timing of the same runs (static timing of ``make synth``, slow corner, 2.0 ns, u
 clock, the unit's ports with their external delays): worst setup slack +282.3 ps before and
 +236.5 ps after, both on the port-to-port path through the injection stage (``pk_dec`` context
 in, ``dec_out`` symbol out, 600 ps of external delay on either side), which the cut does not
-touch; the counter read select is not among the worst paths. Hold at the fast corner -2.2 ps
-before and -2.4 ps after on a counter carry flop (unbuffered netlist; the layout repairs hold).
+touch; after the cut the 40 worst endpoints are all on it (up to +238.3 ps), none on the
+counter read. Hold at the fast corner -2.2 ps before and -2.4 ps after on a counter carry flop
+(unbuffered netlist; the layout repairs hold).
 
 Enterprise configuration after the cut, ``make synth CONFIG=enterprise UNIT=ers_dbg`` (same
 flow): 100,073 cells, 18,094 flip-flops and the 16 single-port macros of the trace RAM;
