@@ -351,6 +351,97 @@ Hazards
   are at most ``N_SLOTS + 3`` apart, far within the wrap; a first beat never leaves before its
   decision is taken, so the release count does not run ahead.
 
+Area
+----
+
+Counter banks. The 32-bit counters of the table are built in two ``ers_dbg_cnt`` banks: the
+one-event counters (one increment bit: the decision, error, beat, stall and halt counters and
+the histogram bins) and the multi-event counters (``CW_DISCARDED``, ``SYM_CORRECTED``,
+``ERASURES``, ``TRACE_DROPS``, increments of ``CNT_W`` bits); the unlisted indices 15 and 25 to
+31 have no counter and read zero. The cycle count and the occupancy sums keep their 48-bit
+banks. The window read of a snapshot is an AND-OR select in ``ers_dbg`` of the counter whose
+index is in address bits 11:3 (``0x80 + i``), over the counters that exist, so the indices
+without a counter and the upper words of the 32-bit counters drop out; the register answer
+registers the selected word in the request's first cycle, as before.
+
+Boot configuration, ``make synth CONFIG=boot UNIT=ers_dbg`` (stock OpenROAD flow, ASAP7, the
+target's summary of cells and area by instance, area in um^2 in brackets, before placement).
+The flow keeps the modules past 5,000 cells; a smaller module is flattened, and then only its
+flip-flops keep its instance name (tap, trace, cycle count, profile constants, injection, and
+after the cut the register answer and the multi-event bank): its logic counts in "top".
+
+=======================  ===============  ===============
+instance                 cells before     cells after
+=======================  ===============  ===============
+top                      11,642 (1,136)   16,019 (1,573)
+u_regs                   12,100 (1,141)   278 (101)
+u_cnt32                  10,521 (1,743)   (removed)
+u_cnt_one                (none)           6,561 (1,119)
+u_cnt_multi              (none)           264 (96)
+u_halt                   10,473 (1,543)   10,448 (1,543)
+u_trace                  2,576 (939)      2,576 (939)
+u_occ                    3,946 (602)      3,941 (606)
+u_tap                    270 (98)         270 (98)
+u_cycles                 98 (36)          98 (36)
+u_pconst                 67 (24)          67 (24)
+u_inj                    58 (21)          58 (21)
+total                    51,751 (7,284)   40,580 (6,156)
+=======================  ===============  ===============
+
+Flip-flops: 8,873 before, 8,345 after.
+
+Relative breakdown of every module (generic ``yosys``: ``read_slang -F rtl/cfg/boot.f --top
+ers_dbg --keep-hierarchy``, ``synth``, ``stat``, every module kept, so no constant crosses a
+module boundary; generic gates, not ASAP7 cells):
+
+=============================  ==========  ==========
+module                         before      after
+=============================  ==========  ==========
+ers_dbg (own logic)            417         2,967
+ers_dbg_regs                   12,312      2,398
+ers_dbg_cnt, 32-bit counters   6,917       4,126 + 749
+ers_dbg_cnt, cycle count       246         246
+ers_dbg_occ (with its bank)    1,442       1,442
+ers_dbg_halt                   3,866       3,866
+ers_dbg_trace                  2,044       2,044
+ers_ram_1p, trace (16 x 128)   6,686       6,686
+ers_dbg_pconst                 1,725       1,727
+ers_dbg_tap                    537         535
+ers_dbg_inj                    284         284
+total                          37,716      28,317
+=============================  ==========  ==========
+
+Timing of the same runs (static timing of ``make synth``, slow corner, 2.0 ns, unplaced, ideal
+clock, the unit's ports with their external delays): worst setup slack +282.3 ps before and
++236.5 ps after, both on the port-to-port path through the injection stage (``pk_dec`` context
+in, ``dec_out`` symbol out, 600 ps of external delay on either side), which the cut does not
+touch; after the cut the 40 worst endpoints are all on it (up to +238.3 ps), none on the
+counter read. Hold at the fast corner -2.2 ps before and -2.4 ps after on a counter carry flop
+(unbuffered netlist; the layout repairs hold).
+
+Enterprise configuration after the cut, ``make synth CONFIG=enterprise UNIT=ers_dbg`` (same
+flow): 100,073 cells, 18,094 flip-flops and the 16 single-port macros of the trace RAM;
+``ers_dbg`` with its flattened modules 15,808, one-event bank 9,577, ``ers_dbg_halt`` 49,066
+(10,726 flip-flops: six positions of the three rings, 1,529 bits each, and the 1,512-bit
+snapshot), ``ers_dbg_occ``
+7,576 and its sum bank 7,384, ``ers_dbg_pconst`` 10,646. The enterprise configuration was not
+synthesized before the cut. The capture rings are the largest block of the enterprise monitor;
+each ring stays below the wrappers' macro limit, so they remain flip-flops.
+
+The cut removes the read multiplexer that the register answer built over the 96 x 48 bits of
+its snapshot port (a shift by a computed index, with no constant known inside the module) and
+the eight counters without an index; no counter, register or feature changes, and
+nothing of it is on a datapath handshake.
+
+Not over-built for boot, and kept: the capture rings are sized by the parameters (``N_SLOTS +
+2`` entries of ``2*T_MAX``-symbol blocks: 4 entries, 1,796 bits of flip-flops in boot, each ring
+in both configurations below the 4,096 bits from which the RAM wrappers use a macro, so a
+wrapper would build the same flip-flops); the halt snapshot (432 bits in boot) likewise; the
+counter and snapshot widths are the specification's (32, 48 and 16 bits) and every counter
+increments in the cycle after its event, so no incrementer is shared (the snapshot takes every
+counter in one edge, and a shared adder would need a multiplexer as large as the adders it
+replaces); the trace RAM is 16 x 128 flip-flops in boot, as specified.
+
 Built and not built
 -------------------
 
@@ -368,8 +459,8 @@ injection path, boot configuration only (``make synth CONFIG=boot``, unplaced ne
 corner, 2.0 ns): the worst path through the stage runs from the packer's context register
 through the codeword-index compare, the lane select and the XOR into the syndrome computer's
 first-stage multiplier, 1188 ps, slack +743 ps (the design's worst setup slack is +338 ps, in
-the data mover); into the erasure unit's capture +823 ps. Not run: enterprise synthesis and
-timing of the monitor; the capture rings (``N_SLOTS + 2`` entries of about 1,700 bits in the
-enterprise configuration) and the trace RAM (1024 x 128, which needs a single-port macro in the
-layout flow) have not been through the flow.
+the data mover); into the erasure unit's capture +823 ps. Enterprise synthesis of the
+monitor: section "Area". Not run: an enterprise layout of the monitor; its capture rings
+(``N_SLOTS + 2`` positions of 1,529 bits) and its trace RAM (1024 x 128, 16 single-port
+macros) have not been through placement and routing.
 
