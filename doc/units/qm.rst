@@ -66,8 +66,14 @@ until the queue is enabled again. The answer comes one cycle after ``req`` rises
 Descriptor prefetch
 -------------------
 
-Each queue has ``PF_DEPTH`` = 4 prefetch entries in one 1R1W RAM (``N_QUEUES x 4`` entries of
-275 bits: descriptor, SQ head after it, failed-fetch flag and response). A running queue (not
+Each queue has ``PF_DEPTH`` = 4 prefetch entries in 1R1W RAM (``N_QUEUES x 4`` entries of
+263 bits: the descriptor without its reserved bits 15:12 and 55:48, which the memory format
+sets to zero and nothing reads, the SQ head after it, failed-fetch flag and response). When the
+array is larger than 4,096 bits (enterprise) it is one RAM of register-file macros, written
+whole with the descriptor's last beat from an assembly register. When it is smaller (boot) it
+is flip-flops, arranged as one array per beat position and one for the entry's state: each
+beat is written into its reserved entry as it arrives, so no assembly register is needed, and
+all arrays are read together. A running queue (not
 aborting, both rings configured) with at least ``FETCH_MIN`` = 2 free entries (held and in
 flight counted) and unfetched descriptors (``fetch pointer != SQ tail``) requests a refill. The
 command generator takes one queue at a time by round robin and computes over four cycles (one
@@ -97,15 +103,20 @@ stage       work
 D0          ``ers_wrr_arb`` over the eligible queues; the grant pops the queue's oldest
             prefetch entry (RAM read), takes the lowest free slot, reserves the next CQ
             entry (index and phase kept in the slot)
-D1          the RAM read data, valid in D1, are captured into the D2 register
+D1          the RAM read data, valid in D1, are captured into the D2 register (macro
+            RAM); a flip-flop RAM's read register holds them through D2 (no pop comes
+            before D2 has ended), so D2 reads it directly
 D2          checks; a job whose profile is in ``PS_COMPUTING`` is returned (below);
             otherwise the result goes to the job table, and a passing job raises
             ``prof_lock.acq`` and writes its command header
-D3, D4      ``count x cw_bytes`` and ``count x msg_bytes`` (encode) or ``count x
-            bmp_bytes`` (bitmap): two 8 x 11 partial products, then their sum
+D3, D4      ``count x cw_bytes``: two 8 x 11 partial products, then their sum
+D4, D5      ``count x msg_bytes`` (encode) or ``count x bmp_bytes`` (bitmap) on the same
+            multiplier, one cycle behind (D2 passes at most once every three cycles, so
+            two jobs never need it at once)
 D5          ``roundup16(count x cw_bytes)``
-D6, D7      status record address: low 32-bit sum with carry, then the high word; D7
-            writes the lengths and queues the slot for command issue
+D6, D7      status record address: low 32-bit sum with carry, then bits 39:32 with the
+            carry into the address extension; D7 writes the lengths and queues the slot
+            for command issue
 ==========  ==========================================================================
 
 A queue is eligible (registered) when it has a prefetched descriptor, its CQ credit allows one
@@ -152,8 +163,11 @@ slot is freed.
 Command issue
 -------------
 
-``ers_qm_issue`` keeps each slot's command record (``job_t`` from D2, lengths and the status
-address from D7) and four slot FIFOs of depth ``N_JOBS`` (one entry per slot at most, so they
+``ers_qm_issue`` keeps each slot's command record (from D2 the ``job_t`` fields with the five
+addresses' 40 descriptor bits and their common ``ADDR_EXT`` once; from D7 ``count x cw_bytes``,
+``count x msg_bytes`` or ``count x bmp_bytes``, the record count and the status address's 40
+low bits with the carry into the extension, added when the status command is loaded) and four
+slot FIFOs of depth ``N_JOBS`` (one entry per slot at most, so they
 never overflow), one per output, each with its own output register, so a stalled output never
 holds the others:
 
@@ -178,7 +192,10 @@ aborted, ``out_done`` seen, last status record seen, read commands outstanding (
 write commands outstanding (0 to 2), and the order mask (earlier jobs of the same queue whose
 entries are not yet taken). Data (no reset, written at allocation and D2): queue, CQ index and
 phase, tag, SQ head, interrupt request, encode flag, profile, count, status, error response, stream
-and write side, codewords processed, symbols corrected, uncorrectable count.
+and write side, codewords processed, symbols corrected, uncorrectable count. The symbols
+corrected are counted in ``clog2((2^16 - 1) x 2 x T_MAX + 1)`` bits (19 at boot, 21 in
+enterprise): a job has at most ``2^16 - 1`` codewords and a correctable codeword at most ``n-k
+<= 2 x T_MAX`` corrected symbols; the entry's 32-bit field is the count zero-extended.
 
 The completion inputs (``out_done``, ``rddone`` except ``RS_DESC``, ``wrdone`` except
 ``WC_CPL``, handshakes on ``rec``) pass one register stage together, so their order is kept:
@@ -308,16 +325,18 @@ job slot (per slot)             free, allocated, characterised, finished; taken 
 =============================================  ===============  ===============
 buffer                                         enterprise       boot
 =============================================  ===============  ===============
-prefetch RAM (1R1W)                            32 x 275 bits    8 x 275 bits
-descriptor assembly register                   128 bits         224 bits
+prefetch RAM (1R1W)                            32 x 263 bits    8 x (8 x 32 + 19)
+                                                                bits, flops
+descriptor assembly register                   128 bits         none
 fetch commands outstanding (FIFO)              8                8
 job table and command records                  4 slots          4 slots
 slot FIFOs (rdcmd, data, status, job)          4 x 4            4 x 4
 completion entries awaiting wrdone (FIFO)      8                8
 =============================================  ===============  ===============
 
-In synthesis the enterprise prefetch RAM (8,800 bits) is six 32 x 46 register-file macros side
-by side (Architecture, RAMs and macros); at boot it is flops.
+In synthesis the enterprise prefetch RAM (8,416 bits) is six 32 x 46 register-file macros side
+by side (Architecture, RAMs and macros); at boot it is flops (the reserved bits of the per-beat
+arrays are not read, and synthesis removes them).
 
 Latency and throughput
 ----------------------
@@ -355,7 +374,8 @@ paths:
   into the ring configuration registers (1.46 ns);
 * fetch CALC and SAT: the 8:1 base select and the 33-bit address add (1.44 ns);
 * C2 to C3: the 8:1 base select and the 32-bit high-word increment (1.41 ns);
-* D2 to D3: profile select and the 8 x 11 partial products of ``ers_qm_mul`` (1.40 ns).
+* D2 to D3: profile select and the 8 x 11 partial products of ``ers_qm_mul`` (1.40 ns; the
+  multiplier now takes its operands through a 2:1 select, D2's or D3's, see "Area").
 
 The ``ready`` inputs reach no register later than 0.65 ns after the clock.
 

@@ -63,78 +63,79 @@ module ers_qm
   end
 
   // ---------------------------------------------------------------- queue configuration
-  logic      [N_QUEUES-1:0][  ADDR_W-1:0] sq_base;
-  logic      [N_QUEUES-1:0][  RING_W-1:0] sq_size;
-  logic      [N_QUEUES-1:0][  RING_W-1:0] sq_tail;
-  logic      [N_QUEUES-1:0][  ADDR_W-1:0] cq_base;
-  logic      [N_QUEUES-1:0][  RING_W-1:0] cq_size;
-  logic      [N_QUEUES-1:0][  RING_W-1:0] cq_head;
-  logic      [N_QUEUES-1:0]               sq_reset;
-  logic      [N_QUEUES-1:0]               cq_reset;
-  logic      [N_QUEUES-1:0]               q_enable;
-  logic      [N_QUEUES-1:0]               q_aborting;
-  logic      [N_QUEUES-1:0]               abort_start;
-  logic      [N_QUEUES-1:0][         7:0] weight;
-  logic      [N_QUEUES-1:0][        23:0] addr_ext;
-  logic      [N_QUEUES-1:0][         7:0] coal_count;
-  logic      [N_QUEUES-1:0][        15:0] coal_timeout;
+  logic      [   N_QUEUES-1:0][  ADDR_W-1:0] sq_base;
+  logic      [   N_QUEUES-1:0][  RING_W-1:0] sq_size;
+  logic      [   N_QUEUES-1:0][  RING_W-1:0] sq_tail;
+  logic      [   N_QUEUES-1:0][  ADDR_W-1:0] cq_base;
+  logic      [   N_QUEUES-1:0][  RING_W-1:0] cq_size;
+  logic      [   N_QUEUES-1:0][  RING_W-1:0] cq_head;
+  logic      [   N_QUEUES-1:0]               sq_reset;
+  logic      [   N_QUEUES-1:0]               cq_reset;
+  logic      [   N_QUEUES-1:0]               q_enable;
+  logic      [   N_QUEUES-1:0]               q_aborting;
+  logic      [   N_QUEUES-1:0]               abort_start;
+  logic      [   N_QUEUES-1:0][         7:0] weight;
+  logic      [   N_QUEUES-1:0][        23:0] addr_ext;
+  logic      [   N_QUEUES-1:0][         7:0] coal_count;
+  logic      [   N_QUEUES-1:0][        15:0] coal_timeout;
 
   // ---------------------------------------------------------------- engine state
-  logic      [N_QUEUES-1:0][  RING_W-1:0] sq_head;
-  logic      [N_QUEUES-1:0][  RING_W-1:0] cq_tail;
-  logic      [N_QUEUES-1:0][  RING_W-1:0] resv_ptr;
-  logic      [N_QUEUES-1:0][PF_CNT_W-1:0] pf_count;
-  logic      [N_QUEUES-1:0][PF_CNT_W-1:0] pf_inflight;
-  logic      [N_QUEUES-1:0]               q_quiet;
-  logic      [N_QUEUES-1:0]               q_run;
-  logic      [N_QUEUES-1:0]               fetch_en;
-  logic                                   fetch_busy;
-  logic                                   issue_busy;
-  logic                                   cpl_busy;
-  logic      [N_QUEUES-1:0]               cq_wr_err;  // a completion entry's write failed
-  logic      [N_QUEUES-1:0]               abort_event;  // an abort has completed
-  logic                                   cpl_err_job;
+  logic      [   N_QUEUES-1:0][  RING_W-1:0] sq_head;
+  logic      [   N_QUEUES-1:0][  RING_W-1:0] cq_tail;
+  logic      [   N_QUEUES-1:0][  RING_W-1:0] resv_ptr;
+  logic      [   N_QUEUES-1:0][PF_CNT_W-1:0] pf_count;
+  logic      [   N_QUEUES-1:0][PF_CNT_W-1:0] pf_inflight;
+  logic      [   N_QUEUES-1:0]               q_quiet;
+  logic      [   N_QUEUES-1:0]               q_run;
+  logic      [   N_QUEUES-1:0]               fetch_en;
+  logic                                      fetch_busy;
+  logic                                      issue_busy;
+  logic                                      cpl_busy;
+  logic      [   N_QUEUES-1:0]               cq_wr_err;  // a completion entry's write failed
+  logic      [   N_QUEUES-1:0]               abort_event;  // an abort has completed
+  logic                                      cpl_err_job;
 
   // ---------------------------------------------------------------- fetch to dispatch
-  logic                                   fcmd_valid;
-  logic                                   fcmd_take;
-  logic      [  ADDR_W-1:0]               fcmd_addr;
-  logic      [   LEN_W-1:0]               fcmd_len;
-  logic                                   pop_valid;
-  logic      [ QUEUE_W-1:0]               pop_q;
-  pf_entry_t                              pop_entry;
-  logic      [N_QUEUES-1:0]               pop_pend;
-  logic                                   unpop_valid;
-  logic      [ QUEUE_W-1:0]               unpop_q;
+  logic                                      fcmd_valid;
+  logic                                      fcmd_take;
+  logic      [     ADDR_W-1:0]               fcmd_addr;
+  logic      [      LEN_W-1:0]               fcmd_len;
+  logic                                      pop_valid;
+  logic      [    QUEUE_W-1:0]               pop_q;
+  pf_entry_t                                 pop_entry;
+  logic      [   N_QUEUES-1:0]               pop_pend;
+  logic                                      unpop_valid;
+  logic      [    QUEUE_W-1:0]               unpop_q;
 
   // ---------------------------------------------------------------- dispatch to table, issue
-  logic      [  N_JOBS-1:0]               slot_busy;
-  logic      [  N_JOBS-1:0]               slot_aborted;
-  logic                                   alloc_valid;
-  logic      [   JOB_W-1:0]               alloc_slot;
-  logic      [ QUEUE_W-1:0]               alloc_queue;
-  logic      [  RING_W-1:0]               alloc_cq_idx;
-  logic                                   alloc_phase;
-  logic                                   cancel_valid;
-  logic      [   JOB_W-1:0]               cancel_slot;
-  logic                                   info_valid;
-  logic      [   JOB_W-1:0]               info_slot;
-  jt_info_t                               info;
-  logic                                   hdr_valid;
-  job_t                                   hdr_job;
-  logic                                   len_valid;
-  logic      [   JOB_W-1:0]               len_slot;
-  logic      [   LEN_W-1:0]               len_cw;
-  logic      [   LEN_W-1:0]               len_src;
-  logic      [   LEN_W-1:0]               len_bmp;
-  logic      [   LEN_W-1:0]               len_st;
-  logic      [  ADDR_W-1:0]               st_addr;
+  logic      [     N_JOBS-1:0]               slot_busy;
+  logic      [     N_JOBS-1:0]               slot_aborted;
+  logic                                      alloc_valid;
+  logic      [      JOB_W-1:0]               alloc_slot;
+  logic      [    QUEUE_W-1:0]               alloc_queue;
+  logic      [     RING_W-1:0]               alloc_cq_idx;
+  logic                                      alloc_phase;
+  logic                                      cancel_valid;
+  logic      [      JOB_W-1:0]               cancel_slot;
+  logic                                      info_valid;
+  logic      [      JOB_W-1:0]               info_slot;
+  jt_info_t                                  info;
+  logic                                      hdr_valid;
+  logic      [      JOB_W-1:0]               hdr_slot;
+  cmd_hdr_t                                  hdr;
+  logic                                      len_valid;
+  logic      [      JOB_W-1:0]               len_slot;
+  logic      [     XLEN_W-1:0]               len_cw;
+  logic      [     XLEN_W-1:0]               len_aux;
+  logic      [   CW_IDX_W-1:0]               len_count;
+  logic      [DESC_ADDR_W-1:0]               st_lo;
+  logic                                      st_c;
 
   // ---------------------------------------------------------------- table to writer
-  logic      [  N_JOBS-1:0]               cpl_ready;
-  logic                                   cpl_take;
-  logic      [   JOB_W-1:0]               cpl_slot;
-  cpl_info_t                              cpl_info;
+  logic      [     N_JOBS-1:0]               cpl_ready;
+  logic                                      cpl_take;
+  logic      [      JOB_W-1:0]               cpl_slot;
+  cpl_info_t                                 cpl_info;
 
   // ---------------------------------------------------------------- queue state
   // A ring of fewer than two entries is not configured: the queue fetches only when both its
@@ -254,28 +255,30 @@ module ers_qm
       .acq_valid   (prof_lock.acq_valid),
       .acq_prof    (prof_lock.acq_prof),
       .hdr_valid   (hdr_valid),
-      .hdr_job     (hdr_job),
+      .hdr_slot    (hdr_slot),
+      .hdr         (hdr),
       .len_valid   (len_valid),
       .len_slot    (len_slot),
       .len_cw      (len_cw),
-      .len_src     (len_src),
-      .len_bmp     (len_bmp),
-      .len_st      (len_st),
-      .st_addr     (st_addr)
+      .len_aux     (len_aux),
+      .len_count   (len_count),
+      .st_lo       (st_lo),
+      .st_c        (st_c)
   );
 
   ers_qm_issue u_issue (
       .clk        (clk),
       .rst        (rst),
       .hdr_valid  (hdr_valid),
-      .hdr_job    (hdr_job),
+      .hdr_slot   (hdr_slot),
+      .hdr        (hdr),
       .len_valid  (len_valid),
       .len_slot   (len_slot),
       .len_cw     (len_cw),
-      .len_src    (len_src),
-      .len_bmp    (len_bmp),
-      .len_st     (len_st),
-      .st_addr    (st_addr),
+      .len_aux    (len_aux),
+      .len_count  (len_count),
+      .st_lo      (st_lo),
+      .st_c       (st_c),
       .fcmd_valid (fcmd_valid),
       .fcmd_take  (fcmd_take),
       .fcmd_addr  (fcmd_addr),
@@ -288,7 +291,8 @@ module ers_qm
   );
 
   ers_qm_jobtab #(
-      .N_QUEUES(N_QUEUES)
+      .N_QUEUES(N_QUEUES),
+      .T_MAX   (T_MAX)
   ) u_jobtab (
       .clk         (clk),
       .rst         (rst),

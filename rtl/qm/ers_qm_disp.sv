@@ -5,14 +5,16 @@
 //     registered eligibility always reflects the previous grant: one dispatch every three
 //     cycles, and no path from the checks back into the grant.
 // D1: capture stage: the popped descriptor (RAM read data) is registered, so the checks start
-//     from a flop and not from the RAM macro's output.
+//     from a flop and not from the RAM macro's output (a prefetch RAM of flops is read
+//     directly: its read register holds the word through D2).
 // D2: descriptor checks (fetch error, abort, opcode, count, copies, profile). A job whose
 //     profile is being computed is returned: the descriptor goes back to the head of its
 //     queue, the slot and the CQ reservation are released, and the queue is not eligible
 //     until the profile leaves PS_COMPUTING, so the other queues keep dispatching. Otherwise
 //     the result goes to the job table; a passing job raises its profile lock in the same
 //     cycle and writes its command header to the issuer.
-// D3-D4: lengths count x codeword bytes and count x message or bitmap bytes (pipelined).
+// D3-D5: lengths count x codeword bytes (D4) and count x message or bitmap bytes (D5), one
+//     pipelined multiplier used twice.
 // D5-D7: status record address dst + roundup16(count x codeword bytes), in two adder stages;
 //     D7 writes the lengths and starts the job's command issue.
 // Latency: grant to issue start seven cycles. Handshakes: none outward (pulses).
@@ -24,52 +26,53 @@ module ers_qm_disp
     parameter int T_MAX      = 16,
     parameter int N_PROFILES = 8
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst,
+    input logic clk,
+    input logic rst,
     // queue state
-    input  logic            [N_QUEUES-1:0]               q_run,         // enabled, engine enabled
-    input  logic            [N_QUEUES-1:0]               q_aborting,
-    input  logic            [N_QUEUES-1:0][PF_CNT_W-1:0] pf_count,
-    input  logic            [N_QUEUES-1:0][         7:0] weight,
-    input  logic            [N_QUEUES-1:0][        23:0] addr_ext,
-    input  logic            [N_QUEUES-1:0][  RING_W-1:0] cq_size,
-    input  logic            [N_QUEUES-1:0][  RING_W-1:0] cq_head,
-    input  logic            [N_QUEUES-1:0]               cq_reset,
-    output logic            [N_QUEUES-1:0][  RING_W-1:0] resv_ptr,      // next CQ entry to reserve
+    input logic [N_QUEUES-1:0] q_run,  // enabled, engine enabled
+    input logic [N_QUEUES-1:0] q_aborting,
+    input logic [N_QUEUES-1:0][PF_CNT_W-1:0] pf_count,
+    input logic [N_QUEUES-1:0][7:0] weight,
+    input logic [N_QUEUES-1:0][23:0] addr_ext,
+    input logic [N_QUEUES-1:0][RING_W-1:0] cq_size,
+    input logic [N_QUEUES-1:0][RING_W-1:0] cq_head,
+    input logic [N_QUEUES-1:0] cq_reset,
+    output logic [N_QUEUES-1:0][RING_W-1:0] resv_ptr,  // next CQ entry to reserve
     // prefetch pop
-    output logic                                         pop_valid,
-    output logic            [ QUEUE_W-1:0]               pop_q,
-    input  pf_entry_t                                    pop_entry,
-    output logic            [N_QUEUES-1:0]               pop_pend,      // popped, in D1 or D2
-    output logic                                         unpop_valid,   // D2 returns the entry
-    output logic            [ QUEUE_W-1:0]               unpop_q,
+    output logic pop_valid,
+    output logic [QUEUE_W-1:0] pop_q,
+    input pf_entry_t pop_entry,
+    output logic [N_QUEUES-1:0] pop_pend,  // popped, in D1 or D2
+    output logic unpop_valid,  // D2 returns the entry
+    output logic [QUEUE_W-1:0] unpop_q,
     // job table: slot state, allocation at D0, check result at D2
-    input  logic            [  N_JOBS-1:0]               slot_busy,
-    input  logic            [  N_JOBS-1:0]               slot_aborted,
-    output logic                                         alloc_valid,
-    output logic            [   JOB_W-1:0]               alloc_slot,
-    output logic            [ QUEUE_W-1:0]               alloc_queue,
-    output logic            [  RING_W-1:0]               alloc_cq_idx,
-    output logic                                         alloc_phase,
-    output logic                                         cancel_valid,  // D2 releases the slot
-    output logic            [   JOB_W-1:0]               cancel_slot,
-    output logic                                         info_valid,
-    output logic            [   JOB_W-1:0]               info_slot,
-    output jt_info_t                                     info,
+    input logic [N_JOBS-1:0] slot_busy,
+    input logic [N_JOBS-1:0] slot_aborted,
+    output logic alloc_valid,
+    output logic [JOB_W-1:0] alloc_slot,
+    output logic [QUEUE_W-1:0] alloc_queue,
+    output logic [RING_W-1:0] alloc_cq_idx,
+    output logic alloc_phase,
+    output logic cancel_valid,  // D2 releases the slot
+    output logic [JOB_W-1:0] cancel_slot,
+    output logic info_valid,
+    output logic [JOB_W-1:0] info_slot,
+    output jt_info_t info,
     // profile table and lock
-           ers_prof_if.user                              prof,
-    output logic                                         acq_valid,
-    output logic            [  PROF_W-1:0]               acq_prof,
+    ers_prof_if.user prof,
+    output logic acq_valid,
+    output logic [PROF_W-1:0] acq_prof,
     // command issuer: header at D2, lengths at D7
-    output logic                                         hdr_valid,
-    output job_t                                         hdr_job,
-    output logic                                         len_valid,
-    output logic            [   JOB_W-1:0]               len_slot,
-    output logic            [   LEN_W-1:0]               len_cw,        // count x codeword bytes
-    output logic            [   LEN_W-1:0]               len_src,       // encode source length
-    output logic            [   LEN_W-1:0]               len_bmp,       // bitmap length
-    output logic            [   LEN_W-1:0]               len_st,        // status records length
-    output logic            [  ADDR_W-1:0]               st_addr
+    output logic hdr_valid,
+    output logic [JOB_W-1:0] hdr_slot,
+    output cmd_hdr_t hdr,
+    output logic len_valid,
+    output logic [JOB_W-1:0] len_slot,
+    output logic [XLEN_W-1:0] len_cw,  // count x codeword bytes
+    output logic [XLEN_W-1:0] len_aux,  // x message or bitmap bytes
+    output logic [CW_IDX_W-1:0] len_count,  // count (status records)
+    output logic [DESC_ADDR_W-1:0] st_lo,  // status address, low bits
+    output logic st_c  // carry into the extension
 );
   if (N_PROFILES < 1 || N_PROFILES > 8) begin : g_bad_param0
     $fatal(1, "ers_qm_disp: N_PROFILES must be 1..8");
@@ -79,101 +82,102 @@ module ers_qm_disp
   end
 
   localparam int CPL_RU = 15;  // round-up of the codeword bytes to the record array
+  localparam int PF_BITS = N_QUEUES * PF_DEPTH * $bits(pf_entry_t);  // prefetch RAM size
 
   // ---------------------------------------------------------------- D0 state
-  logic        [N_QUEUES-1:0]             elig;
-  logic        [N_QUEUES-1:0]             grant;
-  logic                                   d0_ok;
-  logic                                   d0_go;
-  logic        [ QUEUE_W-1:0]             gq;
-  logic        [   JOB_W-1:0]             free_slot;
-  logic        [N_QUEUES-1:0][RING_W-1:0] resv_next;  // resv_ptr + 1 around the ring
-  logic        [N_QUEUES-1:0]             resv_phase;
-  logic        [N_QUEUES-1:0]             pw_valid;  // queue waits for a computing profile
-  logic        [N_QUEUES-1:0][PROF_W-1:0] pw_prof;
-  logic        [N_QUEUES-1:0]             pw_set;
-  logic        [N_QUEUES-1:0]             pw_busy;  // its profile is still computing
+  logic        [    N_QUEUES-1:0]             elig;
+  logic        [    N_QUEUES-1:0]             grant;
+  logic                                       d0_ok;
+  logic                                       d0_go;
+  logic        [     QUEUE_W-1:0]             gq;
+  logic        [       JOB_W-1:0]             free_slot;
+  logic        [    N_QUEUES-1:0][RING_W-1:0] resv_next;  // resv_ptr + 1 around the ring
+  logic        [    N_QUEUES-1:0]             resv_phase;
+  logic        [    N_QUEUES-1:0]             pw_valid;  // queue waits for a computing profile
+  logic        [    N_QUEUES-1:0][PROF_W-1:0] pw_prof;
+  logic        [    N_QUEUES-1:0]             pw_set;
+  logic        [    N_QUEUES-1:0]             pw_busy;  // its profile is still computing
 
   // ---------------------------------------------------------------- D1 state
-  logic                                   d1_v;
-  logic        [   JOB_W-1:0]             d1_slot;
-  logic        [ QUEUE_W-1:0]             d1_q;
-  logic        [        23:0]             d1_ext;
-  logic        [  RING_W-1:0]             d1_cq_idx;
-  logic                                   d1_phase;
+  logic                                       d1_v;
+  logic        [       JOB_W-1:0]             d1_slot;
+  logic        [     QUEUE_W-1:0]             d1_q;
+  logic        [       EXT_W-1:0]             d1_ext;
+  logic        [      RING_W-1:0]             d1_cq_idx;
+  logic                                       d1_phase;
 
   // ---------------------------------------------------------------- D2 state and checks
-  pf_entry_t                              d2_entry;
-  logic                                   d2_v;
-  logic        [   JOB_W-1:0]             d2_slot;
-  logic        [ QUEUE_W-1:0]             d2_q;
-  logic        [        23:0]             d2_ext;
-  logic        [  RING_W-1:0]             d2_cq_idx;
-  logic                                   d2_phase;
-  logic                                   d2_wait;
-  logic                                   d2_ret;  // the job is returned to its queue
-  logic                                   d2_fire;
-  logic                                   d2_pass;
-  logic        [         3:0]             dsc_op;
-  logic        [         1:0]             dsc_copies;
-  logic                                   dsc_bmp;
-  logic                                   dsc_irq;
-  logic        [  PROF_W-1:0]             dsc_prof;
-  logic        [CW_IDX_W-1:0]             dsc_count;
-  logic                                   is_enc;
-  logic                                   is_cmb;
-  logic                                   aborted;
-  logic                                   op_ok;
-  logic                                   copies_ok;
-  logic                                   prof_in;
-  prof_state_e                            p_state;
-  logic        [   CNT_W-1:0]             p_nk;
-  logic        [   CWB_W-1:0]             p_cw_bytes;
-  logic        [   CWB_W-1:0]             p_msg_bytes;
-  logic        [         7:0]             p_bmp_bytes;
-  logic                                   prof_ok;
-  logic                                   prof_busy;
-  cpl_status_e                            d2_status;
-  logic        [         1:0]             copies_eff;
-  logic                                   bmp_eff;
+  pf_entry_t                                  d2_entry;
+  logic                                       d2_v;
+  logic        [       JOB_W-1:0]             d2_slot;
+  logic        [     QUEUE_W-1:0]             d2_q;
+  logic        [       EXT_W-1:0]             d2_ext;
+  logic        [      DESC_W-1:0]             d2_desc;  // the descriptor, reserved fields zero
+  logic        [      RING_W-1:0]             d2_cq_idx;
+  logic                                       d2_phase;
+  logic                                       d2_wait;
+  logic                                       d2_ret;  // the job is returned to its queue
+  logic                                       d2_fire;
+  logic                                       d2_pass;
+  logic        [             3:0]             dsc_op;
+  logic        [             1:0]             dsc_copies;
+  logic                                       dsc_bmp;
+  logic                                       dsc_irq;
+  logic        [      PROF_W-1:0]             dsc_prof;
+  logic        [    CW_IDX_W-1:0]             dsc_count;
+  logic                                       is_enc;
+  logic                                       is_cmb;
+  logic                                       aborted;
+  logic                                       op_ok;
+  logic                                       copies_ok;
+  logic                                       prof_in;
+  prof_state_e                                p_state;
+  logic        [       CNT_W-1:0]             p_nk;
+  logic        [       CWB_W-1:0]             p_cw_bytes;
+  logic        [       CWB_W-1:0]             p_msg_bytes;
+  logic        [             7:0]             p_bmp_bytes;
+  logic                                       prof_ok;
+  logic                                       prof_busy;
+  cpl_status_e                                d2_status;
+  logic        [             1:0]             copies_eff;
+  logic                                       bmp_eff;
 
   // ---------------------------------------------------------------- D3-D7 state
-  logic                                   d3_v;
-  logic                                   d4_v;
-  logic                                   d5_v;
-  logic                                   d6_v;
-  logic                                   d7_v;
-  logic        [   JOB_W-1:0]             d3_slot;
-  logic        [   JOB_W-1:0]             d4_slot;
-  logic        [   JOB_W-1:0]             d5_slot;
-  logic        [   JOB_W-1:0]             d6_slot;
-  logic        [   JOB_W-1:0]             d7_slot;
-  logic        [CW_IDX_W-1:0]             d3_count;
-  logic        [CW_IDX_W-1:0]             d4_count;
-  logic        [CW_IDX_W-1:0]             d5_count;
-  logic        [CW_IDX_W-1:0]             d6_count;
-  logic        [CW_IDX_W-1:0]             d7_count;
-  logic                                   d3_enc;
-  logic                                   d4_enc;
-  logic                                   d5_enc;
-  logic                                   d6_enc;
-  logic                                   d7_enc;
-  logic        [  ADDR_W-1:0]             d3_dst;
-  logic        [  ADDR_W-1:0]             d4_dst;
-  logic        [  ADDR_W-1:0]             d5_dst;
-  logic        [        31:0]             d6_dst_hi;
-  logic        [  XLEN_W-1:0]             p_cw;  // D3: count x codeword bytes
-  logic        [  XLEN_W-1:0]             p_aux;  // D3: count x message or bitmap bytes
-  logic        [  XLEN_W-1:0]             d5_cw;
-  logic        [  XLEN_W-1:0]             d6_cw;
-  logic        [  XLEN_W-1:0]             d7_cw;
-  logic        [  XLEN_W-1:0]             d5_aux;
-  logic        [  XLEN_W-1:0]             d6_aux;
-  logic        [  XLEN_W-1:0]             d7_aux;
-  logic        [  XLEN_W-5:0]             d5_ru;  // roundup16(count x codeword bytes) / 16
-  logic        [        32:0]             d6_lo;  // dst[31:0] + roundup16, with carry
-  logic        [        31:0]             d7_hi;
-  logic        [        31:0]             d7_lo;
+  logic                                       d3_v;
+  logic                                       d4_v;
+  logic                                       d5_v;
+  logic                                       d6_v;
+  logic                                       d7_v;
+  logic        [       JOB_W-1:0]             d3_slot;
+  logic        [       JOB_W-1:0]             d4_slot;
+  logic        [       JOB_W-1:0]             d5_slot;
+  logic        [       JOB_W-1:0]             d6_slot;
+  logic        [       JOB_W-1:0]             d7_slot;
+  logic        [    CW_IDX_W-1:0]             d3_count;
+  logic        [    CW_IDX_W-1:0]             d4_count;
+  logic        [    CW_IDX_W-1:0]             d5_count;
+  logic        [    CW_IDX_W-1:0]             d6_count;
+  logic        [    CW_IDX_W-1:0]             d7_count;
+  logic        [ DESC_ADDR_W-1:0]             d3_dst;
+  logic        [ DESC_ADDR_W-1:0]             d4_dst;
+  logic        [ DESC_ADDR_W-1:0]             d5_dst;
+  logic        [DESC_ADDR_W-33:0]             d6_dst_hi;
+  logic                                       mul_en1;
+  logic        [    CW_IDX_W-1:0]             mul_a;
+  logic        [       CWB_W-1:0]             mul_b;
+  logic        [       CWB_W-1:0]             d3_aux_b;  // message or bitmap bytes, for D3
+  logic        [      XLEN_W-1:0]             p_prod;
+  logic        [      XLEN_W-1:0]             p_cw;  // D4: count x codeword bytes
+  logic        [      XLEN_W-1:0]             p_aux;  // D5: count x message or bitmap bytes
+  logic        [      XLEN_W-1:0]             d5_cw;
+  logic        [      XLEN_W-1:0]             d6_cw;
+  logic        [      XLEN_W-1:0]             d7_cw;
+  logic        [      XLEN_W-1:0]             d6_aux;
+  logic        [      XLEN_W-1:0]             d7_aux;
+  logic        [      XLEN_W-5:0]             d5_ru;  // roundup16(count x codeword bytes) / 16
+  logic        [            32:0]             d6_lo;  // dst[31:0] + roundup16, with carry
+  logic        [DESC_ADDR_W-32:0]             d7_hi;  // dst[39:32] + carry, with carry
+  logic        [            31:0]             d7_lo;
 
   function automatic logic [RING_W-1:0] ring_next(input logic [RING_W-1:0] v,
                                                   input logic [RING_W-1:0] size);
@@ -283,7 +287,6 @@ module ers_qm_disp
   // D1 always moves on: D2 was empty when D1 was granted.
   always_ff @(posedge clk) begin
     if (d1_v) begin
-      d2_entry  <= pop_entry;
       d2_slot   <= d1_slot;
       d2_q      <= d1_q;
       d2_ext    <= d1_ext;
@@ -292,13 +295,26 @@ module ers_qm_disp
     end
   end
 
+  // The popped entry for D2. From register-file macros it is captured in D1, so that the
+  // checks start from a flop next to them. A prefetch RAM of flip-flops (up to RAM_FLOP_BITS)
+  // has its read register already and keeps the word until the next pop, which comes only
+  // after D2 (D0 waits for D1 and D2): D2 reads it directly.
+  if (PF_BITS > RAM_FLOP_BITS) begin : g_capture
+    always_ff @(posedge clk) begin
+      if (d1_v) d2_entry <= pop_entry;
+    end
+  end else begin : g_direct
+    assign d2_entry = pop_entry;
+  end
+
   // ---------------------------------------------------------------- D2: descriptor fields
-  assign dsc_op = d2_entry.desc[DESC_OPCODE_LSB+:4];
-  assign dsc_copies = d2_entry.desc[DESC_COPIES_LSB+:2];
-  assign dsc_bmp = d2_entry.desc[DESC_FLAG_BITMAP];
-  assign dsc_irq = d2_entry.desc[DESC_FLAG_IRQ];
-  assign dsc_prof = d2_entry.desc[DESC_PROF_LSB+:PROF_W];
-  assign dsc_count = d2_entry.desc[DESC_COUNT_LSB+:CW_IDX_W];
+  assign d2_desc = desc_unpack(d2_entry.desc);
+  assign dsc_op = d2_desc[DESC_OPCODE_LSB+:4];
+  assign dsc_copies = d2_desc[DESC_COPIES_LSB+:2];
+  assign dsc_bmp = d2_desc[DESC_FLAG_BITMAP];
+  assign dsc_irq = d2_desc[DESC_FLAG_IRQ];
+  assign dsc_prof = d2_desc[DESC_PROF_LSB+:PROF_W];
+  assign dsc_count = d2_desc[DESC_COUNT_LSB+:CW_IDX_W];
   assign is_enc = (dsc_op == OP_ENCODE);
   assign is_cmb = (dsc_op == OP_COMBINE);
 
@@ -395,7 +411,7 @@ module ers_qm_disp
   assign info_slot = d2_slot;
 
   always_comb begin
-    info.tag = d2_entry.bad ? '0 : d2_entry.desc[DESC_TAG_LSB+:TAG_W];
+    info.tag = d2_entry.bad ? '0 : d2_desc[DESC_TAG_LSB+:TAG_W];
     info.sq_head = d2_entry.sq_head;
     info.irq = dsc_irq || d2_entry.bad;
     info.encode = is_enc;
@@ -410,46 +426,49 @@ module ers_qm_disp
   end
 
   assign hdr_valid = d2_pass;
+  assign hdr_slot  = d2_slot;
 
   always_comb begin
-    hdr_job.slot = d2_slot;
-    hdr_job.opcode = opcode_e'(dsc_op);
-    hdr_job.copies = copies_eff;
-    hdr_job.bitmap = bmp_eff;
-    hdr_job.strict = is_cmb && d2_entry.desc[DESC_FLAG_STRICT];
-    hdr_job.prof = dsc_prof;
-    hdr_job.count = dsc_count;
-    hdr_job.src0 = {d2_ext, d2_entry.desc[DESC_SRC0_LSB+:DESC_ADDR_W]};
-    hdr_job.src1 = {d2_ext, d2_entry.desc[DESC_SRC1_LSB+:DESC_ADDR_W]};
-    hdr_job.src2 = {d2_ext, d2_entry.desc[DESC_SRC2_LSB+:DESC_ADDR_W]};
-    hdr_job.bmp = {d2_ext, d2_entry.desc[DESC_BMP_LSB+:DESC_ADDR_W]};
-    hdr_job.dst = {d2_ext, d2_entry.desc[DESC_DST_LSB+:DESC_ADDR_W]};
+    hdr.opcode = opcode_e'(dsc_op);
+    hdr.copies = copies_eff;
+    hdr.bitmap = bmp_eff;
+    hdr.strict = is_cmb && d2_desc[DESC_FLAG_STRICT];
+    hdr.prof = dsc_prof;
+    hdr.count = dsc_count;
+    hdr.ext = d2_ext;
+    hdr.src0 = d2_desc[DESC_SRC0_LSB+:DESC_ADDR_W];
+    hdr.src1 = d2_desc[DESC_SRC1_LSB+:DESC_ADDR_W];
+    hdr.src2 = d2_desc[DESC_SRC2_LSB+:DESC_ADDR_W];
+    hdr.bmp = d2_desc[DESC_BMP_LSB+:DESC_ADDR_W];
+    hdr.dst = d2_desc[DESC_DST_LSB+:DESC_ADDR_W];
   end
 
   // ---------------------------------------------------------------- D3-D4: lengths
-  ers_qm_mul #(
-      .A_W(CW_IDX_W),
-      .B_W(CWB_W)
-  ) u_mul_cw (
-      .clk(clk),
-      .en1(d2_pass),
-      .a  (dsc_count),
-      .b  (p_cw_bytes),
-      .en2(d3_v),
-      .p  (p_cw)
-  );
+  // One multiplier for both products: count x codeword bytes from D2 (product in D4), count x
+  // message or bitmap bytes from D3 (product in D5). D2 passes at most once every three
+  // cycles (D0 grants only with D1 and D2 empty), so one job's two uses never meet another's.
+  assign mul_en1 = d2_pass || d3_v;
+  assign mul_a   = d3_v ? d3_count : dsc_count;
+  assign mul_b   = d3_v ? d3_aux_b : p_cw_bytes;
+
+  always_ff @(posedge clk) begin
+    if (d2_pass) d3_aux_b <= is_enc ? p_msg_bytes : CWB_W'(p_bmp_bytes);
+  end
 
   ers_qm_mul #(
       .A_W(CW_IDX_W),
       .B_W(CWB_W)
-  ) u_mul_aux (
+  ) u_mul (
       .clk(clk),
-      .en1(d2_pass),
-      .a  (dsc_count),
-      .b  (is_enc ? p_msg_bytes : CWB_W'(p_bmp_bytes)),
-      .en2(d3_v),
-      .p  (p_aux)
+      .en1(mul_en1),
+      .a  (mul_a),
+      .b  (mul_b),
+      .en2(d3_v || d4_v),
+      .p  (p_prod)
   );
+
+  assign p_cw  = p_prod;  // in D4
+  assign p_aux = p_prod;  // in D5
 
   // ---------------------------------------------------------------- D3-D7 valid chain
   always_ff @(posedge clk) begin
@@ -473,50 +492,46 @@ module ers_qm_disp
     if (d2_pass) begin
       d3_slot  <= d2_slot;
       d3_count <= dsc_count;
-      d3_enc   <= is_enc;
-      d3_dst   <= hdr_job.dst;
+      d3_dst   <= hdr.dst;
     end
     if (d3_v) begin
       d4_slot  <= d3_slot;
       d4_count <= d3_count;
-      d4_enc   <= d3_enc;
       d4_dst   <= d3_dst;
     end
     if (d4_v) begin
       d5_slot  <= d4_slot;
       d5_count <= d4_count;
-      d5_enc   <= d4_enc;
       d5_dst   <= d4_dst;
       d5_cw    <= p_cw;
-      d5_aux   <= p_aux;
       d5_ru    <= (XLEN_W - 4)'((p_cw + XLEN_W'(CPL_RU)) >> 4);
     end
     if (d5_v) begin
       d6_slot   <= d5_slot;
       d6_count  <= d5_count;
-      d6_enc    <= d5_enc;
-      d6_dst_hi <= d5_dst[63:32];
+      d6_dst_hi <= d5_dst[DESC_ADDR_W-1:32];
       d6_cw     <= d5_cw;
-      d6_aux    <= d5_aux;
+      d6_aux    <= p_aux;
       d6_lo     <= {1'b0, d5_dst[31:0]} + {{(33 - XLEN_W) {1'b0}}, d5_ru, 4'h0};
     end
     if (d6_v) begin
       d7_slot  <= d6_slot;
       d7_count <= d6_count;
-      d7_enc   <= d6_enc;
       d7_cw    <= d6_cw;
       d7_aux   <= d6_aux;
       d7_lo    <= d6_lo[31:0];
-      d7_hi    <= d6_dst_hi + {31'h0, d6_lo[32]};
+      d7_hi    <= {1'b0, d6_dst_hi} + (DESC_ADDR_W - 31)'(d6_lo[32]);
     end
   end
 
+  // The status record address is {ext, dst} + roundup16: its low DESC_ADDR_W bits and the
+  // carry into the extension, which the issuer adds to the slot's extension.
   assign len_valid = d7_v;
   assign len_slot = d7_slot;
-  assign len_cw = LEN_W'(d7_cw);
-  assign len_src = d7_enc ? LEN_W'(d7_aux) : LEN_W'(d7_cw);
-  assign len_bmp = LEN_W'(d7_aux);
-  assign len_st = LEN_W'(d7_count) << 3;
-  assign st_addr = {d7_hi, d7_lo};
+  assign len_cw = d7_cw;
+  assign len_aux = d7_aux;
+  assign len_count = d7_count;
+  assign st_lo = {d7_hi[DESC_ADDR_W-33:0], d7_lo};
+  assign st_c = d7_hi[DESC_ADDR_W-32];
 
 endmodule

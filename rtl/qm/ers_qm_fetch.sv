@@ -51,6 +51,7 @@ module ers_qm_fetch
   localparam int PF_RAM_DEPTH = N_QUEUES * PF_DEPTH;
   localparam int PF_AW = $clog2(PF_RAM_DEPTH);
   localparam int PF_ENTRY_W = $bits(pf_entry_t);
+  localparam int PF_BITS = PF_RAM_DEPTH * PF_ENTRY_W;
   localparam int DESC_PER_4K = AXI_4K / DESC_BYTES;
   localparam int FQ_W = QUEUE_W + PF_CNT_W;
 
@@ -94,6 +95,7 @@ module ers_qm_fetch
   logic [PF_CNT_W-1:0] f_4k_s;
   logic [31:0] f_ahi;
   logic [PF_CNT_W-1:0] f_n;
+  logic [RING_W-1:0] f_fptr_nx;  // fetch pointer after the offered command
   logic [N_QUEUES-1:0] arb_req;
   logic [N_QUEUES-1:0] arb_grant;
   logic arb_take;
@@ -112,7 +114,6 @@ module ers_qm_fetch
   logic [BT_W-1:0] a_beat;  // beat inside the descriptor
   logic a_flush;  // closing a command cut short
   logic [1:0] a_resp;  // worst response of the descriptor so far
-  logic [DESC_W-AXI_DW-1:0] a_asm;  // earlier beats of the descriptor
   logic beat;
   logic unused_desc;
   logic final_beat;
@@ -120,7 +121,7 @@ module ers_qm_fetch
   logic ent_wr;  // a prefetch entry is written this cycle
   logic cmd_end;  // the oldest command is complete
   logic [1:0] beat_resp;
-  pf_entry_t ent;
+  pf_meta_t ent_meta;
   logic [PF_AW-1:0] ram_waddr;
   logic [PF_AW-1:0] ram_raddr;
 
@@ -221,6 +222,10 @@ module ers_qm_fetch
     if (fs == FS_MIN) f_n <= n_min;
   end
 
+  // The offered command ends at the ring wrap when it is as long as the distance to the wrap
+  // (it never crosses it); one adder for all queues, on the selected queue's pointer.
+  assign f_fptr_nx = (RING_W'(f_n) == f_wrap) ? '0 : fptr[f_q] + RING_W'(f_n);
+
   // ---------------------------------------------------------------- outstanding commands
   ers_fifo #(
       .W    (FQ_W),
@@ -272,36 +277,108 @@ module ers_qm_fetch
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < DESC_BEATS - 1; b++) begin
-      if (beat && a_beat == BT_W'(b)) a_asm[b*AXI_DW+:AXI_DW] <= desc_rd.data;
-    end
-  end
-
+  // The entry's state, written with its last beat (or as a failed fetch).
   always_comb begin
-    ent.sq_head = ring_next(sq_head[a_q], sq_size[a_q]);
-    ent.desc = {desc_rd.data, a_asm};
-    ent.bad = a_flush || !final_beat || beat_resp[1];
-    ent.resp = a_flush ? AXI_RESP_SLVERR : beat_resp;
-    if (!a_flush && !final_beat && !beat_resp[1]) ent.resp = AXI_RESP_SLVERR;
+    ent_meta.sq_head = ring_next(sq_head[a_q], sq_size[a_q]);
+    ent_meta.bad = a_flush || !final_beat || beat_resp[1];
+    ent_meta.resp = a_flush ? AXI_RESP_SLVERR : beat_resp;
+    if (!a_flush && !final_beat && !beat_resp[1]) ent_meta.resp = AXI_RESP_SLVERR;
   end
 
   // ---------------------------------------------------------------- prefetch RAM
+  // Entries are reserved when their command is taken, so an entry being written is never one
+  // that can be popped. Descriptors are kept without their reserved fields.
   assign ram_waddr = PF_AW'({a_q, pf_wr[a_q]});
   assign ram_raddr = PF_AW'({pop_q, pf_rd[pop_q]});
 
-  ers_ram_1r1w #(
-      .W    (PF_ENTRY_W),
-      .DEPTH(PF_RAM_DEPTH)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (ent_wr),
-      .wr_addr(ram_waddr),
-      .wr_data(ent),
-      .rd_en  (pop_valid),
-      .rd_addr(ram_raddr),
-      .rd_data(pop_entry)
-  );
+  if (PF_BITS > RAM_FLOP_BITS) begin : g_whole
+    // Register-file macros: the beats are assembled and the whole entry is written with the
+    // descriptor's last beat.
+    logic      [DESC_W-AXI_DW-1:0] a_asm;  // earlier beats of the descriptor
+    logic      [       DESC_W-1:0] d_full;
+    pf_entry_t                     ent;
+    logic                          unused_rsv;
+
+    always_ff @(posedge clk) begin
+      for (int b = 0; b < DESC_BEATS - 1; b++) begin
+        if (beat && a_beat == BT_W'(b)) a_asm[b*AXI_DW+:AXI_DW] <= desc_rd.data;
+      end
+    end
+
+    assign d_full = {desc_rd.data, a_asm};
+    assign unused_rsv = ^{d_full[RSV1_LSB+:RSV1_W], d_full[RSV0_LSB+:RSV0_W]};
+
+    always_comb begin
+      ent.sq_head = ent_meta.sq_head;
+      ent.resp = ent_meta.resp;
+      ent.bad = ent_meta.bad;
+      ent.desc = {
+        d_full[DESC_W-1:RSV1_LSB+RSV1_W], d_full[RSV1_LSB-1:RSV0_LSB+RSV0_W], d_full[RSV0_LSB-1:0]
+      };
+    end
+
+    ers_ram_1r1w #(
+        .W    (PF_ENTRY_W),
+        .DEPTH(PF_RAM_DEPTH)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (ent_wr),
+        .wr_addr(ram_waddr),
+        .wr_data(ent),
+        .rd_en  (pop_valid),
+        .rd_addr(ram_raddr),
+        .rd_data(pop_entry)
+    );
+  end else begin : g_beats
+    // Flip-flops: one array per beat position, each beat written into its reserved entry as it
+    // arrives (no assembly register), and one for the entry's state; all read together.
+    logic     [DESC_BEATS-1:0][AXI_DW-1:0] rd_beat;
+    logic     [    DESC_W-1:0]             rd_desc;
+    pf_meta_t                              rd_meta;
+    logic                                  unused_rsv;
+
+    for (genvar b = 0; b < DESC_BEATS; b++) begin : g_beat
+      ers_ram_1r1w #(
+          .W    (AXI_DW),
+          .DEPTH(PF_RAM_DEPTH)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (beat && a_beat == BT_W'(b)),
+          .wr_addr(ram_waddr),
+          .wr_data(desc_rd.data),
+          .rd_en  (pop_valid),
+          .rd_addr(ram_raddr),
+          .rd_data(rd_beat[b])
+      );
+    end
+
+    ers_ram_1r1w #(
+        .W    ($bits(pf_meta_t)),
+        .DEPTH(PF_RAM_DEPTH)
+    ) u_meta (
+        .clk    (clk),
+        .wr_en  (ent_wr),
+        .wr_addr(ram_waddr),
+        .wr_data(ent_meta),
+        .rd_en  (pop_valid),
+        .rd_addr(ram_raddr),
+        .rd_data(rd_meta)
+    );
+
+    assign rd_desc = rd_beat;
+    assign unused_rsv = ^{rd_desc[RSV1_LSB+:RSV1_W], rd_desc[RSV0_LSB+:RSV0_W]};
+
+    always_comb begin
+      pop_entry.sq_head = rd_meta.sq_head;
+      pop_entry.resp = rd_meta.resp;
+      pop_entry.bad = rd_meta.bad;
+      pop_entry.desc = {
+        rd_desc[DESC_W-1:RSV1_LSB+RSV1_W],
+        rd_desc[RSV1_LSB-1:RSV0_LSB+RSV0_W],
+        rd_desc[RSV0_LSB-1:0]
+      };
+    end
+  end
 
   // ---------------------------------------------------------------- pointers and counts
   always_comb begin
@@ -327,12 +404,9 @@ module ers_qm_fetch
           pf_wr[q] <= '0;
           pf_rd[q] <= '0;
         end else begin
-          if (q_sent[q]) begin
-            fptr[q] <= ({1'b0, fptr[q]} + (RING_W + 1)'(f_n) == {1'b0, sq_size[q]}) ? '0 :
-                fptr[q] + RING_W'(f_n);
-          end
+          if (q_sent[q]) fptr[q] <= f_fptr_nx;
           if (q_got[q]) begin
-            sq_head[q] <= ent.sq_head;
+            sq_head[q] <= ent_meta.sq_head;
             pf_wr[q]   <= pf_wr[q] + PF_PTR_W'(1);
           end
           if (q_popped[q]) pf_rd[q] <= pf_rd[q] + PF_PTR_W'(1);

@@ -1,6 +1,7 @@
 // ers_qm_issue: command issue of the queue manager.
-// Keeps the command record of each job slot (job header from the dispatch check, lengths and
-// the status record address from the end of dispatch) and four in-order slot FIFOs, one per
+// Keeps the command record of each job slot (job header from the dispatch check with the five
+// addresses' low bits and their common extension; lengths, status record count and address
+// from the end of dispatch) and four in-order slot FIFOs, one per
 // output: read commands (rdcmd, shared with the descriptor fetch, which has priority), data
 // write commands, status write commands (decode and combine jobs) and jobs to the packer. Each
 // output runs on its own, so a stalled output never holds the others; each FIFO holds at most
@@ -13,87 +14,117 @@ module ers_qm_issue
   import ers_pkg::*;
   import ers_qm_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst,
+    input  logic                              clk,
+    input  logic                              rst,
     // command record writes from the dispatcher
-    input  logic                         hdr_valid,
-    input  job_t                         hdr_job,
-    input  logic                         len_valid,
-    input  logic            [ JOB_W-1:0] len_slot,
-    input  logic            [ LEN_W-1:0] len_cw,
-    input  logic            [ LEN_W-1:0] len_src,
-    input  logic            [ LEN_W-1:0] len_bmp,
-    input  logic            [ LEN_W-1:0] len_st,
-    input  logic            [ADDR_W-1:0] st_addr,
+    input  logic                              hdr_valid,
+    input  logic            [      JOB_W-1:0] hdr_slot,
+    input  cmd_hdr_t                          hdr,
+    input  logic                              len_valid,
+    input  logic            [      JOB_W-1:0] len_slot,
+    input  logic            [     XLEN_W-1:0] len_cw,       // count x codeword bytes
+    input  logic            [     XLEN_W-1:0] len_aux,      // count x message or bitmap bytes
+    input  logic            [   CW_IDX_W-1:0] len_count,    // status records
+    input  logic            [DESC_ADDR_W-1:0] st_lo,        // status address without extension
+    input  logic                              st_c,         // carry into the extension
     // descriptor fetch command
-    input  logic                         fcmd_valid,
-    output logic                         fcmd_take,
-    input  logic            [ADDR_W-1:0] fcmd_addr,
-    input  logic            [ LEN_W-1:0] fcmd_len,
+    input  logic                              fcmd_valid,
+    output logic                              fcmd_take,
+    input  logic            [     ADDR_W-1:0] fcmd_addr,
+    input  logic            [      LEN_W-1:0] fcmd_len,
     // outputs
-           ers_rdcmd_if.src              rdcmd,
-           ers_wrcmd_if.src              data_wcmd,
-           ers_wrcmd_if.src              status_wcmd,
-           ers_job_if.src                job,
-    output logic                         issue_busy
+           ers_rdcmd_if.src                   rdcmd,
+           ers_wrcmd_if.src                   data_wcmd,
+           ers_wrcmd_if.src                   status_wcmd,
+           ers_job_if.src                     job,
+    output logic                              issue_busy
 );
   localparam int N_SRC = 4;  // copy 0, copy 1, copy 2, bitmap
   localparam int CNT_FW = $clog2(N_JOBS + 1);
 
   // ---------------------------------------------------------------- command records
-  job_t       [N_JOBS-1:0]             r_job;
-  logic       [N_JOBS-1:0][ LEN_W-1:0] r_len_cw;
-  logic       [N_JOBS-1:0][ LEN_W-1:0] r_len_src;
-  logic       [N_JOBS-1:0][ LEN_W-1:0] r_len_bmp;
-  logic       [N_JOBS-1:0][ LEN_W-1:0] r_len_st;
-  logic       [N_JOBS-1:0][ADDR_W-1:0] r_st_addr;
+  cmd_hdr_t   [N_JOBS-1:0]                  r_hdr;
+  logic       [N_JOBS-1:0][     XLEN_W-1:0] r_cw;
+  logic       [N_JOBS-1:0][     XLEN_W-1:0] r_aux;
+  logic       [N_JOBS-1:0][   CW_IDX_W-1:0] r_cnt;
+  logic       [N_JOBS-1:0][DESC_ADDR_W-1:0] r_st_lo;
+  logic       [N_JOBS-1:0]                  r_st_c;
+  // the command fields they give (no state)
+  job_t       [N_JOBS-1:0]                  r_job;
+  logic       [N_JOBS-1:0][      LEN_W-1:0] r_len_cw;
+  logic       [N_JOBS-1:0][      LEN_W-1:0] r_len_src;
+  logic       [N_JOBS-1:0][      LEN_W-1:0] r_len_bmp;
+  logic       [N_JOBS-1:0][      LEN_W-1:0] r_len_st;
 
   // ---------------------------------------------------------------- slot FIFOs
-  logic                                st_push;
-  logic                                rdq_valid;
-  logic                                rdq_pop;
-  logic       [ JOB_W-1:0]             rdq_slot;
-  logic                                wdq_valid;
-  logic                                wdq_pop;
-  logic       [ JOB_W-1:0]             wdq_slot;
-  logic                                wsq_valid;
-  logic                                wsq_pop;
-  logic       [ JOB_W-1:0]             wsq_slot;
-  logic                                jbq_valid;
-  logic                                jbq_pop;
-  logic       [ JOB_W-1:0]             jbq_slot;
-  logic       [ N_SRC-1:0]             unused_ready;  // the FIFOs hold one entry per slot
-  logic       [ N_SRC-1:0][CNT_FW-1:0] unused_count;
+  logic                                     st_push;
+  logic                                     rdq_valid;
+  logic                                     rdq_pop;
+  logic       [ JOB_W-1:0]                  rdq_slot;
+  logic                                     wdq_valid;
+  logic                                     wdq_pop;
+  logic       [ JOB_W-1:0]                  wdq_slot;
+  logic                                     wsq_valid;
+  logic                                     wsq_pop;
+  logic       [ JOB_W-1:0]                  wsq_slot;
+  logic                                     jbq_valid;
+  logic                                     jbq_pop;
+  logic       [ JOB_W-1:0]                  jbq_slot;
+  logic       [ N_SRC-1:0]                  unused_ready;  // the FIFOs hold one entry per slot
+  logic       [ N_SRC-1:0][     CNT_FW-1:0] unused_count;
 
   // ---------------------------------------------------------------- read command sequencer
-  logic                                cur_v;
-  logic       [ JOB_W-1:0]             cur_slot;
-  logic       [ N_SRC-1:0]             cur_mask;  // read commands of the job still to go
-  logic       [ N_SRC-1:0]             cur_pick;  // lowest of them
-  logic       [ N_SRC-1:0]             head_mask;
-  logic                                rd_free;
-  logic                                job_load;
-  logic                                cur_last;
-  rd_stream_e                          pick_stream;
-  logic       [ADDR_W-1:0]             pick_addr;
-  logic       [ LEN_W-1:0]             pick_len;
+  logic                                     cur_v;
+  logic       [ JOB_W-1:0]                  cur_slot;
+  logic       [ N_SRC-1:0]                  cur_mask;  // read commands of the job still to go
+  logic       [ N_SRC-1:0]                  cur_pick;  // lowest of them
+  logic       [ N_SRC-1:0]                  head_mask;
+  logic                                     rd_free;
+  logic                                     job_load;
+  logic                                     cur_last;
+  rd_stream_e                               pick_stream;
+  logic       [ADDR_W-1:0]                  pick_addr;
+  logic       [ LEN_W-1:0]                  pick_len;
 
   // ---------------------------------------------------------------- records
   always_ff @(posedge clk) begin
     for (int s = 0; s < N_JOBS; s++) begin
-      if (hdr_valid && hdr_job.slot == JOB_W'(s)) r_job[s] <= hdr_job;
+      if (hdr_valid && hdr_slot == JOB_W'(s)) r_hdr[s] <= hdr;
       if (len_valid && len_slot == JOB_W'(s)) begin
-        r_len_cw[s]  <= len_cw;
-        r_len_src[s] <= len_src;
-        r_len_bmp[s] <= len_bmp;
-        r_len_st[s]  <= len_st;
-        r_st_addr[s] <= st_addr;
+        r_cw[s]    <= len_cw;
+        r_aux[s]   <= len_aux;
+        r_cnt[s]   <= len_count;
+        r_st_lo[s] <= st_lo;
+        r_st_c[s]  <= st_c;
       end
     end
   end
 
+  // Full commands of each slot: addresses with the extension, the encode source length is
+  // count x message bytes, the bitmap length count x bitmap bytes, 8 bytes per status record.
+  always_comb begin
+    for (int s = 0; s < N_JOBS; s++) begin
+      r_job[s].slot = JOB_W'(s);
+      r_job[s].opcode = r_hdr[s].opcode;
+      r_job[s].copies = r_hdr[s].copies;
+      r_job[s].bitmap = r_hdr[s].bitmap;
+      r_job[s].strict = r_hdr[s].strict;
+      r_job[s].prof = r_hdr[s].prof;
+      r_job[s].count = r_hdr[s].count;
+      r_job[s].src0 = {r_hdr[s].ext, r_hdr[s].src0};
+      r_job[s].src1 = {r_hdr[s].ext, r_hdr[s].src1};
+      r_job[s].src2 = {r_hdr[s].ext, r_hdr[s].src2};
+      r_job[s].bmp = {r_hdr[s].ext, r_hdr[s].bmp};
+      r_job[s].dst = {r_hdr[s].ext, r_hdr[s].dst};
+      r_len_cw[s] = LEN_W'(r_cw[s]);
+      r_len_src[s] = (r_hdr[s].opcode == OP_ENCODE) ? LEN_W'(r_aux[s]) : LEN_W'(r_cw[s]);
+      r_len_bmp[s] = LEN_W'(r_aux[s]);
+      r_len_st[s] = LEN_W'(r_cnt[s]) << 3;
+    end
+  end
+
   // The header was written five cycles before the lengths: its opcode is settled.
-  assign st_push = len_valid && (r_job[len_slot].opcode != OP_ENCODE);
+  assign st_push = len_valid && (r_hdr[len_slot].opcode != OP_ENCODE);
 
   ers_fifo #(
       .W    (JOB_W),
@@ -265,7 +296,7 @@ module ers_qm_issue
   always_ff @(posedge clk) begin
     if (wsq_pop) begin
       status_wcmd.slot <= wsq_slot;
-      status_wcmd.addr <= r_st_addr[wsq_slot];
+      status_wcmd.addr <= {r_hdr[wsq_slot].ext + EXT_W'(r_st_c[wsq_slot]), r_st_lo[wsq_slot]};
       status_wcmd.len  <= r_len_st[wsq_slot];
     end
   end

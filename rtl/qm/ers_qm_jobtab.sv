@@ -14,7 +14,8 @@ module ers_qm_jobtab
   import ers_pkg::*;
   import ers_qm_pkg::*;
 #(
-    parameter int N_QUEUES = 8
+    parameter int N_QUEUES = 8,
+    parameter int T_MAX    = 16
 ) (
     input  logic                             clk,
     input  logic                             rst,
@@ -53,6 +54,14 @@ module ers_qm_jobtab
 );
   if (N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param0
     $fatal(1, "ers_qm_jobtab: N_QUEUES must be 1..8");
+  end
+
+  // Symbols corrected per job: a correctable codeword corrects at most n-k <= 2*T_MAX symbols
+  // (errors and erasures), a job has at most 2^CW_IDX_W - 1 codewords.
+  localparam int NSYM_MAX = ((1 << CW_IDX_W) - 1) * 2 * T_MAX;
+  localparam int NSYM_W = $clog2(NSYM_MAX + 1);
+  if (T_MAX < 1 || NSYM_W > 32 || 2 * T_MAX > 511) begin : g_bad_param1
+    $fatal(1, "ers_qm_jobtab: T_MAX must be 1..255");
   end
 
   // ---------------------------------------------------------------- registered events
@@ -357,7 +366,7 @@ module ers_qm_jobtab
     cpl_info.entry[CPL_SQHEAD_LSB+:RING_W] = sq_head[cpl_slot];
     if (!c_err) begin
       cpl_info.entry[CPL_NCW_LSB+:CW_IDX_W]  = encode[cpl_slot] ? count[cpl_slot] : n_cw[cpl_slot];
-      cpl_info.entry[CPL_NSYM_LSB+:NSYM_W]   = n_sym[cpl_slot];
+      cpl_info.entry[CPL_NSYM_LSB+:32]       = 32'(n_sym[cpl_slot]);
       cpl_info.entry[CPL_NUNC_LSB+:CW_IDX_W] = n_unc[cpl_slot];
     end
     if (c_axi_err) begin

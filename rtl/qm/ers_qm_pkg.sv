@@ -11,6 +11,7 @@ package ers_qm_pkg;
   localparam int PF_PTR_W = 2;  // index inside one queue's prefetch buffer
   localparam int PF_CNT_W = 3;  // 0..PF_DEPTH
   localparam int FETCH_MIN = 2;  // free entries that start a refill burst
+  localparam int RAM_FLOP_BITS = 4096;  // RAM wrappers: arrays up to this size are flip-flops
   localparam int FQ_DEPTH = 8;  // descriptor fetch commands outstanding
   localparam int CPL_OUTST = 8;  // completion writes awaiting their wrdone
   localparam int XLEN_W = 27;  // count x codeword bytes (65535 x 1279 < 2^27)
@@ -18,7 +19,14 @@ package ers_qm_pkg;
   localparam int WRP_W = 2;  // write commands of one job still to complete (up to 2)
   localparam int DESC_SHIFT = 5;  // log2 of the descriptor size
   localparam int CPL_SHIFT = 4;  // log2 of the completion entry size
-  localparam int NSYM_W = 32;  // symbols corrected per job
+  localparam int EXT_W = ADDR_W - DESC_ADDR_W;  // address extension (ADDR_EXT) bits
+  // Descriptor bits kept in the prefetch buffer: the reserved fields (bits 15:12 and 55:48,
+  // zero by the memory format, never checked) are dropped.
+  localparam int RSV0_LSB = 12;
+  localparam int RSV0_W = 4;
+  localparam int RSV1_LSB = 48;
+  localparam int RSV1_W = 8;
+  localparam int PFD_W = DESC_W - RSV0_W - RSV1_W;
 
   // ---------------------------------------------------------------- prefetch entry
   // One fetched descriptor; bad marks a fetch that failed (its data are undefined and it
@@ -27,8 +35,33 @@ package ers_qm_pkg;
     logic [RING_W-1:0] sq_head;  // SQ head after this descriptor's acceptance
     logic [1:0]        resp;     // worst RRESP of the descriptor's beats
     logic              bad;
-    logic [DESC_W-1:0] desc;
+    logic [PFD_W-1:0]  desc;     // the descriptor without its reserved fields
   } pf_entry_t;
+
+  // The entry's state alone (prefetch RAM of flip-flops, where the beats are kept apart).
+  typedef struct packed {
+    logic [RING_W-1:0] sq_head;
+    logic [1:0]        resp;
+    logic              bad;
+  } pf_meta_t;
+
+  // ---------------------------------------------------------------- command header
+  // A passing job's command fields as the issuer keeps them per slot: the five descriptor
+  // addresses of DESC_ADDR_W bits and their common extension (ADDR_EXT at the grant).
+  typedef struct packed {
+    opcode_e                opcode;
+    logic [1:0]             copies;
+    logic                   bitmap;
+    logic                   strict;
+    logic [PROF_W-1:0]      prof;
+    logic [CW_IDX_W-1:0]    count;
+    logic [EXT_W-1:0]       ext;
+    logic [DESC_ADDR_W-1:0] src0;
+    logic [DESC_ADDR_W-1:0] src1;
+    logic [DESC_ADDR_W-1:0] src2;
+    logic [DESC_ADDR_W-1:0] bmp;
+    logic [DESC_ADDR_W-1:0] dst;
+  } cmd_hdr_t;
 
   // ---------------------------------------------------------------- job facts at dispatch
   // Written into the job table when the dispatch checks resolve. traffic = 0 for a job that
@@ -60,6 +93,17 @@ package ers_qm_pkg;
   } cpl_info_t;
 
   // ---------------------------------------------------------------- helpers
+  // Descriptor from the prefetch buffer's form, reserved fields zero.
+  function automatic logic [DESC_W-1:0] desc_unpack(input logic [PFD_W-1:0] p);
+    return {
+      p[PFD_W-1:RSV1_LSB-RSV0_W],
+      RSV1_W'(0),
+      p[RSV1_LSB-RSV0_W-1:RSV0_LSB],
+      RSV0_W'(0),
+      p[RSV0_LSB-1:0]
+    };
+  endfunction
+
   // Flag of queue i in a per-queue vector (up to eight queues; the caller zero-extends).
   function automatic logic q_bit(input logic [7:0] v, input logic [QUEUE_W-1:0] i);
     return v[i];
