@@ -382,6 +382,68 @@ The ``ready`` inputs reach no register later than 0.65 ns after the clock.
 The data mover's ``ready`` inputs only enable output registers and FIFO pops; the completion
 writer does not use them at all (it starts an entry only when both output valids are low).
 
+Area
+----
+
+Boot configuration, the unit synthesized alone by the stock flow (``make synth CONFIG=boot
+UNIT=ers_qm SYN_JOBS=2``; ASAP7 cells before placement, from the Yosys statistics in the
+synthesis reports). The flow keeps only modules of more than 5,000 cells; the other blocks are
+counted in ``ers_qm``'s own cells. The per-block figures are from the same target with
+``SYNTH_MINIMUM_KEEP_SIZE=0`` (every module kept, so nothing is optimized across a block
+boundary; its totals are higher, the multiplier is counted in the dispatcher's row, and the
+per-beat prefetch arrays keep their unread reserved bits, which the stock flow removes).
+
+=============================  ===========  ==========  ===============  ===============
+cells                          stock flow,  stock flow  every module     every module
+                               before       after       kept, before     kept, after
+=============================  ===========  ==========  ===============  ===============
+ers_qm_fetch (with the RAM)    15,219       14,198      15,134           15,126
+ers_qm_issue                   15,008       11,652      15,706           11,942
+ers_qm_disp                    in ers_qm    in ers_qm   7,379            4,643
+``ers_qm_mul`` (in disp)       1,224 and    1,272       2 x 1,224        1,224
+                               1,272
+ers_qm_jobtab                  in ers_qm    in ers_qm   4,291            3,941
+ers_qm_cpl                     in ers_qm    in ers_qm   3,575            3,560
+ers_qm_regs                    in ers_qm    in ers_qm   3,337            3,333
+ers_qm's own cells             14,773       12,958      661              661
+total                          47,496       40,080      50,083           43,206
+=============================  ===========  ==========  ===============  ===============
+
+Most of the unit is flip-flops with their enables and read multiplexers (a flip-flop with an
+enable and a 4:1 or 8:1 read select is five to six ASAP7 cells): the prefetch RAM (8 x 263
+bits of descriptors and state at boot) and the per-slot command records. What was cut, with no
+feature, register or completion figure lost in either configuration:
+
+* Command records (issue): the five 64-bit addresses are kept as their 40 descriptor bits and
+  one 24-bit ``ADDR_EXT`` per slot; the four 32-bit lengths as ``count x cw_bytes`` and ``count
+  x msg_bytes`` or ``count x bmp_bytes`` (27 bits each) and the record count (16 bits), from
+  which the encode source, bitmap and record lengths follow; the status address as 40 bits and
+  the carry into the extension, added (24-bit increment) when the status command is loaded; the
+  slot field is the record's index. 541 bits a slot become 362; the dispatch pipeline carries
+  40-bit destinations.
+* Prefetch: the descriptor's reserved bits are not kept (275 bits an entry become 263; the
+  enterprise RAM stays six macros). With a flip-flop RAM (boot) the beats are written into
+  their entry as they arrive, without the 224-bit assembly register, and D2 reads the RAM's
+  read register directly instead of a 263-bit copy of it.
+* Dispatch: one multiplier for both lengths, used in D3 and D4 (the dispatcher passes at most
+  one job every three cycles); the fetch pointer's next value is one adder on the selected
+  queue instead of one per queue, and its wrap test compares with the distance to the wrap
+  already computed instead of a 17-bit sum with the ring size.
+* Job table: the symbols-corrected counters are 19 bits at boot and 21 in enterprise instead
+  of 32 (see "Job table and retire").
+
+Not cut: the completion writer's entry copies (C1, C2, output register; taking a new entry only
+when the previous one leaves would delay the take, and with it the slot's release, whenever the
+write port holds the entry back), the SQ head in each prefetch entry (a per-queue counter
+instead costs more in enterprise, where the entries are macro bits), the prefetch depth and the
+slot count (the specification's), and the per-slot adders of the completion counters (one
+record a cycle updates one slot, so one adder behind a slot select would do; a few hundred
+cells, left as they are).
+
+Timing after the cut, same target: worst setup slack 316 ps at the slow corner (281 ps before),
+hold at the fast corner -2.9 ps (-2.7 ps before; the job table's status register, left to the
+layout's hold repair as before). The enterprise unit was not synthesized after the change.
+
 Checkers
 --------
 

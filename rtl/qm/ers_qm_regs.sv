@@ -3,8 +3,8 @@
 // extension and coalescing settings; reads back the engine-owned SQ head and CQ tail; runs the
 // abort request / abort done state and the CQ error state. Ring base and size writes are
 // refused (err) while the queue is enabled or holds accepted work, and a size below 2 is
-// refused; a size write clears that ring's pointers. A doorbell value outside a configured ring (size 2 or more) is refused.
-// Unmapped offsets answer err.
+// refused; a size write clears that ring's pointers. A doorbell value outside a configured
+// ring (size 2 or more) is refused. Unmapped offsets answer err.
 // Latency: ack one cycle after req rises (registered ack, rdata and err); a write takes effect
 // at the ack edge. Handshake: ers_regbus_if (req held until the one-cycle ack).
 module ers_qm_regs
