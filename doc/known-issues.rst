@@ -19,9 +19,9 @@ Failing tests
   of the read-ahead allowance (Architecture, "Read-ahead allowance": the latency measurement,
   its filter and the allowance in use) is not built yet, and PACE_STATUS reads 0 whatever
   PACE_CTRL holds and whatever the memory's latency: ALLOW with FIXED = 1 (expected min(BYTES,
-  cap)), LAT after the phases at a fixed memory read latency (expected that latency within 2 +
-  L/16 cycles), ALLOW at a memory slower than the cap's latency (expected the cap) and ALLOW
-  after jobs with FIXED = 1 fail. PACE_CTRL's reset value and read-back,
+  cap)), LAT after the phases at a fixed memory read latency (expected that latency, or the
+  cap's latency AXI_MAX_RD x 16 past it), ALLOW at a memory slower than the cap's latency
+  (expected the cap) and ALLOW after jobs with FIXED = 1 fail. PACE_CTRL's reset value and read-back,
   PACE_STATUS's reset value, the reset values after both resets and every job's data pass.
 * ``top_enterprise_errors.ReadsAheadFixedTest``, ``top_boot_errors.ReadsAheadFixedTest``: the
   same cause. With PACE_CTRL.FIXED = 1 and BYTES at the cap (4096 bytes) the enterprise limit

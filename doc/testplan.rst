@@ -136,11 +136,12 @@ test_regs_pace               both   PACE_CTRL and PACE_STATUS (cap AXI_MAX_RD x 
                                     after another with the test memory's fixed read latency (32
                                     copy-0 bursts a phase, each checked on the bus at that
                                     latency): at the latency of half the cap's allowance (128
-                                    cycles enterprise, 32 boot) and at the cap's (256, 64), LAT
-                                    within 2 + L/16 cycles of L; at a slower memory (320, 80)
-                                    ALLOW the cap, LAT from about the cap's latency up to L;
-                                    always ALLOW = min(cap, LAT x AXI_DW/8); a phase with FIXED
-                                    = 1 keeps ALLOW at BYTES under traffic
+                                    cycles enterprise, 32 boot) and at the cap's, AXI_MAX_RD x
+                                    16 (256, 64), LAT = L; at a slower memory (320, 80) ALLOW
+                                    the cap and LAT the cap's latency (the data mover chapter's
+                                    measurement and filter); always ALLOW = min(cap, LAT x
+                                    AXI_DW/8); a phase with FIXED = 1 keeps ALLOW at BYTES
+                                    under traffic
 test_desc_checks             both   bad opcode (0, 4, 15), count 0, combine with 0 or 1 copies,
                                     profile past the table (boot) or INVALID (enterprise):
                                     error status, zero counts, no AXI error detail, no data

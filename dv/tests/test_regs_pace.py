@@ -10,9 +10,10 @@ pacing" and "Read-ahead allowance"). The cap is AXI_MAX_RD x 16 x AXI_DW/8 bytes
   read burst (boot: bursts one at a time), with the test memory answering every read burst a
   fixed number of cycles after its AR (checked on the bus: every copy-0 burst of the phase has
   that latency). After each phase, at FIXED = 0, ALLOW = min(cap, LAT x AXI_DW/8), and LAT
-  reads that latency within lat_tol: the latency whose allowance is half the cap, then the one
-  whose allowance is the cap (cap / (AXI_DW/8) cycles); then a slower memory, past the cap:
-  ALLOW is the cap and LAT reads from about the cap's latency up to the memory's.
+  reads that latency (the data mover chapter's filter reads a constant latency exactly): the
+  latency whose allowance is half the cap, then the one whose allowance is the cap
+  (AXI_MAX_RD x 16 cycles); then a slower memory, past the cap: ALLOW is the cap and LAT reads
+  the cap's latency (the chapter's sample saturates there).
 * Fixed mode under traffic: a phase of jobs with FIXED = 1 keeps ALLOW at min(BYTES, cap);
   back at FIXED = 0 the allowance is the measured one again.
 Every job is checked by the scoreboard."""
@@ -26,15 +27,9 @@ from env.regmap import R, field
 from env.stimulus import decode_job
 
 # Bursts of each measuring phase: the specification's filter raises the latency "within a few
-# bursts"; the phase gives it this many at the new latency.
+# bursts" (the data mover chapter's: a difference of 128 cycles within 2 after 15 samples); the
+# phase gives it this many at the new latency.
 PHASE_BURSTS = 32
-
-
-def lat_tol(cycles):
-    """How far LAT may read from a memory latency of `cycles` held for a whole phase: the
-    specification filters L by shifts and gives no figure; two cycles of counting convention
-    and rounding, and 1/16 of the latency for the filter's truncation."""
-    return 2 + cycles // 16
 
 
 @pyuvm.test()
@@ -133,15 +128,11 @@ class RegsPaceTest(ErsBaseTest):
         async def check_measured(latency, what):
             allow, lat, raw = await status()
             env.logger.info(f"{what}: PACE_STATUS ALLOW {allow} LAT {lat} (memory {latency})")
-            if latency <= cap_lat:
-                tol = lat_tol(latency)
-                if abs(lat - latency) > tol:
-                    errs.append(f"{what}: LAT {lat}, memory latency {latency} cycles "
-                                f"(tolerance {tol})")
-            elif not cap_lat - lat_tol(cap_lat) <= lat <= latency + lat_tol(latency):
-                errs.append(f"{what}: LAT {lat}, memory latency {latency} cycles, past the "
-                            f"cap's {cap_lat}: expected from {cap_lat - lat_tol(cap_lat)} to "
-                            f"{latency + lat_tol(latency)}")
+            want = min(latency, cap_lat)
+            if lat != want:
+                errs.append(f"{what}: LAT {lat}, memory latency {latency} cycles, expected "
+                            f"{want}" + (f" (the cap's latency {cap_lat})" if latency > cap_lat
+                                         else ""))
             if allow != measured(lat):
                 errs.append(f"{what}: ALLOW {allow} at LAT {lat}, expected min({cap}, LAT x "
                             f"{nb}) = {measured(lat)}")
@@ -151,9 +142,10 @@ class RegsPaceTest(ErsBaseTest):
             return lat
 
         # A latency whose allowance is half the cap, the latency whose allowance is the cap,
-        # then a slower memory past it. The specification says only that the allowance is
-        # capped there: LAT is asked to read at least about the cap's latency, and no more
-        # than the memory's.
+        # then a slower memory past it. The data mover chapter ("Latency measurement",
+        # "Filter"): a sample counts the cycles from the AR handshake to the first R handshake,
+        # saturating at the cap's latency AXI_MAX_RD x 16; the filter at constant samples L
+        # reads L (from below it ends within 3/16 cycle under L, rounded to L).
         cap_lat = cap // nb
         slow = [cap_lat // 2, cap_lat, 5 * cap_lat // 4]
         await phase(slow[0], "first latency")
