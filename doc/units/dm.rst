@@ -427,8 +427,16 @@ the latency set and at most 41, 103 and 219 cycles (bursts that waited behind ea
 R); ``RREADY`` never low. With the limit of ``K`` codewords alone the rate would fall to about
 ``892 / (38 + L)`` bytes per cycle, 8.7 at ``L`` = 64 (an estimate; not measured with this
 memory). At 128 cycles the longest latencies come among the job's first 20 codewords (43 at the
-16th) and the later ones are 41 or 42 cycles; why the rate at 128 cycles is below the one at 64
-was not analysed.
+16th) and the later ones are 41 or 42 cycles. The rate at 128 cycles is below the one at 64 as
+the reset value predicts (reasoned, not traced): each test starts from reset, so the job's first
+bursts are granted under the limit of ``K`` codewords alone (892 bytes: four bursts of 256, 64
+R beats), the first sample arrives with the first data, ``L`` cycles after its AR, and the
+bursts granted once the allowance is in the limit (five cycles later) deliver their first data
+``L`` cycles after that: R idles for about ``L - 58`` cycles inside the measured window, about 6
+at 64 cycles and 70 at 128. Later jobs start with the filter at the memory's latency.
+In the same run of the bench (all 11 of its tests pass): ``EncPerfTest`` 15.95 and
+``EncPerfLat128Test`` 15.48 bytes per cycle, ``DecPerfGf10Test`` and ``DecPerfGf10Lat128Test``
+(RS(528,514)) 16.0 input bytes per cycle, ``CombinePerfTest`` 5.18 output bytes per cycle.
 
 B tracking. Per channel, a FIFO holds every arbitrated burst or marker in order, and a FIFO holds
 the B responses (``BID`` = channel; the B responses of one ID come in order). ``BREADY`` is high
