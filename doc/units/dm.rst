@@ -568,7 +568,9 @@ Known limitations
   latency varies from burst to burst is followed a quarter of the way per sample. Its cap
   (``AXI_MAX_RD`` bursts) is above copy 0's list cap (11 bursts of 16 at the enterprise set), so
   at read latencies beyond what 11 bursts cover the reads outstanding, not the allowance, set
-  the rate; only 2, 64 and 128 cycles were measured (above).
+  the rate; only 2, 64 and 128 cycles were measured (above). No test of the benches sets
+  ``PACE_CTRL.FIXED``; a fixed allowance above the one needed lets the data queue inside the
+  engine, which lengthens the latency of a long job's codewords.
 * A job's copy-0 reads wait for the packer's announcement of the job, which comes once the job
   two ahead of it has been packed; many short jobs in a row are read with up to two jobs ahead
   of the packer only.
