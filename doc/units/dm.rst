@@ -189,19 +189,19 @@ against 103 and 21 with the same features switched off at run time only; the sta
 has 92 and 2 (98 and 4), the data channel's 101 and 1 (103 and 1). The three benches pass as
 they did with the run-time switches (42 tests, and ``AbortSolverTest``, the known failure).
 
-Writer (per channel). A command (slot, byte address, byte length) is taken from a two-entry
-FIFO, which keeps, like the channel's byte and beat counters, 27 length bits on the data and
-status channels (as the read queues) and on the completion channel the bits of one burst of
-four beats (``max(log2(4 x DW/8 + 1), log2(DW/8) + 4)``: 6 at boot, 8 at the enterprise set;
-the beat counters hold at least 16). Its output beats number ``ceil((off + len) / (DW/8))``, ``off`` being the destination's byte
-offset in the first beat. Each input beat (all full but the last) is rotated left by ``off``
-bytes and written into the burst buffer (``ers_ram_1r1w``) together with the previous beat's
-bytes below ``off``. WSTRB covers exactly the bytes delivered, so the first and last beats of an
-unaligned command carry partial strobes. After the command's last byte, a closing beat holds the
-bytes past the last input beat. An empty beat that closes the stream after the command's bytes
-(the packer's, when no byte was left) is taken without a write. If the stream ends short (a
-failed job), the remaining beats are written with zero strobes. One beat is written a cycle, and
-there is one idle cycle between commands.
+Writer (per channel). A command (slot, byte address, byte length) is taken from a two-entry FIFO,
+which keeps, like the channel's byte and beat counters, 27 length bits on the data and status
+channels (as the read queues) and on the completion channel the bits of one burst of four beats
+(``max(log2(4 x DW/8 + 1), log2(DW/8) + 4)``: 6 at boot, 8 at the enterprise set; the beat counters
+hold at least 16). Its output beats number ``ceil((off + len) / (DW/8))``, ``off`` being the
+destination's byte offset in the first beat. Each input beat (all full but the last) is rotated
+left by ``off`` bytes and written into the burst buffer (``ers_ram_1r1w``) together with the
+previous beat's bytes below ``off``. WSTRB covers exactly the bytes delivered, so the first and
+last beats of an unaligned command carry partial strobes. After the command's last byte, a closing
+beat holds the bytes past the last input beat. An empty beat that closes the stream after the
+command's bytes (the packer's, when no byte was left) is taken without a write. If the stream ends
+short (a failed job), the remaining beats are written with zero strobes. One beat is written a
+cycle, and there is one idle cycle between commands.
 
 Issuer (per channel). The command's output beats are cut into bursts of at most ``MAX_BURST``
 beats that never cross 4 KB. A burst is queued for AW only when all its beats are guaranteed,
@@ -428,14 +428,15 @@ In synthesis (Architecture, RAMs and macros) the enterprise reorder buffer is 2 
 of 128 x 64 register-file macros and the data channel's burst buffer four 32 x 46 macros; the
 others, and every boot RAM, are flops.
 
-Synthesis of the unit alone (``make synth UNIT=ers_dm``, enterprise, before placement, the
-SDC's input delays on the unit's ports): 81,882 cells, 12,971 um^2; worst setup slack +94.6 ps at
-the slow corner, on the path from ``jobstat.failed`` through the data channel's cut state, the
-W engine's choice of the next burst (the W order list's head or the burst granted in this
-cycle) and its buffer read to the channel's read pointer (+231.1 ps on that path before the W
-order list skip, +175.8 ps worst then, on the old pacing count); the pacing's paths are not
-among the 20 worst (above +366 ps). Hold at the fast corner before placement: -42.5 ps at the
-data burst buffer's macro write address, the same as before these changes (layout repairs hold).
+Synthesis of the unit alone (``make synth UNIT=ers_dm``, enterprise, before placement, the SDC's
+input delays on the unit's ports), before the length cut of the next section: 81,882 cells, 12,971
+um^2; worst setup slack +94.6 ps at the slow corner, on the path from ``jobstat.failed`` through
+the data channel's cut state, the W engine's choice of the next burst (the W order list's head or
+the burst granted in this cycle) and its buffer read to the channel's read pointer (+231.1 ps on
+that path before the W order list skip, +175.8 ps worst then, on the old pacing count); the
+pacing's paths are not among the 20 worst (above +366 ps). Hold at the fast corner before
+placement: -42.5 ps at the data burst buffer's macro write address, the same as before these
+changes (layout repairs hold).
 
 Area in both configurations
 ---------------------------
@@ -488,6 +489,30 @@ descriptor queue 8 and the completion channel the bits of its one burst; the bea
 follow (``CL_W - log2(DW/8) + 1`` bits). The ports, the AXI traffic and the timing of every
 handshake are unchanged; the paths only get shorter.
 
+Enterprise, the flow's unit synthesis (``make synth CONFIG=enterprise UNIT=ers_dm``, before
+placement, its summary's units), run on the design before and after the cut:
+
+=================================  ================  ================
+unit                               before            after
+=================================  ================  ================
+read engine (``u_rd``)             32,435            30,573
+write engine (``u_wr``)            38,150            36,763
+byte packer                        7,675             7,773
+``ers_dm`` itself (read pacing)    3,377             3,377
+status gatherer                    261               261
+output merge                       16                16
+total                              81,914            78,763
+area                               12,973.4 um^2     12,516.6 um^2
+worst setup slack, slow corner     +94.6 ps          +152.9 ps
+hold, fast corner                  -42.5 ps          -42.1 ps
+=================================  ================  ================
+
+Before, the worst setup path ran from ``jobstat.failed`` to the data channel's read pointer;
+after, it runs from the merge input's context (``enc_in.ctx``) through the packer's promise to
+the data channel's queued burst. The hold figure is at the data burst buffer's macro write
+address, left to the layout's hold repair as before. The packer's RTL is unchanged (its
+difference is the synthesis's). The RAM macros are the same (six 128 x 64, four 32 x 46).
+
 What stays, and why: the reorder buffer is four slots of 16 beats, one per read outstanding
 (``AXI_MAX_RD`` = 4, bursts of up to 16 beats), 2,176 bits, below the wrapper's 4,096-bit limit
 for macros, so flops. The command FIFOs are as deep as the commands that can be outstanding, so
@@ -497,6 +522,15 @@ that a read command is never refused (Commands, above), and their addresses are 
 left as they are: they set how long the W port can serve the other channels, and the read
 latency cover of every stream, and no boot rate is measured that would show the effect of a
 smaller one.
+
+Run after the cut: ``make lint``, ``make elab``, and the benches ``top_boot_regs``,
+``top_boot_traffic``, ``top_boot_errors``, ``top_enterprise_perf`` and
+``top_enterprise_traffic`` (62 passed, and ``top_boot_errors.AbortSolverTest``, the known
+failure), with the bound checker and its new length property. ``top_enterprise_perf`` gave the
+figures of the Pipeline section unchanged (``DecPerfTest`` 15.06 input bytes per cycle, read busy
+94.1%, 38 cycles isolated and 37 to 39 for the 64 codewords; ``EncPerfTest`` 15.95;
+``DecPerfGf10Test`` 16.0; ``CombinePerfTest`` 5.18). Not run: the enterprise error bench, the
+decode and monitor benches, ``make coverage``, ``make mutants``.
 
 Checkers
 --------
