@@ -423,11 +423,11 @@ Enterprise configuration after the cut, ``make synth CONFIG=enterprise UNIT=ers_
 flow): 100,073 cells, 18,094 flip-flops and the 16 single-port macros of the trace RAM;
 ``ers_dbg`` with its flattened modules 15,808, one-event bank 9,577, ``ers_dbg_halt`` 49,066
 (10,726 flip-flops: six positions of the three rings, 1,529 bits each, and the 1,512-bit
-snapshot), ``ers_dbg_occ``
-7,576 and its sum bank 7,384, ``ers_dbg_pconst`` 10,646; worst setup slack +185.1 ps at the
-slow corner, on the same port-to-port path through the injection stage. The enterprise configuration was not
-synthesized before the cut. The capture rings are the largest block of the enterprise monitor;
-each ring stays below the wrappers' macro limit, so they remain flip-flops.
+snapshot), ``ers_dbg_occ`` 7,576 and its sum bank 7,384, ``ers_dbg_pconst`` 10,646; worst
+setup slack +185.1 ps at the slow corner, on the same port-to-port path through the injection
+stage. The enterprise configuration was not synthesized before the cut. The capture rings are
+the largest block of the enterprise monitor; each ring stays below the wrappers' macro limit,
+so they remain flip-flops.
 
 The cut removes the read multiplexer that the register answer built over the 96 x 48 bits of
 its snapshot port (a shift by a computed index, with no constant known inside the module) and
