@@ -425,7 +425,8 @@ flow): 100,073 cells, 18,094 flip-flops and the 16 single-port macros of the tra
 (10,726 flip-flops: six positions of the three rings, 1,529 bits each, and the 1,512-bit
 snapshot), ``ers_dbg_occ`` 7,576 and its sum bank 7,384, ``ers_dbg_pconst`` 10,646; worst
 setup slack +185.1 ps at the slow corner, on the same port-to-port path through the injection
-stage. The enterprise configuration was not synthesized before the cut. The capture rings are
+stage; hold +46.4 ps at the slow corner and -17.9 ps at the fast corner, on a data input of a
+trace RAM macro (unbuffered netlist). Area 20,067 um^2 with the macros. The enterprise configuration was not synthesized before the cut. The capture rings are
 the largest block of the enterprise monitor; each ring stays below the wrappers' macro limit,
 so they remain flip-flops.
 
