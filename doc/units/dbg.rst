@@ -426,9 +426,10 @@ flow): 100,073 cells, 18,094 flip-flops and the 16 single-port macros of the tra
 snapshot), ``ers_dbg_occ`` 7,576 and its sum bank 7,384, ``ers_dbg_pconst`` 10,646; worst
 setup slack +185.1 ps at the slow corner, on the same port-to-port path through the injection
 stage; hold +46.4 ps at the slow corner and -17.9 ps at the fast corner, on a data input of a
-trace RAM macro (unbuffered netlist). Area 20,067 um^2 with the macros. The enterprise configuration was not synthesized before the cut. The capture rings are
-the largest block of the enterprise monitor; each ring stays below the wrappers' macro limit,
-so they remain flip-flops.
+trace RAM macro (unbuffered netlist). Area 20,067 um^2 with the macros. The enterprise
+configuration was not synthesized before the cut. The capture rings are the largest block of
+the enterprise monitor; each ring stays below the wrappers' macro limit, so they remain
+flip-flops.
 
 The cut removes the read multiplexer that the register answer built over the 96 x 48 bits of
 its snapshot port (a shift by a computed index, with no constant known inside the module) and
