@@ -113,10 +113,11 @@ D3, D4      ``count x cw_bytes``: two 8 x 11 partial products, then their sum
 D4, D5      ``count x msg_bytes`` (encode) or ``count x bmp_bytes`` (bitmap) on the same
             multiplier, one cycle behind (D2 passes at most once every three cycles, so
             two jobs never need it at once)
-D5          ``roundup16(count x cw_bytes)``
+D5          ``roundup16(count x cw_bytes)``; the lengths are written and the slot is
+            queued for the read, data write and job outputs
 D6, D7      status record address: low 32-bit sum with carry, then bits 39:32 with the
-            carry into the address extension; D7 writes the lengths and queues the slot
-            for command issue
+            carry into the address extension; D7 writes it with the record count and
+            queues the slot for the status write
 ==========  ==========================================================================
 
 A queue is eligible (registered) when it has a prefetched descriptor, its CQ credit allows one
@@ -164,10 +165,10 @@ Command issue
 -------------
 
 ``ers_qm_issue`` keeps each slot's command record (from D2 the ``job_t`` fields with the five
-addresses' 40 descriptor bits and their common ``ADDR_EXT`` once; from D7 ``count x cw_bytes``,
-``count x msg_bytes`` or ``count x bmp_bytes``, the record count and the status address's 40
-low bits with the carry into the extension, added when the status command is loaded) and four
-slot FIFOs of depth ``N_JOBS`` (one entry per slot at most, so they
+addresses' 40 descriptor bits and their common ``ADDR_EXT`` once; from D5 ``count x cw_bytes``
+and ``count x msg_bytes`` or ``count x bmp_bytes``; from D7 the record count and the status
+address's 40 low bits with the carry into the extension, added when the status command is
+loaded) and four slot FIFOs of depth ``N_JOBS`` (one entry per slot at most, so they
 never overflow), one per output, each with its own output register, so a stalled output never
 holds the others:
 
@@ -342,8 +343,8 @@ Latency and throughput
 ----------------------
 
 * Descriptor's last beat to dispatch grant: 2 cycles (idle dispatcher).
-* Grant to check result and lock: 2 cycles; to the data write command and the job: 9 cycles;
-  to the first read command: 10 cycles.
+* Grant to check result and lock: 2 cycles; to the data write command and the job: 7 cycles;
+  to the first read command: 8 cycles; to the status write command: 9 cycles.
 * Last completion event of a job to its entry's write command: 5 cycles.
 * Entry's ``wrdone`` to CQ tail and ``cq_event``: 2 cycles.
 * One dispatch every three cycles, one entry written every two cycles (128 bits), one read
@@ -352,6 +353,56 @@ Latency and throughput
 
 The table limits the jobs in flight to four; a one-codeword job holds its slot from the grant
 to the take of its entry, so a short job's rate is four per slot lifetime.
+
+Job rate of short jobs
+----------------------
+
+Measured by a local test on the enterprise build of the top-level bench (``dv/run.py``, the
+bench's memory model with its default read timing, no back-pressure; the test is not part of
+the suite): 256 one-codeword RS(255,239) decode jobs with 0 to t errors each, 32 on each of the
+eight queues (weight 1, rings of 64 entries), written while the engine is disabled, then the
+engine enabled. Window: first copy-0 AR to the last completion entry's B response. Per job, from
+the AXI port (medians): copy-0 AR to last source R 18 cycles, last R to first data W 38, first W
+to the data B 17, data B to status B 2, status B to the completion entry's AW 19, AW to its B 4.
+
+======================================  ==================  ==================
+                                        before              after
+======================================  ==================  ==================
+256 jobs, window                        6,166 cycles        6,056 cycles
+cycles per job                          24.09               23.66
+jobs in flight (copy-0 AR to entry AW)  3.98 on average     4.06 on average
+copy-0 ARs apart (median)               23 cycles           22 cycles
+======================================  ==================  ==================
+
+The bound is the four job slots: four jobs are in flight all the time, and the rate is four
+per slot lifetime, about 95 cycles from grant to take. Of these, the queue manager's own are
+grant to first read command (10 cycles before, 8 after), the job table's event register and
+the take (2 cycles from the last completion event) and the cycle from the take to the next
+grant; the rest is the read (command to AR, memory, 16 beats), the datapath (38 cycles from the
+last source beat to the first data beat on W), the write and its B response, the status
+record's B, and the data mover's B-to-wrdone path. A job retires only after every write has its
+B response and no read is outstanding (Architecture, "Job flow and ordering"), so these are
+inherent to four jobs in flight.
+
+* Change: the read, data write and job outputs start at D5 with the lengths instead of waiting
+  for the status record address at D7 (the status write starts at D7 as before): two cycles
+  less per slot lifetime, 1.8 % more jobs per cycle.
+* The three-cycle dispatch is not the bound: slots free about every 24 cycles, and a grant
+  waits for D1 and D2 only when another grant came in the two cycles before. Letting D0 grant
+  every cycle needs the eligibility, CQ credit and free-slot choice to see a grant of the same
+  cycle and the returned-dispatch undo to cover two jobs in flight in D1 and D2; not done.
+* Descriptor prefetch is not the bound: 32 descriptors are prefetched before the first grant
+  and a queue is refilled with two entries free, one command every five cycles, far ahead of
+  one job every 24 cycles.
+* The slot is freed at the take of the completion entry, before the entry is written: the
+  entry's address, write and B response (C1 to C3, then the data mover) hold no slot, and one
+  entry every two cycles is written. The completion ring's credit is held until software
+  consumes the entry, not the slot.
+* Not removed: the job table's register stage on the completion events (it keeps a job's last
+  status record before the status write's wrdone; taking from the unregistered events needs
+  the counts and the status of the same cycle in the entry, one cycle per job, about 1 %), and
+  the read command path from the lengths through the slot FIFO and the sequencer to ``rdcmd``
+  (three cycles).
 
 Timing
 ------

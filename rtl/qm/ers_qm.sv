@@ -5,7 +5,7 @@
 // queue registers (ers_qm_regs). All of them run concurrently: a job is fetched, dispatched,
 // issued and retired while others are in flight.
 // Latency (idle engine, no stalls): descriptor's last beat to dispatch grant two cycles; grant
-// to the job and the data write command nine cycles, to the first read command ten; a job's
+// to the job and the data write command seven cycles, to the first read command eight; a job's
 // last completion event to its entry's write command five cycles; the entry's wrdone to CQ tail
 // and cq_event two cycles. Throughput: one dispatch every three cycles, one completion entry
 // every two cycles, one read command per cycle.
@@ -127,7 +127,9 @@ module ers_qm
   logic      [      JOB_W-1:0]               len_slot;
   logic      [     XLEN_W-1:0]               len_cw;
   logic      [     XLEN_W-1:0]               len_aux;
-  logic      [   CW_IDX_W-1:0]               len_count;
+  logic                                      st_valid;
+  logic      [      JOB_W-1:0]               st_slot;
+  logic      [   CW_IDX_W-1:0]               st_count;
   logic      [DESC_ADDR_W-1:0]               st_lo;
   logic                                      st_c;
 
@@ -261,7 +263,9 @@ module ers_qm
       .len_slot    (len_slot),
       .len_cw      (len_cw),
       .len_aux     (len_aux),
-      .len_count   (len_count),
+      .st_valid    (st_valid),
+      .st_slot     (st_slot),
+      .st_count    (st_count),
       .st_lo       (st_lo),
       .st_c        (st_c)
   );
@@ -276,7 +280,9 @@ module ers_qm
       .len_slot   (len_slot),
       .len_cw     (len_cw),
       .len_aux    (len_aux),
-      .len_count  (len_count),
+      .st_valid   (st_valid),
+      .st_slot    (st_slot),
+      .st_count   (st_count),
       .st_lo      (st_lo),
       .st_c       (st_c),
       .fcmd_valid (fcmd_valid),

@@ -4,20 +4,19 @@
 //     reserves the next CQ entry of the queue. D0 grants only with D1 and D2 empty, so the
 //     registered eligibility always reflects the previous grant: one dispatch every three
 //     cycles, and no path from the checks back into the grant.
-// D1: capture stage: the popped descriptor (RAM read data) is registered, so the checks start
-//     from a flop and not from the RAM macro's output (a prefetch RAM of flops is read
-//     directly: its read register holds the word through D2).
+// D1: the popped descriptor is registered (macro RAM), so the checks start from a flop; a RAM
+//     of flops is read directly (its read register holds the word through D2).
 // D2: descriptor checks (fetch error, abort, opcode, count, copies, profile). A job whose
 //     profile is being computed is returned: the descriptor goes back to the head of its
 //     queue, the slot and the CQ reservation are released, and the queue is not eligible
-//     until the profile leaves PS_COMPUTING, so the other queues keep dispatching. Otherwise
-//     the result goes to the job table; a passing job raises its profile lock in the same
-//     cycle and writes its command header to the issuer.
-// D3-D5: lengths count x codeword bytes (D4) and count x message or bitmap bytes (D5), one
-//     pipelined multiplier used twice.
-// D5-D7: status record address dst + roundup16(count x codeword bytes), in two adder stages;
-//     D7 writes the lengths and starts the job's command issue.
-// Latency: grant to issue start seven cycles. Handshakes: none outward (pulses).
+//     until the profile leaves PS_COMPUTING. Otherwise the result goes to the job table; a
+//     passing job raises its profile lock in the same cycle and writes its command header.
+// D3-D5: count x codeword bytes (D4), count x message or bitmap bytes (D5), one pipelined
+//     multiplier used twice; D5 writes the lengths and starts the reads, data write and job.
+// D5-D7: status record address dst + roundup16(count x codeword bytes), two adder stages; D7
+//     writes it with the record count and starts the status write.
+// Latency: grant to issue start five cycles, seven for the status write. Handshakes: none
+// outward (pulses).
 module ers_qm_disp
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -62,7 +61,7 @@ module ers_qm_disp
     ers_prof_if.user prof,
     output logic acq_valid,
     output logic [PROF_W-1:0] acq_prof,
-    // command issuer: header at D2, lengths at D7
+    // command issuer: header at D2, lengths at D5, status fields at D7
     output logic hdr_valid,
     output logic [JOB_W-1:0] hdr_slot,
     output cmd_hdr_t hdr,
@@ -70,7 +69,9 @@ module ers_qm_disp
     output logic [JOB_W-1:0] len_slot,
     output logic [XLEN_W-1:0] len_cw,  // count x codeword bytes
     output logic [XLEN_W-1:0] len_aux,  // x message or bitmap bytes
-    output logic [CW_IDX_W-1:0] len_count,  // count (status records)
+    output logic st_valid,
+    output logic [JOB_W-1:0] st_slot,
+    output logic [CW_IDX_W-1:0] st_count,  // count (status records)
     output logic [DESC_ADDR_W-1:0] st_lo,  // status address, low bits
     output logic st_c  // carry into the extension
 );
@@ -170,10 +171,6 @@ module ers_qm_disp
   logic        [      XLEN_W-1:0]             p_cw;  // D4: count x codeword bytes
   logic        [      XLEN_W-1:0]             p_aux;  // D5: count x message or bitmap bytes
   logic        [      XLEN_W-1:0]             d5_cw;
-  logic        [      XLEN_W-1:0]             d6_cw;
-  logic        [      XLEN_W-1:0]             d7_cw;
-  logic        [      XLEN_W-1:0]             d6_aux;
-  logic        [      XLEN_W-1:0]             d7_aux;
   logic        [      XLEN_W-5:0]             d5_ru;  // roundup16(count x codeword bytes) / 16
   logic        [            32:0]             d6_lo;  // dst[31:0] + roundup16, with carry
   logic        [DESC_ADDR_W-32:0]             d7_hi;  // dst[39:32] + carry, with carry
@@ -510,15 +507,11 @@ module ers_qm_disp
       d6_slot   <= d5_slot;
       d6_count  <= d5_count;
       d6_dst_hi <= d5_dst[DESC_ADDR_W-1:32];
-      d6_cw     <= d5_cw;
-      d6_aux    <= p_aux;
       d6_lo     <= {1'b0, d5_dst[31:0]} + {{(33 - XLEN_W) {1'b0}}, d5_ru, 4'h0};
     end
     if (d6_v) begin
       d7_slot  <= d6_slot;
       d7_count <= d6_count;
-      d7_cw    <= d6_cw;
-      d7_aux   <= d6_aux;
       d7_lo    <= d6_lo[31:0];
       d7_hi    <= {1'b0, d6_dst_hi} + (DESC_ADDR_W - 31)'(d6_lo[32]);
     end
@@ -526,11 +519,13 @@ module ers_qm_disp
 
   // The status record address is {ext, dst} + roundup16: its low DESC_ADDR_W bits and the
   // carry into the extension, which the issuer adds to the slot's extension.
-  assign len_valid = d7_v;
-  assign len_slot = d7_slot;
-  assign len_cw = d7_cw;
-  assign len_aux = d7_aux;
-  assign len_count = d7_count;
+  assign len_valid = d5_v;
+  assign len_slot = d5_slot;
+  assign len_cw = d5_cw;
+  assign len_aux = p_aux;
+  assign st_valid = d7_v;
+  assign st_slot = d7_slot;
+  assign st_count = d7_count;
   assign st_lo = {d7_hi[DESC_ADDR_W-33:0], d7_lo};
   assign st_c = d7_hi[DESC_ADDR_W-32];
 

@@ -1,15 +1,15 @@
 // ers_qm_issue: command issue of the queue manager.
 // Keeps the command record of each job slot (job header from the dispatch check with the five
-// addresses' low bits and their common extension; lengths, status record count and address
-// from the end of dispatch) and four in-order slot FIFOs, one per
-// output: read commands (rdcmd, shared with the descriptor fetch, which has priority), data
-// write commands, status write commands (decode and combine jobs) and jobs to the packer. Each
-// output runs on its own, so a stalled output never holds the others; each FIFO holds at most
-// one entry per slot and cannot overflow. A job's read commands go out one per cycle in the
-// order copy 0, copy 1, copy 2, bitmap.
+// addresses' low bits and their common extension; lengths from D5, status record count and
+// address from D7) and four in-order slot FIFOs, one per output: read commands (rdcmd, shared
+// with the descriptor fetch, which has priority), data write commands, status write commands
+// (decode and combine jobs) and jobs to the packer. Each output runs on its own, so a stalled
+// output never holds the others; each FIFO holds at most one entry per slot and cannot
+// overflow. A job's read commands go out one per cycle in the order copy 0, copy 1, copy 2,
+// bitmap.
 // Latency: lengths written to write command and job valid two cycles, to the first read
-// command three. Handshakes: valid/ready on rdcmd, data_wcmd, status_wcmd and job, all driven
-// from registers.
+// command three; status fields written to status command valid two. Handshakes: valid/ready
+// on rdcmd, data_wcmd, status_wcmd and job, all driven from registers.
 module ers_qm_issue
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -24,7 +24,9 @@ module ers_qm_issue
     input  logic            [      JOB_W-1:0] len_slot,
     input  logic            [     XLEN_W-1:0] len_cw,       // count x codeword bytes
     input  logic            [     XLEN_W-1:0] len_aux,      // count x message or bitmap bytes
-    input  logic            [   CW_IDX_W-1:0] len_count,    // status records
+    input  logic                              st_valid,
+    input  logic            [      JOB_W-1:0] st_slot,
+    input  logic            [   CW_IDX_W-1:0] st_count,     // status records
     input  logic            [DESC_ADDR_W-1:0] st_lo,        // status address without extension
     input  logic                              st_c,         // carry into the extension
     // descriptor fetch command
@@ -90,12 +92,14 @@ module ers_qm_issue
   always_ff @(posedge clk) begin
     for (int s = 0; s < N_JOBS; s++) begin
       if (hdr_valid && hdr_slot == JOB_W'(s)) r_hdr[s] <= hdr;
-      if (len_valid && len_slot == JOB_W'(s)) begin
-        r_cw[s]    <= len_cw;
-        r_aux[s]   <= len_aux;
-        r_cnt[s]   <= len_count;
+      if (st_valid && st_slot == JOB_W'(s)) begin
+        r_cnt[s]   <= st_count;
         r_st_lo[s] <= st_lo;
         r_st_c[s]  <= st_c;
+      end
+      if (len_valid && len_slot == JOB_W'(s)) begin
+        r_cw[s]  <= len_cw;
+        r_aux[s] <= len_aux;
       end
     end
   end
@@ -123,8 +127,8 @@ module ers_qm_issue
     end
   end
 
-  // The header was written five cycles before the lengths: its opcode is settled.
-  assign st_push = len_valid && (r_hdr[len_slot].opcode != OP_ENCODE);
+  // The header was written five cycles before the status fields: its opcode is settled.
+  assign st_push = st_valid && (r_hdr[st_slot].opcode != OP_ENCODE);
 
   ers_fifo #(
       .W    (JOB_W),
@@ -164,7 +168,7 @@ module ers_qm_issue
       .rst     (rst),
       .wr_valid(st_push),
       .wr_ready(unused_ready[2]),
-      .wr_data (len_slot),
+      .wr_data (st_slot),
       .rd_valid(wsq_valid),
       .rd_ready(wsq_pop),
       .rd_data (wsq_slot),
