@@ -481,6 +481,11 @@ total, hierarchy kept                              51,697    49,085
 total, flattened                                   50,760    48,334
 =================================================  ========  ========
 
+The flow's synthesis of the whole boot top (the synthesis step of ``make synth CONFIG=boot``,
+hierarchy kept per unit; its timing was not run) gives the unit as laid out: 56,742 cells,
+7,819.5 um^2 after the cut, against 59,307 cells, 8,202.6 um^2 before it (measured on the design
+before the read pacing's register ports, whose data mover differs only by those unused ports).
+
 What was cut (both configurations): the command lengths. Every command of the engine is below
 2^27 bytes (Commands, Writer, above), yet the command FIFOs held the interface's 32 length bits
 and every burst generator and write channel counted bytes and beats in 32 and 31 bits, with
