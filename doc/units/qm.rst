@@ -357,18 +357,26 @@ to the take of its entry, so a short job's rate is four per slot lifetime.
 Job rate of short jobs
 ----------------------
 
-Measured by a local test on the enterprise build of the top-level bench (``dv/run.py``, the
-bench's memory model with its default read timing, no back-pressure; the test is not part of
-the suite): 256 one-codeword RS(255,239) decode jobs with 0 to t errors each, 32 on each of the
-eight queues (weight 1, rings of 64 entries), written while the engine is disabled, then the
-engine enabled. Window: first copy-0 AR to the last completion entry's B response. Per job, from
-the AXI port (medians): copy-0 AR to last source R 18 cycles, last R to first data W 38, first W
-to the data B 17, data B to status B 2, status B to the completion entry's AW 19, AW to its B 4.
+256 one-codeword RS(255,239) decode jobs with 0 to t errors each, 32 on each of the eight
+queues (weight 1, rings of 64 entries), written while the engine is disabled, then the engine
+enabled; enterprise, no back-pressure. Two measurements of that load:
+
+* ``DecJobRateTest`` of the enterprise performance bench (``dv/run.py --only
+  top_enterprise_perf --test DecJobRateTest``; memory read latency 2 cycles): window from the
+  first data R handshake to the last completion entry's W handshake.
+* A local test on the same build (the bench's memory model with its default read timing; not
+  part of the suite), for the per-job breakdown from the AXI port: window from the first copy-0
+  AR to the last completion entry's B response. Medians per job, before and after alike: copy-0
+  AR to last source R 18 cycles, last R to first data W 38, first W to the data B 17, data B to
+  status B 2, status B to the completion entry's AW 19, AW to its B 4.
 
 ======================================  ==================  ==================
                                         before              after
 ======================================  ==================  ==================
-256 jobs, window                        6,166 cycles        6,056 cycles
+``DecJobRateTest``: window              6,142 cycles        6,049 cycles
+completions per 1,000 cycles            41.68               42.32
+input bytes per cycle                   10.628              10.792
+local test: window                      6,166 cycles        6,056 cycles
 cycles per job                          24.09               23.66
 jobs in flight (copy-0 AR to entry AW)  3.98 on average     4.06 on average
 copy-0 ARs apart (median)               23 cycles           22 cycles
@@ -386,7 +394,7 @@ inherent to four jobs in flight.
 
 * Change: the read, data write and job outputs start at D5 with the lengths instead of waiting
   for the status record address at D7 (the status write starts at D7 as before): two cycles
-  less per slot lifetime, 1.8 % more jobs per cycle.
+  less per slot lifetime, 1.5 % more completions per cycle (1.8 % in the local test).
 * The three-cycle dispatch is not the bound: slots free about every 24 cycles, and a grant
   waits for D1 and D2 only when another grant came in the two cycles before. Letting D0 grant
   every cycle needs the eligibility, CQ credit and free-slot choice to see a grant of the same
@@ -516,6 +524,14 @@ never granted unless it is aborting.
 
 Tests run
 ---------
+
+After the area cut and the earlier start of the command issue (D5), with every bound checker
+on (``ers_qm_chk`` among them): ``make lint`` and ``make elab`` pass; ``top_boot_regs``,
+``top_boot_traffic`` and ``top_boot_errors`` 46 of 47 (``AbortSolverTest``, a known failure),
+once after the area cut alone and once after both; ``top_enterprise_traffic`` 11 of 11,
+``top_enterprise_perf`` (the five tests of the bench before the job-rate case was added) and
+``top_enterprise_errors`` 31 of 31, and ``DecJobRateTest`` of the performance bench passes, all
+after both changes. The earlier runs below are of the design before them.
 
 At the top level (``dv/run.py``, Verilator, every bound checker on), in both shipped
 configurations: the register, traffic and performance benches (``top_<cfg>_regs``,
