@@ -15,20 +15,6 @@ Failing tests
   not a wrong completion). The enterprise test passes. The corner itself is reached and checked
   in both configurations by ``AbortSolverHaltTest``, which starts each attempt from an idle
   engine, where the specification's latencies place the codeword in its solver exactly.
-* ``top_enterprise_regs.RegsPaceTest``, ``top_boot_regs.RegsPaceTest``: the data mover's side
-  of the read-ahead allowance (Architecture, "Read-ahead allowance": the latency measurement,
-  its filter and the allowance in use) is not built yet, and PACE_STATUS reads 0 whatever
-  PACE_CTRL holds and whatever the memory's latency: ALLOW with FIXED = 1 (expected min(BYTES,
-  cap)), LAT after the phases at a fixed memory read latency (expected that latency, or the
-  cap's latency AXI_MAX_RD x 16 past it), ALLOW at a memory slower than the cap's latency
-  (expected the cap) and ALLOW after jobs with FIXED = 1 fail. PACE_CTRL's reset value and read-back,
-  PACE_STATUS's reset value, the reset values after both resets and every job's data pass.
-* ``top_enterprise_errors.ReadsAheadFixedTest``, ``top_boot_errors.ReadsAheadFixedTest``: the
-  same cause. With PACE_CTRL.FIXED = 1 and BYTES at the cap (4096 bytes) the enterprise limit
-  stays at K codewords alone, so with R stopped under the three-copy RS(255,239) job 10 read
-  bursts are outstanding (4 of copy 0, 2 each of copies 1 and 2 and of the bitmap), not
-  AXI_MAX_RD = 16, and PACE_STATUS.ALLOW reads 0, not 4096. Boot reaches its AXI_MAX_RD = 4
-  (one slot per stream) and fails only on ALLOW (0, not 256). Both jobs' data pass.
 
 Missed targets
 --------------

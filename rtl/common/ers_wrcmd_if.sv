@@ -1,6 +1,7 @@
 // ers_wrcmd_if: a write command of one write channel: len bytes to byte address addr for one
-// job slot. Any address and length from 1 byte are legal; the write engine splits into INCR
-// bursts of at most 16 beats without 4 KB crossing and sets WSTRB on the first and last beats.
+// job slot. Any address is legal, and any length from 1 byte below 2^27 (one completion entry
+// on the completion channel); the write engine splits into INCR bursts of at most 16 beats
+// without 4 KB crossing and sets WSTRB on the first and last beats.
 // The command's data arrive in order on the channel's ers_wrdata_if.
 // Handshake: valid/ready, payload stable while valid and not ready.
 interface ers_wrcmd_if (
