@@ -501,7 +501,18 @@ cells, left as they are).
 
 Timing after the cut, same target: worst setup slack 316 ps at the slow corner (281 ps before),
 hold at the fast corner -2.9 ps (-2.7 ps before; the job table's status register, left to the
-layout's hold repair as before). The enterprise unit was not synthesized after the change.
+layout's hold repair as before). With the earlier command issue of "Job rate of short jobs" as
+well (the final design), the same target gives 40,251 cells (fetch 14,286, issue 11,727,
+multiplier 1,272, ``ers_qm``'s own 12,966), worst setup slack 418 ps, hold at the fast corner
+-3.2 ps (the job table's order mask).
+
+Enterprise, ``make synth CONFIG=enterprise UNIT=ers_qm SYN_JOBS=2`` (stock flow, the prefetch
+RAM six 32 x 46 macros before and after): 58,956 cells before, 52,239 with both changes;
+issue 15,036 to 11,719, dispatcher with its multipliers 8,304 to 7,274, fetch with the RAM
+7,489 to 6,707, completion writer 6,504 to 6,413, queue registers 13,530 to 13,518,
+``ers_qm``'s own (job table among them) 8,093 to 6,608. After: worst setup slack 233 ps, hold
+-2.1 ps at the slow and -51.9 ps at the fast corner at the prefetch macro's data input, as
+listed in the known issues before the change.
 
 Checkers
 --------
