@@ -250,7 +250,7 @@ Errors and abort
   abort of a job wins; read before write before abort in one cycle. The read engine does not
   wait for ``rddone``: it stops the job's bursts from the cycle after the first data beat with
   an error response, and the write engine from the cycle after a data or status burst's B
-response with an error (data mover chapter), so an error in mid-command cuts the job at once.
+  response with an error (data mover chapter), so an error in mid-command cuts the job at once.
 * Failed descriptor fetches and commands cut short, as above: the descriptor is accepted and
   completes as ``CPL_READ_ERROR``, stream ``RS_DESC``, tag 0; the queue keeps running.
 * Once a job has passed its checks all its commands are issued, even if it fails or is aborted
