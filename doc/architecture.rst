@@ -292,7 +292,7 @@ codeword buffer         256 x 160          6 x regfile 128x64 (2 x 3)   4 x regf
 errata store            128 x 160          3 x regfile 128x64           4 x regfile 128x64
 read reorder buffer     256 x 130          6 x regfile 128x64 (2 x 3)   64 x 34, flops
 write burst buffer      32 x 144           4 x regfile 32x46            32 x 36, flops
-descriptor prefetch     32 x 275           6 x regfile 32x46            8 x 275, flops
+descriptor prefetch     32 x 263           6 x regfile 32x46            8 x 275, flops
 Chien erasure flags     128 x 33           1 x regfile 128x64           256 x 9, flops
 other buffers, FIFOs    up to 4,096 bits   flops                        flops
 ======================  =================  ===========================  ==================

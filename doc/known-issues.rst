@@ -87,8 +87,24 @@ Known weaknesses
 * RAM wrappers: the read-valid register of the macro arrangement is not reset (the wrappers have
   no reset port); a read and a write of the same address in one cycle is undefined at the
   macros (no user does this).
-* Queue manager: dispatch runs at most once every three cycles; a one-codeword job holds its
-  slot from grant until its completion entry is written.
+* Queue manager: dispatch runs at most once every three cycles. The rate of one-codeword jobs
+  is bounded by the four job slots over a slot's life of about 95 cycles from grant to take
+  (read, decode pipeline, write and B responses, which the retire rule makes inherent): 42.3
+  completions per 1,000 cycles and 10.79 input bytes per cycle over 256 RS(255,239) jobs on
+  eight queues (``make test``, ``top_enterprise_perf``, ``DecJobRateTest``; a measurement, the
+  specification sets no target).
+* Boot area of the control units: after their cuts the data mover, the monitor and the queue
+  manager are each still larger than the boot decode datapath (unit chapters, "Area"). What
+  remains is mostly storage the architecture asks for: in the data mover the reorder buffer (64 x
+  34 bits, flops below the macro size), command FIFOs deep enough never to refuse a command,
+  which still hold 64-bit addresses (the queue manager keeps 40 bits and one extension per
+  slot), and the burst buffers, whose depths were not cut because no boot bench measures boot's
+  rate; in the monitor the halt capture rings and snapshot (about half the enterprise monitor,
+  49,066 cells in ``make synth CONFIG=enterprise UNIT=ers_dbg``), which could live in
+  register-file macros. ``make synth CONFIG=boot UNIT=ers_dm`` stops at elaboration: a unit
+  synthesized alone takes its interface ports at the interfaces' default (enterprise)
+  parameters, which the data mover's parameter checks refuse in boot; its boot figures come
+  from the whole-top synthesis.
 * Codeword buffer: one-row codewords are released at one every two cycles; the errata store is
   a second RAM of twice the longest codeword.
 * Test environment: the memory model writes one burst at a time; AxiRam's own read process
@@ -98,15 +114,18 @@ Known weaknesses
   fixed read latency is at least 2 cycles and answers bursts in AR order only; the
   random-error test uses rings that do not wrap; the paired-solver test cannot observe that
   both solvers were busy at once.
-* Read pacing: copy-0 reads are held once three and a half codewords of the job being read are
-  between the read scheduler and the write port, counted from the grant. With short codewords
-  this bounds the reads in flight: a three-copy RS(255,239) combine job with the R channel
-  stopped had 11 read bursts outstanding, not 16, with a limit of four codewords
-  (``ReadsOutstandingTest``, which therefore runs RS(1023,991) in the enterprise configuration),
-  and at full rate the pacing hides only about 18 cycles of memory latency for RS(255,239) (892
-  bytes are 56 cycles of reads at 16 bytes a cycle, against a pipeline of about 38). The limit
-  is fixed (no register) and not adaptive to the memory's latency. Encode jobs write more bytes
-  than they read, so their count stays near zero and their reads are in effect not paced.
+* Read pacing: the read-ahead allowance follows the copy-0 read latency measured only on bursts
+  whose first beat follows an idle R cycle, so while R is saturated it is not re-measured; after
+  reset the first job is read under the limit of three and a half codewords alone until its
+  first burst returns; its cap (``AXI_MAX_RD`` bursts) is above copy 0's reorder-buffer list cap
+  (11 bursts in enterprise), so at memory latencies beyond what 11 bursts cover the reads
+  outstanding set the rate; only read latencies of 2, 64 and 128 cycles are measured
+  (``DecPerfTest``, ``DecPerfLat64Test``, ``DecPerfLat128Test``); the smallest margin is RS(255,239)
+  at 128 cycles, 14.64 B/cycle against 14. A fixed allowance (``PACE_CTRL.FIXED``) larger than
+  needed lets data queue inside the engine: at 128 cycles with the cap, the worst latency of a
+  64-codeword job was 69 cycles (measured once with a local test, not in the suite). Encode jobs
+  write more bytes than they read, so their count stays near zero and their reads are in effect
+  not paced.
 * Monitor tests: counter saturation is proved (``make formal``, the counter bank at narrow
   widths) but not simulated, and holds at the shipped widths by reasoning only; no test drops a
   trace event in boot (its event rates never produce a drop); stall counters other than

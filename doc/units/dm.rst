@@ -678,9 +678,10 @@ Known limitations
   latency varies from burst to burst is followed a quarter of the way per sample. Its cap
   (``AXI_MAX_RD`` bursts) is above copy 0's list cap (11 bursts of 16 at the enterprise set), so
   at read latencies beyond what 11 bursts cover the reads outstanding, not the allowance, set
-  the rate; only 2, 64 and 128 cycles were measured (above). No test of the benches sets
-  ``PACE_CTRL.FIXED``; a fixed allowance above the one needed lets the data queue inside the
-  engine, which lengthens the latency of a long job's codewords.
+  the rate; only 2, 64 and 128 cycles were measured (above). A fixed allowance
+  (``PACE_CTRL.FIXED``, set by ``RegsPaceTest`` and ``ReadsAheadFixedTest``) above the one
+  needed lets the data queue inside the engine, which lengthens the latency of a long job's
+  codewords.
 * A job's copy-0 reads wait for the packer's announcement of the job, which comes once the job
   two ahead of it has been packed; many short jobs in a row are read with up to two jobs ahead
   of the packer only.
@@ -699,6 +700,8 @@ Known limitations
   so a limit above nine of them (2304 bytes): more than 9 codewords of RS(255,239). The test
   now runs RS(1023,991) in the enterprise configuration, whose limit (4476 bytes) exceeds the
   16 bursts; the boot test keeps its shipped profile and passes (one slot per stream).
+  ``ReadsAheadFixedTest`` runs the shipped profile with a fixed allowance at the cap and sees
+  ``AXI_MAX_RD`` bursts outstanding in both configurations.
 * A data command whose stream ends short (the failed job's codewords were discarded before its
   failure is known) writes its remaining beats with zero strobes until ``jobstat.failed`` rises.
 * Boot (4 slots) allows one burst per read stream, so a single stream's read rate depends on
