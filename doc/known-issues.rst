@@ -19,10 +19,12 @@ Failing tests
 Missed targets
 --------------
 
-None: the RS(255,239) latency target (at most 48 cycles from a codeword's last data R
-handshake to the W handshake carrying its first byte) is met for an isolated codeword (38) and
-the worst of a 64-codeword job (39), ``make test``, bench ``top_enterprise_perf``, test
-``DecPerfTest``, with every other target of that bench met.
+None. Every target of the performance bench is met and every performance test fails on a
+miss (``make test``, bench ``top_enterprise_perf``): RS(255,239) decode at memory read latencies
+of 2, 64 and 128 cycles (15.44, 15.50 and 14.64 input B/cycle, read busy 96.5, 96.9 and 91.5%,
+worst latency of 64 codewords 39, 40 and 43 cycles, isolated 38, 39 and 39), encode and
+RS(528,514) decode at 2 and 128 cycles, the three-read combine, and the decode rate with the
+monitor running.
 
 Unbuilt features and checks
 ---------------------------
@@ -89,8 +91,8 @@ Known weaknesses
   macros (no user does this).
 * Queue manager: dispatch runs at most once every three cycles. The rate of one-codeword jobs
   is bounded by the four job slots over a slot's life of about 95 cycles from grant to take
-  (read, decode pipeline, write and B responses, which the retire rule makes inherent): 42.3
-  completions per 1,000 cycles and 10.79 input bytes per cycle over 256 RS(255,239) jobs on
+  (read, decode pipeline, write and B responses, which the retire rule makes inherent): 41.8
+  completions per 1,000 cycles and 10.67 input bytes per cycle over 256 RS(255,239) jobs on
   eight queues (``make test``, ``top_enterprise_perf``, ``DecJobRateTest``; a measurement, the
   specification sets no target).
 * Boot area of the control units: after their cuts the data mover, the monitor and the queue

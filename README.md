@@ -37,7 +37,7 @@ File lists: `rtl/cfg/enterprise.f`, `rtl/cfg/boot.f`.
 
 Every unit, the debug and performance monitor included, is built and wired into `ers_top`. At
 the top level, in both configurations, the tests run encode, decode and combine-and-decode jobs
-over several queues with random memory latency and backpressure, unaligned addresses and 4 KB
+over several queues with random and fixed memory latency (up to 320 cycles) and backpressure, unaligned addresses and 4 KB
 boundaries: errors and erasure bitmaps up to and past n-k, punctured, shortened and first-root
 profiles written through the registers in both fields, two- and three-copy combining with read
 bursts returned out of order under the majority and the strict vote (descriptor flag), back-to-back t = 16 codewords on the paired solvers, AXI SLVERR
@@ -49,21 +49,31 @@ against reedsolo and galois); AXI4, AXI4-Lite and valid/ready checkers are bound
 interface. `doc/known-issues.rst` lists every failing test, missed target, unbuilt feature and
 known weakness; the test plan (`doc/testplan.rst`) lists every test and cover point.
 
-Measured by `make test` (bench `top_enterprise_perf`), enterprise:
+Measured by `make test` (bench `top_enterprise_perf`), enterprise, with the test memory
+answering every read burst a fixed number of cycles after its AR (the read latency column):
 
-| figure | measured | requirement |
-|---|---|---|
-| RS(255,239) decode input, 64 codewords, at most 8 errors each | 15.06 B/cycle, AXI read busy 94.1% | at least 14 B/cycle, 85% |
-| RS(255,239) encode, 64 codewords | 15.95 B/cycle | at least 15 B/cycle |
-| RS(255,239) last R to first W of a codeword, isolated / worst of 64 | 38 / 39 cycles (median 37) | at most 48 |
-| RS(528,514) decode input, 64 codewords, at most 7 errors each | 16.0 B/cycle, AXI read busy 100% | at least 12 B/cycle |
-| three-read combine-and-decode of RS(255,239), output | 5.18 B/cycle | at least 4.5 B/cycle |
-| RS(255,239) decode with every trace event and counter snapshots running | 15.07 B/cycle either way | unchanged |
+| figure | read latency | measured | requirement |
+|---|---|---|---|
+| RS(255,239) decode input, 64 codewords, at most 8 errors each | 2 | 15.44 B/cycle, AXI read busy 96.5% | at least 14 B/cycle, 85% |
+| | 64 | 15.50 B/cycle, 96.9% | |
+| | 128 | 14.64 B/cycle, 91.5% | |
+| RS(255,239) last R to first W of a codeword, isolated / worst of 64 (median) | 2 | 38 / 39 cycles (37.5) | at most 48 |
+| | 64 | 39 / 40 cycles (39) | |
+| | 128 | 39 / 43 cycles (41) | |
+| RS(255,239) encode, 64 codewords | 2 / 128 | 15.95 / 15.48 B/cycle | at least 15 B/cycle |
+| RS(528,514) decode input, 64 codewords, at most 7 errors each | 2 / 128 | 16.0 / 16.0 B/cycle, AXI read busy 100% | at least 12 B/cycle |
+| three-read combine-and-decode of RS(255,239), output | AxiRam's own | 5.18 B/cycle | at least 4.5 B/cycle |
+| RS(255,239) decode with every trace event and counter snapshots running | AxiRam's own | 15.47 B/cycle either way | unchanged |
+| 256 one-codeword RS(255,239) decode jobs on eight queues (first data R to last completion entry) | 2 | 10.67 input B/cycle, 41.8 completions per 1,000 cycles | none (measured) |
 
-The Chien search decides a codeword from a scan of the error locator alone at 2P positions a
-cycle (8 pair rows for RS(255,239)), apart from the value scan that fills the errata store, and
-the read pacing counts the bytes between the read scheduler and the write port per job slot,
-exactly (specification, "Decode pipeline and latency budget").
+Every performance test fails on a missed target. The Chien search decides a codeword from a
+scan of the error locator alone at 2P positions a cycle (8 pair rows for RS(255,239)), apart
+from the value scan that fills the errata store. The read pacing counts the bytes between the
+read scheduler and the write port per job slot, exactly, against a limit of three and a half
+codewords plus a read-ahead allowance: the bytes the R port takes over the memory's read
+latency, measured on copy-0 bursts and filtered, or fixed by register (`PACE_CTRL`,
+`PACE_STATUS`; specification, "Read pacing"). The job rate of short jobs is bounded by the four
+job slots (queue manager chapter).
 
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
 corner for setup, both corners for hold, before placement), both of the design before the
