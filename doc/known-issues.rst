@@ -148,14 +148,17 @@ Known weaknesses
 * Enterprise synthesis takes about 67 minutes of wall time (single-threaded, mostly ABC): the
   encoder's 16 x 32 matrix of variable multipliers is one module of about 175,000 cells that no
   hierarchy setting splits.
-* Gate level: on the boot netlist laid out before this design, started from X, the top-level
-  tests stopped on X-pessimism of the cell models at two registers without reset (the Chien
-  search's root count accumulator and the profile generator's root index), so ``make gate``
-  runs the top-level tests from a random power-up state (as the RTL benches do), and only the
-  reset test from X. Both registers now have a reset (the accumulator is the decision scan's
-  count, loaded on each codeword's first pair row); ``make gate`` has not been run on the
-  netlist of this design, so whether the tests now run from X is not known. The gate-level
-  tests have no bound checkers and zero-delay cell models.
+* Gate level: ``make gate`` on the present boot netlist runs the top-level tests from a random
+  power-up state (as the RTL benches do) and passes; only the reset test runs from X. Started
+  from X (``make gate GATE_START=x``), ``DecSingleTest`` and ``EncSingleTest`` both stop at the
+  environment's first register read (the ID register), whose AXI-Lite RDATA carries X: some
+  register without reset on the read-data path stays X under the cell models' X-pessimism (the
+  two registers found earlier, the Chien search's root count and the profile generator's root
+  index, now have a reset); which register was not traced. The gate-level tests have no bound
+  checkers and zero-delay cell models.
+* Layout: the flow warns (STA-1111) that the platform's fast-corner library of simple cells is
+  another release than the slow-corner one, and some arcs of HAxp5 and XNOR2 are missing from
+  one of them; this comes from the platform as installed, not from the project's settings.
 * Coverage: the figures include the cycles before the first synchronized reset, which start
   from random state.
 * Test environment: ``AbortSolverHaltTest`` places the codeword in its solver from the

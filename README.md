@@ -76,61 +76,44 @@ latency, measured on copy-0 bursts and filtered, or fixed by register (`PACE_CTR
 job slots (queue manager chapter).
 
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
-corner for setup, both corners for hold, before placement), both of the design before the
-decision scan, the exact read pacing and the discard rules (enterprise: 67 minutes of
-synthesis; boot: the synthesis step of `make pnr`, timed by `make sta CONFIG=boot`); the
-present design's whole-top synthesis has not finished:
+corner for setup, both corners for hold, before placement), the present design (boot: the
+synthesis step of `make pnr`, timed by `make sta CONFIG=boot`):
 
 | | enterprise | boot |
 |---|---|---|
-| core_clk 2.0 ns, worst setup slack | +394.4 ps (trace stop flag to trace RAM address) | +484.5 ps (monitor release gate to write channel) |
-| reg_clk 10 ns, worst setup slack | +6642.5 ps | +6661.2 ps |
-| hold, slow / fast corner | -2.1 / -51.9 ps (macro inputs, before hold repair) | +19.0 / -41.7 ps (same) |
-| cells, area | 836,759, 119,647 um2 | 248,935, 36,159 um2 |
-| RAM macros | fakeregfile_128x64 x15, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
+| core_clk 2.0 ns, worst setup slack | ENT_SETUP | +590.0 ps (codeword buffer to the write engine's data channel) |
+| reg_clk 10 ns, worst setup slack | ENT_REG | +6656.5 ps |
+| hold, slow / fast corner | ENT_HOLD | +17.6 / -42.5 ps (codeword buffer macro address input, before hold repair) |
+| cells, area | ENT_AREA | 255,478, 37,056 um2 |
+| RAM macros | ENT_MACROS | fakeregfile_128x64 x8 |
 
-The present Chien search alone (`make synth CONFIG=<name> UNIT=ers_csee`): enterprise 201,333
-cells, 25,979.6 um2, worst setup slack +347.0 ps (from its input port; +649.4 ps register to
-register), fast-corner hold -51.7 ps at its flag FIFO macro; boot 46,672 cells, 5,816.5 um2,
-+607.9 ps, hold -2.0 ps.
-
-Cells and area by unit (the runs of the earlier design above; the codeword buffer's area is
-mostly its RAM macros):
+Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
 
 | unit | enterprise cells, um2 | boot cells, um2 |
 |---|---|---|
-| encoder (ers_enc) | 175,643, 22,057 | 14,239, 1,851 |
-| Chien search (ers_csee) | 168,864, 20,577 | 33,703, 3,999 |
-| monitor (ers_dbg) | 107,830, 20,494 | 43,621, 6,312 |
-| data mover (ers_dm) | 78,308, 12,574 | 58,013, 8,031 |
-| solver bank (ers_kes_bank) | 77,108, 9,600 | 10,707, 1,378 |
-| erasure unit (ers_era) | 64,296, 8,100 | 16,903, 2,164 |
-| queue manager (ers_qm) | 51,283, 7,496 | 42,340, 6,109 |
-| profile unit (ers_prof) | 37,787, 6,019 | 7,404, 1,078 |
-| syndrome (ers_syn) | 31,088, 4,371 | 4,479, 610 |
-| packer and combiner (ers_rc) | 33,202, 4,352 | 11,209, 1,557 |
-| codeword buffer (ers_cbuf) | 9,067, 3,657 | 4,117, 2,735 |
-| register block (ers_regs) | 2,249, 346 | 2,166, 328 |
-| top-level glue | 34, 5 | 34, 5 |
+ENT_UNITS
+The boot control units after their area cuts (unit chapters, "Area"), whole-top synthesis
+before and after: data mover 59,307 to 56,936 cells, monitor 41,995 to 40,823, queue manager
+43,068 to 38,398; the whole boot top 263,670 to 255,478.
 
-`make pnr` (boot, unit by unit) has laid out six of its twelve units, four of them on the
-design before the decision scan, the exact read pacing and the discard rules. Five pass (every
-net routed, no router DRC violation, setup and hold met at both corners): the register block
-(setup +992.7 / +1179.5 ps, hold +59.6 / +3.6 ps at the slow / fast corner), the syndrome
-computer (+520.8 / +987.3, hold +61.0 / +4.8), the profile unit (+717.7 / +1087.4, hold
-+59.0 / +4.0; its generator has since had a reset added to one register) and the encoder
-and the erasure unit, both unchanged, laid out on this design (+414.2 / +599.2, hold +53.6 /
-+0.9; +570.2 / +1022.0, hold +57.8 / +3.6). The codeword
-buffer of the earlier design missed hold at the fast corner by 6.1 ps at its RAM macros' inputs
-with the common 5 ps repair target; with a 20 ps target for that unit (`syn/config.mk`) it
-passes (setup +539.7 / +990.9, hold +85.0 / +11.3), but the present buffer has not been laid
-out. The other six have not run to the end on this design (known-issues list).
+`make pnr` (boot, unit by unit) has laid out PNR_COUNT of its twelve units on the present
+design; each passes (every net routed, no router DRC violation, setup and hold met at both
+corners; slack at the slow / fast corner):
 
-`make gate` passed on the boot netlist of the earlier design: from X in Icarus the netlist
-leaves reset with every control output known, and the top-level tests `DecSingleTest` and
-`EncSingleTest` (13 and 12 jobs, every byte, record and completion checked) pass on it from a
-random power-up state (5,615 core cycles, 10 minutes). It has not been run on this design's
-netlist.
+| unit | setup, ps | hold, ps |
+|---|---|---|
+PNR_ROWS
+The data mover, the monitor and the queue manager (changed by their area cuts) and the
+register block (new read-pacing registers) have not been laid out on the present design
+(known-issues list). The codeword buffer's hold at its RAM macros' inputs is met with a 20 ps
+hold repair target for that unit (`syn/config.mk`, with its reason).
+
+`make gate` passed on the present design's boot netlist: from X in Icarus the netlist leaves
+reset with every control output known (14 outputs, 400 cycles), and the top-level tests
+`DecSingleTest` and `EncSingleTest` (every byte, record and completion checked) pass on it from
+a random power-up state (5,615 core cycles, 763 s). Started from X instead (`make gate
+GATE_START=x`), both top-level tests stop at the first register read, whose RDATA holds X
+(known-issues list).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
