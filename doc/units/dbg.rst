@@ -436,6 +436,12 @@ its snapshot port (a shift by a computed index, with no constant known inside th
 the eight counters without an index; no counter, register or feature changes, and
 nothing of it is on a datapath handshake.
 
+In the whole-top boot synthesis (the synthesis step of ``make pnr``, the unit as the top's
+hierarchy keeps it) the monitor is 41,995 cells before the cut and 40,823 after (6,221 and
+6,128 um^2): most of the read multiplexer that the unit synthesized alone builds is already
+removed there, so the cut's gain in the engine is about 1,200 cells, far less than the unit
+figures above.
+
 Not over-built for boot, and kept: the capture rings are sized by the parameters (``N_SLOTS +
 2`` entries of ``2*T_MAX``-symbol blocks: 4 entries, 1,796 bits of flip-flops in boot, each ring
 in both configurations below the 4,096 bits from which the RAM wrappers use a macro, so a
