@@ -155,6 +155,7 @@ Continuous integration
 ``.ci/run`` installs what the checks use and runs the README's test command (``make lint elab
 formal test coverage mutants``). Measured on a clean clone with an empty HOME, the whole run
 pinned to two cores (``taskset -c 0,1``) while other work ran on the machine's other cores:
-CI_TIME of wall time, within CI's limit of 120 minutes. ``make test`` uses every core it is
+61 minutes of wall time (3,679 s: lint, elab and formal 3 minutes, ``make test`` 237 passed and 1
+known failure in 31 minutes, coverage 1 minute, mutants 27 minutes), within CI's limit of 120 minutes. ``make test`` uses every core it is
 given (at most eight), ``make mutants`` as many; on more cores the run is correspondingly
 shorter.
