@@ -29,25 +29,17 @@ monitor running.
 Unbuilt features and checks
 ---------------------------
 
-* ``make pnr`` (boot, unit by unit) has not run end to end: of its twelve units, the register
-  block, the syndrome computer and the profile unit are laid out and pass (every net routed, no
-  DRC violation, setup and hold met at both corners); the codeword buffer routed cleanly and
-  met setup but its hold at the fast corner was -6.1 ps at the RAM macros' address inputs after
-  routing with the common 5 ps hold repair target; with a 20 ps target for that unit alone
-  (``syn/config.mk``) the same netlist passes (hold +85.0 / +11.3 ps at the slow / fast
-  corner, setup +539.7 / +990.9 ps). These four were laid out before the decision scan, the exact read
-  pacing and the discard rules changed the Chien search, the codeword buffer, the data mover
-  and the monitor; the register block, the syndrome computer and the profile unit are
-  unchanged but for the profile generator's reset of its root index. The encoder and the
-  erasure unit (both unchanged) have since been laid out and pass (setup +414.2 / +599.2 ps,
-  hold +53.6 / +0.9 ps at the slow / fast corner; +570.2 / +1022.0 ps, hold +57.8 / +3.6 ps);
-  the solver bank was being laid out when this list was written; the packer and combiner, the Chien search, the codeword buffer, the queue
-  manager, the monitor and the data mover have not been laid out in their present form. The
-  release needs all twelve.
-* CI's run time on two cores has not been measured on this design: ``.ci/run`` on a clean clone
-  with an empty HOME took 38 minutes of wall time on eight cores shared with layout and
-  synthesis runs, 150 CPU-minutes (user and system), which on two cores is about 75 minutes
-  if it scales with the CPU time (an estimate, not a measurement).
+* ``make pnr`` (boot, unit by unit) has not run end to end on the present design. Laid out and
+  passing (every net routed, no DRC violation, setup and hold met at both corners): the
+  syndrome computer, the encoder and the erasure unit (unchanged since their layout) and the
+  codeword buffer (with its 20 ps hold repair target, ``syn/config.mk``; +16.1 ps of hold at the
+  fast corner). The profile unit and the register block passed on earlier forms (the profile
+  generator has since had a reset added to its root index; the register block has the
+  read-pacing registers). The packer and combiner and the Chien search were in detailed routing
+  and the solver bank waiting for a layout slot when this was written (two layouts at a time in
+  24 GB; the Chien search, about 47,000 cells, had been running for about two and a half hours
+  on a loaded machine). The data mover, the monitor and the queue manager have not been laid out
+  since their area cuts. The release needs all twelve.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).
@@ -142,7 +134,7 @@ Known weaknesses
   ps at the codeword buffer's macro address input (boot), -1.1 ps at the interrupt
   synchronizer; -2.1 ps at the slow corner (enterprise, prefetch macro); -45 ps at the
   codeword buffer's errata RAM write address and -51.7 ps at the Chien search's flag FIFO read
-  address (enterprise, each unit synthesized alone, ``make synth UNIT=...``); direct
+  address, -17.9 ps at the monitor's trace RAM data input (enterprise, each unit synthesized alone, ``make synth UNIT=...``); direct
   flop-to-macro paths left to the layout's hold repair (run on the boot units that were laid
   out, above).
 * Enterprise synthesis takes about 67 minutes of wall time (single-threaded, mostly ABC): the
