@@ -130,13 +130,13 @@ Known weaknesses
   in the debug window are undefined while the profile is not VALID (the specification says so).
 * Synthesis timing figures are from the unplaced, unbuffered netlist with ideal clocks (``make
   synth``); paths from the reset synchronizers are reported apart. Hold at the fast corner is
-  negative there: -51.9 ps at the queue manager's prefetch macro data input (enterprise), -41.7
-  ps at the codeword buffer's macro address input (boot), -1.1 ps at the interrupt
-  synchronizer; -2.1 ps at the slow corner (enterprise, prefetch macro); -45 ps at the
-  codeword buffer's errata RAM write address and -51.7 ps at the Chien search's flag FIFO read
-  address, -17.9 ps at the monitor's trace RAM data input (enterprise, each unit synthesized alone, ``make synth UNIT=...``); direct
-  flop-to-macro paths left to the layout's hold repair (run on the boot units that were laid
-  out, above).
+  negative there: -51.9 ps at the queue manager's prefetch macro data input (enterprise, earlier
+  design), -42.5 ps at the codeword buffer's macro address input (boot, present design), -1.1
+  ps at the interrupt synchronizer; -2.1 ps at the slow corner (enterprise, prefetch macro);
+  -45 ps at the codeword buffer's errata RAM write address, -51.7 ps at the Chien search's flag
+  FIFO read address and -17.9 ps at the monitor's trace RAM data input (enterprise, each unit
+  synthesized alone, ``make synth UNIT=...``): direct flop-to-macro paths left to the layout's
+  hold repair (run on the boot units that were laid out, above).
 * Enterprise synthesis takes about 67 minutes of wall time (single-threaded, mostly ABC): the
   encoder's 16 x 32 matrix of variable multipliers is one module of about 175,000 cells that no
   hierarchy setting splits.
