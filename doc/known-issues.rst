@@ -31,15 +31,14 @@ Unbuilt features and checks
 
 * ``make pnr`` (boot, unit by unit) has not run end to end on the present design. Laid out and
   passing (every net routed, no DRC violation, setup and hold met at both corners): the
-  syndrome computer, the encoder and the erasure unit (unchanged since their layout) and the
+  syndrome computer, the encoder and the erasure unit (unchanged since their layout), the
   codeword buffer (with its 20 ps hold repair target, ``syn/config.mk``; +16.1 ps of hold at the
-  fast corner). The profile unit and the register block passed on earlier forms (the profile
-  generator has since had a reset added to its root index; the register block has the
-  read-pacing registers). The packer and combiner and the Chien search were in detailed routing
-  and the solver bank waiting for a layout slot when this was written (two layouts at a time in
-  24 GB; the Chien search, about 47,000 cells, had been running for about two and a half hours
-  on a loaded machine). The data mover, the monitor and the queue manager have not been laid out
-  since their area cuts. The release needs all twelve.
+  fast corner) and the register block (+3.4 ps of hold at the fast corner). The profile unit
+  passed on an earlier form (its generator has since had a reset added to its root index). The
+  packer and combiner and the solver bank were in detailed routing when this was written; the
+  Chien search (about 47,000 cells) was cut short in its detailed route after about two hours
+  on a loaded machine (two layouts at a time in 24 GB). The data mover, the monitor and the
+  queue manager have not been laid out since their area cuts. The release needs all twelve.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).
@@ -130,14 +129,15 @@ Known weaknesses
   in the debug window are undefined while the profile is not VALID (the specification says so).
 * Synthesis timing figures are from the unplaced, unbuffered netlist with ideal clocks (``make
   synth``); paths from the reset synchronizers are reported apart. Hold at the fast corner is
-  negative there: -51.9 ps at the queue manager's prefetch macro data input (enterprise, earlier
+  negative there: -51.9 ps at the queue manager's prefetch macro data input (enterprise, present
   design), -42.5 ps at the codeword buffer's macro address input (boot, present design), -1.1
   ps at the interrupt synchronizer; -2.1 ps at the slow corner (enterprise, prefetch macro);
   -45 ps at the codeword buffer's errata RAM write address, -51.7 ps at the Chien search's flag
   FIFO read address and -17.9 ps at the monitor's trace RAM data input (enterprise, each unit
   synthesized alone, ``make synth UNIT=...``): direct flop-to-macro paths left to the layout's
   hold repair (run on the boot units that were laid out, above).
-* Enterprise synthesis takes about 67 minutes of wall time (single-threaded, mostly ABC): the
+* Enterprise synthesis takes 67 to 108 minutes of wall time (the present design: 108 minutes of
+  synthesis and timing on a shared machine; single-threaded, mostly ABC): the
   encoder's 16 x 32 matrix of variable multipliers is one module of about 175,000 cells that no
   hierarchy setting splits.
 * Gate level: ``make gate`` on the present boot netlist runs the top-level tests from a random

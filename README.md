@@ -76,43 +76,40 @@ latency, measured on copy-0 bursts and filtered, or fixed by register (`PACE_CTR
 job slots (queue manager chapter).
 
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
-corner for setup, both corners for hold, before placement): boot of the present design (the
-synthesis step of `make pnr`, timed by `make sta CONFIG=boot`); enterprise of an earlier design,
-before the decision scan, the exact read pacing, the read-ahead allowance, the discard rules and
-the area cuts (67 minutes of synthesis; the present design's enterprise synthesis had not
-finished when this was written):
+corner for setup, both corners for hold, before placement), the present design (enterprise:
+`make synth CONFIG=enterprise`, 108 minutes of synthesis and timing on a shared machine; boot: the synthesis step
+of `make pnr`, timed by `make sta CONFIG=boot`):
 
 | | enterprise | boot |
 |---|---|---|
-| core_clk 2.0 ns, worst setup slack | +394.4 ps (trace stop flag to trace RAM address) | +590.0 ps (codeword buffer to the write engine's data channel) |
-| reg_clk 10 ns, worst setup slack | +6642.5 ps | +6656.5 ps |
-| hold, slow / fast corner | -2.1 / -51.9 ps (macro inputs, before hold repair) | +17.6 / -42.5 ps (codeword buffer macro address input, before hold repair) |
-| cells, area | 836,759, 119,647 um2 | 255,478, 37,056 um2 |
-| RAM macros | fakeregfile_128x64 x15, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
+| core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +590.0 ps (codeword buffer to the write engine's data channel) |
+| reg_clk 10 ns, worst setup slack | +6628.9 ps | +6656.5 ps |
+| hold, slow / fast corner | -2.1 / -51.9 ps (queue manager's prefetch macro data input, before hold repair) | +17.6 / -42.5 ps (codeword buffer macro address input, before hold repair) |
+| cells, area | 854,023, 122,587 um2 | 255,478, 37,056 um2 |
+| RAM macros | fakeregfile_128x64 x16, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
-Cells and area by unit (enterprise: the earlier design above; the codeword buffer's area is
-mostly its RAM macros):
+Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
 
 | unit | enterprise cells, um2 | boot cells, um2 |
 |---|---|---|
-| encoder (ers_enc) | 175,643, 22,057 | 14,708, 1,858 |
-| Chien search (ers_csee) | 168,864, 20,577 | 46,314, 5,732 |
-| monitor (ers_dbg) | 107,830, 20,494 | 40,823, 6,128 |
-| data mover (ers_dm) | 78,308, 12,574 | 56,936, 7,906 |
-| solver bank (ers_kes_bank) | 77,108, 9,600 | 10,897, 1,392 |
-| erasure unit (ers_era) | 64,296, 8,100 | 17,147, 2,181 |
-| queue manager (ers_qm) | 51,283, 7,496 | 38,398, 5,446 |
-| profile unit (ers_prof) | 37,787, 6,019 | 7,348, 1,070 |
-| syndrome (ers_syn) | 31,088, 4,371 | 4,515, 615 |
-| packer and combiner (ers_rc) | 33,202, 4,352 | 11,400, 1,576 |
-| codeword buffer (ers_cbuf) | 9,067, 3,657 | 4,679, 2,801 |
-| register block (ers_regs) | 2,249, 346 | 2,278, 346 |
-| top-level glue | 34, 5 | 35, 5 |
+| encoder (ers_enc) | 175,611, 22,122 | 14,708, 1,858 |
+| Chien search (ers_csee) | 188,579, 23,693 | 46,314, 5,732 |
+| monitor (ers_dbg) | 104,531, 20,265 | 40,823, 6,128 |
+| data mover (ers_dm) | 78,907, 12,627 | 56,936, 7,906 |
+| solver bank (ers_kes_bank) | 77,222, 9,616 | 10,897, 1,392 |
+| erasure unit (ers_era) | 66,523, 8,229 | 17,147, 2,181 |
+| queue manager (ers_qm) | 48,077, 7,010 | 38,398, 5,446 |
+| profile unit (ers_prof) | 37,824, 6,101 | 7,348, 1,070 |
+| syndrome (ers_syn) | 31,322, 4,387 | 4,515, 615 |
+| packer and combiner (ers_rc) | 33,032, 4,415 | 11,400, 1,576 |
+| codeword buffer (ers_cbuf) | 9,909, 3,746 | 4,679, 2,801 |
+| register block (ers_regs) | 2,451, 370 | 2,278, 346 |
+| top-level glue | 35, 5 | 35, 5 |
 The boot control units after their area cuts (unit chapters, "Area"), whole-top synthesis
 before and after: data mover 59,307 to 56,936 cells, monitor 41,995 to 40,823, queue manager
 43,068 to 38,398; the whole boot top 263,670 to 255,478.
 
-`make pnr` (boot, unit by unit) has laid out four of its twelve units on the present design
+`make pnr` (boot, unit by unit) has laid out five of its twelve units on the present design
 (the syndrome computer, the encoder and the erasure unit unchanged since their layout); each
 passes (every net routed, no router DRC violation, setup and hold met at both corners):
 
@@ -122,12 +119,13 @@ passes (every net routed, no router DRC violation, setup and hold met at both co
 | encoder (ers_enc) | +414.2 / +599.2 | +53.6 / +0.9 |
 | erasure unit (ers_era) | +570.2 / +1022.0 | +57.8 / +3.6 |
 | codeword buffer (ers_cbuf) | +625.4 / +1000.9 | +89.2 / +16.1 |
+| register block (ers_regs) | +992.8 / +1180.6 | +59.3 / +3.4 |
 
 The codeword buffer's hold at its RAM macros' inputs is met with a 20 ps hold repair target
-for that unit (`syn/config.mk`, with its reason). The profile unit and the register block
-passed on earlier forms (the profile generator has since had a reset added to its root index;
-the register block has the read-pacing registers); the packer and combiner, the solver bank
-and the Chien search were being laid out when this was written; the data mover, the monitor
+for that unit (`syn/config.mk`, with its reason). The profile unit passed on an earlier form
+(its generator has since had a reset added to its root index); the packer and combiner and the
+solver bank were being laid out when this was written, and the Chien search's layout was cut
+short before its detailed route ended; the data mover, the monitor
 and the queue manager (changed by their area cuts) have not been laid out on the present
 design (known-issues list).
 
