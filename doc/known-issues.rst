@@ -33,9 +33,10 @@ Unbuilt features and checks
   passing (every net routed, no DRC violation, setup and hold met at both corners): the
   syndrome computer, the encoder and the erasure unit (unchanged since their layout), the
   codeword buffer (with its 20 ps hold repair target, ``syn/config.mk``; +16.1 ps of hold at the
-  fast corner) and the register block (+3.4 ps of hold at the fast corner). The profile unit
-  passed on an earlier form (its generator has since had a reset added to its root index). The
-  packer and combiner and the solver bank were in detailed routing when this was written; the
+  fast corner), the register block and the packer and combiner (+3.4 and +2.9 ps of hold at
+  the fast corner). The profile unit passed on an earlier form (its generator has since had a
+  reset added to its root index). The solver bank was in detailed routing when this was
+  written; the
   Chien search (about 47,000 cells) was cut short in its detailed route after about two hours
   on a loaded machine (two layouts at a time in 24 GB). The data mover, the monitor and the
   queue manager have not been laid out since their area cuts. The release needs all twelve.

@@ -109,7 +109,7 @@ The boot control units after their area cuts (unit chapters, "Area"), whole-top 
 before and after: data mover 59,307 to 56,936 cells, monitor 41,995 to 40,823, queue manager
 43,068 to 38,398; the whole boot top 263,670 to 255,478.
 
-`make pnr` (boot, unit by unit) has laid out five of its twelve units on the present design
+`make pnr` (boot, unit by unit) has laid out six of its twelve units on the present design
 (the syndrome computer, the encoder and the erasure unit unchanged since their layout); each
 passes (every net routed, no router DRC violation, setup and hold met at both corners):
 
@@ -120,11 +120,12 @@ passes (every net routed, no router DRC violation, setup and hold met at both co
 | erasure unit (ers_era) | +570.2 / +1022.0 | +57.8 / +3.6 |
 | codeword buffer (ers_cbuf) | +625.4 / +1000.9 | +89.2 / +16.1 |
 | register block (ers_regs) | +992.8 / +1180.6 | +59.3 / +3.4 |
+| packer and combiner (ers_rc) | +538.4 / +983.2 | +57.4 / +2.9 |
 
 The codeword buffer's hold at its RAM macros' inputs is met with a 20 ps hold repair target
 for that unit (`syn/config.mk`, with its reason). The profile unit passed on an earlier form
-(its generator has since had a reset added to its root index); the packer and combiner and the
-solver bank were being laid out when this was written, and the Chien search's layout was cut
+(its generator has since had a reset added to its root index); the solver bank was being laid
+out when this was written, and the Chien search's layout was cut
 short before its detailed route ended; the data mover, the monitor
 and the queue manager (changed by their area cuts) have not been laid out on the present
 design (known-issues list).
