@@ -36,8 +36,7 @@ Unbuilt features and checks
   fast corner), the register block and the packer and combiner (+3.4 and +2.9 ps of hold at
   the fast corner). The profile unit passed on an earlier form (its generator has since had a
   reset added to its root index). The solver bank was in detailed routing when this was
-  written; the
-  Chien search (about 47,000 cells) was cut short in its detailed route after about two hours
+  written; the Chien search (about 47,000 cells) was cut short in its detailed route after about two hours
   on a loaded machine (two layouts at a time in 24 GB). The data mover, the monitor and the
   queue manager have not been laid out since their area cuts. The release needs all twelve.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
