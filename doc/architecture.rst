@@ -300,6 +300,80 @@ other buffers, FIFOs    up to 4,096 bits   flops                        flops
 The GF inverse tables of the Chien search and Forney unit are constant tables of logic, not
 RAMs. The trace buffer of the debug unit uses ``ers_ram_1p``.
 
+RAM parity
+----------
+
+A feature of the next release (after 1.0). Every ``ers_ram_1r1w`` and ``ers_ram_1p`` stores one
+even-parity bit per byte of its word (bits ``8g+7..8g``; the last byte is partial when the width
+is not a multiple of 8) beside the word, generated at the write port (``ers_ram_par``) and
+checked at the read port: ``rd_perr[g]`` flags byte ``g`` of ``rd_data`` with the read data's
+timing and is kept with it. The check is an XOR tree of nine inputs behind the read data, so no
+unit hand-codes parity. Parameter ``PARITY`` enables it; both shipped configurations ship with
+it on. The macro tiling takes the wider word, and flip-flop arrays carry the same bits. Stored
+widths and macros in the enterprise configuration: codeword buffer 256 x 180 (6 register-file
+macros, as without parity), errata store 128 x 180 (3), reorder buffer 256 x 147 (6), data
+write burst buffer 32 x 162 (4), descriptor prefetch 32 x 296 (7 instead of 6), Chien erasure
+flags 128 x 38 (1), trace 1024 x 144 (20 single-port macros instead of 16).
+
+A failing word counts when its unit uses it: a word read and dropped unused is not an error.
+Each used failing word is reported once on the owning unit's ``ers_perr_if`` with its RAM
+(``par_ram_e``), its word address and, where the word belongs to a job, the job slot. The
+queue manager fails that job with completion status ``PARITY`` (8); the register block sets
+``ERR_CAUSE.PARITY`` (and so the error interrupt) and captures the first error since the
+cause was last cleared in ``PAR_CAPTURE``; the monitor counts the reports of each RAM
+(counters ``PAR_ERR[r]``). A parity error never hangs a queue and never lets a codeword be
+reported correct; like an AXI error it is job-local, and every descriptor still gets exactly
+one completion, in order.
+
+==========================  ======================  ==========================================
+RAM (``par_ram_e``)         word used when          reaction
+==========================  ======================  ==========================================
+0 read reorder buffer       the beat is delivered   data streams: the job of the beat's slot
+                            to its stream's         fails; the beat reaches the packer with
+                            consumer                ``perr`` set and is otherwise passed on
+                                                    (the job's codewords are discarded as
+                                                    after a read error). Descriptor stream:
+                                                    no job report; the descriptor of the beat
+                                                    completes as a failed fetch does (tag 0),
+                                                    with status ``PARITY``
+1 write burst buffer,       the beat is read for    the beat goes out with WSTRB = 0; the job
+data channel                W                       of its slot fails, so its later bursts go
+                                                    out with WSTRB = 0
+2 write burst buffer,       the beat is read for    the same
+record channel              W
+3 write burst buffer,       the beat is read for    the beat goes out with WSTRB = 0 and the
+completion channel          W                       entry's write counts as failed, as an
+                                                    entry write answered SLVERR: the queue
+                                                    enters its CQ error state; no job report
+4 codeword buffer           the row is read for     the job of the codeword fails; the
+                            release                 codeword's record is dropped with the
+                                                    job's, so it is never reported correct
+5 errata store              the row's values are    the same
+                            read for release
+6 Chien erasure flags       the entry is read by    the codeword's decision carries
+                            the decision scan       ``discard`` (released without output, not
+                                                    counted as decoded); its job fails
+7 descriptor prefetch       the entry is popped     the descriptor completes with status
+                            for dispatch            ``PARITY`` and no data traffic, as a
+                                                    failed check does; its tag is the entry's
+                                                    when the bytes holding the tag passed,
+                                                    else 0; no job report (no job slot); the
+                                                    queue goes on
+8 trace RAM                 a window read of the    the entry reads back with word 1 bit 15
+                            entry                   (``PERR``) set; no job is affected
+==========================  ======================  ==========================================
+
+A job's data in the destination are undefined once it has failed, as after a read error: bytes
+of bursts that started before the failure reached the queue manager may be written with their
+strobes. The completion status says that the data are not good.
+
+Injection. ``PAR_INJ`` selects a RAM and a count: the RAM's wrappers invert the stored parity of
+their next ``COUNT`` writes (the bit of byte 0, or with ``ALL`` every byte's bit), so the word
+fails when it is read back. The monitor broadcasts the load to every wrapper (one register
+stage); each wrapper keeps its own count, so a RAM of several wrappers (boot's descriptor
+prefetch, one wrapper per beat and one for the entry state) inverts the next ``COUNT`` writes of
+each. The injection never stalls the datapath.
+
 Job flow and ordering
 ---------------------
 
@@ -347,6 +421,8 @@ RRESP SLVERR/DECERR            job failed (response and stream recorded); no new
                                discarded at release; issued write bursts complete with
                                WSTRB = 0; completion after the drain
 BRESP SLVERR/DECERR            the same, with a write-error status
+RAM parity error (next         the same, with status ``PARITY`` for the job whose word it was
+release)                       ("RAM parity" above)
 queue abort                    fetching stops; every accepted unfinished job of the queue,
                                prefetched ones included, completes as aborted after its
                                traffic has drained and its codewords have left the pipeline;

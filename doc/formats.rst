@@ -82,7 +82,9 @@ bits      field            meaning
 ========  ===============  ==========================================================
 15:0      tag              descriptor tag
 23:16     status           0 OK, 1 bad opcode, 2 bad count, 3 bad copies, 4 bad
-                           profile, 5 read error, 6 write error, 7 aborted
+                           profile, 5 read error, 6 write error, 7 aborted, 8 parity
+                           error (an internal RAM word of the job failed its parity
+                           check; next release)
 26:24     queue            queue index
 47:32     sq_head          SQ head after this descriptor was fetched
 63:48     n_codewords      codewords processed
@@ -94,6 +96,8 @@ bits      field            meaning
                            1 bitmap, 2-4 copy 0-2; write error: write channel, 0 codeword
                            data, 1 status records (else 0)
 117       write            the failing transfer was a write (write error status)
+115:112   ram              parity error status only (in place of resp and stream): the
+                           RAM whose word failed (Architecture, "RAM parity")
 127       phase            phase bit
 ========  ===============  ==========================================================
 
@@ -103,7 +107,8 @@ them.
 For every status other than OK the counts (``n_codewords``, ``n_symbols``, ``n_uncorrectable``)
 are zero, and the job's destination holds undefined data. The first error of a job names it: a
 job whose read or write failed before its queue was aborted completes with the error, one
-aborted first completes as aborted (``resp``, ``stream`` and ``write`` zero). A failed
+aborted first completes as aborted (``resp``, ``stream`` and ``write`` zero). Errors of one
+cycle rank read error, write error, parity error, abort. A failed
 descriptor fetch completes with status 5, stream 0 and tag 0 (its tag could not be read). A
 completion entry's own write error cannot be reported in that entry: it puts the queue in its
 CQ error state (queue manager chapter, "Errors and abort").

@@ -72,11 +72,19 @@ offset   name             access  reset            fields
                                                    1 PROF_BAD: a profile commit found invalid
                                                    fields; 2 JOB: a job completed with an error
                                                    status; 3 TRACE_DROP: a trace event was
-                                                   dropped
+                                                   dropped; 4 PARITY: a RAM word failed its
+                                                   parity check (clearing it also clears
+                                                   PAR_CAPTURE.VALID)
 0x0030   CQ_IRQ_STATUS    W1C     0x0              bit q: queue q raised its completion
                                                    interrupt (subject to coalescing)
 0x0034   CQ_IRQ_ENABLE    RW      0x0              bit q: enable of queue q's interrupt
 0x0038   SCRATCH          RW      0x0              31:0 free for software
+0x0040   PAR_CAPTURE      RO      0x0              15:0 ADDR: word address; 19:16 RAM
+                                                   (Architecture, "RAM parity"); 31 VALID:
+                                                   the first parity error since reset or
+                                                   since ERR_CAUSE.PARITY was last cleared
+                                                   (the lowest RAM number among errors of
+                                                   one cycle)
 =======  ===============  ======  ===============  ===========================================
 
 Other offsets of the global range answer SLVERR.
@@ -189,7 +197,7 @@ Monitor range and debug window
 ``0x3000-0x3FFF`` holds the debug and performance monitor's registers; ``0x8000-0xFFFF`` is the
 debug window that reads core-domain state. Their behaviour is in the monitor unit's chapter.
 Offsets of the monitor range not listed below answer SLVERR, except the counter snapshot area
-``0x3400-0x36FF``, whose unlisted indices read as zero.
+``0x3400-0x37FF``, whose unlisted indices read as zero.
 
 Monitor registers
 ~~~~~~~~~~~~~~~~~
@@ -239,8 +247,14 @@ offset   name             access  reset       fields
                                               29:24 error locator degree (sigma)
 0x3068   HALT_ERA         RO      0x0         5:0 erasure count of the erasure unit; 8
                                               overflow
+0x3070   PAR_INJ          RW      0x0         3:0 RAM; 8 ALL (invert every byte's parity
+                                              bit, else byte 0's); 23:16 COUNT: writes to
+                                              invert (0 cancels the RAM's pending
+                                              injection); 31 ARM: write 1 to load the
+                                              RAM's wrappers (reads as 0). Reads return
+                                              the last value written, ARM as 0
 0x3400   CNT_SNAP         RO      0x0         counter i: 0x3400 + 8i bits 31:0, 0x3404 +
-                                              8i bits 47:32 (i < 96; see the monitor
+                                              8i bits 47:32 (i < 112; see the monitor
                                               chapter for the list)
 =======  ===============  ======  ==========  ==============================================
 
@@ -249,7 +263,7 @@ Counter indices: 0 CYCLES, 1 CW_DECODED, 2 CW_ENCODED, 3 CW_DISCARDED, 4 SYM_COR
 11 WR_BEATS, 12 RD_ERR, 13 WR_ERR, 14 TRACE_DROPS, 16 STALL_PACK, 17 STALL_SYN, 18 STALL_ERA,
 19 STALL_KES, 20 STALL_CSEE, 21 STALL_CBUF, 22 STALL_WRITE, 23 STALL_ENC, 24 HALT_CYCLES,
 32+b HIST[b] (b = 0..T_MAX), 33+T_MAX HIST_UNC, 64+4q SQ_OCC_SUM[q], 65+4q SQ_OCC_MAX[q],
-66+4q CQ_OCC_SUM[q], 67+4q CQ_OCC_MAX[q]. A discarded codeword (its context flagged discard,
+66+4q CQ_OCC_SUM[q], 67+4q CQ_OCC_MAX[q], 96+r PAR_ERR[r] (parity errors of RAM r, next release). A discarded codeword (its context flagged discard,
 or its job failed or aborted by the time of its decision, or of its last encoder beat) counts
 in CW_DISCARDED and in no other codeword, histogram, erasure or uncorrectable counter; its
 decision is traced with reason DISCARDED.

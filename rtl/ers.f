@@ -22,6 +22,7 @@ common/ers_evt_if.sv
 common/ers_regbus_if.sv
 common/ers_prof_if.sv
 common/ers_qmmon_if.sv
+common/ers_perr_if.sv
 common/ers_credit.sv
 common/ers_fifo.sv
 common/ers_skid.sv
@@ -32,6 +33,7 @@ common/ers_rst_sync.sv
 common/ers_cdc_handshake.sv
 common/ers_ram_rf_macro.sv
 common/ers_ram_sp_macro.sv
+common/ers_ram_par.sv
 common/ers_ram_1r1w.sv
 common/ers_ram_1p.sv
 common/ers_clk_gate.sv

@@ -142,17 +142,68 @@ module ers_top #(
   );
 
   // ---------------------------------------------------------------- register block
-  logic                    eng_enable;
-  logic                    eng_idle;
-  logic                    eng_halted;
-  logic [N_ERR_CAUSES-1:0] err_event;
-  logic                    halt_event;
-  logic [    N_QUEUES-1:0] cq_event;
+  logic                        eng_enable;
+  logic                        eng_idle;
+  logic                        eng_halted;
+  logic     [N_ERR_CAUSES-1:0] err_event;
+  logic                        halt_event;
+  logic     [    N_QUEUES-1:0] cq_event;
   // read pacing: read-ahead allowance control (register block to data mover) and its status
-  logic                    pace_fixed;
-  logic [PACE_BYTES_W-1:0] pace_fixed_bytes;
-  logic [PACE_BYTES_W-1:0] pace_allow;
-  logic [  PACE_LAT_W-1:0] pace_lat;
+  logic                        pace_fixed;
+  logic     [PACE_BYTES_W-1:0] pace_fixed_bytes;
+  logic     [PACE_BYTES_W-1:0] pace_allow;
+  logic     [  PACE_LAT_W-1:0] pace_lat;
+
+  // ---------------------------------------------------------------- RAM parity
+  // Each unit reports the parity errors of its RAMs; the reports are numbered by par_ram_e in
+  // perr, which the queue manager (job failures), the register block (PAR_CAPTURE) and the
+  // monitor (counters) observe. The monitor broadcasts the parity injection to every RAM.
+  par_inj_t                    par_inj;
+
+  ers_perr_if #(
+      .N(4)
+  ) dm_perr (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_perr_if #(
+      .N(2)
+  ) cbuf_perr (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_perr_if #(
+      .N(1)
+  ) csee_perr (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_perr_if #(
+      .N(1)
+  ) qm_perr (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_perr_if #(
+      .N(1)
+  ) trace_perr (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_perr_if #(
+      .N(N_PAR_RAMS)
+  ) perr (
+      .clk(clk),
+      .rst(rst)
+  );
+
+  // One entry per RAM, in par_ram_e order.
+  assign perr.valid = {
+    trace_perr.valid, qm_perr.valid, csee_perr.valid, cbuf_perr.valid, dm_perr.valid
+  };
+  assign perr.addr = {trace_perr.addr, qm_perr.addr, csee_perr.addr, cbuf_perr.addr, dm_perr.addr};
+  assign perr.job = {trace_perr.job, qm_perr.job, csee_perr.job, cbuf_perr.job, dm_perr.job};
+  assign perr.slot = {trace_perr.slot, qm_perr.slot, csee_perr.slot, cbuf_perr.slot, dm_perr.slot};
 
   ers_regs #(
       .N_QUEUES   (N_QUEUES),
@@ -170,6 +221,7 @@ module ers_top #(
       .reg_rst         (reg_rst),
       .core_clk        (core_clk),
       .core_rst        (core_rst),
+      .perr            (perr),
       .s_axil_awaddr   (s_axil_awaddr),
       .s_axil_awvalid  (s_axil_awvalid),
       .s_axil_awready  (s_axil_awready),
@@ -415,6 +467,9 @@ module ers_top #(
   ) u_qm (
       .clk        (clk),
       .rst        (rst),
+      .par_inj    (par_inj),
+      .perr_out   (qm_perr),
+      .perr       (perr),
       .bus        (qm_bus),
       .eng_enable (eng_enable),
       .eng_idle   (eng_idle),
@@ -465,6 +520,8 @@ module ers_top #(
   ) u_dm (
       .clk             (clk),
       .rst             (rst),
+      .par_inj         (par_inj),
+      .perr            (dm_perr),
       .m_axi_awid      (m_axi_awid),
       .m_axi_awaddr    (m_axi_awaddr),
       .m_axi_awlen     (m_axi_awlen),
@@ -670,6 +727,8 @@ module ers_top #(
   ) u_csee (
       .clk      (clk),
       .rst      (rst),
+      .par_inj  (par_inj),
+      .perr     (csee_perr),
       .in       (kes_loc),
       .era_flags(csee_era),
       .prof     (prof_tab),
@@ -685,6 +744,8 @@ module ers_top #(
   ) u_cbuf (
       .clk    (clk),
       .rst    (rst),
+      .par_inj(par_inj),
+      .perr   (cbuf_perr),
       .in     (cbuf_in),
       .errata (csee_errata),
       .dec    (csee_dec),
@@ -710,6 +771,9 @@ module ers_top #(
   ) u_dbg (
       .clk       (clk),
       .rst       (rst),
+      .par_inj   (par_inj),
+      .perr_trace(trace_perr),
+      .perr      (perr),
       .bus       (dbg_bus),
       .pk_dec    (pk_dec),
       .dec_out   (dec_in),
@@ -748,5 +812,6 @@ module ers_top #(
     err_event[ERR_PROF_BAD] = prof_err_bad;
     err_event[ERR_JOB] = qm_err_job;
     err_event[ERR_TRACE_DROP] = dbg_trace_drop;
+    err_event[ERR_PARITY] = |perr.valid;
   end
 endmodule

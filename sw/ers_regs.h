@@ -34,6 +34,7 @@
 #define ERS_R_CQ_IRQ_STATUS 0x0030u /* W1C, bit q = queue q */
 #define ERS_R_CQ_IRQ_ENABLE 0x0034u /* RW, bit q = queue q */
 #define ERS_R_SCRATCH 0x0038u       /* RW */
+#define ERS_R_PAR_CAPTURE 0x0040u   /* RO: first parity error since the clear */
 
 #define ERS_ID_VALUE 0x45525331u /* "ERS1" */
 #define ERS_VERSION_VALUE 0x00010000u
@@ -81,11 +82,31 @@
 #define ERS_STATUS_HALTED (1u << 1)
 #define ERS_IRQ_ERROR (1u << 0)
 #define ERS_IRQ_HALT (1u << 1)
-#define ERS_N_ERR_CAUSES 4
+#define ERS_N_ERR_CAUSES 5
 #define ERS_ERR_PROF_LOCKED (1u << 0) /* write to a locked or computing profile refused */
 #define ERS_ERR_PROF_BAD (1u << 1)    /* commit of a profile with invalid fields */
 #define ERS_ERR_JOB (1u << 2)         /* a job completed with an error status */
 #define ERS_ERR_TRACE_DROP (1u << 3)  /* a trace event was dropped */
+#define ERS_ERR_PARITY (1u << 4)      /* a RAM word failed its parity check */
+
+/* PAR_CAPTURE: 15:0 word address, 19:16 RAM (ERS_PAR_*), 31 VALID. */
+#define ERS_PARCAP_ADDR_LSB 0
+#define ERS_PARCAP_RAM_LSB 16
+#define ERS_PARCAP_VALID_BIT 31
+#define ERS_PARCAP_ADDR_MASK 0xFFFFu
+#define ERS_PARCAP_RAM_MASK 0xFu
+
+/* RAM numbers of the parity reports, the capture, the counters and the injection. */
+#define ERS_PAR_ROB 0u       /* read reorder buffer */
+#define ERS_PAR_WBUF_DATA 1u /* write burst buffer, codeword data channel */
+#define ERS_PAR_WBUF_REC 2u  /* write burst buffer, status record channel */
+#define ERS_PAR_WBUF_CPL 3u  /* write burst buffer, completion entry channel */
+#define ERS_PAR_CBUF 4u      /* codeword buffer */
+#define ERS_PAR_ERRATA 5u    /* errata store */
+#define ERS_PAR_EFLAGS 6u    /* erasure-flag FIFO of the Chien search */
+#define ERS_PAR_PREFETCH 7u  /* descriptor prefetch */
+#define ERS_PAR_TRACE 8u     /* trace RAM */
+#define ERS_N_PAR_RAMS 9u
 
 /* ------------------------------------------------------------------ queue q */
 #define ERS_QUEUE_STRIDE 0x40u
@@ -197,6 +218,10 @@
 #define ERS_CPL_READ_ERROR 5u
 #define ERS_CPL_WRITE_ERROR 6u
 #define ERS_CPL_ABORTED 7u
+#define ERS_CPL_PARITY 8u /* an internal RAM word of the job failed its parity check */
+/* Parity error status: the RAM in bits 3:0 of the error byte (in place of resp and stream). */
+#define ERS_CPL_PAR_RAM_SHIFT 0
+#define ERS_CPL_PAR_RAM_MASK 0xFu
 
 /* ------------------------------------------------------------------ status record (8 bytes) */
 #define ERS_REC_BYTES 8u
@@ -248,9 +273,10 @@
 #define ERS_R_HALT_TAG 0x3060u /* RO */
 #define ERS_R_HALT_DEC 0x3064u /* RO */
 #define ERS_R_HALT_ERA 0x3068u /* RO */
+#define ERS_R_PAR_INJ 0x3070u /* RW: parity injection (ARM self-clears) */
 #define ERS_R_CNT_SNAP 0x3400u /* RO: counter i at +8i (31:0), +8i+4 (47:32) */
 #define ERS_CNT_STRIDE 8
-#define ERS_N_CNT_SLOTS 96u
+#define ERS_N_CNT_SLOTS 112u
 #define ERS_MON_SNAP_BIT 0
 #define ERS_TRC_ENABLE_BIT 0
 #define ERS_TRC_STOP_FULL_BIT 1
@@ -272,6 +298,10 @@
 #define ERS_HALT_HALTED_BIT 0
 #define ERS_HALT_SNAP_VALID_BIT 1
 #define ERS_HALT_SNAP_MATCH_BIT 2
+#define ERS_PINJ_RAM_LSB 0     /* 3:0 RAM */
+#define ERS_PINJ_ALL_BIT 8     /* every byte's parity bit, else byte 0's */
+#define ERS_PINJ_COUNT_LSB 16u /* 23:16 writes to invert, 0 cancels */
+#define ERS_PINJ_ARM_BIT 31u   /* write 1 to load; reads as 0 */
 #define ERS_CNT_CYCLES 0
 #define ERS_CNT_CW_DECODED 1
 #define ERS_CNT_CW_ENCODED 2
@@ -299,6 +329,7 @@
 #define ERS_CNT_HIST 32u /* HIST[b] at 32+b, b = 0..T_MAX; HIST_UNC at 33+T_MAX */
 #define ERS_CNT_OCC 64u /* queue q: 64+4q SQ sum, +1 SQ max, +2 CQ sum, +3 CQ max */
 #define ERS_CNT_OCC_STRIDE 4
+#define ERS_CNT_PAR 96u /* RAM r: parity errors at 96+r */
 #define ERS_TEV_DESC_ACCEPTED 1
 #define ERS_TEV_JOB_DISPATCHED 2
 #define ERS_TEV_FIRST_READ 3
@@ -307,6 +338,7 @@
 #define ERS_TEV_AXI_ERROR 6
 #define ERS_TEV_ABORT 7
 #define ERS_TRC_ENTRY_BYTES 16u
+#define ERS_TRC_PERR_BIT 15u /* entry word 1: the entry failed its parity check on read */
 #define ERS_W_TRACE 0x8000u /* entry i at +16i, word w at +4w */
 #define ERS_W_SYND 0xC000u /* S_j at +4j */
 #define ERS_W_TSYN 0xC100u /* T_j at +4j */

@@ -27,6 +27,8 @@ module ers_cbuf
 ) (
     input logic              clk,
     input logic              rst,
+    input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
+          ers_perr_if.src    perr,     // 0 codeword buffer, 1 errata store
           ers_sym_if.dst     in,       // decode stream (fill)
           ers_errata_if.dst  errata,   // errata rows of the Chien search
           ers_dec_if.dst     dec,      // codeword decisions
@@ -127,17 +129,26 @@ module ers_cbuf
       .tbl_last_row (tbl_last_row)
   );
 
+  // failing bytes of the word read
+
+  logic [(ROW_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_cw_ram;
+  logic unused_perr_cw_ram;
+  assign unused_perr_cw_ram = ^perr_cw_ram;
   ers_ram_1r1w #(
-      .W    (ROW_W),
-      .DEPTH(N_SLOTS * ROWS)
+      .W     (ROW_W),
+      .DEPTH (N_SLOTS * ROWS),
+      .PAR_ID(PAR_CBUF)
   ) u_cw_ram (
       .clk    (clk),
+      .rst    (rst),
+      .inj    (par_inj),
       .wr_en  (cw_wr_en),
       .wr_addr(cw_wr_addr),
       .wr_data(in.sym),
       .rd_en  (cw_rd_en),
       .rd_addr(cw_rd_addr),
-      .rd_data(cw_rd_data)
+      .rd_data(cw_rd_data),
+      .rd_perr(perr_cw_ram)
   );
 
   ers_cbuf_ewr #(
@@ -160,17 +171,26 @@ module ers_cbuf
       .may_pass     (may_pass)
   );
 
+  // failing bytes of the word read
+
+  logic [(ROW_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_err_ram;
+  logic unused_perr_err_ram;
+  assign unused_perr_err_ram = ^perr_err_ram;
   ers_ram_1r1w #(
-      .W    (ROW_W),
-      .DEPTH(E_SLOTS * ROWS)
+      .W     (ROW_W),
+      .DEPTH (E_SLOTS * ROWS),
+      .PAR_ID(PAR_ERRATA)
   ) u_err_ram (
       .clk    (clk),
+      .rst    (rst),
+      .inj    (par_inj),
       .wr_en  (err_wr_en),
       .wr_addr(err_wr_addr),
       .wr_data(errata.val),
       .rd_en  (err_rd_en),
       .rd_addr(err_rd_addr),
-      .rd_data(err_rd_data)
+      .rd_data(err_rd_data),
+      .rd_perr(perr_err_ram)
   );
 
   ers_cbuf_rel #(
@@ -274,4 +294,11 @@ module ers_cbuf
   assign {rec.rec, rec.ctx} = rfifo_rd_data;
   // The release start checks wr_ready (rec_room); the count is not needed.
   assign unused_rfifo_count = ^rfifo_count;
+
+  // ---------------------------------------------------------------- parity error reports
+  // No report yet: the RAMs' checks are not acted on.
+  assign perr.valid = '0;
+  assign perr.addr = '0;
+  assign perr.job = '0;
+  assign perr.slot = '0;
 endmodule

@@ -89,8 +89,11 @@ package ers_pkg;
     CPL_BAD_PROFILE = 8'd4,
     CPL_READ_ERROR  = 8'd5,
     CPL_WRITE_ERROR = 8'd6,
-    CPL_ABORTED     = 8'd7
+    CPL_ABORTED     = 8'd7,
+    CPL_PARITY      = 8'd8   // internal parity error: a RAM word of the job failed its check
   } cpl_status_e;
+  // Parity error status: the RAM (par_ram_e) in the bits of resp and stream.
+  localparam int CPL_PAR_RAM_LSB = 112;  // [115:112]
 
   // ---------------------------------------------------------------- status record
   localparam int REC_BYTES = 8;
@@ -236,6 +239,37 @@ package ers_pkg;
     return acc;
   endfunction
   // verilator coverage_on
+
+  // ---------------------------------------------------------------- RAM parity
+  // Every ers_ram wrapper stores one even-parity bit per byte of its word (bits 8g+7:8g, the
+  // last byte partial when the width is not a multiple of 8), checks it on read and flags each
+  // failing byte with the read data. Specification: "RAM parity" in the architecture chapter.
+  localparam int PAR_GRAIN = 8;  // data bits covered by one parity bit
+  localparam int PAR_RAM_W = 4;
+  localparam int PAR_ADDR_W = 16;  // word address in a parity error report
+  localparam int PAR_CNT_W = 8;  // writes of one injection
+  typedef enum logic [PAR_RAM_W-1:0] {
+    PAR_ROB       = 4'd0,  // read reorder buffer (data mover)
+    PAR_WBUF_DATA = 4'd1,  // write burst buffer of the codeword data channel
+    PAR_WBUF_REC  = 4'd2,  // write burst buffer of the status record channel
+    PAR_WBUF_CPL  = 4'd3,  // write burst buffer of the completion entry channel
+    PAR_CBUF      = 4'd4,  // codeword buffer
+    PAR_ERRATA    = 4'd5,  // errata store of the codeword buffer
+    PAR_EFLAGS    = 4'd6,  // erasure-flag FIFO of the Chien search
+    PAR_PREFETCH  = 4'd7,  // descriptor prefetch (queue manager)
+    PAR_TRACE     = 4'd8   // trace RAM (monitor)
+  } par_ram_e;
+  localparam int N_PAR_RAMS = 9;
+
+  // Parity injection, broadcast by the monitor to every wrapper: in a cycle with load, the
+  // wrapper of RAM ram takes count (writes whose parity it inverts, 0 cancels) and all (invert
+  // every parity bit of the word, else the bit of byte 0).
+  typedef struct packed {
+    logic load;
+    par_ram_e ram;
+    logic [PAR_CNT_W-1:0] count;
+    logic all;
+  } par_inj_t;
 
   // ---------------------------------------------------------------- debug and performance monitor
   localparam int DBG_CNT_W = 32;  // event counters

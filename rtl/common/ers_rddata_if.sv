@@ -2,7 +2,9 @@
 // The beats of a command cover the bus-aligned range from addr rounded down to the bus width
 // up to addr+len; the consumer drops the bytes outside [addr, addr+len) itself (it knows the
 // command). first/last mark the command's first and last beat. resp is the beat's RRESP; after
-// an error the engine still delivers every beat of the command (data then undefined).
+// an error the engine still delivers every beat of the command (data then undefined). perr: the
+// beat failed its parity check in the reorder buffer (data undefined; reported on the read
+// engine's ers_perr_if, which fails a data stream's job; the consumer treats the beat as bad).
 // Handshake: valid/ready, payload stable while valid and not ready.
 interface ers_rddata_if #(
     parameter int DW = 128
@@ -16,6 +18,7 @@ interface ers_rddata_if #(
   logic ready;
   logic [DW-1:0] data;
   logic [1:0] resp;
+  logic perr;
   logic first;
   logic last;
   logic [JOB_W-1:0] slot;
@@ -24,6 +27,7 @@ interface ers_rddata_if #(
       output valid,
       output data,
       output resp,
+      output perr,
       output first,
       output last,
       output slot,
@@ -33,6 +37,7 @@ interface ers_rddata_if #(
       input valid,
       input data,
       input resp,
+      input perr,
       input first,
       input last,
       input slot,
@@ -42,6 +47,7 @@ interface ers_rddata_if #(
       input valid,
       input data,
       input resp,
+      input perr,
       input first,
       input last,
       input slot,

@@ -31,6 +31,7 @@ package ers_reg_pkg;
   localparam logic [15:0] R_CQ_IRQ_STATUS = 16'h0030;  // W1C
   localparam logic [15:0] R_CQ_IRQ_ENABLE = 16'h0034;  // RW
   localparam logic [15:0] R_SCRATCH = 16'h0038;  // RW
+  localparam logic [15:0] R_PAR_CAPTURE = 16'h0040;  // RO: first parity error since the clear
 
   localparam logic [31:0] ID_VALUE = 32'h4552_5331;  // "ERS1"
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -49,11 +50,18 @@ package ers_reg_pkg;
   localparam int PACE_LAT_W = 16;
   localparam int IRQ_ERROR = 0;
   localparam int IRQ_HALT = 1;
-  localparam int N_ERR_CAUSES = 4;
+  localparam int N_ERR_CAUSES = 5;
   localparam int ERR_PROF_LOCKED = 0;  // write to a locked or computing profile refused
   localparam int ERR_PROF_BAD = 1;  // commit of a profile with invalid fields
   localparam int ERR_JOB = 2;  // a job completed with an error status
   localparam int ERR_TRACE_DROP = 3;  // a trace event was dropped
+  localparam int ERR_PARITY = 4;  // a RAM word failed its parity check
+  // PAR_CAPTURE: 15:0 word address, 19:16 RAM (ers_pkg::par_ram_e), 31 VALID. Holds the first
+  // error after reset or after the last clear of ERR_CAUSE.PARITY; the lowest RAM number wins
+  // among errors of one cycle.
+  localparam int PARCAP_ADDR_LSB = 0;
+  localparam int PARCAP_RAM_LSB = 16;
+  localparam int PARCAP_VALID_BIT = 31;
 
   // ---------------------------------------------------------------- queue q: RANGE_QUEUE + q*0x40
   localparam int QUEUE_STRIDE = 'h40;
@@ -113,9 +121,10 @@ package ers_reg_pkg;
   localparam logic [15:0] R_HALT_TAG = 16'h3060;  // RO
   localparam logic [15:0] R_HALT_DEC = 16'h3064;  // RO
   localparam logic [15:0] R_HALT_ERA = 16'h3068;  // RO
+  localparam logic [15:0] R_PAR_INJ = 16'h3070;  // RW: parity injection (ARM self-clears)
   localparam logic [15:0] R_CNT_SNAP = 16'h3400;  // RO: counter i at +8i (31:0), +8i+4 (47:32)
   localparam int CNT_STRIDE = 8;
-  localparam int N_CNT_SLOTS = 96;
+  localparam int N_CNT_SLOTS = 112;
 
   // Register fields: bit positions.
   localparam int MON_SNAP_BIT = 0;
@@ -139,6 +148,13 @@ package ers_reg_pkg;
   localparam int HALT_HALTED_BIT = 0;
   localparam int HALT_SNAP_VALID_BIT = 1;
   localparam int HALT_SNAP_MATCH_BIT = 2;
+  // PAR_INJ: 3:0 RAM, 8 ALL (every byte's parity bit, else byte 0's), 23:16 COUNT (writes to
+  // invert, 0 cancels a pending injection of that RAM), 31 ARM (write 1 to load the RAM's
+  // injection; reads as 0).
+  localparam int PINJ_RAM_LSB = 0;
+  localparam int PINJ_ALL_BIT = 8;
+  localparam int PINJ_COUNT_LSB = 16;
+  localparam int PINJ_ARM_BIT = 31;
 
   // Counter indices (snapshot at R_CNT_SNAP + CNT_STRIDE * index).
   localparam int CNT_CYCLES = 0;
@@ -168,6 +184,7 @@ package ers_reg_pkg;
   localparam int CNT_HIST = 32;  // HIST[b] at 32+b, b = 0..T_MAX; HIST_UNC at 33+T_MAX
   localparam int CNT_OCC = 64;  // queue q: 64+4q SQ sum, +1 SQ max, +2 CQ sum, +3 CQ max
   localparam int CNT_OCC_STRIDE = 4;
+  localparam int CNT_PAR = 96;  // RAM r (ers_pkg::par_ram_e): parity errors at 96+r
 
   // Trace event types (entry word 1 bits 3:0).
   localparam int TEV_DESC_ACCEPTED = 1;
@@ -178,6 +195,7 @@ package ers_reg_pkg;
   localparam int TEV_AXI_ERROR = 6;
   localparam int TEV_ABORT = 7;
   localparam int TRC_ENTRY_BYTES = 16;
+  localparam int TRC_PERR_BIT = 15;  // entry word 1: the entry failed its parity check on read
 
   // ---------------------------------------------------------------- debug window (RANGE_WINDOW)
   localparam logic [15:0] W_TRACE = 16'h8000;  // entry i at +16i, word w at +4w

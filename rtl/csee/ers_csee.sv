@@ -25,13 +25,15 @@ module ers_csee
     parameter int N_PROFILES = 8,
     parameter int N_SLOTS = 4
 ) (
-    input logic             clk,
-    input logic             rst,
-          ers_loc_if.dst    in,         // locators, evaluator and flags of one codeword
-          ers_sym_if.dst    era_flags,  // decode stream: erasure flags of every beat
-          ers_prof_if.user  prof,       // profile constants
-          ers_errata_if.src errata,     // errata rows
-          ers_dec_if.src    dec         // codeword decisions
+    input logic              clk,
+    input logic              rst,
+    input ers_pkg::par_inj_t par_inj,    // parity injection (monitor)
+          ers_perr_if.src    perr,       // 0 erasure-flag FIFO
+          ers_loc_if.dst     in,         // locators, evaluator and flags of one codeword
+          ers_sym_if.dst     era_flags,  // decode stream: erasure flags of every beat
+          ers_prof_if.user   prof,       // profile constants
+          ers_errata_if.src  errata,     // errata rows
+          ers_dec_if.src     dec         // codeword decisions
 );
   localparam int N_SIG = T_MAX + 1;
   localparam int N_GAM = 2 * T_MAX + 1;
@@ -302,6 +304,7 @@ module ers_csee
   ) u_efifo (
       .clk     (clk),
       .rst     (rst),
+      .par_inj (par_inj),
       .wr_valid(era_flags.valid),
       .wr_ready(era_flags.ready),
       .wr_era  (era_flags.era),
@@ -385,6 +388,13 @@ module ers_csee
       .count   (dec_count)
   );
 
-  assign {errata.row, errata.val, errata.last, errata.ctx}   = err_rd_data;
+  assign {errata.row, errata.val, errata.last, errata.ctx} = err_rd_data;
   assign {dec.ok, dec.reason, dec.n_err, dec.n_era, dec.ctx} = dec_rd_data;
+
+  // ---------------------------------------------------------------- parity error reports
+  // No report yet: the RAMs' checks are not acted on.
+  assign perr.valid = '0;
+  assign perr.addr = '0;
+  assign perr.job = '0;
+  assign perr.slot = '0;
 endmodule

@@ -15,20 +15,21 @@ module ers_csee_efifo #(
     parameter int DEPTH = 128,
     localparam int CW = $clog2(DEPTH + 1)
 ) (
-    input  logic           clk,
-    input  logic           rst,
+    input  logic                        clk,
+    input  logic                        rst,
+    input  ers_pkg::par_inj_t           par_inj,   // parity injection (monitor)
     // decode stream beats (erasure flags of P lanes, last beat of the codeword)
-    input  logic           wr_valid,
-    output logic           wr_ready,
-    input  logic [  P-1:0] wr_era,
-    input  logic           wr_eof,
+    input  logic                        wr_valid,
+    output logic                        wr_ready,
+    input  logic              [  P-1:0] wr_era,
+    input  logic                        wr_eof,
     // entries, one per pair row
-    output logic           rd_avail,
-    input  logic           rd_pop,
-    output logic [2*P-1:0] rd_era,
-    output logic           rd_last,
+    output logic                        rd_avail,
+    input  logic                        rd_pop,
+    output logic              [2*P-1:0] rd_era,
+    output logic                        rd_last,
     // stored entries
-    output logic [ CW-1:0] count
+    output logic              [ CW-1:0] count
 );
   localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int ENTRY_W = 2 * P + 1;  // second row, first row, last row of the codeword
@@ -90,17 +91,26 @@ module ers_csee_efifo #(
     if (take && !hold_vld) hold_era <= wr_era;
   end
 
+  // failing bytes of the word read
+
+  logic [(ENTRY_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram;
+  logic unused_perr_ram;
+  assign unused_perr_ram = ^perr_ram;
   ers_ram_1r1w #(
-      .W    (ENTRY_W),
-      .DEPTH(DEPTH)
+      .W     (ENTRY_W),
+      .DEPTH (DEPTH),
+      .PAR_ID(ers_pkg::PAR_EFLAGS)
   ) u_ram (
       .clk    (clk),
+      .rst    (rst),
+      .inj    (par_inj),
       .wr_en  (wr_en),
       .wr_addr(wr_ptr),
       .wr_data(wr_data),
       .rd_en  (rd_pop),
       .rd_addr(rd_ptr),
-      .rd_data(rd_data)
+      .rd_data(rd_data),
+      .rd_perr(perr_ram)
   );
 
   assign wr_ready = ready_q;

@@ -25,6 +25,9 @@ module ers_dbg
 ) (
     input  logic              clk,
     input  logic              rst,
+    output ers_pkg::par_inj_t par_inj,     // parity injection to every RAM
+           ers_perr_if.src    perr_trace,  // 0 trace RAM
+           ers_perr_if.mon    perr,        // every RAM (ers_pkg::par_ram_e): counters
     // register bus (monitor range and debug window)
            ers_regbus_if.unit bus,
     // decode stream: packer to injection stage to decode fork
@@ -557,6 +560,7 @@ module ers_dbg
   ) u_trace (
       .clk          (clk),
       .rst          (rst),
+      .par_inj      (par_inj),
       .enable       (trc_enable),
       .stop_full    (trc_stop_full),
       .trig_unc     (trc_trig_unc),
@@ -710,4 +714,14 @@ module ers_dbg
     2'd0, s_sig_deg, 2'd0, s_nera, 2'd0, s_nerr, 2'd0, s_overflow, s_fail, s_reason, s_ok
   };
   assign s_era_word = !snap_valid ? '0 : {23'd0, s_era_ovf, 2'd0, s_era_n};
+
+  // ---------------------------------------------------------------- parity error reports
+  // No report yet: the RAMs' checks are not acted on.
+  assign perr_trace.valid = '0;
+  assign perr_trace.addr = '0;
+  assign perr_trace.job = '0;
+  assign perr_trace.slot = '0;
+  assign par_inj = '0;
+  logic unused_perr;
+  assign unused_perr = ^{perr.valid, perr.addr, perr.job, perr.slot};
 endmodule

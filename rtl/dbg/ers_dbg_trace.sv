@@ -16,68 +16,69 @@ module ers_dbg_trace
     parameter int TRACE_DEPTH = 1024,
     localparam int TA_W = $clog2(TRACE_DEPTH)
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst,
+    input logic clk,
+    input logic rst,
+    input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
     // control (monitor registers)
-    input  logic                                     enable,
-    input  logic                                     stop_full,
-    input  logic                                     trig_unc,
-    input  logic        [          7:0]              event_mask,
-    input  logic        [         15:0]              post,
-    input  logic                                     clear,
+    input logic enable,
+    input logic stop_full,
+    input logic trig_unc,
+    input logic [7:0] event_mask,
+    input logic [15:0] post,
+    input logic clear,
     // status
-    output logic        [     TA_W-1:0]              wr_ptr,
-    output logic                                     wrapped,
-    output logic                                     stopped,
-    output logic                                     triggered,
-    output logic        [ DBG_TS_W-1:0]              timestamp,
-    output logic        [          3:0]              drop_n,         // drops this cycle
+    output logic [TA_W-1:0] wr_ptr,
+    output logic wrapped,
+    output logic stopped,
+    output logic triggered,
+    output logic [DBG_TS_W-1:0] timestamp,
+    output logic [3:0] drop_n,  // drops this cycle
     // job slot tables
-    input  logic        [   N_JOBS-1:0][QUEUE_W-1:0] slot_queue,
-    input  logic        [   N_JOBS-1:0][  TAG_W-1:0] slot_tag,
+    input logic [N_JOBS-1:0][QUEUE_W-1:0] slot_queue,
+    input logic [N_JOBS-1:0][TAG_W-1:0] slot_tag,
     // registered events (ers_dbg_tap)
-    input  logic        [ N_QUEUES-1:0]              accept_v,
-    input  logic        [ N_QUEUES-1:0][       15:0] accept_head,
-    input  logic                                     info_v,
-    input  logic        [    JOB_W-1:0]              info_slot,
-    input  logic        [    TAG_W-1:0]              info_tag,
-    input  logic        [ CW_IDX_W-1:0]              info_count,
-    input  logic                                     info_encode,
-    input  logic        [   PROF_W-1:0]              info_prof,
-    input  logic        [          7:0]              info_status,
-    input  logic                                     first_rd_v,
-    input  logic        [    JOB_W-1:0]              first_rd_slot,
-    input  logic                                     dec_v,
-    input  logic                                     dec_ok,
-    input  unc_reason_e                              dec_reason,
-    input  logic        [    CNT_W-1:0]              dec_nerr,
-    input  logic        [    CNT_W-1:0]              dec_nera,
-    input  logic                                     dec_discard,    // discarded decision
-    input  logic        [    JOB_W-1:0]              dec_slot,
-    input  logic        [ CW_IDX_W-1:0]              dec_cw_idx,
-    input  logic                                     cpl_v,
-    input  logic        [    JOB_W-1:0]              cpl_slot,
-    input  logic        [    TAG_W-1:0]              cpl_tag,
-    input  logic        [          7:0]              cpl_status,
-    input  logic        [  QUEUE_W-1:0]              cpl_queue,
-    input  logic        [         15:0]              cpl_ncw,
-    input  logic        [         31:0]              cpl_nsym,
-    input  logic                                     rderr_v,
-    input  logic        [    JOB_W-1:0]              rderr_slot,
-    input  logic        [          2:0]              rderr_stream,
-    input  logic        [          1:0]              rderr_resp,
-    input  logic                                     wrerr_v,
-    input  logic        [    JOB_W-1:0]              wrerr_slot,
-    input  logic        [          2:0]              wrerr_chan,
-    input  logic        [          1:0]              wrerr_resp,
-    input  logic                                     alloc_v,
-    input  logic        [    JOB_W-1:0]              alloc_slot,
-    input  logic        [ N_QUEUES-1:0]              abort_v,
+    input logic [N_QUEUES-1:0] accept_v,
+    input logic [N_QUEUES-1:0][15:0] accept_head,
+    input logic info_v,
+    input logic [JOB_W-1:0] info_slot,
+    input logic [TAG_W-1:0] info_tag,
+    input logic [CW_IDX_W-1:0] info_count,
+    input logic info_encode,
+    input logic [PROF_W-1:0] info_prof,
+    input logic [7:0] info_status,
+    input logic first_rd_v,
+    input logic [JOB_W-1:0] first_rd_slot,
+    input logic dec_v,
+    input logic dec_ok,
+    input unc_reason_e dec_reason,
+    input logic [CNT_W-1:0] dec_nerr,
+    input logic [CNT_W-1:0] dec_nera,
+    input logic dec_discard,  // discarded decision
+    input logic [JOB_W-1:0] dec_slot,
+    input logic [CW_IDX_W-1:0] dec_cw_idx,
+    input logic cpl_v,
+    input logic [JOB_W-1:0] cpl_slot,
+    input logic [TAG_W-1:0] cpl_tag,
+    input logic [7:0] cpl_status,
+    input logic [QUEUE_W-1:0] cpl_queue,
+    input logic [15:0] cpl_ncw,
+    input logic [31:0] cpl_nsym,
+    input logic rderr_v,
+    input logic [JOB_W-1:0] rderr_slot,
+    input logic [2:0] rderr_stream,
+    input logic [1:0] rderr_resp,
+    input logic wrerr_v,
+    input logic [JOB_W-1:0] wrerr_slot,
+    input logic [2:0] wrerr_chan,
+    input logic [1:0] wrerr_resp,
+    input logic alloc_v,
+    input logic [JOB_W-1:0] alloc_slot,
+    input logic [N_QUEUES-1:0] abort_v,
     // window read of one entry
-    input  logic                                     rd_req,
-    input  logic        [     TA_W-1:0]              rd_idx,
-    output logic                                     rd_ack,
-    output logic        [DBG_TRC_W-1:0]              rd_data
+    input logic rd_req,
+    input logic [TA_W-1:0] rd_idx,
+    output logic rd_ack,
+    output logic [DBG_TRC_W-1:0] rd_data
 );
   localparam int N_TYPES = 8;  // type 0 unused
   localparam int EV_W = 96;  // words 1..3 of an entry
@@ -343,16 +344,25 @@ module ers_dbg_trace
   assign ram_en = wr || rd_go;
   assign ram_addr = wr ? wr_ptr : rd_idx;
 
+  // failing bytes of the word read
+
+  logic [(DBG_TRC_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram;
+  logic unused_perr_ram;
+  assign unused_perr_ram = ^perr_ram;
   ers_ram_1p #(
-      .W    (DBG_TRC_W),
-      .DEPTH(TRACE_DEPTH)
+      .W     (DBG_TRC_W),
+      .DEPTH (TRACE_DEPTH),
+      .PAR_ID(PAR_TRACE)
   ) u_ram (
       .clk    (clk),
+      .rst    (rst),
+      .inj    (par_inj),
       .en     (ram_en),
       .we     (wr),
       .addr   (ram_addr),
       .wr_data(wr_data),
-      .rd_data(rd_data)
+      .rd_data(rd_data),
+      .rd_perr(perr_ram)
   );
 
   always_ff @(posedge clk) begin

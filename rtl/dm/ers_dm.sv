@@ -22,77 +22,79 @@ module ers_dm #(
     parameter int T_MAX = 16,  // correctable symbols (profile interface sizing)
     parameter int N_PROFILES = 8
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst,
+    input logic clk,
+    input logic rst,
+    input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
+    ers_perr_if.src perr,  // 0 reorder buffer, 1-3 write burst buffers (data, records, entries)
     // AXI4 manager: write address
-    output logic              [        ers_pkg::AXI_ID_W-1:0] m_axi_awid,
-    output logic              [          ers_pkg::ADDR_W-1:0] m_axi_awaddr,
-    output logic              [                          7:0] m_axi_awlen,
-    output logic              [                          2:0] m_axi_awsize,
-    output logic              [                          1:0] m_axi_awburst,
-    output logic                                              m_axi_awlock,
-    output logic              [                          3:0] m_axi_awcache,
-    output logic              [                          2:0] m_axi_awprot,
-    output logic                                              m_axi_awvalid,
-    input  logic                                              m_axi_awready,
+    output logic [ers_pkg::AXI_ID_W-1:0] m_axi_awid,
+    output logic [ers_pkg::ADDR_W-1:0] m_axi_awaddr,
+    output logic [7:0] m_axi_awlen,
+    output logic [2:0] m_axi_awsize,
+    output logic [1:0] m_axi_awburst,
+    output logic m_axi_awlock,
+    output logic [3:0] m_axi_awcache,
+    output logic [2:0] m_axi_awprot,
+    output logic m_axi_awvalid,
+    input logic m_axi_awready,
     // AXI4 manager: write data
-    output logic              [                   AXI_DW-1:0] m_axi_wdata,
-    output logic              [                 AXI_DW/8-1:0] m_axi_wstrb,
-    output logic                                              m_axi_wlast,
-    output logic                                              m_axi_wvalid,
-    input  logic                                              m_axi_wready,
+    output logic [AXI_DW-1:0] m_axi_wdata,
+    output logic [AXI_DW/8-1:0] m_axi_wstrb,
+    output logic m_axi_wlast,
+    output logic m_axi_wvalid,
+    input logic m_axi_wready,
     // AXI4 manager: write response
-    input  logic              [        ers_pkg::AXI_ID_W-1:0] m_axi_bid,
-    input  logic              [                          1:0] m_axi_bresp,
-    input  logic                                              m_axi_bvalid,
-    output logic                                              m_axi_bready,
+    input logic [ers_pkg::AXI_ID_W-1:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
+    input logic m_axi_bvalid,
+    output logic m_axi_bready,
     // AXI4 manager: read address
-    output logic              [        ers_pkg::AXI_ID_W-1:0] m_axi_arid,
-    output logic              [          ers_pkg::ADDR_W-1:0] m_axi_araddr,
-    output logic              [                          7:0] m_axi_arlen,
-    output logic              [                          2:0] m_axi_arsize,
-    output logic              [                          1:0] m_axi_arburst,
-    output logic                                              m_axi_arlock,
-    output logic              [                          3:0] m_axi_arcache,
-    output logic              [                          2:0] m_axi_arprot,
-    output logic                                              m_axi_arvalid,
-    input  logic                                              m_axi_arready,
+    output logic [ers_pkg::AXI_ID_W-1:0] m_axi_arid,
+    output logic [ers_pkg::ADDR_W-1:0] m_axi_araddr,
+    output logic [7:0] m_axi_arlen,
+    output logic [2:0] m_axi_arsize,
+    output logic [1:0] m_axi_arburst,
+    output logic m_axi_arlock,
+    output logic [3:0] m_axi_arcache,
+    output logic [2:0] m_axi_arprot,
+    output logic m_axi_arvalid,
+    input logic m_axi_arready,
     // AXI4 manager: read data
-    input  logic              [        ers_pkg::AXI_ID_W-1:0] m_axi_rid,
-    input  logic              [                   AXI_DW-1:0] m_axi_rdata,
-    input  logic              [                          1:0] m_axi_rresp,
-    input  logic                                              m_axi_rlast,
-    input  logic                                              m_axi_rvalid,
-    output logic                                              m_axi_rready,
+    input logic [ers_pkg::AXI_ID_W-1:0] m_axi_rid,
+    input logic [AXI_DW-1:0] m_axi_rdata,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
+    input logic m_axi_rvalid,
+    output logic m_axi_rready,
     // read commands, read data per stream, read completions
-           ers_rdcmd_if.dst                                   rdcmd,
-           ers_rddata_if.src                                  desc_rd,
-           ers_rddata_if.src                                  bmp_rd,
-           ers_rddata_if.src                                  copy0_rd,
-           ers_rddata_if.src                                  copy1_rd,
-           ers_rddata_if.src                                  copy2_rd,
-           ers_rddone_if.src                                  rddone,
+    ers_rdcmd_if.dst rdcmd,
+    ers_rddata_if.src desc_rd,
+    ers_rddata_if.src bmp_rd,
+    ers_rddata_if.src copy0_rd,
+    ers_rddata_if.src copy1_rd,
+    ers_rddata_if.src copy2_rd,
+    ers_rddone_if.src rddone,
     // write commands, completion-entry bytes, write completions
-           ers_wrcmd_if.dst                                   data_wcmd,
-           ers_wrcmd_if.dst                                   status_wcmd,
-           ers_wrcmd_if.dst                                   cpl_wcmd,
-           ers_wrdata_if.dst                                  cpl_wdata,
-           ers_wrdone_if.src                                  wrdone,
+    ers_wrcmd_if.dst data_wcmd,
+    ers_wrcmd_if.dst status_wcmd,
+    ers_wrcmd_if.dst cpl_wcmd,
+    ers_wrdata_if.dst cpl_wdata,
+    ers_wrdone_if.src wrdone,
     // failed job slots
-           ers_jobstat_if.mon                                 jobstat,
+    ers_jobstat_if.mon jobstat,
     // job order, codeword streams, status records, profiles
-           ers_job_if.dst                                     order,
-           ers_sym_if.dst                                     enc_in,
-           ers_sym_if.dst                                     dec_in,
-           ers_rec_if.dst                                     rec,
-           ers_prof_if.user                                   prof,
+    ers_job_if.dst order,
+    ers_sym_if.dst enc_in,
+    ers_sym_if.dst dec_in,
+    ers_rec_if.dst rec,
+    ers_prof_if.user prof,
     // last codeword of a job has passed the merge
-           ers_evt_if.src                                     out_done,
+    ers_evt_if.src out_done,
     // read pacing: read-ahead allowance control (register block) and its status
-    input  logic                                              pace_fixed,
-    input  logic              [ers_reg_pkg::PACE_BYTES_W-1:0] pace_fixed_bytes,
-    output logic              [ers_reg_pkg::PACE_BYTES_W-1:0] pace_allow,
-    output logic              [  ers_reg_pkg::PACE_LAT_W-1:0] pace_lat
+    input logic pace_fixed,
+    input logic [ers_reg_pkg::PACE_BYTES_W-1:0] pace_fixed_bytes,
+    output logic [ers_reg_pkg::PACE_BYTES_W-1:0] pace_allow,
+    output logic [ers_reg_pkg::PACE_LAT_W-1:0] pace_lat
 );
   import ers_pkg::*;
 
@@ -133,6 +135,7 @@ module ers_dm #(
   ) u_rd (
       .clk          (clk),
       .rst          (rst),
+      .par_inj      (par_inj),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -284,6 +287,7 @@ module ers_dm #(
   ) u_wr (
       .clk            (clk),
       .rst            (rst),
+      .par_inj        (par_inj),
       .m_axi_awid     (m_axi_awid),
       .m_axi_awaddr   (m_axi_awaddr),
       .m_axi_awlen    (m_axi_awlen),
@@ -311,4 +315,11 @@ module ers_dm #(
       .w_data         (w_tag_data),
       .w_slot         (w_tag_slot)
   );
+
+  // ---------------------------------------------------------------- parity error reports
+  // No report yet: the RAMs' checks are not acted on.
+  assign perr.valid = '0;
+  assign perr.addr  = '0;
+  assign perr.job   = '0;
+  assign perr.slot  = '0;
 endmodule

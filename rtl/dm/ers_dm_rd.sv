@@ -21,38 +21,39 @@ module ers_dm_rd #(
     localparam int N_S = ers_pkg::N_RD_STREAMS,
     localparam int BEAT_LG = $clog2(DW / 8)
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst,
+    input  logic                                      clk,
+    input  logic                                      rst,
+    input  ers_pkg::par_inj_t                         par_inj,        // parity injection (monitor)
     // AXI4 AR channel
-    output logic             [ers_pkg::AXI_ID_W-1:0] m_axi_arid,
-    output logic             [  ers_pkg::ADDR_W-1:0] m_axi_araddr,
-    output logic             [                  7:0] m_axi_arlen,
-    output logic                                     m_axi_arvalid,
-    input  logic                                     m_axi_arready,
+    output logic              [ers_pkg::AXI_ID_W-1:0] m_axi_arid,
+    output logic              [  ers_pkg::ADDR_W-1:0] m_axi_araddr,
+    output logic              [                  7:0] m_axi_arlen,
+    output logic                                      m_axi_arvalid,
+    input  logic                                      m_axi_arready,
     // AXI4 R channel
-    input  logic                                     m_axi_rvalid,
-    output logic                                     m_axi_rready,
-    input  logic             [ers_pkg::AXI_ID_W-1:0] m_axi_rid,
-    input  logic             [               DW-1:0] m_axi_rdata,
-    input  logic             [                  1:0] m_axi_rresp,
-    input  logic                                     m_axi_rlast,
+    input  logic                                      m_axi_rvalid,
+    output logic                                      m_axi_rready,
+    input  logic              [ers_pkg::AXI_ID_W-1:0] m_axi_rid,
+    input  logic              [               DW-1:0] m_axi_rdata,
+    input  logic              [                  1:0] m_axi_rresp,
+    input  logic                                      m_axi_rlast,
     // read commands (queue manager)
-           ers_rdcmd_if.dst                          rdcmd,
+           ers_rdcmd_if.dst                           rdcmd,
     // read data per stream
-           ers_rddata_if.src                         desc_rd,
-           ers_rddata_if.src                         bmp_rd,
-           ers_rddata_if.src                         copy0_rd,
-           ers_rddata_if.src                         copy1_rd,
-           ers_rddata_if.src                         copy2_rd,
+           ers_rddata_if.src                          desc_rd,
+           ers_rddata_if.src                          bmp_rd,
+           ers_rddata_if.src                          copy0_rd,
+           ers_rddata_if.src                          copy1_rd,
+           ers_rddata_if.src                          copy2_rd,
     // command completions
-           ers_rddone_if.src                         rddone,
+           ers_rddone_if.src                          rddone,
     // failed job slots (queue manager)
-    input  logic             [  ers_pkg::N_JOBS-1:0] failed,
+    input  logic              [  ers_pkg::N_JOBS-1:0] failed,
     // read pacing (ers_dm): no copy-0 burst is scheduled while held; the command bytes of
     // each one scheduled, and the job slot of the one presented
-    input  logic                                     copy0_hold,
-    output logic             [          BEAT_LG+4:0] copy0_bytes,
-    output logic             [   ers_pkg::JOB_W-1:0] copy0_slot
+    input  logic                                      copy0_hold,
+    output logic              [          BEAT_LG+4:0] copy0_bytes,
+    output logic              [   ers_pkg::JOB_W-1:0] copy0_slot
 );
   import ers_pkg::*;
 
@@ -288,6 +289,7 @@ module ers_dm_rd #(
   ) u_rob (
       .clk           (clk),
       .rst           (rst),
+      .par_inj       (par_inj),
       .alloc_valid   (sgo),
       .alloc_stream  (sg),
       .alloc_blen_m1 (4'(g_blen[sg] - 5'd1)),

@@ -19,6 +19,7 @@ module ers_dm_rob #(
 ) (
     input logic clk,
     input logic rst,
+    input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
     // allocation of one list entry per scheduled burst (or dummy)
     input logic alloc_valid,
     input logic [ers_pkg::STREAM_W-1:0] alloc_stream,
@@ -314,17 +315,26 @@ module ers_dm_rob #(
   assign ram_wr_en   = r_fire && rid_ok;
   assign ram_wr_addr = {r_slot, fill_beat_q[rs]};
 
+  // failing bytes of the word read
+
+  logic [(RAM_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram;
+  logic unused_perr_ram;
+  assign unused_perr_ram = ^perr_ram;
   ers_ram_1r1w #(
-      .W    (RAM_W),
-      .DEPTH(MAX_RD * BEATS)
+      .W     (RAM_W),
+      .DEPTH (MAX_RD * BEATS),
+      .PAR_ID(PAR_ROB)
   ) u_ram (
       .clk    (clk),
+      .rst    (rst),
+      .inj    (par_inj),
       .wr_en  (ram_wr_en),
       .wr_addr(ram_wr_addr),
       .wr_data({m_axi_rresp, m_axi_rdata}),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
+      .rd_data(ram_rd_data),
+      .rd_perr(perr_ram)
   );
 
   // ---------------------------------------------------------------- read-out to consumers
@@ -436,6 +446,12 @@ module ers_dm_rob #(
   end
 
   // Consumer ports: stream numbers as in ers_pkg (desc, bitmap, copy 0..2).
+  // Parity: no beat is flagged yet.
+  assign desc_rd.perr = 1'b0;
+  assign bmp_rd.perr = 1'b0;
+  assign copy0_rd.perr = 1'b0;
+  assign copy1_rd.perr = 1'b0;
+  assign copy2_rd.perr = 1'b0;
   assign desc_rd.valid = of_valid[RS_DESC];
   assign {desc_rd.slot, desc_rd.last, desc_rd.first, desc_rd.resp, desc_rd.data} =
       of_rdata[RS_DESC];

@@ -20,42 +20,43 @@ module ers_dm_wr #(
     localparam int BW = DW / 8,
     localparam int N_C = ers_pkg::N_WR_CHANS
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst,
+    input logic clk,
+    input logic rst,
+    input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
     // AXI4 AW channel
-    output logic             [ers_pkg::AXI_ID_W-1:0] m_axi_awid,
-    output logic             [  ers_pkg::ADDR_W-1:0] m_axi_awaddr,
-    output logic             [                  7:0] m_axi_awlen,
-    output logic                                     m_axi_awvalid,
-    input  logic                                     m_axi_awready,
+    output logic [ers_pkg::AXI_ID_W-1:0] m_axi_awid,
+    output logic [ers_pkg::ADDR_W-1:0] m_axi_awaddr,
+    output logic [7:0] m_axi_awlen,
+    output logic m_axi_awvalid,
+    input logic m_axi_awready,
     // AXI4 W channel
-    output logic             [               DW-1:0] m_axi_wdata,
-    output logic             [               BW-1:0] m_axi_wstrb,
-    output logic                                     m_axi_wlast,
-    output logic                                     m_axi_wvalid,
-    input  logic                                     m_axi_wready,
+    output logic [DW-1:0] m_axi_wdata,
+    output logic [BW-1:0] m_axi_wstrb,
+    output logic m_axi_wlast,
+    output logic m_axi_wvalid,
+    input logic m_axi_wready,
     // AXI4 B channel
-    input  logic             [ers_pkg::AXI_ID_W-1:0] m_axi_bid,
-    input  logic             [                  1:0] m_axi_bresp,
-    input  logic                                     m_axi_bvalid,
-    output logic                                     m_axi_bready,
+    input logic [ers_pkg::AXI_ID_W-1:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
+    input logic m_axi_bvalid,
+    output logic m_axi_bready,
     // write commands and byte streams per channel
-           ers_wrcmd_if.dst                          data_wcmd,
-           ers_wrdata_if.dst                         data_wdata,
-           ers_wrcmd_if.dst                          status_wcmd,
-           ers_wrdata_if.dst                         status_wdata,
-           ers_wrcmd_if.dst                          cpl_wcmd,
-           ers_wrdata_if.dst                         cpl_wdata,
+    ers_wrcmd_if.dst data_wcmd,
+    ers_wrdata_if.dst data_wdata,
+    ers_wrcmd_if.dst status_wcmd,
+    ers_wrdata_if.dst status_wdata,
+    ers_wrcmd_if.dst cpl_wcmd,
+    ers_wrdata_if.dst cpl_wdata,
     // bytes promised on the data channel by the byte packer
-    input  logic                                     data_prom_valid,
-    input  logic             [   ers_pkg::CWB_W-1:0] data_prom_bytes,
+    input logic data_prom_valid,
+    input logic [ers_pkg::CWB_W-1:0] data_prom_bytes,
     // command completions
-           ers_wrdone_if.src                         wrdone,
+    ers_wrdone_if.src wrdone,
     // failed job slots (queue manager)
-    input  logic             [  ers_pkg::N_JOBS-1:0] failed,
+    input logic [ers_pkg::N_JOBS-1:0] failed,
     // the beat on W: a data channel beat, and its job slot (read pacing)
-    output logic                                     w_data,
-    output logic             [   ers_pkg::JOB_W-1:0] w_slot
+    output logic w_data,
+    output logic [ers_pkg::JOB_W-1:0] w_slot
 );
   import ers_pkg::*;
 
@@ -135,10 +136,12 @@ module ers_dm_wr #(
       .KILL     (KILL_MASK[WC_DATA]),
       .PROMISE  (1'b1),
       .ONE_BURST(1'b0),
-      .CL_W     (DATA_CL_W)
+      .CL_W     (DATA_CL_W),
+      .PAR_ID   (PAR_WBUF_DATA)
   ) u_data (
       .clk        (clk),
       .rst        (rst),
+      .par_inj    (par_inj),
       .cmd        (data_wcmd),
       .stream     (data_wdata),
       .failed     (cut_slot),
@@ -169,10 +172,12 @@ module ers_dm_wr #(
       .KILL     (KILL_MASK[WC_STATUS]),
       .PROMISE  (1'b0),
       .ONE_BURST(1'b0),
-      .CL_W     (DATA_CL_W)
+      .CL_W     (DATA_CL_W),
+      .PAR_ID   (PAR_WBUF_REC)
   ) u_status (
       .clk        (clk),
       .rst        (rst),
+      .par_inj    (par_inj),
       .cmd        (status_wcmd),
       .stream     (status_wdata),
       .failed     (cut_slot),
@@ -203,10 +208,12 @@ module ers_dm_wr #(
       .KILL     (KILL_MASK[WC_CPL]),
       .PROMISE  (1'b0),
       .ONE_BURST(1'b1),
-      .CL_W     (CPL_CL_W)
+      .CL_W     (CPL_CL_W),
+      .PAR_ID   (PAR_WBUF_CPL)
   ) u_cpl (
       .clk        (clk),
       .rst        (rst),
+      .par_inj    (par_inj),
       .cmd        (cpl_wcmd),
       .stream     (cpl_wdata),
       .failed     (cut_slot),

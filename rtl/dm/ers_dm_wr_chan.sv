@@ -29,35 +29,37 @@ module ers_dm_wr_chan #(
     parameter bit ONE_BURST = 1'b0,  // every command is one burst of at most MAX_BURST beats,
                                      // not crossing 4 KB (a guarantee of the producer)
     parameter int CL_W = ers_pkg::LEN_W,  // command length bits
+    parameter ers_pkg::par_ram_e PAR_ID = ers_pkg::PAR_WBUF_DATA,  // RAM number of the buffer
     localparam int BW = DW / 8,
     localparam int BUF_AW = $clog2(BUF_DEPTH),
     localparam int PW = BUF_AW + 1
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst,
+    input  logic                                    clk,
+    input  logic                                    rst,
+    input  ers_pkg::par_inj_t                       par_inj,      // parity injection (monitor)
     // write commands and their byte stream
-           ers_wrcmd_if.dst                        cmd,
-           ers_wrdata_if.dst                       stream,
+           ers_wrcmd_if.dst                         cmd,
+           ers_wrdata_if.dst                        stream,
     // failed job slots (queue manager)
-    input  logic             [ers_pkg::N_JOBS-1:0] failed,
+    input  logic              [ers_pkg::N_JOBS-1:0] failed,
     // promised stream bytes (PROMISE only; in stream order, ahead of the bytes themselves)
-    input  logic                                   prom_valid,
-    input  logic             [ ers_pkg::CWB_W-1:0] prom_bytes,
+    input  logic                                    prom_valid,
+    input  logic              [ ers_pkg::CWB_W-1:0] prom_bytes,
     // queued bursts, to the AW arbiter
-    output logic                                   bq_valid,
-    input  logic                                   bq_ready,
-    output logic             [ers_pkg::ADDR_W-1:0] bq_addr,
-    output logic             [                4:0] bq_blen,
-    output logic             [ ers_pkg::JOB_W-1:0] bq_slot,
-    output logic                                   bq_cmd_last,  // last burst of its command
-    output logic                                   bq_marker,    // no data: closes a cut command
+    output logic                                    bq_valid,
+    input  logic                                    bq_ready,
+    output logic              [ers_pkg::ADDR_W-1:0] bq_addr,
+    output logic              [                4:0] bq_blen,
+    output logic              [ ers_pkg::JOB_W-1:0] bq_slot,
+    output logic                                    bq_cmd_last,  // last burst of its command
+    output logic                                    bq_marker,    // no data: closes a cut command
     // buffer read side (W engine): one beat per rd_beat while rd_avail, or the beat being
     // written (wr_now, wr_word) when the buffer is empty
-    input  logic                                   rd_beat,
-    output logic                                   rd_avail,
-    output logic                                   wr_now,
-    output logic             [          DW+BW-1:0] wr_word,
-    output logic             [          DW+BW-1:0] rd_data       // {WSTRB, WDATA}, next cycle
+    input  logic                                    rd_beat,
+    output logic                                    rd_avail,
+    output logic                                    wr_now,
+    output logic              [          DW+BW-1:0] wr_word,
+    output logic              [          DW+BW-1:0] rd_data       // {WSTRB, WDATA}, next cycle
 );
   import ers_pkg::*;
 
@@ -518,17 +520,25 @@ module ers_dm_wr_chan #(
   end
 
   // ---------------------------------------------------------------- buffer RAM
+  // failing bytes of the word read
+  logic [(DW + BW + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_buf;
+  logic unused_perr_buf;
+  assign unused_perr_buf = ^perr_buf;
   ers_ram_1r1w #(
-      .W    (DW + BW),
-      .DEPTH(BUF_DEPTH)
+      .W     (DW + BW),
+      .DEPTH (BUF_DEPTH),
+      .PAR_ID(PAR_ID)
   ) u_buf (
       .clk    (clk),
+      .rst    (rst),
+      .inj    (par_inj),
       .wr_en  (go),
       .wr_addr(wp_q[BUF_AW-1:0]),
       .wr_data({strb, beat}),
       .rd_en  (rd_beat),
       .rd_addr(rp_q[BUF_AW-1:0]),
-      .rd_data(rd_data)
+      .rd_data(rd_data),
+      .rd_perr(perr_buf)
   );
 
   // ---------------------------------------------------------------- queued burst

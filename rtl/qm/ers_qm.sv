@@ -21,36 +21,39 @@ module ers_qm
     parameter int T_MAX      = 16,
     parameter int N_PROFILES = 8
 ) (
-    input  logic                             clk,
-    input  logic                             rst,
+    input logic clk,
+    input logic rst,
+    input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
+    ers_perr_if.src perr_out,  // 0 descriptor prefetch
+    ers_perr_if.dst perr,  // every RAM (ers_pkg::par_ram_e): job failures
     // register bus (queue range)
-           ers_regbus_if.unit                bus,
+    ers_regbus_if.unit bus,
     // engine control and status
-    input  logic                             eng_enable,
-    output logic                             eng_idle,
-    output logic              [N_QUEUES-1:0] cq_event,
-    output logic                             err_job,
+    input logic eng_enable,
+    output logic eng_idle,
+    output logic [N_QUEUES-1:0] cq_event,
+    output logic err_job,
     // read commands, descriptor data, read completions
-           ers_rdcmd_if.src                  rdcmd,
-           ers_rddata_if.dst                 desc_rd,
-           ers_rddone_if.dst                 rddone,
+    ers_rdcmd_if.src rdcmd,
+    ers_rddata_if.dst desc_rd,
+    ers_rddone_if.dst rddone,
     // write commands, completion entry data, write completions
-           ers_wrcmd_if.src                  data_wcmd,
-           ers_wrcmd_if.src                  status_wcmd,
-           ers_wrcmd_if.src                  cpl_wcmd,
-           ers_wrdata_if.src                 cpl_wdata,
-           ers_wrdone_if.dst                 wrdone,
+    ers_wrcmd_if.src data_wcmd,
+    ers_wrcmd_if.src status_wcmd,
+    ers_wrcmd_if.src cpl_wcmd,
+    ers_wrdata_if.src cpl_wdata,
+    ers_wrdone_if.dst wrdone,
     // output merge: last codeword of a job passed
-           ers_evt_if.dst                    out_done,
+    ers_evt_if.dst out_done,
     // jobs to the packer, per-slot failed state, status records
-           ers_job_if.src                    job,
-           ers_jobstat_if.src                jobstat,
-           ers_rec_if.mon                    rec,
+    ers_job_if.src job,
+    ers_jobstat_if.src jobstat,
+    ers_rec_if.mon rec,
     // profile lock and profile table
-           ers_prof_if.lock                  prof_lock,
-           ers_prof_if.user                  prof,
+    ers_prof_if.lock prof_lock,
+    ers_prof_if.user prof,
     // state and events observed by the debug and performance monitor
-           ers_qmmon_if.src                  mon
+    ers_qmmon_if.src mon
 );
   if (N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param0
     $fatal(1, "ers_qm: N_QUEUES must be 1..8");
@@ -197,6 +200,7 @@ module ers_qm
   ) u_fetch (
       .clk        (clk),
       .rst        (rst),
+      .par_inj    (par_inj),
       .sq_base    (sq_base),
       .sq_size    (sq_size),
       .sq_tail    (sq_tail),
@@ -389,4 +393,13 @@ module ers_qm
   assign mon.cpl_nsym = cpl_info.entry[CPL_NSYM_LSB+:32];
   assign mon.abort_start = abort_start;
 
+
+  // ---------------------------------------------------------------- parity error reports
+  // No report yet: the RAMs' checks are not acted on.
+  assign perr_out.valid = '0;
+  assign perr_out.addr = '0;
+  assign perr_out.job = '0;
+  assign perr_out.slot = '0;
+  logic unused_perr;
+  assign unused_perr = ^{perr.valid, perr.addr, perr.job, perr.slot};
 endmodule

@@ -18,33 +18,34 @@ module ers_qm_fetch
     parameter int N_QUEUES = 8,
     parameter int AXI_DW   = 128
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst,
+    input logic clk,
+    input logic rst,
+    input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
     // ring configuration
-    input  logic             [N_QUEUES-1:0][  ADDR_W-1:0] sq_base,
-    input  logic             [N_QUEUES-1:0][  RING_W-1:0] sq_size,
-    input  logic             [N_QUEUES-1:0][  RING_W-1:0] sq_tail,
-    input  logic             [N_QUEUES-1:0]               sq_reset,
-    input  logic             [N_QUEUES-1:0]               fetch_en,     // queue may fetch now
+    input logic [N_QUEUES-1:0][ADDR_W-1:0] sq_base,
+    input logic [N_QUEUES-1:0][RING_W-1:0] sq_size,
+    input logic [N_QUEUES-1:0][RING_W-1:0] sq_tail,
+    input logic [N_QUEUES-1:0] sq_reset,
+    input logic [N_QUEUES-1:0] fetch_en,  // queue may fetch now
     // descriptor read command, taken by the read command issuer
-    output logic                                          fcmd_valid,
-    input  logic                                          fcmd_take,
-    output logic             [  ADDR_W-1:0]               fcmd_addr,
-    output logic             [   LEN_W-1:0]               fcmd_len,
+    output logic fcmd_valid,
+    input logic fcmd_take,
+    output logic [ADDR_W-1:0] fcmd_addr,
+    output logic [LEN_W-1:0] fcmd_len,
     // descriptor data from the read engine
-           ers_rddata_if.dst                              desc_rd,
+    ers_rddata_if.dst desc_rd,
     // prefetch state
-    output logic             [N_QUEUES-1:0][  RING_W-1:0] sq_head,
-    output logic             [N_QUEUES-1:0][PF_CNT_W-1:0] pf_count,     // entries held
-    output logic             [N_QUEUES-1:0][PF_CNT_W-1:0] pf_inflight,  // entries being fetched
-    output logic                                          fetch_busy,
+    output logic [N_QUEUES-1:0][RING_W-1:0] sq_head,
+    output logic [N_QUEUES-1:0][PF_CNT_W-1:0] pf_count,  // entries held
+    output logic [N_QUEUES-1:0][PF_CNT_W-1:0] pf_inflight,  // entries being fetched
+    output logic fetch_busy,
     // pop by the dispatcher
-    input  logic                                          pop_valid,
-    input  logic             [ QUEUE_W-1:0]               pop_q,
-    output pf_entry_t                                     pop_entry,
-    input  logic             [N_QUEUES-1:0]               pop_pend,
-    input  logic                                          unpop_valid,
-    input  logic             [ QUEUE_W-1:0]               unpop_q
+    input logic pop_valid,
+    input logic [QUEUE_W-1:0] pop_q,
+    output pf_entry_t pop_entry,
+    input logic [N_QUEUES-1:0] pop_pend,
+    input logic unpop_valid,
+    input logic [QUEUE_W-1:0] unpop_q
 );
   localparam int DESC_BEATS = DESC_W / AXI_DW;
   localparam int BT_W = (DESC_BEATS > 1) ? $clog2(DESC_BEATS) : 1;
@@ -317,17 +318,26 @@ module ers_qm_fetch
       };
     end
 
+    // failing bytes of the word read
+
+    logic [(PF_ENTRY_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram;
+    logic unused_perr_ram;
+    assign unused_perr_ram = ^perr_ram;
     ers_ram_1r1w #(
-        .W    (PF_ENTRY_W),
-        .DEPTH(PF_RAM_DEPTH)
+        .W     (PF_ENTRY_W),
+        .DEPTH (PF_RAM_DEPTH),
+        .PAR_ID(PAR_PREFETCH)
     ) u_ram (
         .clk    (clk),
+        .rst    (rst),
+        .inj    (par_inj),
         .wr_en  (ent_wr),
         .wr_addr(ram_waddr),
         .wr_data(ent),
         .rd_en  (pop_valid),
         .rd_addr(ram_raddr),
-        .rd_data(pop_entry)
+        .rd_data(pop_entry),
+        .rd_perr(perr_ram)
     );
   end else begin : g_beats
     // Flip-flops: one array per beat position, each beat written into its reserved entry as it
@@ -338,31 +348,48 @@ module ers_qm_fetch
     logic                                  unused_rsv;
 
     for (genvar b = 0; b < DESC_BEATS; b++) begin : g_beat
+      // failing bytes of the word read
+      logic [(AXI_DW + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram_b;
+      logic unused_perr_ram_b;
+      assign unused_perr_ram_b = ^perr_ram_b;
       ers_ram_1r1w #(
-          .W    (AXI_DW),
-          .DEPTH(PF_RAM_DEPTH)
+          .W     (AXI_DW),
+          .DEPTH (PF_RAM_DEPTH),
+          .PAR_ID(PAR_PREFETCH)
       ) u_ram (
           .clk    (clk),
+          .rst    (rst),
+          .inj    (par_inj),
           .wr_en  (beat && a_beat == BT_W'(b)),
           .wr_addr(ram_waddr),
           .wr_data(desc_rd.data),
           .rd_en  (pop_valid),
           .rd_addr(ram_raddr),
-          .rd_data(rd_beat[b])
+          .rd_data(rd_beat[b]),
+          .rd_perr(perr_ram_b)
       );
     end
 
+    // failing bytes of the word read
+
+    logic [($bits(pf_meta_t) + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_meta;
+    logic unused_perr_meta;
+    assign unused_perr_meta = ^perr_meta;
     ers_ram_1r1w #(
-        .W    ($bits(pf_meta_t)),
-        .DEPTH(PF_RAM_DEPTH)
+        .W     ($bits(pf_meta_t)),
+        .DEPTH (PF_RAM_DEPTH),
+        .PAR_ID(PAR_PREFETCH)
     ) u_meta (
         .clk    (clk),
+        .rst    (rst),
+        .inj    (par_inj),
         .wr_en  (ent_wr),
         .wr_addr(ram_waddr),
         .wr_data(ent_meta),
         .rd_en  (pop_valid),
         .rd_addr(ram_raddr),
-        .rd_data(rd_meta)
+        .rd_data(rd_meta),
+        .rd_perr(perr_meta)
     );
 
     assign rd_desc = rd_beat;
@@ -433,4 +460,8 @@ module ers_qm_fetch
 
   assign fetch_busy = (fs != FS_IDLE) || fq_rd_valid;
 
+
+  // Parity of the reorder buffer: not yet acted on.
+  logic unused_rd_perr;
+  assign unused_rd_perr = desc_rd.perr;
 endmodule

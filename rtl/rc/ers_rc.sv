@@ -290,4 +290,9 @@ module ers_rc #(
       .dec_out(dec_out),
       .enc_out(enc_out)
   );
+
+  // Parity of the reorder buffer: the read engine's report fails the job; beats are not yet
+  // acted on here.
+  logic unused_rd_perr;
+  assign unused_rd_perr = ^{copy0_rd.perr, copy1_rd.perr, copy2_rd.perr, bmp_rd.perr};
 endmodule

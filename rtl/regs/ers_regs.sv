@@ -17,48 +17,49 @@ module ers_regs #(
     parameter int TRACE_DEPTH = 1024
 ) (
     // register clock domain
-    input  logic                                              reg_clk,
-    input  logic                                              reg_rst,
+    input logic reg_clk,
+    input logic reg_rst,
     // core clock domain
-    input  logic                                              core_clk,
-    input  logic                                              core_rst,
+    input logic core_clk,
+    input logic core_rst,
+    ers_perr_if.mon perr,  // every RAM (ers_pkg::par_ram_e): PAR_CAPTURE
     // AXI4-Lite subordinate (reg_clk)
-    input  logic              [                         15:0] s_axil_awaddr,
-    input  logic                                              s_axil_awvalid,
-    output logic                                              s_axil_awready,
-    input  logic              [                         31:0] s_axil_wdata,
-    input  logic              [                          3:0] s_axil_wstrb,
-    input  logic                                              s_axil_wvalid,
-    output logic                                              s_axil_wready,
-    output logic              [                          1:0] s_axil_bresp,
-    output logic                                              s_axil_bvalid,
-    input  logic                                              s_axil_bready,
-    input  logic              [                         15:0] s_axil_araddr,
-    input  logic                                              s_axil_arvalid,
-    output logic                                              s_axil_arready,
-    output logic              [                         31:0] s_axil_rdata,
-    output logic              [                          1:0] s_axil_rresp,
-    output logic                                              s_axil_rvalid,
-    input  logic                                              s_axil_rready,
+    input logic [15:0] s_axil_awaddr,
+    input logic s_axil_awvalid,
+    output logic s_axil_awready,
+    input logic [31:0] s_axil_wdata,
+    input logic [3:0] s_axil_wstrb,
+    input logic s_axil_wvalid,
+    output logic s_axil_wready,
+    output logic [1:0] s_axil_bresp,
+    output logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [15:0] s_axil_araddr,
+    input logic s_axil_arvalid,
+    output logic s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [1:0] s_axil_rresp,
+    output logic s_axil_rvalid,
+    input logic s_axil_rready,
     // unit register buses (core_clk)
-           ers_regbus_if.host                                 qm_bus,
-           ers_regbus_if.host                                 prof_bus,
-           ers_regbus_if.host                                 dbg_bus,
+    ers_regbus_if.host qm_bus,
+    ers_regbus_if.host prof_bus,
+    ers_regbus_if.host dbg_bus,
     // engine control, status and events (core_clk)
-    output logic                                              eng_enable,
-    input  logic                                              eng_idle,
-    input  logic                                              eng_halted,
-    output logic                                              pace_fixed,
-    output logic              [ers_reg_pkg::PACE_BYTES_W-1:0] pace_fixed_bytes,
-    input  logic              [ers_reg_pkg::PACE_BYTES_W-1:0] pace_allow,
-    input  logic              [  ers_reg_pkg::PACE_LAT_W-1:0] pace_lat,
-    input  logic              [ers_reg_pkg::N_ERR_CAUSES-1:0] err_event,
-    input  logic                                              halt_event,
-    input  logic              [                 N_QUEUES-1:0] cq_event,
+    output logic eng_enable,
+    input logic eng_idle,
+    input logic eng_halted,
+    output logic pace_fixed,
+    output logic [ers_reg_pkg::PACE_BYTES_W-1:0] pace_fixed_bytes,
+    input logic [ers_reg_pkg::PACE_BYTES_W-1:0] pace_allow,
+    input logic [ers_reg_pkg::PACE_LAT_W-1:0] pace_lat,
+    input logic [ers_reg_pkg::N_ERR_CAUSES-1:0] err_event,
+    input logic halt_event,
+    input logic [N_QUEUES-1:0] cq_event,
     // interrupts (reg_clk)
-    output logic              [                 N_QUEUES-1:0] irq_cq,
-    output logic                                              irq_error,
-    output logic                                              irq_halt
+    output logic [N_QUEUES-1:0] irq_cq,
+    output logic irq_error,
+    output logic irq_halt
 );
   logic                core_req_valid;
   logic                core_req_we;
@@ -152,4 +153,8 @@ module ers_regs #(
       .d  ({irq_cq_core, irq_error_core, irq_halt_core}),
       .q  ({irq_cq, irq_error, irq_halt})
   );
+
+  // ---------------------------------------------------------------- parity capture
+  logic unused_perr;
+  assign unused_perr = ^{perr.valid, perr.addr, perr.job, perr.slot};
 endmodule

@@ -122,11 +122,20 @@ module tb_csee
       .clk(clk),
       .rst(dut_rst)
   );
+  // Parity of the erasure-flag FIFO: no injection in this bench; its reports are left open.
+  ers_perr_if #(
+      .N(1)
+  ) perr_if (
+      .clk(clk),
+      .rst(dut_rst)
+  );
+  ers_pkg::par_inj_t par_inj;
+  assign par_inj = '0;
 
   assign prof_if.acq_valid = 1'b0;
-  assign prof_if.acq_prof  = '0;
+  assign prof_if.acq_prof = '0;
   assign prof_if.rel_valid = 1'b0;
-  assign prof_if.rel_prof  = '0;
+  assign prof_if.rel_prof = '0;
 
   tb_prof_table #(
       .P         (P),
@@ -196,12 +205,14 @@ module tb_csee
       .T_MAX     (T_MAX),
       .N_PROFILES(N_PROFILES)
   ) u_dut (
-      .clk   (clk),
-      .rst   (dut_rst),
-      .in    (in_if.dst),
-      .prof  (prof_if.user),
-      .errata(errata_if.src),
-      .dec   (dec_if.src)
+      .clk    (clk),
+      .rst    (dut_rst),
+      .par_inj(par_inj),
+      .perr   (perr_if.src),
+      .in     (in_if.dst),
+      .prof   (prof_if.user),
+      .errata (errata_if.src),
+      .dec    (dec_if.src)
   );
 `else
   assign par_has_era_flags = 1'b1;
@@ -214,6 +225,8 @@ module tb_csee
   ) u_dut (
       .clk      (clk),
       .rst      (dut_rst),
+      .par_inj  (par_inj),
+      .perr     (perr_if.src),
       .era_flags(flags_if.dst),
       .in       (in_if.dst),
       .prof     (prof_if.user),
