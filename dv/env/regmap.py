@@ -275,7 +275,7 @@ def monitor_regs(params):
 def monitor_unmapped():
     """Monitor-range and window offsets that must answer SLVERR (read and write), and window
     addresses that are readable (writes answer SLVERR)."""
-    holes = [0x300C, 0x3024, 0x302C, 0x3048, 0x304C, 0x306C, 0x3100, 0x33FC, 0x3700, 0x3FFC,
+    holes = [0x300C, 0x3024, 0x302C, 0x3048, 0x304C, 0x306C, 0x3100, 0x33FC, 0x3800, 0x3FFC,
              0xC500, 0xFFFC]
     return holes
 

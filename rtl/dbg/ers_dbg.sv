@@ -264,6 +264,7 @@ module ers_dbg
       .inj_lanes    (inj_lanes),
       .inj_sym      (inj_sym),
       .inj_fired    (inj_fired),
+      .par_inj      (par_inj),
       .halt_arm     (halt_arm),
       .halt_any     (halt_any),
       .halt_resume  (halt_resume),
@@ -721,7 +722,6 @@ module ers_dbg
   assign perr_trace.addr = '0;
   assign perr_trace.job = '0;
   assign perr_trace.slot = '0;
-  assign par_inj = '0;
   logic unused_perr;
   assign unused_perr = ^{perr.valid, perr.addr, perr.job, perr.slot};
 endmodule

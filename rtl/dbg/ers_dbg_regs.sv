@@ -1,15 +1,17 @@
 // ers_dbg_regs: register answer of the monitor range and the debug window.
-// Holds the monitor's control registers (snapshot, trace, injection and halt control), the
-// snapshot count and the trace drop count, and reads the counter snapshots (the word at the bus
-// address, selected by ers_dbg from the counters it has), the trace RAM (one
+// Holds the monitor's control registers (snapshot, trace, injection, halt and parity injection
+// control), the snapshot count and the trace drop count, and reads the counter snapshots (the
+// word at the bus address, selected by ers_dbg from the counters it has), the trace RAM (one
 // RAM read through the trace block), the halt snapshot and the profile constants (read by
-// ers_dbg_pconst). Writes take effect at the edge of the
-// request's first cycle; reads register their candidates in the next cycle and answer one cycle
-// later; a trace read answers one cycle after its RAM data. Self-clearing bits (snapshot, trace
-// clear, resume) give one-cycle pulses; the arm bits clear when injection or halt fires (a
+// ers_dbg_pconst). Writes take effect at the edge of the request's first cycle; reads register
+// their candidates in the next cycle and answer one cycle later; a trace read answers one cycle
+// after its RAM data. Self-clearing bits (snapshot, trace clear, resume, PAR_INJ.ARM) give
+// one-cycle pulses; the parity injection broadcast (par_inj) carries its load pulse in the cycle
+// after the write, with the fields written. The arm bits clear when injection or halt fires (a
 // write in the same cycle wins).
 // Latency: ack one cycle after req for a write, two for a register or snapshot read, three for
-// a profile constant, three or more for a trace read. Handshake: ers_regbus_if (req held until the one-cycle ack).
+// a profile constant, three or more for a trace read.
+// Handshake: ers_regbus_if (req held until the one-cycle ack).
 module ers_dbg_regs
   import ers_pkg::*;
   import ers_reg_pkg::*;
@@ -56,6 +58,8 @@ module ers_dbg_regs
     output logic              [        P-1:0]            inj_lanes,
     output logic              [    SYM_W-1:0]            inj_sym,
     input  logic                                         inj_fired,
+    // parity injection broadcast to every RAM wrapper
+    output ers_pkg::par_inj_t                            par_inj,
     // halt control, status and snapshot
     output logic                                         halt_arm,
     output logic                                         halt_any,
@@ -78,7 +82,7 @@ module ers_dbg_regs
     input  logic              [         31:0]            pc_rdata
 );
   localparam logic [11:0] OFF_CNT_LO = 12'h400;
-  localparam logic [11:0] OFF_CNT_HI = 12'h700;
+  localparam logic [11:0] OFF_CNT_HI = 12'h800;
   localparam int N_BLK = 5;  // snapshot blocks: synd, tsyn, gamma, sigma, omega
 
   typedef enum logic [2:0] {
@@ -90,30 +94,34 @@ module ers_dbg_regs
     ST_DONE  // ack given, wait for req to fall
   } acc_state_e;
 
-  acc_state_e        state;
-  logic              acc;  // first cycle of a request
-  logic       [11:0] off;
-  logic       [31:0] wmask;
-  logic       [31:0] old_img;
-  logic       [31:0] wval;
-  logic              wr;
-  logic              mon_hit;  // a listed monitor register
-  logic              cnt_hit;
-  logic              trc_hit;
-  logic              blk_hit;
-  logic       [31:0] reg_rdata;
-  logic       [ 2:0] blk;
-  logic       [ 5:0] blk_j;
-  logic       [31:0] cnt_q;
-  logic       [31:0] reg_q;
-  logic       [31:0] blk_q;
-  logic       [ 2:0] rsel_q;  // 0 register, 1 counter, 2 snapshot block, 3 trace, 4 constant
-  logic       [ 1:0] tword_q;
-  logic       [31:0] rdata_d;
-  logic              err_d;
-  logic       [31:0] snap_count;
-  logic       [31:0] trc_drops;
-  logic       [31:0] trc_drops_sum;
+  acc_state_e state;
+  logic acc;  // first cycle of a request
+  logic [11:0] off;
+  logic [31:0] wmask;
+  logic [31:0] old_img;
+  logic [31:0] wval;
+  logic wr;
+  logic mon_hit;  // a listed monitor register
+  logic cnt_hit;
+  logic trc_hit;
+  logic blk_hit;
+  logic [31:0] reg_rdata;
+  logic [2:0] blk;
+  logic [5:0] blk_j;
+  logic [31:0] cnt_q;
+  logic [31:0] reg_q;
+  logic [31:0] blk_q;
+  logic [2:0] rsel_q;  // 0 register, 1 counter, 2 snapshot block, 3 trace, 4 constant
+  logic [1:0] tword_q;
+  logic [31:0] rdata_d;
+  logic err_d;
+  logic [31:0] snap_count;
+  logic [31:0] trc_drops;
+  logic [31:0] trc_drops_sum;
+  logic pinj_load;  // ARM written as 1: the broadcast's load pulse
+  par_ram_e pinj_ram;
+  logic pinj_all;
+  logic [PAR_CNT_W-1:0] pinj_count;
 
   assign acc = bus.req && (state == ST_IDLE);
   assign off = bus.addr[11:0];
@@ -156,6 +164,7 @@ module ers_dbg_regs
       R_HALT_TAG: reg_rdata = s_tag_word;
       R_HALT_DEC: reg_rdata = s_dec_word;
       R_HALT_ERA: reg_rdata = s_era_word;
+      R_PAR_INJ: reg_rdata = {8'd0, pinj_count, 7'd0, pinj_all, 4'd0, pinj_ram};
       default: mon_hit = 1'b0;
     endcase
     old_img = reg_rdata;
@@ -179,6 +188,9 @@ module ers_dbg_regs
       inj_lanes <= '0;
       inj_sym <= '0;
       halt_any <= 1'b0;
+      pinj_ram <= PAR_ROB;
+      pinj_all <= 1'b0;
+      pinj_count <= '0;
     end else if (wr) begin
       unique case ({
         4'h3, off
@@ -202,6 +214,11 @@ module ers_dbg_regs
         R_INJ_LANES: inj_lanes <= wval[P-1:0];
         R_INJ_SYM: inj_sym <= wval[SYM_W-1:0];
         R_HALT_CTRL: halt_any <= wval[HALT_ANY_BIT];
+        R_PAR_INJ: begin
+          pinj_ram   <= par_ram_e'(wval[PINJ_RAM_LSB+:PAR_RAM_W]);
+          pinj_all   <= wval[PINJ_ALL_BIT];
+          pinj_count <= wval[PINJ_COUNT_LSB+:PAR_CNT_W];
+        end
         default: ;
       endcase
     end
@@ -226,13 +243,21 @@ module ers_dbg_regs
       snap <= 1'b0;
       trc_clear <= 1'b0;
       halt_resume <= 1'b0;
+      pinj_load <= 1'b0;
     end else begin
       snap <= wr && {4'h3, off} == R_MON_CTRL && bus.wstrb[0] && bus.wdata[MON_SNAP_BIT];
       trc_clear <= wr && {4'h3, off} == R_TRC_CLEAR && bus.wstrb[0] && bus.wdata[TRC_CLEAR_BIT];
       halt_resume <= wr && {4'h3, off} == R_HALT_RESUME && bus.wstrb[0] &&
           bus.wdata[HALT_RESUME_BIT];
+      pinj_load <= wr && {4'h3, off} == R_PAR_INJ && wval[PINJ_ARM_BIT];
     end
   end
+
+  // Parity injection: the load pulse with the fields just written (all registers).
+  assign par_inj.load  = pinj_load;
+  assign par_inj.ram   = pinj_ram;
+  assign par_inj.count = pinj_count;
+  assign par_inj.all   = pinj_all;
 
   // Snapshot count and trace drops.
   assign trc_drops_sum = trc_drops + 32'(trc_drop_n);
