@@ -84,7 +84,9 @@ offset   name             access  reset            fields
                                                    the first parity error since reset or
                                                    since ERR_CAUSE.PARITY was last cleared
                                                    (the lowest RAM number among errors of
-                                                   one cycle)
+                                                   one cycle; an error in the cycle of the
+                                                   clear is captured). Reads 0 while VALID
+                                                   is 0; VALID equals ERR_CAUSE.PARITY
 =======  ===============  ======  ===============  ===========================================
 
 Other offsets of the global range answer SLVERR.
@@ -275,7 +277,8 @@ Debug window
 address          contents (read-only; writes answer SLVERR)
 ===============  ============================================================================
 0x8000-0xBFFF    trace entry i at 0x8000 + 16i, word w at + 4w (i < TRACE_DEPTH; entries
-                 past TRACE_DEPTH answer SLVERR)
+                 past TRACE_DEPTH answer SLVERR); word 1 bit 15 PERR: the entry, written
+                 since reset, failed its parity check on this read
 0xC000 + 4j      halt snapshot: syndrome S_j, bits 9:0 (j < 64; zero for j >= 2*T_MAX)
 0xC100 + 4j      errata syndrome T_j: coefficient e+j of Gamma(x)S(x) (zero for j >= n-k)
 0xC200 + 4j      erasure locator coefficient Gamma_j (zero for j > 2*T_MAX)

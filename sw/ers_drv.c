@@ -208,6 +208,23 @@ int ers_halted(struct ers_dev *dev) {
 
 void ers_halt_resume(struct ers_dev *dev) { wr(dev, ERS_R_HALT_RESUME, 1u << ERS_HALT_RESUME_BIT); }
 
+int ers_par_inject(struct ers_dev *dev, unsigned ram, unsigned count, int all) {
+  if (ram >= ERS_N_PAR_RAMS || count > 0xFFu) return ERS_ERR_INVAL;
+  wr(dev, ERS_R_PAR_INJ,
+     (1u << ERS_PINJ_ARM_BIT) | ((uint32_t)count << ERS_PINJ_COUNT_LSB) |
+         ((all ? 1u : 0u) << ERS_PINJ_ALL_BIT) | ((uint32_t)ram << ERS_PINJ_RAM_LSB));
+  return ERS_OK;
+}
+
+int ers_par_capture(struct ers_dev *dev, unsigned *ram, unsigned *addr) {
+  uint32_t v = rd(dev, ERS_R_PAR_CAPTURE);
+  if (!(v & (1u << ERS_PARCAP_VALID_BIT))) return 0;
+  if (ram) *ram = (v >> ERS_PARCAP_RAM_LSB) & ERS_PARCAP_RAM_MASK;
+  if (addr) *addr = (v >> ERS_PARCAP_ADDR_LSB) & ERS_PARCAP_ADDR_MASK;
+  wr(dev, ERS_R_ERR_CAUSE, ERS_ERR_PARITY);
+  return 1;
+}
+
 void ers_pace_measured(struct ers_dev *dev) { wr(dev, ERS_R_PACE_CTRL, 0u); }
 
 int ers_pace_fixed(struct ers_dev *dev, unsigned bytes) {

@@ -128,6 +128,19 @@ void ers_trace_read(struct ers_dev *dev, unsigned i, uint32_t out[4]);
 int ers_halted(struct ers_dev *dev);
 void ers_halt_resume(struct ers_dev *dev);
 
+/* RAM parity (architecture, "RAM parity"; register map, PAR_INJ and PAR_CAPTURE).
+ * ers_par_inject arms an injection: the wrappers of RAM `ram` (ERS_PAR_*) invert the stored
+ * parity of their next `count` writes (byte 0's bit, or every byte's with `all`), so those words
+ * fail when they are read back; count 0 cancels the RAM's pending injection. A RAM number of
+ * ERS_N_PAR_RAMS or more, or a count past 255, returns ERS_ERR_INVAL and writes nothing.
+ * ers_par_capture reads PAR_CAPTURE; when it holds an error it stores the RAM and the word
+ * address (either pointer may be NULL), clears ERR_CAUSE.PARITY (which clears the capture; a
+ * report in the cycle of the clear is captured anew) and returns 1, else it returns 0 and
+ * clears nothing. Errors after the first one of a capture are seen only in the PAR_ERR
+ * counters (ERS_CNT_PAR + ram); IRQ_STATUS.ERROR is left to the caller. */
+int ers_par_inject(struct ers_dev *dev, unsigned ram, unsigned count, int all);
+int ers_par_capture(struct ers_dev *dev, unsigned *ram, unsigned *addr);
+
 /* Read-ahead allowance of the read pacing (register map, PACE_CTRL and PACE_STATUS). After
  * reset the engine measures the memory's read latency on copy-0 bursts and allows the bytes
  * that the R port takes over it (ers_pace_measured returns to that mode). ers_pace_fixed sets

@@ -14,7 +14,10 @@ window (``0x8000-0xFFFF``) of the register map. It holds:
 * an error-injection stage between the symbol packer and the decoder fork;
 * halt-on-failure: a gate on the codeword buffer's output that holds the release of a failing
   codeword, and a snapshot of its syndromes, errata syndromes, erasure locator, error
-  locator, errata evaluator, erasure count and error locator degree.
+  locator, errata evaluator, erasure count and error locator degree;
+* RAM parity (a next-release feature, architecture chapter, "RAM parity"): the parity
+  injection register ``PAR_INJ`` and its broadcast to every RAM wrapper, the parity error
+  counters ``PAR_ERR[r]``, and the check of the trace RAM's own words on window reads.
 
 Nothing in the monitor back-pressures the datapath unless a halt is armed: the counters and the
 trace observe handshakes and never drive a ready, trace events that cannot be written are dropped
@@ -75,7 +78,8 @@ Widths (``ers_pkg``): ``DBG_CNT_W`` = 32 for event counts, ``DBG_SUM_W`` = 48 fo
 count and the occupancy sums, ``DBG_MAX_W`` = 16 for maxima.
 
 Counter ``i`` is read at ``0x3400 + 8*i`` (bits 31:0) and ``0x3404 + 8*i`` (bits 47:32, zero for
-the 32-bit and 16-bit counters). Indices not listed, histogram bins above ``T_MAX+1`` and queues
+the 32-bit and 16-bit counters), for ``i < 112``: the snapshot area is ``0x3400-0x37FF``.
+Indices not listed (15, 25 to 31, 105 to 111), histogram bins above ``T_MAX+1`` and queues
 ``>= N_QUEUES`` read as zero.
 
 =========  ==================  =====  =====================================================
@@ -127,6 +131,9 @@ index      name                width  counts (one per event unless said otherwis
 66+4q      CQ_OCC_SUM[q]       48     per cycle, adds the CQ entries not consumed:
                                       ``(CQ_TAIL - CQ_HEAD) mod CQ_SIZE``
 67+4q      CQ_OCC_MAX[q]       16     maximum of that value in the period
+96+r       PAR_ERR[r]          32     parity error reports of RAM ``r`` (``par_ram_e``,
+                                      ``r < 9``): one per used word that failed its check
+                                      (section "RAM parity")
 =========  ==================  =====  =====================================================
 
 A decision is the Chien search's verdict on one codeword (the handshake into the codeword
@@ -153,6 +160,8 @@ word        bits    field
 1           3:0     event type (below)
 1           6:4     queue
 1           9:8     job slot
+1           15      PERR: set in the answer of a window read when the entry failed its
+                    parity check (section "RAM parity"); written as 0
 1           31:16   job tag (0 for DESC_ACCEPTED)
 2, 3                event detail (below); unused bits are zero
 ==========  ======  ======================================================================
@@ -209,7 +218,9 @@ counter; it is 32 bits, counts every core cycle from reset and wraps.
 
 Readout. A window read of a trace entry uses the RAM port in a cycle with no trace write;
 since writes are at most one per event, a read waits a few cycles at most. Reading while
-tracing runs returns the entry as it is at that moment.
+tracing runs returns the entry as it is at that moment. The RAM's word and its parity flags
+come out one cycle after the read; the flags are ORed and registered, and the entry is answered
+in the cycle after that from the RAM's held read word, with ``PERR`` from the register.
 
 Error injection
 ---------------
@@ -321,6 +332,55 @@ CONFIG=boot``, unplaced, slow corner): the read stages take 121 cells and their 
 +1358 ps of slack at 2.0 ns; the enterprise configuration (eight profiles of about 110 words)
 has not been synthesized.
 
+RAM parity
+----------
+
+A next-release feature (architecture chapter, "RAM parity": the reaction per RAM). The monitor
+has three parts of it.
+
+Injection (``PAR_INJ``, ``0x3070``). A register of ``RAM`` (3:0), ``ALL`` (8) and ``COUNT``
+(23:16); reads return the last value written with ``ARM`` (31) as 0, reset 0, and byte strobes
+apply as to every monitor register. A write with ``ARM`` = 1 (byte 3 strobed) drives the
+broadcast ``par_inj`` (``ers_pkg::par_inj_t``) for one cycle, the cycle after the write: ``load``
+= 1 and ``ram``, ``count`` and ``all`` as just written. The fields are the register itself and
+``load`` one flip-flop, so the broadcast that ``ers_top`` fans out to every RAM wrapper starts
+at registers. The wrapper of RAM ``ram`` loads ``count`` (0 cancels its pending injection) and
+inverts the stored parity of its next ``count`` writes (byte 0's bit, or every byte's with
+``ALL``), whichever unit writes it; a RAM number of 9 to 15 loads nothing. A write with ``ARM`` =
+0 only sets the fields. The injection never stalls anything.
+
+Counters. ``PAR_ERR[r]`` at index ``96 + r`` counts the reports of RAM ``r`` on the ``perr``
+input (``ers_perr_if``, ``mon`` modport, nine entries in ``par_ram_e`` order, collected by
+``ers_top``): each report (``valid`` pulse) is one used word that failed its check. The
+``valid`` bits are registered on entry, as the taps do, so no path runs from a unit into the
+counters; the counters are a third one-event ``ers_dbg_cnt`` bank of nine 32-bit counters, with
+the snapshot-and-clear and saturation of every other counter. Their snapshots join the AND-OR
+read select like the others, and the select's indices 105 to 111 have no counter and drop out.
+The report's address and job are not used here (the register block captures the first one, the
+queue manager fails the job).
+
+Trace RAM (RAM 8). The trace RAM's words are used only by window reads: the trace writes entries
+and never reads them itself. The wrapper checks the parity of every word it reads; a window read
+of an entry that fails (any byte's flag) answers with word 1 bit 15 (``PERR``) set, whatever word
+is read, and reports on ``perr_trace`` entry 0 (``addr`` = entry index, ``job`` = 0): one report
+per window read, so reading the four words of a failing entry counts four in ``PAR_ERR[8]``; a
+read that passes reports nothing. The report is a register (the flag), in the cycle of the
+answer. The RAM has no initial contents, so a word never written would fail at random: only the
+entries written since reset are checked. Entries are written from the pointer up and the pointer
+restarts at 0 after ``TRC_CLEAR``, so the entries written since reset are always ``0 ..
+n_written-1``; an 11-bit count of them (enterprise; 5 bits in boot), not cleared by
+``TRC_CLEAR``, decides. A read of a never-written entry returns the RAM's contents as before,
+with ``PERR`` clear. An injection into the trace RAM (``PAR_INJ.RAM`` = 8) inverts the parity of
+the next ``COUNT`` entries written.
+
+Cost. The flag's OR over the 16 parity bytes of an entry and its register sit behind the RAM's
+read word, in the cycle after the read, so the read answer's path is no longer than before (it
+now starts at the RAM's held word), at one more cycle of trace read latency. Flip-flops added:
+``PAR_INJ`` 13 and the load bit, the nine counters with their snapshots (9 x 66: 32 live bits,
+carry, saturation, 32 snapshot bits), the nine report registers, the written-entry count (11
+bits in enterprise, 5 in boot), the read's check stage and the flag (2). Not synthesized (section "Area" gives the figures of the design before
+parity).
+
 Latency and throughput
 ----------------------
 
@@ -329,7 +389,11 @@ Latency and throughput
   entry is written two to eight cycles after its event.
 * Release gate, armed: a codeword's first beat waits until two cycles after its decision.
 * Register answers: monitor registers two cycles after ``req``; window reads of the snapshot two
-  cycles, of a profile constant three; trace reads three cycles or more.
+  cycles, of a profile constant three; trace reads four cycles or more (one more than without
+  the parity check: the flag's register).
+* Parity: the injection broadcast one cycle after the ``PAR_INJ`` write; a parity report is
+  counted one cycle after it arrives; the trace RAM's report in the cycle of the read's answer,
+  two cycles after its RAM read.
 
 Hazards
 -------
@@ -456,7 +520,8 @@ Built and not built
 
 Built as described: every counter of the table, the trace with its seven event types, the
 injection stage, the halt gate and snapshot, the profile constants in the window, both register
-ranges. ``EVENT_MASK`` bit 16 (type 0, no event) is writable and has no effect.
+ranges; for RAM parity, ``PAR_INJ`` and its broadcast, the ``PAR_ERR`` counters and the trace
+RAM's check (section "RAM parity"). ``EVENT_MASK`` bit 16 (type 0, no event) is writable and has no effect.
 
 Measured with ``top_enterprise_perf`` (``DecPerfTest``, ``DbgPerfTest``): RS(255,239) decode of
 64 codewords at 16.0 input bytes per cycle with AXI read busy 100%, the same with every counter,

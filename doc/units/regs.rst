@@ -7,7 +7,9 @@ Function
 AXI4-Lite subordinate (32-bit data, 16-bit byte address) on ``reg_clk``; one clock-domain
 crossing of every access to ``core_clk``; the global registers; the address decoder that
 forwards the queue, profile and monitor ranges to their owners on ``ers_regbus_if``; the
-interrupt status and the interrupt levels synchronized back to ``reg_clk``.
+interrupt status and the interrupt levels synchronized back to ``reg_clk``; for RAM parity
+(a next-release feature, architecture chapter, "RAM parity"), the cause ``ERR_CAUSE.PARITY``
+and the first-error capture ``PAR_CAPTURE``.
 
 Structure
 ---------
@@ -35,6 +37,33 @@ Structure
   A unit access holds ``req`` until the owner's one-cycle ``ack``. Status registers are set by
   event pulses and cleared by writing 1; a set in the same cycle as the clear wins, so no event
   is lost. Interrupt levels (status AND enable) are registered before the synchronizers.
+  The global range decodes offsets ``0x000-0x07F`` (the last register is ``PAR_CAPTURE`` at
+  ``0x040``); other offsets answer SLVERR.
+
+RAM parity
+----------
+
+Cause. ``ers_top`` drives ``err_event[ERR_PARITY]`` with the OR of every ``valid`` of the
+collected reports (``perr``, nine entries in ``par_ram_e`` order), so a report sets
+``ERR_CAUSE.PARITY`` (bit 4) and ``IRQ_STATUS.ERROR`` one cycle later, as any other cause; the
+error interrupt follows when enabled. Clearing is W1C like the other causes.
+
+Capture. ``PAR_CAPTURE`` (``0x0040``, RO) is a register of the core domain, read through the
+same crossing as every register: ``VALID`` (31), ``RAM`` (19:16) and ``ADDR`` (15:0). The
+register file takes ``perr`` (``ers_perr_if``, ``mon`` modport) directly. While ``VALID`` is 0,
+the first cycle with any report loads the lowest-numbered reporting RAM and its word address and
+sets ``VALID``; later reports leave it unchanged (they are counted by the monitor's
+``PAR_ERR`` counters). A write that clears ``ERR_CAUSE.PARITY`` (W1C, bit 4 with byte 0
+strobed) clears ``VALID``. A report in the cycle of that clear is not lost: it is captured as
+the first error of the new period (``VALID`` stays 1 with its RAM and address), just as its
+cause bit stays set (a set wins over the clear). So ``VALID`` equals ``ERR_CAUSE.PARITY`` in
+every cycle, and software that reads ``PAR_CAPTURE`` then clears the cause loses only the
+reports that come between its read and its clear (still counted). While ``VALID`` is 0 the
+register reads 0; the RAM and address fields are registers with an enable and are masked by
+``VALID``. Reset 0. The report's ``job`` and ``slot`` are the queue manager's and not used
+here. Cost: 21 flip-flops, a nine-way priority select of 20 bits and one read-multiplexer
+entry. The reports come from registers in their units; the select is the only logic between
+them and the capture register.
 
 Latency
 -------
@@ -70,7 +99,8 @@ Hazards
 Checkers
 --------
 
-``dv/sva/ers_regs_chk.sv``, bound into ``ers_regs_axil`` by ``ers_regs_bind.sv``: every access
+``dv/sva/ers_regs_chk.sv``, bound into ``ers_regs`` by ``ers_regs_bind.sv`` (its AXI4-Lite
+checks on the signals of ``ers_regs_axil``): every access
 being sent or waiting for its answer is answered within 256 reg cycles (no hang, whatever the
 core domain does); while the core-domain reset is seen no request enters the crossing, and an
 access in flight is answered SLVERR in the next cycle; a response leaves the crossing only
@@ -78,7 +108,12 @@ while an access waits for it. Of the handshake registers: each READY falls only 
 that does not start its access in that cycle and rises only when its access starts; an access
 starts only while the block is idle, one at a time, with its requests held or arriving; BVALID
 and RVALID equal the response state of a write and of a read. The AXI4-Lite protocol checker
-is bound at the top level.
+is bound at the top level. The same checker (bound into ``ers_regs``, so that it reaches both
+halves) checks the parity pieces in the core domain: a report sets ``ERR_CAUSE.PARITY`` and
+``IRQ_STATUS.ERROR`` in the next cycle; ``PAR_CAPTURE.VALID`` equals ``ERR_CAUSE.PARITY``; an
+empty capture, or one being cleared, takes the lowest reporting RAM and its address (found by
+a search of the checker's own); a valid capture that is not cleared holds; a clear with no
+report empties it.
 
 Tests
 -----

@@ -173,7 +173,7 @@ def profile_regs(p, prof):
 def unmapped_addresses(params):
     """Addresses that must answer SLVERR in every build (the monitor range and the debug window
     belong to the monitor and are not listed)."""
-    g = [0x002C, 0x003C, 0x0040, 0x0100, 0x0FFC]
+    g = [0x002C, 0x003C, 0x0044, 0x0100, 0x0FFC]
     nq, npf = params["N_QUEUES"], params["N_PROFILES"]
     qs = [q_reg(0, 0x3C), q_reg(nq - 1, 0x3C)]
     if nq < 64:

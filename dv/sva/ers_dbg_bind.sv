@@ -41,5 +41,13 @@ bind ers_dbg ers_dbg_chk #(
     .trc_wr_sel     (u_trace.wr_sel),
     .trc_enable     (u_trace.enable),
     .trc_stopped    (u_trace.stopped),
-    .trc_rd_go      (u_trace.rd_go)
+    .trc_rd_go      (u_trace.rd_go),
+    .pinj_wr_arm    (u_regs.wr && {4'h3, u_regs.off} == R_PAR_INJ && u_regs.wval[PINJ_ARM_BIT]),
+    .pinj_wval      (u_regs.wval),
+    .par_inj        (par_inj),
+    .trc_rd_ack     (u_trace.rd_ack),
+    .trc_rd_perr    (u_trace.rd_data[32+TRC_PERR_BIT]),
+    .perr_trace_v   (perr_trace.valid[0]),
+    .perr_v         (perr.valid),
+    .par_cnt_inc    (u_cnt_par.inc)
 );

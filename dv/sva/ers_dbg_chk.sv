@@ -8,7 +8,9 @@
 // codewords (context discard, or job slot failed in the decision handshake cycle or at the
 // encoder's last beat): such a decision counts in CW_DISCARDED and in no other decision
 // counter, never halts, and is traced as uncorrectable with reason UNC_DISCARDED and no counts;
-// an encoder codeword counts in exactly one of CW_ENCODED and CW_DISCARDED.
+// an encoder codeword counts in exactly one of CW_ENCODED and CW_DISCARDED. Parity: the
+// injection broadcast loads exactly in the cycle after a PAR_INJ write with ARM, with the fields
+// written; the trace reports only with a window read's answer that carries the PERR flag; each PAR_ERR counter increments once per report of its RAM.
 module ers_dbg_chk
   import ers_pkg::*;
   import ers_reg_pkg::*;
@@ -20,49 +22,58 @@ module ers_dbg_chk
     localparam int DEC_UNC_BIT = 64,  // decision entry: word 3 bit 0 uncorrectable
     localparam int DEC_NERR_LSB = 48  // word 2 bits 23:16 n_err, 31:24 n_era
 ) (
-    input logic                            clk,
-    input logic                            rst,
+    input logic clk,
+    input logic rst,
     // decision and encoder-output handshakes, job slot state
-    input logic                            dec_valid,
-    input logic                            dec_ready,
-    input logic                            dec_ctx_discard,
-    input logic [    JOB_W-1:0]            dec_ctx_slot,
-    input logic                            enc_valid,
-    input logic                            enc_ready,
-    input logic                            enc_eof,
-    input logic                            enc_ctx_discard,
-    input logic [    JOB_W-1:0]            enc_ctx_slot,
-    input logic [   N_JOBS-1:0]            jobstat_failed,
+    input logic dec_valid,
+    input logic dec_ready,
+    input logic dec_ctx_discard,
+    input logic [JOB_W-1:0] dec_ctx_slot,
+    input logic enc_valid,
+    input logic enc_ready,
+    input logic enc_eof,
+    input logic enc_ctx_discard,
+    input logic [JOB_W-1:0] enc_ctx_slot,
+    input logic [N_JOBS-1:0] jobstat_failed,
     // tapped events and what the monitor does with them
-    input logic                            tap_dec_v,
-    input logic                            tap_dec_discard,
-    input logic                            tap_enc_done,
-    input logic                            tap_enc_disc,
-    input logic [    N_INC-1:0][CNT_W-1:0] cnt_inc,
-    input logic                            halt_trigger,
-    input logic                            trc_dec_v,
-    input logic [     EV_W-1:0]            trc_dec_data,
+    input logic tap_dec_v,
+    input logic tap_dec_discard,
+    input logic tap_enc_done,
+    input logic tap_enc_disc,
+    input logic [N_INC-1:0][CNT_W-1:0] cnt_inc,
+    input logic halt_trigger,
+    input logic trc_dec_v,
+    input logic [EV_W-1:0] trc_dec_data,
     // release gate
-    input logic                            gate_arm,
-    input logic                            halted,
-    input logic                            rel_in_valid,
-    input logic                            rel_in_ready,
-    input logic                            rel_in_sof,
-    input logic                            rel_out_valid,
-    input logic                            rel_out_ready,
-    input logic [DBG_SEQ_W-1:0]            dec_seq,
-    input logic [DBG_SEQ_W-1:0]            rel_seq,
-    input logic [DBG_SEQ_W-1:0]            halt_seq,
+    input logic gate_arm,
+    input logic halted,
+    input logic rel_in_valid,
+    input logic rel_in_ready,
+    input logic rel_in_sof,
+    input logic rel_out_valid,
+    input logic rel_out_ready,
+    input logic [DBG_SEQ_W-1:0] dec_seq,
+    input logic [DBG_SEQ_W-1:0] rel_seq,
+    input logic [DBG_SEQ_W-1:0] halt_seq,
     // injection stage
-    input logic                            inj_arm,
-    input logic                            inj_sel,
-    input logic                            inj_fired,
-    input logic                            inj_changed,
+    input logic inj_arm,
+    input logic inj_sel,
+    input logic inj_fired,
+    input logic inj_changed,
     // trace
-    input logic [          7:0]            trc_wr_sel,
-    input logic                            trc_enable,
-    input logic                            trc_stopped,
-    input logic                            trc_rd_go
+    input logic [7:0] trc_wr_sel,
+    input logic trc_enable,
+    input logic trc_stopped,
+    input logic trc_rd_go,
+    // parity: PAR_INJ writes, the broadcast, the trace RAM's reports, the counters' input
+    input logic pinj_wr_arm,  // write of PAR_INJ with ARM = 1
+    input logic [31:0] pinj_wval,  // its value
+    input par_inj_t par_inj,
+    input logic trc_rd_ack,
+    input logic trc_rd_perr,  // word 1 bit 15 of the answered entry
+    input logic perr_trace_v,
+    input logic [N_PAR_RAMS-1:0] perr_v,  // every RAM's reports
+    input logic [N_PAR_RAMS-1:0] par_cnt_inc  // the PAR_ERR counters' increments
 );
 
   // The checks start once the synchronized reset has been seen asserted: before it every
@@ -171,4 +182,34 @@ module ers_dbg_chk
   a_trc_read_no_write :
   assert property (@(posedge clk) disable iff (chk_off) trc_rd_go |-> (trc_wr_sel == '0))
   else $error("ers_dbg: trace window read in a write cycle");
+
+  // ---------------------------------------------------------------- parity
+  logic pinj_wr_q;
+  logic [31:0] pinj_wval_q;
+  logic [N_PAR_RAMS-1:0] perr_v_q;
+  always_ff @(posedge clk) begin
+    pinj_wr_q   <= pinj_wr_arm;
+    pinj_wval_q <= pinj_wval;
+    perr_v_q    <= perr_v;
+  end
+
+  a_pinj_load :
+  assert property (@(posedge clk) disable iff (chk_off) par_inj.load == pinj_wr_q)
+  else $error("ers_dbg: parity injection load without a PAR_INJ write with ARM, or missing");
+
+  a_pinj_fields :
+  assert property (@(posedge clk) disable iff (chk_off) par_inj.load |->
+      (par_inj.ram == par_ram_e'(pinj_wval_q[PINJ_RAM_LSB+:PAR_RAM_W])) &&
+      (par_inj.count == pinj_wval_q[PINJ_COUNT_LSB+:PAR_CNT_W]) &&
+      (par_inj.all == pinj_wval_q[PINJ_ALL_BIT]))
+  else $error("ers_dbg: parity injection broadcast with fields other than those written");
+
+  a_trc_perr_once :
+  assert property (@(posedge clk) disable iff (chk_off)
+      perr_trace_v |-> (trc_rd_ack && trc_rd_perr))
+  else $error("ers_dbg: trace parity report without a window read answered with PERR");
+
+  a_par_cnt_inc :
+  assert property (@(posedge clk) disable iff (chk_off) par_cnt_inc == perr_v_q)
+  else $error("ers_dbg: a PAR_ERR counter's increment differs from its RAM's reports");
 endmodule

@@ -6,28 +6,44 @@
 // only taken while an access waits for it. Handshake registers: each READY falls only at a
 // handshake whose access is not taken in that cycle and rises only when its access is taken;
 // an access is taken only in ST_IDLE, one at a time, with its requests held or arriving;
-// BVALID and RVALID are exactly the response state of a write or a read.
-module ers_regs_chk #(
+// BVALID and RVALID are exactly the response state of a write or a read. Parity error
+// capture (core domain): a report sets ERR_CAUSE.PARITY and IRQ_STATUS.ERROR in the next cycle;
+// PAR_CAPTURE.VALID always equals ERR_CAUSE.PARITY; an empty capture (or one being cleared)
+// takes the lowest reporting RAM and its address, and a valid one not cleared holds.
+module ers_regs_chk
+  import ers_pkg::*;
+#(
     parameter int RSP_LIMIT = 256  // reg cycles from the address handshake to the answer
 ) (
-    input logic       clk,
-    input logic       rst,
-    input logic [1:0] state,      // ST_IDLE, ST_SEND, ST_WAIT, ST_RESP of ers_regs_axil
-    input logic       core_down,  // core-domain reset seen in reg_clk
-    input logic       req_send,   // request handed to the crossing
-    input logic       rsp_valid,  // response out of the crossing
-    input logic       rsp_err,    // registered error of the answer
-    input logic       cur_we,     // the access in progress is a write
-    input logic       awready,    // READY registers: high while their entry is empty
-    input logic       wready,
-    input logic       arready,
-    input logic       aw_hs,      // request handshakes
-    input logic       w_hs,
-    input logic       ar_hs,
-    input logic       take_wr,    // a write or read access starts
-    input logic       take_rd,
-    input logic       bvalid,     // BVALID and RVALID registers
-    input logic       rvalid
+    input logic clk,
+    input logic rst,
+    input logic [1:0] state,  // ST_IDLE, ST_SEND, ST_WAIT, ST_RESP of ers_regs_axil
+    input logic core_down,  // core-domain reset seen in reg_clk
+    input logic req_send,  // request handed to the crossing
+    input logic rsp_valid,  // response out of the crossing
+    input logic rsp_err,  // registered error of the answer
+    input logic cur_we,  // the access in progress is a write
+    input logic awready,  // READY registers: high while their entry is empty
+    input logic wready,
+    input logic arready,
+    input logic aw_hs,  // request handshakes
+    input logic w_hs,
+    input logic ar_hs,
+    input logic take_wr,  // a write or read access starts
+    input logic take_rd,
+    input logic bvalid,  // BVALID and RVALID registers
+    input logic rvalid,
+    // parity error capture (core domain)
+    input logic core_clk,
+    input logic core_rst,
+    input logic [N_PAR_RAMS-1:0] perr_valid,
+    input logic [N_PAR_RAMS-1:0][PAR_ADDR_W-1:0] perr_addr,
+    input logic pcap_valid,
+    input logic [PAR_RAM_W-1:0] pcap_ram,
+    input logic [PAR_ADDR_W-1:0] pcap_addr,
+    input logic pcap_clr,  // ERR_CAUSE.PARITY written with 1
+    input logic cause_parity,  // ERR_CAUSE.PARITY
+    input logic irq_error  // IRQ_STATUS.ERROR
 );
 
   // The checks start once the synchronized reset has been seen asserted: before it every
@@ -99,4 +115,63 @@ module ers_regs_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       bvalid == (state == ST_RESP && cur_we) && rvalid == (state == ST_RESP && !cur_we))
   else $error("ers_regs: BVALID or RVALID differs from the response state");
+
+  // ---------------------------------------------------------------- parity error capture
+  logic core_rst_seen;
+  logic core_off;
+  logic [PAR_RAM_W-1:0] low_ram;  // lowest reporting RAM, by a search of its own
+  logic [PAR_ADDR_W-1:0] low_addr;
+  logic low_found;
+  initial core_rst_seen = 1'b0;
+  always @(posedge core_clk) if (core_rst) core_rst_seen <= 1'b1;
+  assign core_off = core_rst || !core_rst_seen;
+
+  always_comb begin
+    low_ram   = '0;
+    low_addr  = '0;
+    low_found = 1'b0;
+    for (int r = 0; r < N_PAR_RAMS; r++) begin
+      if (perr_valid[r] && !low_found) begin
+        low_ram   = PAR_RAM_W'(r);
+        low_addr  = perr_addr[r];
+        low_found = 1'b1;
+      end
+    end
+  end
+
+  a_perr_cause :
+  assert property (@(posedge core_clk) disable iff (core_off)
+      perr_valid != '0 |=> cause_parity && irq_error)
+  else $error("ers_regs: a parity error report set no ERR_CAUSE.PARITY or IRQ_STATUS.ERROR");
+
+  a_pcap_valid :
+  assert property (@(posedge core_clk) disable iff (core_off) pcap_valid == cause_parity)
+  else $error("ers_regs: PAR_CAPTURE.VALID differs from ERR_CAUSE.PARITY");
+
+  logic [ PAR_RAM_W-1:0] low_ram_q;
+  logic [PAR_ADDR_W-1:0] low_addr_q;
+  logic [ PAR_RAM_W-1:0] pcap_ram_q;
+  logic [PAR_ADDR_W-1:0] pcap_addr_q;
+  always_ff @(posedge core_clk) begin
+    low_ram_q   <= low_ram;
+    low_addr_q  <= low_addr;
+    pcap_ram_q  <= pcap_ram;
+    pcap_addr_q <= pcap_addr;
+  end
+
+  a_pcap_load :
+  assert property (@(posedge core_clk) disable iff (core_off)
+      perr_valid != '0 && (!pcap_valid || pcap_clr) |=>
+      pcap_valid && pcap_ram == low_ram_q && pcap_addr == low_addr_q)
+  else $error("ers_regs: PAR_CAPTURE did not take the lowest reporting RAM and its address");
+
+  a_pcap_hold :
+  assert property (@(posedge core_clk) disable iff (core_off)
+      pcap_valid && !pcap_clr |=> pcap_valid && pcap_ram == pcap_ram_q && pcap_addr == pcap_addr_q)
+  else $error("ers_regs: a valid PAR_CAPTURE changed before its clear");
+
+  a_pcap_clear :
+  assert property (@(posedge core_clk) disable iff (core_off)
+      pcap_clr && perr_valid == '0 |=> !pcap_valid)
+  else $error("ers_regs: clearing ERR_CAUSE.PARITY left PAR_CAPTURE.VALID set");
 endmodule

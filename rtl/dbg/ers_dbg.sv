@@ -107,6 +107,10 @@ module ers_dbg
   if (P < 1 || T_MAX < 1 || T_MAX > 16 || N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param0
     $fatal(1, "ers_dbg: P, T_MAX (1..16) or N_QUEUES (1..8) out of range");
   end
+  if (CNT_PAR + N_PAR_RAMS > N_CNT_SLOTS || CNT_OCC + CNT_OCC_STRIDE * N_QUEUES > CNT_PAR)
+  begin : g_bad_param2
+    $fatal(1, "ers_dbg: the counter indices overlap or pass N_CNT_SLOTS");
+  end
   if (TRACE_DEPTH < 2 || TRACE_DEPTH > 1024 || (TRACE_DEPTH & (TRACE_DEPTH - 1)) != 0)
   begin : g_bad_param1
     $fatal(1, "ers_dbg: TRACE_DEPTH must be a power of two, 2..1024");
@@ -397,6 +401,8 @@ module ers_dbg
   logic [N_QUEUES-1:0][DBG_MAX_W-1:0] sq_max;
   logic [N_QUEUES-1:0][DBG_SUM_W-1:0] cq_sum;
   logic [N_QUEUES-1:0][DBG_MAX_W-1:0] cq_max;
+  logic [N_PAR_RAMS-1:0] perr_v;  // parity error reports, registered like the taps
+  logic [N_PAR_RAMS-1:0][DBG_CNT_W-1:0] snap_par;
   logic cw_v;  // decision of a codeword not discarded
   logic cw_ok;
   logic cw_unc;
@@ -474,6 +480,28 @@ module ers_dbg
       .snap_val(snap_multi)
   );
 
+  // Parity error counters PAR_ERR[r]: one report of RAM r is one increment.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      perr_v <= '0;
+    end else begin
+      perr_v <= perr.valid;
+    end
+  end
+
+  ers_dbg_cnt #(
+      .N    (N_PAR_RAMS),
+      .LO_W (DBG_CNT_W / 2),
+      .HI_W (DBG_CNT_W / 2),
+      .INC_W(1)
+  ) u_cnt_par (
+      .clk     (clk),
+      .rst     (rst),
+      .inc     (perr_v),
+      .snap    (snap),
+      .snap_val(snap_par)
+  );
+
   ers_dbg_cnt #(
       .N    (1),
       .LO_W (DBG_SUM_W / 2),
@@ -518,6 +546,9 @@ module ers_dbg
       cnt_snap[CNT_OCC+CNT_OCC_STRIDE*q+1] = DBG_SUM_W'(sq_max[q]);
       cnt_snap[CNT_OCC+CNT_OCC_STRIDE*q+2] = cq_sum[q];
       cnt_snap[CNT_OCC+CNT_OCC_STRIDE*q+3] = DBG_SUM_W'(cq_max[q]);
+    end
+    for (int r = 0; r < N_PAR_RAMS; r++) begin
+      cnt_snap[CNT_PAR+r] = DBG_SUM_W'(snap_par[r]);
     end
   end
 
@@ -616,7 +647,8 @@ module ers_dbg
       .rd_req       (trc_rd_req),
       .rd_idx       (trc_rd_idx),
       .rd_ack       (trc_rd_ack),
-      .rd_data      (trc_rd_data)
+      .rd_data      (trc_rd_data),
+      .perr         (perr_trace)
   );
 
   always_ff @(posedge clk) begin
@@ -717,11 +749,7 @@ module ers_dbg
   assign s_era_word = !snap_valid ? '0 : {23'd0, s_era_ovf, 2'd0, s_era_n};
 
   // ---------------------------------------------------------------- parity error reports
-  // No report yet: the RAMs' checks are not acted on.
-  assign perr_trace.valid = '0;
-  assign perr_trace.addr = '0;
-  assign perr_trace.job = '0;
-  assign perr_trace.slot = '0;
-  logic unused_perr;
-  assign unused_perr = ^{perr.valid, perr.addr, perr.job, perr.slot};
+  // The trace RAM reports through the trace block (perr_trace); every RAM's reports are counted.
+  logic unused_perr;  // the monitor counts the reports; address and job are not its
+  assign unused_perr = ^{perr.addr, perr.job, perr.slot};
 endmodule

@@ -6,9 +6,12 @@
 // to the trace RAM (ers_ram_1p, TRACE_DEPTH entries) at the write pointer: wrap or stop when
 // full, stop-on-uncorrectable trigger after TRC_POST more entries. Every decision is traced; a
 // discarded one as uncorrectable with reason UNC_DISCARDED and no counts, and it never sets the
-// trigger. A window read uses the RAM port in a cycle without a write. Free-running timestamp.
+// trigger. A window read uses the RAM port in a cycle without a write; an entry written since
+// reset that fails its parity check reads with word 1 bit 15 (PERR) set and is reported on
+// perr (once per window read). Free-running timestamp.
 // Latency: an event is held from the cycle after its tap; written one cycle later at the
-// earliest; read data one cycle after the read is issued. Never stalls anything.
+// earliest; read data (rd_ack) and the report two cycles after the read is issued. Never
+// stalls anything.
 module ers_dbg_trace
   import ers_pkg::*;
 #(
@@ -78,7 +81,9 @@ module ers_dbg_trace
     input logic rd_req,
     input logic [TA_W-1:0] rd_idx,
     output logic rd_ack,
-    output logic [DBG_TRC_W-1:0] rd_data
+    output logic [DBG_TRC_W-1:0] rd_data,
+    // parity error of an entry read through the window (entry 0: the trace RAM)
+    ers_perr_if.src perr
 );
   localparam int N_TYPES = 8;  // type 0 unused
   localparam int EV_W = 96;  // words 1..3 of an entry
@@ -94,6 +99,8 @@ module ers_dbg_trace
   localparam int DEC_UNC_BIT = 64;
   localparam int DEC_REASON_LSB = 65;
   localparam int REASON_W = $bits(unc_reason_e);
+  localparam int PERR_BIT = 32 + ers_reg_pkg::TRC_PERR_BIT;  // word 1 bit 15 of an entry
+  localparam int NG = (DBG_TRC_W + PAR_GRAIN - 1) / PAR_GRAIN;  // parity bytes of an entry
 
   if (TRACE_DEPTH < 2 || (TRACE_DEPTH & (TRACE_DEPTH - 1)) != 0) begin : g_bad_param0
     $fatal(1, "ers_dbg_trace: TRACE_DEPTH must be a power of two");
@@ -340,15 +347,22 @@ module ers_dbg_trace
   end
 
   // ---------------------------------------------------------------- RAM and window read
-  assign rd_go = rd_req && !wr && !rd_ack;
+  // A window read takes the RAM port in a cycle without a write (rd_go); the RAM answers in the
+  // next cycle (rd_chk), where its failing bytes are ORed and the flag registered; the entry is
+  // answered one cycle later (rd_ack) from the RAM's held read word with the flag in word 1
+  // bit 15, and the flag is the report. Only entries written since reset are checked: the
+  // entries written are always 0 .. n_written-1 (the pointer starts at 0 and counts up, and
+  // TRC_CLEAR sets it back to 0), and a word never written holds no data to fail.
+  logic                 rd_chk;  // the RAM's read word and its byte flags are out
+  logic [       NG-1:0] perr_ram;  // failing bytes of the word read
+  logic                 rd_perr;  // the entry answered failed its parity check
+  logic [       TA_W:0] n_written;  // entries written since reset (saturates at TRACE_DEPTH)
+  logic [DBG_TRC_W-1:0] ram_rd_data;
+
+  assign rd_go = rd_req && !wr && !rd_chk && !rd_ack;
   assign ram_en = wr || rd_go;
   assign ram_addr = wr ? wr_ptr : rd_idx;
 
-  // failing bytes of the word read
-
-  logic [(DBG_TRC_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram;
-  logic unused_perr_ram;
-  assign unused_perr_ram = ^perr_ram;
   ers_ram_1p #(
       .W     (DBG_TRC_W),
       .DEPTH (TRACE_DEPTH),
@@ -361,15 +375,39 @@ module ers_dbg_trace
       .we     (wr),
       .addr   (ram_addr),
       .wr_data(wr_data),
-      .rd_data(rd_data),
+      .rd_data(ram_rd_data),
       .rd_perr(perr_ram)
   );
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      rd_ack <= 1'b0;
-    end else begin
-      rd_ack <= rd_go;
+      n_written <= '0;
+    end else if (wr && {1'b0, wr_ptr} == n_written) begin
+      n_written <= n_written + (TA_W + 1)'(1);
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_chk  <= 1'b0;
+      rd_ack  <= 1'b0;
+      rd_perr <= 1'b0;
+    end else begin
+      rd_chk  <= rd_go;
+      rd_ack  <= rd_chk;
+      rd_perr <= rd_chk && perr_ram != '0 && {1'b0, rd_idx} < n_written;
+    end
+  end
+
+  always_comb begin
+    rd_data = ram_rd_data;
+    rd_data[PERR_BIT] = ram_rd_data[PERR_BIT] || rd_perr;
+  end
+
+  // One report per window read of a failing entry, from a register. The read index is held by
+  // the register answer for the whole access.
+  assign perr.valid = rd_perr;
+  assign perr.addr  = PAR_ADDR_W'(rd_idx);
+  assign perr.job   = 1'b0;
+  assign perr.slot  = '0;
 endmodule

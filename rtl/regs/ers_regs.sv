@@ -1,7 +1,8 @@
 // ers_regs: register block of the engine. AXI4-Lite subordinate (32-bit, 16-bit address) on
 // reg_clk, one clock-domain crossing of every access to core_clk (ers_regs_axil), the
 // core-domain global registers and decoder (ers_regs_file), the unit register buses, and the
-// interrupt levels synchronized back to reg_clk through two-flop synchronizers.
+// interrupt levels synchronized back to reg_clk through two-flop synchronizers. The parity
+// error reports (perr, core domain) feed PAR_CAPTURE in the register file.
 // Latency of an access: about 3 core cycles in, the owner's answer, about 3 reg cycles back.
 // Interrupts: level, reg_clk domain, about 3 reg cycles after the core-domain status changes.
 module ers_regs #(
@@ -138,6 +139,7 @@ module ers_regs #(
       .pace_lat        (pace_lat),
       .eng_halted      (eng_halted),
       .err_event       (err_event),
+      .perr            (perr),
       .halt_event      (halt_event),
       .cq_event        (cq_event),
       .irq_cq_core     (irq_cq_core),
@@ -153,8 +155,4 @@ module ers_regs #(
       .d  ({irq_cq_core, irq_error_core, irq_halt_core}),
       .q  ({irq_cq, irq_error, irq_halt})
   );
-
-  // ---------------------------------------------------------------- parity capture
-  logic unused_perr;
-  assign unused_perr = ^{perr.valid, perr.addr, perr.job, perr.slot};
 endmodule

@@ -3,7 +3,12 @@
 // cycle) and forwards the queue, profile and monitor ranges on their ers_regbus_if (request
 // held until the owner's ack); unmapped addresses answer err. Holds the global registers and
 // the interrupt status: event pulses set status bits (a set wins over a W1C clear in the same
-// cycle); interrupt levels are status AND enable, registered.
+// cycle); interrupt levels are status AND enable, registered. PAR_CAPTURE: the first parity
+// error report (perr) since reset or since the last clear of ERR_CAUSE.PARITY, the lowest RAM
+// number among the reports of one cycle; a report in the cycle of that clear is kept (set wins,
+// as for ERR_CAUSE), so VALID always equals ERR_CAUSE.PARITY.
+// Latency: a global register answers one cycle after req_valid; an event shows in its status
+// bit one cycle later. Handshake: req/rsp pulses; ers_regbus_if to the units.
 module ers_regs_file #(
     parameter int N_QUEUES = 8,
     parameter int P = 16,
@@ -42,6 +47,7 @@ module ers_regs_file #(
     input  logic              [  ers_reg_pkg::PACE_LAT_W-1:0] pace_lat,
     // events setting interrupt status bits
     input  logic              [ers_reg_pkg::N_ERR_CAUSES-1:0] err_event,
+           ers_perr_if.mon                                    perr,              // every RAM
     input  logic                                              halt_event,
     input  logic              [                 N_QUEUES-1:0] cq_event,
     // interrupt levels, core domain
@@ -49,6 +55,7 @@ module ers_regs_file #(
     output logic                                              irq_error_core,
     output logic                                              irq_halt_core
 );
+  import ers_pkg::*;
   import ers_reg_pkg::*;
 
   if (N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_queues
@@ -73,32 +80,43 @@ module ers_regs_file #(
   };
 
   // Request held while a unit answers.
-  logic                       busy;
-  target_e                    tgt;
-  logic                       we_q;
-  logic    [            15:0] addr_q;
-  logic    [            31:0] wdata_q;
-  logic    [             3:0] wstrb_q;
-  logic                       global_hit;
-  target_e                    tgt_decoded;
-  logic                       unit_ack;
-  logic    [            31:0] unit_rdata;
-  logic                       unit_err;
+  logic                        busy;
+  target_e                     tgt;
+  logic                        we_q;
+  logic     [            15:0] addr_q;
+  logic     [            31:0] wdata_q;
+  logic     [             3:0] wstrb_q;
+  logic                        global_hit;
+  target_e                     tgt_decoded;
+  logic                        unit_ack;
+  logic     [            31:0] unit_rdata;
+  logic                        unit_err;
 
   // Global registers.
-  logic                       ctrl_enable;
-  logic    [            31:0] scratch;
-  logic                       pace_fixed_q;
-  logic    [PACE_BYTES_W-1:0] pace_bytes_q;
-  logic    [             1:0] irq_status;
-  logic    [             1:0] irq_enable;
-  logic    [N_ERR_CAUSES-1:0] err_cause;
-  logic    [    N_QUEUES-1:0] cq_irq_status;
-  logic    [    N_QUEUES-1:0] cq_irq_enable;
-  logic    [            31:0] global_rdata;
-  logic                       global_err;
-  logic                       global_wr;
-  logic    [            31:0] wmask;
+  logic                        ctrl_enable;
+  logic     [            31:0] scratch;
+  logic                        pace_fixed_q;
+  logic     [PACE_BYTES_W-1:0] pace_bytes_q;
+  logic     [             1:0] irq_status;
+  logic     [             1:0] irq_enable;
+  logic     [N_ERR_CAUSES-1:0] err_cause;
+  logic     [    N_QUEUES-1:0] cq_irq_status;
+  logic     [    N_QUEUES-1:0] cq_irq_enable;
+  logic     [            31:0] global_rdata;
+  logic                        global_err;
+  logic                        global_wr;
+  logic     [            31:0] wmask;
+
+  // Parity error capture.
+  logic                        pcap_valid;
+  par_ram_e                    pcap_ram;
+  logic     [  PAR_ADDR_W-1:0] pcap_addr;
+  logic                        pcap_any;  // a report this cycle
+  par_ram_e                    pcap_ram_d;  // lowest reporting RAM
+  logic     [  PAR_ADDR_W-1:0] pcap_addr_d;  // and its word address
+  logic                        pcap_clr;  // ERR_CAUSE.PARITY written with 1
+  logic                        pcap_load;
+  logic     [            31:0] pcap_word;
 
   // ---------------------------------------------------------------- address decode
   always_comb begin
@@ -187,7 +205,7 @@ module ers_regs_file #(
   always_comb begin
     global_err   = 1'b0;
     global_rdata = '0;
-    if (req_addr[14:12] != 3'd0 || req_addr[11:6] != '0) begin
+    if (req_addr[14:12] != 3'd0 || req_addr[11:7] != '0) begin
       global_err = 1'b1;
     end else begin
       case (req_addr)
@@ -211,6 +229,7 @@ module ers_regs_file #(
         R_CQ_IRQ_STATUS: global_rdata = 32'(cq_irq_status);
         R_CQ_IRQ_ENABLE: global_rdata = 32'(cq_irq_enable);
         R_SCRATCH: global_rdata = scratch;
+        R_PAR_CAPTURE: global_rdata = pcap_word;
         default: global_err = 1'b1;
       endcase
     end
@@ -270,6 +289,55 @@ module ers_regs_file #(
       cq_irq_status <= (cq_irq_status & ~cq_irq_status_clr) | cq_event;
     end
   end
+
+  // ---------------------------------------------------------------- parity error capture
+  // The lowest-numbered reporting RAM of the cycle and its word address.
+  always_comb begin
+    pcap_any = perr.valid != '0;
+    pcap_ram_d = PAR_ROB;
+    pcap_addr_d = perr.addr[0];
+    for (int r = N_PAR_RAMS - 1; r >= 0; r--) begin
+      if (perr.valid[r]) begin
+        pcap_ram_d  = par_ram_e'(r);
+        pcap_addr_d = perr.addr[r];
+      end
+    end
+  end
+
+  assign pcap_clr  = err_cause_clr[ERR_PARITY];
+  assign pcap_load = pcap_any && (!pcap_valid || pcap_clr);
+
+  // VALID (control): set by a report, cleared by the clear of ERR_CAUSE.PARITY unless a report
+  // comes in the same cycle, which is then the captured one.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pcap_valid <= 1'b0;
+    end else if (pcap_load) begin
+      pcap_valid <= 1'b1;
+    end else if (pcap_clr) begin
+      pcap_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pcap_load) begin
+      pcap_ram  <= pcap_ram_d;
+      pcap_addr <= pcap_addr_d;
+    end
+  end
+
+  // The register reads zero while nothing is captured.
+  always_comb begin
+    pcap_word = '0;
+    if (pcap_valid) begin
+      pcap_word[PARCAP_ADDR_LSB+:PAR_ADDR_W] = pcap_addr;
+      pcap_word[PARCAP_RAM_LSB+:PAR_RAM_W] = pcap_ram;
+      pcap_word[PARCAP_VALID_BIT] = 1'b1;
+    end
+  end
+
+  logic unused_perr;  // job and slot are the queue manager's
+  assign unused_perr = ^{perr.job, perr.slot};
 
   always_ff @(posedge clk) begin
     if (rst) begin
