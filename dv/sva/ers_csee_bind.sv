@@ -49,5 +49,13 @@ bind ers_csee ers_csee_chk #(
     .ef_wr_en    (u_efifo.wr_en),
     .ef_pop      (flg_pop),
     .ef_rd_last  (flg_last),
-    .ef_count    (flg_count)
+    .ef_count    (flg_count),
+    .ds_d1_first (u_dscan.d1_first),
+    .ds_d1_ctx   (u_dscan.d1_meta.ctx),
+    .ef_rd_perr  (flg_perr),
+    .ef_rd_addr  (EF_CNT_W'(flg_addr)),
+    .perr_valid  (perr.valid[0]),
+    .perr_addr   (perr.addr[0]),
+    .perr_job    (perr.job[0]),
+    .perr_slot   (perr.slot[0])
 );

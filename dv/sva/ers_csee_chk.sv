@@ -6,8 +6,11 @@
 // decisions come in the order of the results taken, and each is formed with the erasure flags of
 // its own codeword (the flag stream's codeword order); a codeword takes ceil(B/2) pair rows and
 // the flag entry holding its last row is popped on its last pair row; the era_flags context is
-// constant over a codeword (discard and last_cw may only rise); the decision fields are consistent (reason UNC_NONE exactly when ok,
-// no errors counted when not ok).
+// constant over a codeword (discard and last_cw may only rise); the decision fields are
+// consistent (reason UNC_NONE exactly when ok, no errors counted when not ok). Parity of the
+// flag FIFO: a decision carries ctx.discard exactly when its codeword had it or one of its flag
+// entries failed its check; a report on perr exactly for each failed entry read for a codeword
+// not already discarded, one cycle after stage 2, with the entry's word and the job slot.
 module ers_csee_chk
   import ers_pkg::*;
 #(
@@ -67,7 +70,16 @@ module ers_csee_chk
     input logic                                            ef_wr_en,
     input logic                                            ef_pop,
     input logic                                            ef_rd_last,
-    input logic        [         EF_CNT_W-1:0]             ef_count
+    input logic        [         EF_CNT_W-1:0]             ef_count,
+    // parity of the erasure-flag FIFO and its report (perr entry 0)
+    input logic                                            ds_d1_first,
+    input cw_ctx_t                                         ds_d1_ctx,
+    input logic                                            ef_rd_perr,
+    input logic        [         EF_CNT_W-1:0]             ef_rd_addr,
+    input logic                                            perr_valid,
+    input logic        [       PAR_ADDR_W-1:0]             perr_addr,
+    input logic                                            perr_job,
+    input logic        [            JOB_W-1:0]             perr_slot
 );
 
   // The checks start once the synchronized reset has been seen asserted: before it every
@@ -218,9 +230,12 @@ module ers_csee_chk
       && flg_n < (REF_AW + 1)'(REF_DEPTH))
   else $error("ers_csee: checker reference queue overflow");
 
+  // ctx.discard may rise in the unit (a flag entry that failed its parity check).
   a_dec_order :
   assert property (@(posedge clk) disable iff (chk_off) d_valid |-> in_n != '0
-      && d_ctx == in_q[in_rp])
+      && d_ctx.slot == in_q[in_rp].slot && d_ctx.cw_idx == in_q[in_rp].cw_idx
+      && d_ctx.prof == in_q[in_rp].prof && d_ctx.last_cw == in_q[in_rp].last_cw
+      && (d_ctx.discard || !in_q[in_rp].discard))
   else $error("ers_csee: decision out of codeword order (codeword %0d)", d_ctx.cw_idx);
 
   // The codeword is identified by slot, index and profile: discard and last_cw may rise within
@@ -277,6 +292,55 @@ module ers_csee_chk
       f_ctx.slot == f_ctx_q.slot && f_ctx.cw_idx == f_ctx_q.cw_idx && f_ctx.prof == f_ctx_q.prof
       && (f_ctx.discard || !f_ctx_q.discard) && (f_ctx.last_cw || !f_ctx_q.last_cw))
   else $error("ers_csee: era_flags context changed within a codeword");
+
+  // ---------------------------------------------------------------- flag FIFO parity
+  logic                pe_acc_q;  // a flag entry of the codeword's earlier pair rows failed
+  logic                pe_cur;
+  logic                pe_rep_exp;  // the entry in stage 2 is to be reported
+  logic                pe_rep_q;
+  logic [EF_CNT_W-1:0] pe_addr_q;
+  logic [   JOB_W-1:0] pe_slot_q;
+
+  assign pe_cur = ef_rd_perr || (!ds_d1_first && pe_acc_q);
+  assign pe_rep_exp = ds_d1_valid && ef_rd_perr && !ds_d1_ctx.discard;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pe_acc_q <= 1'b0;
+      pe_rep_q <= 1'b0;
+    end else begin
+      if (ds_d1_valid) pe_acc_q <= pe_cur;
+      pe_rep_q <= pe_rep_exp;
+    end
+    pe_addr_q <= ef_rd_addr;
+    pe_slot_q <= ds_d1_ctx.slot;
+  end
+
+  a_dec_perr_discard :
+  assert property (@(posedge clk) disable iff (chk_off) dec_wr |->
+      dec_wr_ctx.discard == (ds_d1_ctx.discard || pe_cur))
+  else
+    $error(
+        "ers_csee: decision discard %0d does not follow the flag parity of codeword %0d",
+        dec_wr_ctx.discard,
+        dec_wr_ctx.cw_idx
+    );
+
+  a_perr_report :
+  assert property (@(posedge clk) disable iff (chk_off) perr_valid == pe_rep_q)
+  else $error("ers_csee: flag FIFO parity report %0d, expected %0d", perr_valid, pe_rep_q);
+
+  a_perr_fields :
+  assert property (@(posedge clk) disable iff (chk_off) perr_valid |->
+      perr_job && perr_addr == PAR_ADDR_W'(pe_addr_q) && perr_slot == pe_slot_q)
+  else
+    $error(
+        "ers_csee: flag FIFO parity report of word %0d slot %0d, expected %0d slot %0d",
+        perr_addr,
+        perr_slot,
+        pe_addr_q,
+        pe_slot_q
+    );
 
   // ---------------------------------------------------------------- decision fields
   a_dec_reason :

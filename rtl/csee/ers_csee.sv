@@ -12,11 +12,11 @@
 // decision into the decision FIFO. The shadow set is freed once both scans have taken it.
 // Latency (both scans free): loc handshake in cycle c, row b issued at c+1+b, errata row b valid
 // at c+4+b; pair row m issued at c+1+m, decision valid at c+2+ceil(B/2), independently of the
-// errata rows. RS(255,239): result 22, rows 23..38, last errata row 41; pair rows 23..30,
-// decision 32.
-// Handshakes: in.ready = shadow set free (a register). errata and dec are valid/ready from FIFOs
-// (credits from registers: the stages never stall); era_flags.ready is the erasure-flag FIFO's
-// room (a register).
+// errata rows. RS(255,239): result 22, rows 23..38, last errata row 41; decision 32.
+// Parity: a flag entry failing its check discards its codeword at the decision and is reported
+// on perr (entry 0) in the cycle after stage 2. Handshakes: in.ready = shadow set free (a
+// register); errata and dec are valid/ready from FIFOs (credits from registers: the stages never
+// stall); era_flags.ready is the erasure-flag FIFO's room (a register).
 module ers_csee
   import ers_pkg::*;
 #(
@@ -54,6 +54,7 @@ module ers_csee
   localparam int MAX_ROWS = (GF10_ORDER + P - 1) / P;
   localparam int EF_DEPTH = N_SLOTS * ((MAX_ROWS + 1) / 2);
   localparam int EF_CNT_W = $clog2(EF_DEPTH + 1);
+  localparam int EF_AW = $clog2(EF_DEPTH);
 
   if (P < 1 || P > 2 ** PAD_W) begin : g_bad_param0
     $fatal(1, "ers_csee: P must be in 1..32");
@@ -66,6 +67,9 @@ module ers_csee
   end
   if (N_SLOTS < 1 || N_SLOTS > 8) begin : g_bad_param3
     $fatal(1, "ers_csee: N_SLOTS must be in 1..8");
+  end
+  if (EF_AW > PAR_ADDR_W) begin : g_bad_param4
+    $fatal(1, "ers_csee: flag FIFO word addresses exceed the parity report's address width");
   end
 
   typedef struct packed {
@@ -137,6 +141,10 @@ module ers_csee
   logic        [      2*P-1:0] flg_era;
   logic                        flg_last;
   logic        [ EF_CNT_W-1:0] flg_count;
+  logic                        flg_perr;
+  logic        [    EF_AW-1:0] flg_addr;
+  logic                        flg_use;
+  logic        [    JOB_W-1:0] flg_slot;
 
   // ---------------------------------------------------------------- stages 1 and 2
   logic                        s1_valid;
@@ -313,6 +321,8 @@ module ers_csee
       .rd_pop  (flg_pop),
       .rd_era  (flg_era),
       .rd_last (flg_last),
+      .rd_perr (flg_perr),
+      .rd_addr (flg_addr),
       .count   (flg_count)
   );
 
@@ -339,6 +349,9 @@ module ers_csee
       .flg_avail (flg_avail),
       .flg_pop   (flg_pop),
       .flg_era   (flg_era),
+      .flg_perr  (flg_perr),
+      .flg_use   (flg_use),
+      .flg_slot  (flg_slot),
       .dec_count (dec_count),
       .dec_wr    (dec_wr),
       .dec_ok    (dec_wr_ok),
@@ -388,13 +401,24 @@ module ers_csee
       .count   (dec_count)
   );
 
-  assign {errata.row, errata.val, errata.last, errata.ctx} = err_rd_data;
+  assign {errata.row, errata.val, errata.last, errata.ctx}   = err_rd_data;
   assign {dec.ok, dec.reason, dec.n_err, dec.n_era, dec.ctx} = dec_rd_data;
 
   // ---------------------------------------------------------------- parity error reports
-  // No report yet: the RAMs' checks are not acted on.
-  assign perr.valid = '0;
-  assign perr.addr = '0;
-  assign perr.job = '0;
-  assign perr.slot = '0;
+  // Entry 0, erasure-flag FIFO: each failed entry that the decision scan uses, in the cycle
+  // after it is read (stage 2), with its word address and its codeword's job slot (the job to
+  // fail; its decision carries ctx.discard).
+  always_ff @(posedge clk) begin
+    if (rst) perr.valid <= '0;
+    else perr.valid <= flg_use && flg_perr;
+  end
+
+  always_ff @(posedge clk) begin
+    if (flg_use) begin
+      perr.addr <= PAR_ADDR_W'(flg_addr);
+      perr.slot <= flg_slot;
+    end
+  end
+
+  assign perr.job = '1;
 endmodule

@@ -6,15 +6,16 @@
 // Stage 1: per lane, coefficient j times the constant alpha^(j*l) and one XOR tree of T_MAX+1
 // terms, sigma(X^-1) registered. Stage 2: zero detect, the lane's root flag (root, valid position
 // and not an erasure), popcount of the 2P flags, and on the last pair row the decision, written
-// into the decision FIFO. The degree minus the count of the earlier pair rows is kept in a
-// register, so the last pair row compares its popcount with it.
-// The pair row's erasure flags are popped from the erasure-flag FIFO at issue and read in stage 2.
+// into the decision FIFO; the degree minus the count of the earlier pair rows is a register.
+// The pair row's erasure flags are popped from the erasure-flag FIFO at issue and read in stage 2
+// with their parity flag: a failed entry of the codeword sets ctx.discard of its decision, and
+// flg_use says the entry read is used (its codeword not already discarded) for the report.
 // Latency: start values (direct or start) in cycle c-1, pair row m issued in c+m; the decision
 // of a codeword of B rows is written at the end of c+ceil(B/2) (valid at the FIFO output in the
 // cycle after). RS(255,239): result 22, pair rows 23..30, decision valid 32.
-// Handshakes: none inside; a pair row is issued only with its flag entry stored, and a last
-// pair row only when the decision FIFO has room for it and the decision in stage 1; free says
-// the row registers take the next codeword in this cycle (idle, or last pair row issued).
+// Handshakes: none inside; a pair row is issued only with its flag entry stored, a last pair
+// row only with room for the decision in the FIFO; free says the row registers take the next
+// codeword in this cycle (idle, or last pair row issued).
 module ers_csee_dscan
   import ers_pkg::*;
 #(
@@ -44,6 +45,9 @@ module ers_csee_dscan
     input  logic                        flg_avail,
     output logic                        flg_pop,
     input  logic        [      2*P-1:0] flg_era,
+    input  logic                        flg_perr,    // the entry failed its parity check
+    output logic                        flg_use,     // stage 2 uses the entry read
+    output logic        [    JOB_W-1:0] flg_slot,    // its codeword's job slot
     // decision FIFO write side
     input  logic        [DEC_CNT_W-1:0] dec_count,
     output logic                        dec_wr,
@@ -110,6 +114,8 @@ module ers_csee_dscan
   logic                 over_cur;
   logic   [    REM_W:0] rem_diff;
   logic                 count_ok;
+  logic                 perr_q;  // a flag entry of the earlier pair rows failed its parity
+  logic                 perr_cur;
 
   assign load = direct || start;
   assign dc_last = (dc_prow == dc_last_prow);
@@ -249,7 +255,21 @@ module ers_csee_dscan
     dec_n_err = dec_ok ? d1_meta.deg : '0;
   end
 
+  // Parity of the flag entries: any failed entry of the codeword discards it at its decision.
+  assign perr_cur = flg_perr || (!d1_first && perr_q);
+
+  always_ff @(posedge clk) begin
+    if (rst) perr_q <= 1'b0;
+    else if (d1_valid) perr_q <= perr_cur;
+  end
+
+  always_comb begin : p_dec_ctx
+    dec_ctx = d1_meta.ctx;
+    if (perr_cur) dec_ctx.discard = 1'b1;
+  end
+
   assign dec_wr = d1_valid && d1_last;
   assign dec_n_era = d1_meta.era;
-  assign dec_ctx = d1_meta.ctx;
+  assign flg_use = d1_valid && !d1_meta.ctx.discard;
+  assign flg_slot = d1_meta.ctx.slot;
 endmodule

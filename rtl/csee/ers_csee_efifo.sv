@@ -6,14 +6,16 @@
 // the codeword's last row.
 // Read side: the decision scan pops one entry per pair row while rd_avail; the entry's flags
 // are on rd_era and rd_last in the cycle after the pop (the read latency of ers_ram_1r1w).
-// rd_era lane l < P is the first row's lane l, lane P+l the second row's lane l.
+// rd_era lane l < P is the first row's lane l, lane P+l the second row's lane l. Parity:
+// rd_perr (any byte of the entry failed its check) and rd_addr (its word) come with rd_era.
 // Latency: an entry can be popped from the cycle after its write.
 // Handshakes: wr_valid/wr_ready, wr_ready a register (room for one more entry, not counting
 // the hold register); rd_avail a register (an entry is stored); no pop without rd_avail.
 module ers_csee_efifo #(
     parameter int P = 16,
     parameter int DEPTH = 128,
-    localparam int CW = $clog2(DEPTH + 1)
+    localparam int CW = $clog2(DEPTH + 1),
+    localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                        clk,
     input  logic                        rst,
@@ -28,10 +30,11 @@ module ers_csee_efifo #(
     input  logic                        rd_pop,
     output logic              [2*P-1:0] rd_era,
     output logic                        rd_last,
+    output logic                        rd_perr,   // the entry failed its parity check
+    output logic              [ AW-1:0] rd_addr,   // word address of the entry
     // stored entries
     output logic              [ CW-1:0] count
 );
-  localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int ENTRY_W = 2 * P + 1;  // second row, first row, last row of the codeword
 
   if (P < 1 || P > 32) begin : g_bad_param0
@@ -91,11 +94,14 @@ module ers_csee_efifo #(
     if (take && !hold_vld) hold_era <= wr_era;
   end
 
-  // failing bytes of the word read
+  // Datapath: the word address of the entry read, kept with its data.
+  always_ff @(posedge clk) begin
+    if (rd_pop) rd_addr <= rd_ptr;
+  end
 
+  // failing bytes of the word read
   logic [(ENTRY_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram;
-  logic unused_perr_ram;
-  assign unused_perr_ram = ^perr_ram;
+  assign rd_perr = |perr_ram;
   ers_ram_1r1w #(
       .W     (ENTRY_W),
       .DEPTH (DEPTH),

@@ -261,6 +261,7 @@ class CseeBaseTest(UnitTestBase):
                                  f"{exp.reason}, roots {exp.roots[:8]}) disagree "
                                  f"({prof.name} {desc})")
         ctx = self.next_ctx(prof_idx)
+        want_ctx, check_fields = self.dec_expectation(prof, ctx)
         self.queue_flags(prof, ctx, erasures)
         self.src.put({"sigma": pack_list(sigma, SYM_W), "gamma": pack_list(gamma, SYM_W),
                       "omega": pack_list(omega, SYM_W), "sig_deg": sig_deg, "n_era": n_era,
@@ -297,8 +298,10 @@ class CseeBaseTest(UnitTestBase):
 
         def check_dec(actual):
             out = []
-            if actual["ctx"] != ctx:
-                out.append(f"ctx {actual['ctx']:#x}, expected {ctx:#x}")
+            if actual["ctx"] != want_ctx:
+                out.append(f"ctx {actual['ctx']:#x}, expected {want_ctx:#x}")
+            if not check_fields:
+                return out
             if actual["ok"] != int(want.ok):
                 out.append(f"ok {actual['ok']}, expected {int(want.ok)}")
             if actual["reason"] != want.reason:
@@ -311,6 +314,12 @@ class CseeBaseTest(UnitTestBase):
 
         self.sb_dec.expect(text, check_dec)
         return exp
+
+    def dec_expectation(self, prof, ctx):
+        """The context the codeword's decision must carry, and whether its ok, reason and
+        counts are checked: the codeword's own context, all checked. A test that makes the
+        unit discard a codeword (a flag entry failing its parity check) overrides it."""
+        return ctx, True
 
     def flag_positions(self, prof, gamma, n_era, overflow, erasures):
         """The erasure positions to flag (see send)."""

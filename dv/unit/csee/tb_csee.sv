@@ -3,7 +3,8 @@
 // valid/ready interfaces with ers_chk_vr. par_* report the parameters to the bench.
 // flags_* is the unit's erasure-flag port (ers_sym_if, the decode stream's beats). Defined
 // TB_CSEE_NO_ERA_FLAGS, for a unit without that port, the harness ties flags_ready high and
-// reports par_has_era_flags = 0.
+// reports par_has_era_flags = 0. inj_* drive the unit's parity injection (ers_pkg::par_inj_t,
+// a one-cycle load); perr_* are its parity error report (entry 0, the erasure-flag FIFO).
 module tb_csee
   import ers_pkg::*;
 #(
@@ -77,7 +78,16 @@ module tb_csee
     output logic [                    2:0] dec_reason,
     output logic [              CNT_W-1:0] dec_n_err,
     output logic [              CNT_W-1:0] dec_n_era,
-    output logic [              CTX_W-1:0] dec_ctx
+    output logic [              CTX_W-1:0] dec_ctx,
+    // parity injection in (par_inj_t) and the parity error report out (ers_perr_if entry 0)
+    input  logic                           inj_load,
+    input  logic [          PAR_RAM_W-1:0] inj_ram,
+    input  logic [          PAR_CNT_W-1:0] inj_count,
+    input  logic                           inj_all,
+    output logic                           perr_valid,
+    output logic [         PAR_ADDR_W-1:0] perr_addr,
+    output logic                           perr_job,
+    output logic [              JOB_W-1:0] perr_slot
 );
   assign par_p          = 8'(P);
   assign par_t_max      = 8'(T_MAX);
@@ -122,7 +132,7 @@ module tb_csee
       .clk(clk),
       .rst(dut_rst)
   );
-  // Parity of the erasure-flag FIFO: no injection in this bench; its reports are left open.
+  // Parity of the erasure-flag FIFO: injection from the bench, the report to the bench.
   ers_perr_if #(
       .N(1)
   ) perr_if (
@@ -130,12 +140,19 @@ module tb_csee
       .rst(dut_rst)
   );
   ers_pkg::par_inj_t par_inj;
-  assign par_inj = '0;
+  assign par_inj.load      = inj_load;
+  assign par_inj.ram       = par_ram_e'(inj_ram);
+  assign par_inj.count     = inj_count;
+  assign par_inj.all       = inj_all;
+  assign perr_valid        = perr_if.valid[0];
+  assign perr_addr         = perr_if.addr[0];
+  assign perr_job          = perr_if.job[0];
+  assign perr_slot         = perr_if.slot[0];
 
   assign prof_if.acq_valid = 1'b0;
-  assign prof_if.acq_prof = '0;
+  assign prof_if.acq_prof  = '0;
   assign prof_if.rel_valid = 1'b0;
-  assign prof_if.rel_prof = '0;
+  assign prof_if.rel_prof  = '0;
 
   tb_prof_table #(
       .P         (P),
