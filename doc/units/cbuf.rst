@@ -22,7 +22,7 @@ and no second reversal is needed for the ascending AXI writes.
 Files: ``rtl/cbuf/ers_cbuf.sv`` (RAMs, record FIFO, wiring), ``ers_cbuf_fill.sv`` (fill side:
 slot ring, write address, slot table), ``ers_cbuf_ewr.sv`` (errata store write side, row
 availability), ``ers_cbuf_rel.sv`` (decision store, release sequencer, lane valid flags,
-records), ``ers_cbuf_out.sv`` (correction stage and output FIFO). Checkers:
+records), ``ers_cbuf_out.sv`` (correction stage, output FIFO and parity reports). Checkers:
 ``dv/sva/ers_cbuf_chk.sv``, bound by ``dv/sva/ers_cbuf_bind.sv``.
 
 Interfaces
@@ -42,6 +42,9 @@ jobstat     ers_jobstat_if.mon  ``failed`` per job slot, at the decision handsha
 out         ers_sym_if.src      corrected codewords in arrival order; ``lane_vld`` 0 on pad and
                                 punctured lanes (symbols 0 there), ``era`` 0
 rec         ers_rec_if.src      one ``status_rec_t`` per codeword, in release order
+par_inj     par_inj_t           parity injection broadcast of the monitor (to both RAMs)
+perr        ers_perr_if.src     entry 0: failed codeword buffer rows, entry 1: failed errata
+                                rows, each when used for release (RAM parity)
 ==========  ==================  ===============================================================
 
 ``in.ready``, ``errata.ready`` and ``dec.ready`` are registers; ``out`` and ``rec`` come from
@@ -194,6 +197,55 @@ owed, correction valid, FIFO pointers and counts. Datapath (enabled, not reset):
 decision store entries, released codeword's row count, positions, context and decision,
 correction register, FIFO storage, both RAMs. No word is read before it is written.
 
+RAM parity
+----------
+
+Both RAMs store byte parity (Architecture, RAM parity: codeword buffer RAM 4, errata store RAM
+5; ``ers_ram_1r1w`` with ``PARITY`` on). A row of ``10*P`` bits carries ``ceil(10*P/8)`` parity
+bits: enterprise 20 (stored word 180 bits), boot 5 (45 bits). The wrappers' ``rd_perr`` byte
+flags come with the read words into the correction stage, where each RAM's flags are ORed into
+one "word failed" bit. The buffer itself changes nothing: the release is neither stalled nor
+reordered, and a failed row leaves with its data as read.
+
+Which reads are used. A row's words are read at its issue and consumed when the row is written
+into the output FIFO (once, also for a first row that waited in the correction stage for its
+decision: the RAM outputs hold its words, no second read). Only those are reported:
+
+* codeword word: used when the row goes out with output. A codeword released without output
+  (discarded at its decision, or its job slot failed at its release start) reads no row, and
+  a first row that turns into the empty beat because its owed decision discards the codeword
+  was read but is not used;
+* errata word: used when the errata values are applied, i.e. the decision is ok (known at the
+  issue, or taken while the first row waits). The errata row read with a first row whose owed
+  decision then says not ok or discarded is a speculative read and is not used; a row of a
+  codeword known not ok reads no errata row;
+* the word counts as a whole: a failed byte in pad or punctured lanes, whose symbols are set to
+  zero on output, still reports, as the specification's table counts the row read for release.
+
+Report. ``perr`` entry 0 (codeword buffer) and entry 1 (errata store) pulse, registered, in the
+cycle after the row's output FIFO write: a row issued in cycle ``t`` reports in ``t+2``, a first
+row released by its owed decision in cycle ``d`` reports in ``d+1``. ``addr`` is the RAM word
+address (slot times ``ceil(1023/P)`` plus the row; errata area times ``ceil(1023/P)`` plus the
+row), ``job`` = 1 and ``slot`` the codeword's job slot from its context. Both words of one row
+may fail: one pulse on each entry in the same cycle. The queue manager fails the job (status
+``PARITY``), and the downstream units treat it as any failed job: the write engine clears the
+strobes of its later bursts, the record gatherer drops its later records, and the buffer
+releases its later codewords without output (failed slot at the release start).
+
+Limit: the codeword's own status record is written into the record FIFO at its release start
+(or at its owed decision), before its later rows are read, so a failure in row ``b > 0`` is
+reported after that record has left; the gatherer drops it only when the job's failure reaches
+it first. The job's completion says ``PARITY`` in every case, and the data of a failed job are
+undefined (Architecture, RAM parity).
+
+Cost and timing. Per RAM an OR of 20 (boot 5) byte flags behind the wrappers' 9-input XOR trees,
+two flip-flops of reports, the read addresses and read flags kept with the row in the correction
+register (2 x 16 + 2 bits) and the report's address and slot registers (2 x 16 + 3 bits). The
+corrected data gain nothing: the flags go only into the report registers, whose input is
+the RAM output, the XOR tree, the OR and an AND with the FIFO write, shorter than the data path
+through the correction XOR and the lane mask. The release and its latency figures above are
+unchanged (the reports are off the release path).
+
 Parameters
 ----------
 
@@ -209,6 +261,9 @@ RAM (``ers_ram_1r1w``)     size                                   enterprise    
 codeword buffer            ``N_SLOTS*ceil(1023/P)`` x ``10*P``    256 x 160     512 x 40
 errata store               ``2*ceil(1023/P)`` x ``10*P``          128 x 160     512 x 40
 =========================  =====================================  ============  ============
+
+With parity the stored words are 180 bits (enterprise) and 45 bits (boot): the macro tiling is
+unchanged (3 tiles of 64 bits, one tile in boot).
 
 In synthesis both RAMs are register-file macros (Architecture, RAMs and macros): enterprise
 2 banks x 3 tiles and 1 x 3 tiles of 128 x 64, boot 4 banks of one 128 x 64 each.
@@ -254,3 +309,17 @@ back-to-back RS(255,239) codewords (16 beats every 16 cycles), in both orders. `
 UNIT=ers_cbuf`` (enterprise, before placement): worst setup slack 425.9 ps at the slow corner
 (profile pad to the lane valid flags); from ``dec.valid`` and ``jobstat.failed`` the worst paths
 end at ``in.ready`` with 511.7 ps and 501.1 ps of slack (input delay of the SDC included).
+
+Parity (RAM parity above). The checker asserts that a row written into the output FIFO with
+output read its codeword word, and its errata word when corrected, and that perr entries 0 and
+1 report exactly the failed words of such rows (errata words of corrected rows only), in the
+next cycle, with the row's word address, ``job`` = 1 and the codeword's job slot. Run: a
+directed harness of the buffer (enterprise, ``P = 16``, this checker bound; not part of the
+suite) injected one codeword-buffer write before the third codeword (row 0 of slot 2: one
+report on entry 0, word 128, slot 2), one errata write before the fifth codeword's rows (one
+report on entry 1, word 0, slot 0), one before the sixth, whose decision is not ok (no
+report: the errata are not applied), and one before the eighth, discarded at its decision (no
+report: no row read); every checker property held. ``top_boot_traffic`` with ``--test
+"Dec|Discard|Abort|Halt"`` (3 tests) passes with the reports in place (no injection: the
+injection register is not in this build). The top-level parity tests
+(injection through ``PAR_INJ``, the job's ``PARITY`` completion) were not run here.

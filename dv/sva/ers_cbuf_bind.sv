@@ -71,5 +71,14 @@ bind ers_cbuf ers_cbuf_chk #(
     .cw_wr_addr       (cw_wr_addr),
     .err_rd_en        (err_rd_en),
     .err_rd_addr      (err_rd_addr),
-    .err_wr_addr      (err_wr_addr)
+    .err_wr_addr      (err_wr_addr),
+    .issue            (issue),
+    .cor_eff_ok       (u_out.eff_ok),
+    .cor_eff_ctx      (u_out.eff_ctx),
+    .cw_rd_perr       (cw_rd_perr),
+    .err_rd_perr      (err_rd_perr),
+    .perr_valid       (perr.valid),
+    .perr_addr        (perr.addr),
+    .perr_job         (perr.job),
+    .perr_slot        (perr.slot)
 );

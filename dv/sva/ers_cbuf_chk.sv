@@ -11,7 +11,11 @@
 // cycle); a codeword leaves as one empty beat exactly when it was discarded at its fill or
 // decision or its job slot had failed at its release start. Latency: an owed decision releases
 // the waiting first row into the output FIFO in its handshake cycle. The output FIFO is never
-// written without room; the output stream is framed (sof first, eof last).
+// written without room; the output stream is framed (sof first, eof last). Parity: a row
+// written into the output FIFO with output (not an empty beat) read its codeword word, and its
+// errata word when corrected; perr entry 0 (1) reports exactly the failed codeword (errata) words
+// of such rows (errata: corrected rows only), in the next cycle, with the row's word address and
+// the codeword's job slot.
 module ers_cbuf_chk
   import ers_pkg::*;
 #(
@@ -26,76 +30,86 @@ module ers_cbuf_chk
     parameter int LEAD_W = 5,
     localparam int OCC_W = $clog2(N_SLOTS + 2)
 ) (
-    input logic                          clk,
-    input logic                          rst,
+    input logic                           clk,
+    input logic                           rst,
     // in
-    input logic                          in_valid,
-    input logic                          in_ready,
-    input logic        [P*SYM_W+2*P-1:0] in_beat,
-    input logic                          in_sof,
-    input logic                          in_eof,
-    input cw_ctx_t                       in_ctx,
+    input logic                           in_valid,
+    input logic                           in_ready,
+    input logic        [ P*SYM_W+2*P-1:0] in_beat,
+    input logic                           in_sof,
+    input logic                           in_eof,
+    input cw_ctx_t                        in_ctx,
     // errata
-    input logic                          e_valid,
-    input logic                          e_ready,
-    input logic        [     BEAT_W-1:0] e_row,
-    input logic        [    P*SYM_W-1:0] e_val,
-    input logic                          e_last,
-    input cw_ctx_t                       e_ctx,
+    input logic                           e_valid,
+    input logic                           e_ready,
+    input logic        [      BEAT_W-1:0] e_row,
+    input logic        [     P*SYM_W-1:0] e_val,
+    input logic                           e_last,
+    input cw_ctx_t                        e_ctx,
     // dec
-    input logic                          d_valid,
-    input logic                          d_ready,
-    input logic                          d_ok,
-    input unc_reason_e                   d_reason,
-    input logic        [      CNT_W-1:0] d_n_err,
-    input logic        [      CNT_W-1:0] d_n_era,
-    input cw_ctx_t                       d_ctx,
+    input logic                           d_valid,
+    input logic                           d_ready,
+    input logic                           d_ok,
+    input unc_reason_e                    d_reason,
+    input logic        [       CNT_W-1:0] d_n_err,
+    input logic        [       CNT_W-1:0] d_n_era,
+    input cw_ctx_t                        d_ctx,
     // jobstat
-    input logic        [     N_JOBS-1:0] failed,
+    input logic        [      N_JOBS-1:0] failed,
     // out
-    input logic                          o_valid,
-    input logic                          o_ready,
-    input logic        [P*SYM_W+2*P-1:0] o_data,
-    input logic        [          P-1:0] o_lane_vld,
-    input logic                          o_sof,
-    input logic                          o_eof,
-    input cw_ctx_t                       o_ctx,
+    input logic                           o_valid,
+    input logic                           o_ready,
+    input logic        [ P*SYM_W+2*P-1:0] o_data,
+    input logic        [           P-1:0] o_lane_vld,
+    input logic                           o_sof,
+    input logic                           o_eof,
+    input cw_ctx_t                        o_ctx,
     // rec
-    input logic                          r_valid,
-    input logic                          r_ready,
-    input status_rec_t                   r_rec,
-    input cw_ctx_t                       r_ctx,
+    input logic                           r_valid,
+    input logic                           r_ready,
+    input status_rec_t                    r_rec,
+    input cw_ctx_t                        r_ctx,
     // internals
-    input logic                          cw_wr_en,
-    input logic        [      OCC_W-1:0] fill_occ,
-    input logic signed [     LEAD_W-1:0] err_lead,
-    input logic        [     SLOT_W-1:0] fill_slot,
-    input logic        [     BEAT_W-1:0] fill_row,
-    input logic                          err_wr_en,
-    input logic        [     AREA_W-1:0] err_area,
-    input logic        [     BEAT_W-1:0] err_row,
-    input logic                          rel_start,
-    input logic                          rel_done,
-    input logic                          rel_active,
-    input logic        [     SLOT_W-1:0] rel_slot,
-    input logic        [     AREA_W-1:0] rel_area,
-    input logic        [     BEAT_W-1:0] rel_row,
-    input logic                          filled,
-    input logic                          dec_owed,
-    input cw_ctx_t                       slot_ctx,
-    input logic                          cor_valid,
-    input logic                          cor_fire,
-    input logic                          out_fifo_wr_ready,
-    input logic                          rec_wr,
-    input status_rec_t                   rec_data,
-    input cw_ctx_t                       rec_ctx,
+    input logic                           cw_wr_en,
+    input logic        [       OCC_W-1:0] fill_occ,
+    input logic signed [      LEAD_W-1:0] err_lead,
+    input logic        [      SLOT_W-1:0] fill_slot,
+    input logic        [      BEAT_W-1:0] fill_row,
+    input logic                           err_wr_en,
+    input logic        [      AREA_W-1:0] err_area,
+    input logic        [      BEAT_W-1:0] err_row,
+    input logic                           rel_start,
+    input logic                           rel_done,
+    input logic                           rel_active,
+    input logic        [      SLOT_W-1:0] rel_slot,
+    input logic        [      AREA_W-1:0] rel_area,
+    input logic        [      BEAT_W-1:0] rel_row,
+    input logic                           filled,
+    input logic                           dec_owed,
+    input cw_ctx_t                        slot_ctx,
+    input logic                           cor_valid,
+    input logic                           cor_fire,
+    input logic                           out_fifo_wr_ready,
+    input logic                           rec_wr,
+    input status_rec_t                    rec_data,
+    input cw_ctx_t                        rec_ctx,
     // RAM ports
-    input logic                          cw_rd_en,
-    input logic        [     RAM_AW-1:0] cw_rd_addr,
-    input logic        [     RAM_AW-1:0] cw_wr_addr,
-    input logic                          err_rd_en,
-    input logic        [    ERAM_AW-1:0] err_rd_addr,
-    input logic        [    ERAM_AW-1:0] err_wr_addr
+    input logic                           cw_rd_en,
+    input logic        [      RAM_AW-1:0] cw_rd_addr,
+    input logic        [      RAM_AW-1:0] cw_wr_addr,
+    input logic                           err_rd_en,
+    input logic        [     ERAM_AW-1:0] err_rd_addr,
+    input logic        [     ERAM_AW-1:0] err_wr_addr,
+    // parity: the issue, the correction stage's effective decision and context, the RAMs' checks
+    input logic                           issue,
+    input logic                           cor_eff_ok,
+    input cw_ctx_t                        cor_eff_ctx,
+    input logic                           cw_rd_perr,
+    input logic                           err_rd_perr,
+    input logic        [             1:0] perr_valid,
+    input logic        [2*PAR_ADDR_W-1:0] perr_addr,
+    input logic        [             1:0] perr_job,
+    input logic        [     2*JOB_W-1:0] perr_slot
 );
   // Codeword counts (mod 2^CNT_B) and the per-codeword rings of the order checks.
   localparam int CNT_B = 5;
@@ -493,6 +507,58 @@ module ers_cbuf_chk
   assert property (@(posedge clk) disable iff (chk_off)
       err_rd_en && err_wr_en |-> err_rd_addr != err_wr_addr)
   else $error("ers_cbuf: errata RAM read and write of one row in one cycle");
+
+  // ---------------------------------------------------------------- parity reports
+  logic pc_rd_q;  // the row in the correction stage read its codeword word
+  logic pc_erd_q;  // and its errata word
+  logic [RAM_AW-1:0] pc_addr_q;
+  logic [ERAM_AW-1:0] pc_eaddr_q;
+  logic pc_out;  // a row with output is written into the output FIFO
+  logic [1:0] pc_exp;
+  logic [1:0] pc_exp_q;
+  logic [1:0][PAR_ADDR_W-1:0] pc_addr_exp_q;
+  logic [JOB_W-1:0] pc_slot_q;
+
+  assign pc_out = cor_fire && !cor_eff_ctx.discard;
+  assign pc_exp = {pc_out && cor_eff_ok && err_rd_perr, pc_out && cw_rd_perr};
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      pc_rd_q    <= cw_rd_en;
+      pc_erd_q   <= err_rd_en;
+      pc_addr_q  <= cw_rd_addr;
+      pc_eaddr_q <= err_rd_addr;
+    end
+    if (rst) pc_exp_q <= '0;
+    else pc_exp_q <= pc_exp;
+    pc_addr_exp_q <= {PAR_ADDR_W'(pc_eaddr_q), PAR_ADDR_W'(pc_addr_q)};
+    pc_slot_q <= cor_eff_ctx.slot;
+  end
+
+  a_out_row_read :
+  assert property (@(posedge clk) disable iff (chk_off)
+      pc_out |-> pc_rd_q && (!cor_eff_ok || pc_erd_q))
+  else $error("ers_cbuf: a row with output without its RAM words read");
+
+  a_perr_report :
+  assert property (@(posedge clk) disable iff (chk_off) perr_valid == pc_exp_q)
+  else $error("ers_cbuf: parity reports %b, expected %b", perr_valid, pc_exp_q);
+
+  for (genvar r = 0; r < 2; r++) begin : g_perr
+    a_perr_fields :
+    assert property (@(posedge clk) disable iff (chk_off) perr_valid[r] |->
+        perr_job[r] && perr_addr[r*PAR_ADDR_W+:PAR_ADDR_W] == pc_addr_exp_q[r]
+        && perr_slot[r*JOB_W+:JOB_W] == pc_slot_q)
+    else
+      $error(
+          "ers_cbuf: parity report %0d of word %0d slot %0d, expected %0d slot %0d",
+          r,
+          perr_addr[r*PAR_ADDR_W+:PAR_ADDR_W],
+          perr_slot[r*JOB_W+:JOB_W],
+          pc_addr_exp_q[r],
+          pc_slot_q
+      );
+  end
 
   // The data and ready fields not compared above.
   logic unused_chk;

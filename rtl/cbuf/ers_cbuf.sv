@@ -9,15 +9,15 @@
 // says ok; each later row once its errata row is in; rows in ascending order (the reversal
 // (n+z-1-i)/P of the Chien position), pad lanes and punctured positions marked not valid; a
 // codeword discarded at its decision (ctx.discard, or its job slot failed then) or whose job
-// slot has failed at its release start leaves as one beat with no valid lane. One record per
-// codeword.
+// slot has failed at its release start leaves as one beat with no valid lane; one record each.
 // Latency: an idle buffer whose first errata row is in releases the first row in the cycle of
 // the decision handshake d into the output FIFO, valid on out in d+1; a decision stored earlier
 // and an errata row 0 written in cycle w give out valid in w+3. Rows leave one per cycle with no
 // bubble between codewords.
 // Handshakes: in.ready, errata.ready and dec.ready are registers; out and rec are valid/ready
 // from FIFOs. RAMs: codeword buffer N_SLOTS*ceil(1023/P) x P*10, errata store
-// 2*ceil(1023/P) x P*10, both 1R1W.
+// 2*ceil(1023/P) x P*10, both 1R1W; a used row failing its parity check is reported on perr
+// (entry 0 or 1) in the cycle after its correction, with its job slot (the job to fail).
 module ers_cbuf
   import ers_pkg::*;
 #(
@@ -46,6 +46,7 @@ module ers_cbuf
   localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
   localparam int REC_DEPTH = 2;
   localparam int RFIFO_W = $bits(status_rec_t) + $bits(cw_ctx_t);
+  localparam int NG = (ROW_W + PAR_GRAIN - 1) / PAR_GRAIN;  // parity bytes of a row
 
   if (P < 1 || P > 32) begin : g_bad_param0
     $fatal(1, "ers_cbuf: P must be in 1..32");
@@ -58,6 +59,9 @@ module ers_cbuf
   end
   if (ROWS >= 2 ** BEAT_W) begin : g_bad_param3
     $fatal(1, "ers_cbuf: rows of a slot exceed the beat count width");
+  end
+  if (RAM_AW > PAR_ADDR_W) begin : g_bad_param4
+    $fatal(1, "ers_cbuf: RAM word addresses exceed the parity report's address width");
   end
 
   // fill side
@@ -105,6 +109,7 @@ module ers_cbuf
   logic        [RFIFO_W-1:0] rfifo_rd_data;
   logic        [        1:0] rfifo_count;
   logic                      unused_rfifo_count;
+  logic        [  JOB_W-1:0] perr_slot;
 
   assign tbl_pidx = tbl_ctx.prof[PI_W-1:0];
 
@@ -129,11 +134,10 @@ module ers_cbuf
       .tbl_last_row (tbl_last_row)
   );
 
-  // failing bytes of the word read
-
-  logic [(ROW_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_cw_ram;
-  logic unused_perr_cw_ram;
-  assign unused_perr_cw_ram = ^perr_cw_ram;
+  // failing bytes of the word read, and whether any failed (the check's XOR tree behind it)
+  logic [NG-1:0] perr_cw_ram;
+  logic          cw_rd_perr;
+  assign cw_rd_perr = |perr_cw_ram;
   ers_ram_1r1w #(
       .W     (ROW_W),
       .DEPTH (N_SLOTS * ROWS),
@@ -171,11 +175,9 @@ module ers_cbuf
       .may_pass     (may_pass)
   );
 
-  // failing bytes of the word read
-
-  logic [(ROW_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_err_ram;
-  logic unused_perr_err_ram;
-  assign unused_perr_err_ram = ^perr_err_ram;
+  logic [NG-1:0] perr_err_ram;
+  logic          err_rd_perr;
+  assign err_rd_perr = |perr_err_ram;
   ers_ram_1r1w #(
       .W     (ROW_W),
       .DEPTH (E_SLOTS * ROWS),
@@ -258,6 +260,10 @@ module ers_cbuf
       .iss_known   (iss_known),
       .iss_ok      (iss_ok),
       .iss_ctx     (iss_ctx),
+      .iss_rd      (cw_rd_en),
+      .iss_erd     (err_rd_en),
+      .iss_addr    (PAR_ADDR_W'(cw_rd_addr)),
+      .iss_eaddr   (PAR_ADDR_W'(err_rd_addr)),
       .out_credit  (out_credit),
       .cor_hold    (cor_hold),
       .owed_take   (owed_take),
@@ -265,6 +271,11 @@ module ers_cbuf
       .owed_disc   (owed_disc),
       .cw_rd_data  (cw_rd_data),
       .err_rd_data (err_rd_data),
+      .cw_rd_perr  (cw_rd_perr),
+      .err_rd_perr (err_rd_perr),
+      .perr_valid  (perr.valid),
+      .perr_addr   (perr.addr),
+      .perr_slot   (perr_slot),
       .out_valid   (out.valid),
       .out_ready   (out.ready),
       .out_sym     (out.sym),
@@ -296,9 +307,7 @@ module ers_cbuf
   assign unused_rfifo_count = ^rfifo_count;
 
   // ---------------------------------------------------------------- parity error reports
-  // No report yet: the RAMs' checks are not acted on.
-  assign perr.valid = '0;
-  assign perr.addr = '0;
-  assign perr.job = '0;
-  assign perr.slot = '0;
+  // Both entries report a word of the codeword being released: its job fails (ers_cbuf_out).
+  assign perr.job = '1;
+  assign perr.slot = {2{perr_slot}};
 endmodule
