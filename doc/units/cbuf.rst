@@ -319,7 +319,8 @@ suite) injected one codeword-buffer write before the third codeword (row 0 of sl
 report on entry 0, word 128, slot 2), one errata write before the fifth codeword's rows (one
 report on entry 1, word 0, slot 0), one before the sixth, whose decision is not ok (no
 report: the errata are not applied), and one before the eighth, discarded at its decision (no
-report: no row read); every checker property held. ``top_boot_traffic`` with ``--test
-"Dec|Discard|Abort|Halt"`` (3 tests) passes with the reports in place (no injection: the
+report: no row read); every checker property held. ``top_boot_traffic`` and
+``top_enterprise_traffic`` with ``--test "Dec|Discard|Abort|Halt"`` (3 tests each) pass with
+the reports in place (no injection: the
 injection register is not in this build). The top-level parity tests
 (injection through ``PAR_INJ``, the job's ``PARITY`` completion) were not run here.
