@@ -244,7 +244,14 @@ register (2 x 16 + 2 bits) and the report's address and slot registers (2 x 16 +
 corrected data gain nothing: the flags go only into the report registers, whose input is
 the RAM output, the XOR tree, the OR and an AND with the FIFO write, shorter than the data path
 through the correction XOR and the lane mask. The release and its latency figures above are
-unchanged (the reports are off the release path).
+unchanged (the reports are off the release path). ``make synth UNIT=ers_cbuf SYN_JOBS=1``
+(enterprise, with the reports, before placement): worst setup slack 375.1 ps at the slow
+corner on the same path as before the reports (profile pad to the lane valid flags of the
+correction register; 425.9 ps in the run before them, Verification), no path into a report
+register among the 20 worst (the worst listed, 591.7 ps); worst hold slack 11.9 ps at the slow
+corner and -45.1 ps at the fast corner, at the write address input of the errata store's macro
+(a flip-flop straight into a macro, left to the layout's hold repair); 11,301 cells, 3,965.7
+um^2.
 
 Parameters
 ----------
