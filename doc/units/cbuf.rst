@@ -248,7 +248,7 @@ unchanged (the reports are off the release path). ``make synth UNIT=ers_cbuf SYN
 (enterprise, with the reports, before placement): worst setup slack 375.1 ps at the slow
 corner on the same path as before the reports (profile pad to the lane valid flags of the
 correction register; 425.9 ps in the run before them, Verification), no path into a report
-register among the 20 worst (the worst listed, 591.7 ps); worst hold slack 11.9 ps at the slow
+register among the endpoints of the 20 worst paths (up to 610.2 ps); worst hold slack 11.9 ps at the slow
 corner and -45.1 ps at the fast corner, at the write address input of the errata store's macro
 (a flip-flop straight into a macro, left to the layout's hold repair); 11,301 cells, 3,965.7
 um^2.
