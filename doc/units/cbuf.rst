@@ -247,11 +247,11 @@ through the correction XOR and the lane mask. The release and its latency figure
 unchanged (the reports are off the release path). ``make synth UNIT=ers_cbuf SYN_JOBS=1``
 (enterprise, with the reports, before placement): worst setup slack 375.1 ps at the slow
 corner on the same path as before the reports (profile pad to the lane valid flags of the
-correction register; 425.9 ps in the run before them, Verification), no path into a report
-register among the endpoints of the 20 worst paths (up to 610.2 ps); worst hold slack 11.9 ps at the slow
-corner and -45.1 ps at the fast corner, at the write address input of the errata store's macro
-(a flip-flop straight into a macro, left to the layout's hold repair); 11,301 cells, 3,965.7
-um^2.
+correction register; 425.9 ps in the run before them, Verification), no report register
+among the endpoints of the 20 worst paths (up to 610.2 ps); worst hold slack 11.9 ps at the
+slow corner and -45.1 ps at the fast corner, at the write address input of the errata store's
+macro (a flip-flop straight into a macro, left to the layout's hold repair); 11,301 cells,
+3,965.7 um^2.
 
 Parameters
 ----------
