@@ -143,11 +143,13 @@ Known weaknesses
 * Gate level: ``make gate`` on the present boot netlist runs the top-level tests from a random
   power-up state (as the RTL benches do) and passes; only the reset test runs from X. Started
   from X (``make gate GATE_START=x``), ``DecSingleTest`` and ``EncSingleTest`` both stop at the
-  environment's first register read (the ID register), whose AXI-Lite RDATA carries X: some
-  register without reset on the read-data path stays X under the cell models' X-pessimism (the
-  two registers found earlier, the Chien search's root count and the profile generator's root
-  index, now have a reset); which register was not traced. The gate-level tests have no bound
-  checkers and zero-delay cell models.
+  environment's first read of a profile's STATE register, whose AXI-Lite RDATA carries X: the
+  profile constant engine's step counters had no reset, and the synthesized load of the series
+  index's bit 0 gives the same value for either value of the register but X while it is X (the
+  cell models' X-pessimism), so the end of the first power and the shipped profiles' state
+  became X after reset. The counters now have a reset (the profile unit's chapter, Engines);
+  the netlist of that RTL has not been synthesized or simulated from X. The gate-level tests
+  have no bound checkers and zero-delay cell models.
 * Layout: the flow warns (STA-1111) that the platform's fast-corner library of simple cells is
   another release than the slow-corner one, and some arcs of HAxp5 and XNOR2 are missing from
   one of them; this comes from the platform as installed, not from the project's settings.

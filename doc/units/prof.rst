@@ -101,6 +101,21 @@ Engines
   multiplier does not follow the engine's multiplier) and finishes when both are done: about
   300 cycles per profile.
 
+  Reset: the sequence state (state, operation) and the step counters (exponent bit, square or
+  multiply phase, series index) are reset: the counters decide when an operation is done, so
+  they are control state, and are loaded again at the start of every operation. The
+  accumulator, base, exponent and the results are datapath registers, loaded at the start of
+  an operation or enabled while it runs. Without the reset of the counters, the synthesized
+  boot netlist (``make pnr``'s synthesis of the whole top) loads bit 0 of the series index
+  through gates whose output is the same for either value of the register but unknown while
+  it is unknown, so in a four-state simulation started from X (``make gate GATE_START=x``) the
+  index stayed unknown, the end of the first power became unknown 80 cycles after reset, and
+  with it the shipped profiles' state: the top-level tests' first read of a profile's STATE
+  returned X. On that netlist, with only the step counters' flip-flops given a value at time
+  0 (every other flip-flop X), ``DecSingleTest`` and ``EncSingleTest`` passed (the harness of
+  that run is not part of the repository). The netlist of the changed RTL has not been
+  simulated from X.
+
 ``ers_prof_gen`` (generator engine, four variable multipliers)
   The ``2*T_MAX+1`` coefficients circulate, lowest degree leading, in a ring of as many
   registers, four of which are multiply stages: stage ``m`` computes

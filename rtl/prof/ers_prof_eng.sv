@@ -252,12 +252,26 @@ module ers_prof_eng #(
   assign int_wr = (st_q == E_INIT) && (op_q == EO_A);
 
   // ---------------------------------------------------------------- power and series registers
+  // The step counters decide op_done (control state): reset, so that they are known from reset.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bit_q <= '0;
+      ph_q  <= 1'b0;
+      cnt_q <= '0;
+    end else if (st_q == E_INIT) begin
+      bit_q <= 4'(EXP_W - 1);
+      ph_q  <= 1'b0;
+      cnt_q <= CHW'(1);
+    end else if (st_q == E_RUN) begin
+      ph_q <= !ph_q;
+      if (ph_q) bit_q <= bit_q - 4'd1;
+      cnt_q <= cnt_q + CHW'(1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (st_q == E_INIT) begin
       base_q <= op_base;
-      bit_q  <= 4'(EXP_W - 1);
-      ph_q   <= 1'b0;
-      cnt_q  <= CHW'(1);
       if (!op_from_acc) acc_q <= sym_t'(1);
       unique case (op_exp)
         X_FCR: exp_q <= EXP_W'(cfg_q.fcr);
@@ -267,12 +281,7 @@ module ers_prof_eng #(
       endcase
     end else if (st_q == E_RUN) begin
       acc_q <= prod;
-      ph_q  <= !ph_q;
-      if (ph_q) begin
-        bit_q <= bit_q - 4'd1;
-        exp_q <= exp_q << 1;
-      end
-      cnt_q <= cnt_q + CHW'(1);
+      if (ph_q) exp_q <= exp_q << 1;
     end
     if (op_done) begin
       unique case (op_q)

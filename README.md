@@ -134,8 +134,8 @@ design (known-issues list).
 reset with every control output known (14 outputs, 400 cycles), and the top-level tests
 `DecSingleTest` and `EncSingleTest` (every byte, record and completion checked) pass on it from
 a random power-up state (5,615 core cycles, 763 s). Started from X instead (`make gate
-GATE_START=x`), both top-level tests stop at the first register read, whose RDATA holds X
-(known-issues list).
+GATE_START=x`), both top-level tests stop at the first read of a profile's STATE, whose RDATA
+holds X (known-issues list).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
