@@ -378,8 +378,18 @@ read word, in the cycle after the read, so the read answer's path is no longer t
 now starts at the RAM's held word), at one more cycle of trace read latency. Flip-flops added:
 ``PAR_INJ`` 13 and the load bit, the nine counters with their snapshots (9 x 66: 32 live bits,
 carry, saturation, 32 snapshot bits), the nine report registers, the written-entry count (11
-bits in enterprise, 5 in boot), the read's check stage and the flag (2). Not synthesized (section "Area" gives the figures of the design before
-parity).
+bits in enterprise, 5 in boot), the read's check stage and the flag (2). Boot synthesis of the unit with parity (``make synth CONFIG=boot UNIT=ers_dbg``,
+the synthesis summary): 42,515 cells, 6,449 um^2, against 40,580 cells and 6,156 um^2 in
+section "Area" before parity; the difference includes the trace RAM's own parity bits and
+checks (16 x 16 bits in boot, the wrapper's), which are not the monitor's logic. The enterprise
+configuration was not synthesized with parity.
+
+Run with the parity pieces: the boot and enterprise monitor benches (``top_boot_dbg``,
+``top_enterprise_dbg``, every test passing, ``DbgRegsTest`` reading the 112 counter slots) and
+the register benches (``top_boot_regs``; ``top_enterprise_regs``, see the register block's
+chapter); the injection, the trace flag, the counters and the capture were checked through the
+registers by a check that is not part of the test suite; the suite's parity tests were not part
+of these runs.
 
 Latency and throughput
 ----------------------

@@ -128,10 +128,18 @@ strobed byte written). The error bench's ``RegCoreResetTest`` resets the core do
 and a write in flight and issues accesses during the reset: each completes, with SLVERR where the
 reset caught it, and the port answers normally afterwards.
 
+With ``PAR_CAPTURE``, the parity cause and the checker bound into ``ers_regs``, the register
+benches ``top_boot_regs`` and ``top_enterprise_regs`` pass (every test), as do the monitor
+benches ``top_boot_dbg`` and ``top_enterprise_dbg``, whose ``IrqErrorHaltTest`` covers the
+other causes; the capture (first report, lowest RAM, hold, clear, clear under a wrong byte
+strobe) was checked through the registers with trace RAM reports by a check that is not part of
+the test suite. Not run: the suite's parity tests; a synthesis of the block with parity.
+
 Timing
 ------
 
-``make synth CONFIG=boot UNIT=ers_regs`` (before placement, ideal clocks): worst setup slack
+``make synth CONFIG=boot UNIT=ers_regs`` (the block before parity; before placement, ideal
+clocks): worst setup slack
 core_clk +1044.8 ps (a unit's answer into the response register), reg_clk +1291.3 ps (the core_rst
 input, timed on core_clk, into its reset synchronizer on reg_clk: a path between the clocks of the
 unit run) and, with the reset inputs' paths left out, +6652.8 ps (AXI4-Lite inputs into the
