@@ -381,8 +381,12 @@ carry, saturation, 32 snapshot bits), the nine report registers, the written-ent
 bits in enterprise, 5 in boot), the read's check stage and the flag (2). Boot synthesis of the unit with parity (``make synth CONFIG=boot UNIT=ers_dbg``,
 the synthesis summary): 42,515 cells, 6,449 um^2, against 40,580 cells and 6,156 um^2 in
 section "Area" before parity; the difference includes the trace RAM's own parity bits and
-checks (16 x 16 bits in boot, the wrapper's), which are not the monitor's logic. The enterprise
-configuration was not synthesized with parity.
+checks (16 x 16 bits in boot, the wrapper's), which are not the monitor's logic. Static timing
+of the same run (slow corner, 2.0 ns, unplaced, ideal clock): worst setup slack +314.4 ps, on
+the port-to-port path through the injection stage (``pk_dec`` context in, ``dec_out`` symbol
+out), as before parity; hold +46.4 ps at the slow corner and -3.8 ps at the fast corner (a trace
+holding-register flag, unbuffered netlist). The enterprise configuration was not synthesized
+with parity.
 
 Run with the parity pieces: the boot and enterprise monitor benches (``top_boot_dbg``,
 ``top_enterprise_dbg``, every test passing, ``DbgRegsTest`` reading the 112 counter slots) and
