@@ -367,6 +367,17 @@ A job's data in the destination are undefined once it has failed, as after a rea
 of bursts that started before the failure reached the queue manager may be written with their
 strobes. The completion status says that the data are not good.
 
+Descriptors. A descriptor beat that failed the reorder buffer's check and also answered an
+error response completes as a read error (read error first). The parity of a prefetch entry
+ranks before every other descriptor check. Its tag counts as passed when the bytes holding the
+tag and the failed-fetch flag passed; when a byte holding the entry's SQ head failed, the
+completion reports the queue's SQ head at dispatch instead, which is at or past the descriptor.
+
+Reports and job slots. A report with ``job = 1`` reaches the queue manager no later than one
+cycle after the job's last completion event; the words a job needs are all used before then.
+A word used after its job has failed (a beat drained from a cut command) is reported with
+``job = 0``, since its slot may already hold another job.
+
 Injection. ``PAR_INJ`` selects a RAM and a count: the RAM's wrappers invert the stored parity of
 their next ``COUNT`` writes (the bit of byte 0, or with ``ALL`` every byte's bit), so the word
 fails when it is read back. The monitor broadcasts the load to every wrapper (one register

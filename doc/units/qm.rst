@@ -89,8 +89,8 @@ Because entries are reserved at the command, the descriptor data are always acce
 ``desc_rd.ready`` is high except while a command cut short is closed. The beats (2 per
 descriptor at 128 bits, 8 at 32 bits; bus-aligned, since descriptors are) are assembled in a
 register and the descriptor is written to the RAM with its last beat; then the SQ head
-advances: the descriptor is accepted. A beat with ``RRESP`` SLVERR or DECERR marks the
-descriptor's fetch failed. If ``last`` comes before the expected final beat, the descriptor in
+advances: the descriptor is accepted. A beat with ``RRESP`` SLVERR or DECERR, or flagged
+``perr`` by the read engine ("RAM parity"), marks the descriptor's fetch failed. If ``last`` comes before the expected final beat, the descriptor in
 progress and the command's remaining descriptors are written as failed fetches (SLVERR), one
 per cycle, with ``ready`` low; each of them is accepted and completes as a read error.
 
@@ -149,8 +149,9 @@ the refill arithmetic while it is in D1 or D2 (``pop_pend``), so a refill never 
 a return puts back. Jobs of the same queue stay in submission order: none is dispatched past
 the returned one.
 
-Checks, in priority order: failed fetch (``CPL_READ_ERROR``, stream ``RS_DESC``, the fetch's
-response, tag 0), queue aborting or slot marked aborted (``CPL_ABORTED``), opcode not encode,
+Checks, in priority order: parity error of the prefetch entry (``CPL_PARITY``, RAM 7, see "RAM
+parity"), failed fetch (``CPL_READ_ERROR``, stream ``RS_DESC``, the fetch's response, tag 0; or
+``CPL_PARITY``, RAM 0, tag 0 when a beat failed the reorder buffer's parity check), queue aborting or slot marked aborted (``CPL_ABORTED``), opcode not encode,
 decode or combine (``CPL_BAD_OPCODE``), count 0 (``CPL_BAD_COUNT``), combine with copies not 2
 or 3 (``CPL_BAD_COPIES``), profile index ``>= N_PROFILES``, state not ``PS_VALID`` or
 ``n-k > 2*T_MAX`` (``CPL_BAD_PROFILE``). A failed check gives a job without traffic: it keeps
@@ -233,7 +234,7 @@ queue's abort is done.
 The entry (``CPL_*`` positions of ``ers_pkg``): tag, status, queue, SQ head after the
 descriptor's acceptance, codewords processed, symbols corrected, uncorrectable codewords,
 and, for ``CPL_READ_ERROR`` and ``CPL_WRITE_ERROR`` only, the response, the stream (the read
-stream, or the write channel for a write error) and the write flag; phase bit 127, 1 on the
+stream, or the write channel for a write error) and the write flag, for ``CPL_PARITY`` the RAM in bits 115:112; phase bit 127, 1 on the
 first pass over the ring.
 
 Errors and abort
@@ -246,8 +247,9 @@ Errors and abort
   B response of its data and status writes and the end of every read it issued.
 * ``rddone`` with SLVERR or DECERR marks the slot failed (``jobstat.failed``) and, if its
   status is still OK, records ``CPL_READ_ERROR`` with the response and the stream; ``wrdone``
-  likewise records ``CPL_WRITE_ERROR`` with the channel and the write flag. The first error or
-  abort of a job wins; read before write before abort in one cycle. The read engine does not
+  likewise records ``CPL_WRITE_ERROR`` with the channel and the write flag; a parity error
+  report records ``CPL_PARITY`` with the RAM ("RAM parity"). The first error or abort of a job
+  wins; read before write before parity before abort in one cycle. The read engine does not
   wait for ``rddone``: it stops the job's bursts from the cycle after the first data beat with
   an error response, and the write engine from the cycle after a data or status burst's B
   response with an error (data mover chapter), so an error in mid-command cuts the job at once.
@@ -306,6 +308,99 @@ slot of their job, but neither belongs to a job's traffic: the read engine must 
 queue manager clears a slot's failed state when it frees the slot, before the completion write
 of the failed job is issued).
 
+RAM parity
+----------
+
+The queue manager owns one RAM, the descriptor prefetch (``PAR_PREFETCH``, 7), and fails jobs
+for every RAM's reports (Architecture, "RAM parity"). Three paths:
+
+* Job failure. ``perr`` (``ers_perr_if.dst``, ``N_PAR_RAMS`` entries in ``par_ram_e`` order)
+  is an input of the job table. Each entry with ``valid`` and ``job`` fails the job in slot
+  ``slot`` exactly as a read error does: ``jobstat.failed`` from the next cycle, no new
+  traffic (the data mover and packer act on the flag), its codewords discarded, completion
+  after the drain. The status becomes ``CPL_PARITY`` unless the job has an error status
+  already; the entry's bits 115:112 (``CPL_PAR_RAM_LSB``) hold the RAM, the lowest among that
+  cycle's reports for the slot; response, stream and write bits are zero, and so are the
+  counts. Several RAMs failing for one job, or reports for a job that has failed or been
+  aborted already, still give one completion (the first error names the job). Entries with
+  ``job = 0`` do nothing here (the register block and the monitor take them); the addresses
+  are not used.
+* Descriptor prefetch. The popped entry's byte checks (``rd_perr``: in enterprise one wrapper
+  for the whole 263-bit entry, 33 bytes; at boot one wrapper per beat position, four bytes
+  each, and one for the entry's state, three bytes) are ORed in the fetch block and
+  registered in D1 in both configurations, so that the D2 checks start from flops. A failing
+  entry completes with ``CPL_PARITY``, RAM 7 and no data traffic, as a failed check does: it
+  keeps its slot and CQ reservation, issues nothing and completes in its turn; the queue goes
+  on. Its tag is the entry's when every byte holding the tag and the byte holding the
+  failed-fetch flag passed (the flag must be trusted to know that the tag is a descriptor's)
+  and the flag is clear, else 0. The byte indices follow from the stored layout
+  ``pf_entry_t`` (named positions ``PF_BAD_BIT``, ``PF_HEAD_LSB``, ``PF_META_*`` and
+  ``pfd_bit(DESC_TAG_LSB)``, checked against the structures at elaboration): enterprise, tag
+  at entry bits 43:28, bytes 3 to 5, the flag at bit 244, byte 30; boot, the tag at bits 15:0
+  of beat 1 (32-bit beats), its bytes 0 and 1, the flag at bit 0 of the state word, byte 0.
+  When a byte holding the SQ head failed (enterprise bytes 30 to 32, boot the state's bytes 0
+  to 2), the completion's ``sq_head`` is the queue's SQ head at D2 instead, which is at or
+  past the descriptor (it was accepted): software never reuses a ring entry not yet fetched.
+  The descriptor counts as asking for an interrupt, as a failed fetch does. The report goes
+  out on ``perr_out`` entry 0 (``job = 0``, ``addr`` the RAM word address ``{queue, index}``),
+  registered, one cycle after D2. Every used failing word is reported once: a pop is used
+  when D2 consumes it, and a failing entry is never returned for a computing profile (its
+  status is set ahead of the profile wait); a returned entry had passed its check, and each
+  later pop of it that D2 consumes is checked again. The parity of the entry ranks first
+  among the checks: nothing read from the entry can be trusted, its failed-fetch flag
+  included.
+* Descriptor beats with ``desc_rd.perr`` (the reorder buffer's check). The beat fails its
+  descriptor's fetch as an SLVERR beat does (the descriptor is accepted and moves no data),
+  but the stored entry keeps ``resp`` OKAY (``PF_RESP_PARITY``; a failed fetch otherwise
+  always has an error response), and D2 completes it with ``CPL_PARITY``, RAM 0, tag 0. A
+  beat with an error response in the same descriptor makes it a read error (read error
+  first). The read engine reports the beat; the queue manager does not.
+
+Status precedence. The dispatch checks set the first status (prefetch parity; failed fetch,
+as read error or reorder-buffer parity; abort; opcode; count; copies; profile). After that,
+the first read error, write error, parity report or abort of a job still ``CPL_OK`` names it;
+in one cycle they rank read error, write error, parity, abort. ``ERR_CAUSE.JOB`` follows from
+the entry's error status as for any error completion.
+
+Latency. A job report acts in the cycle it arrives (the reports come from registers of their
+units; the completion events pass one register stage first): ``jobstat.failed`` and the
+status change at the next edge. The prefetch report leaves one cycle after D2, grant + 3
+cycles; the descriptor completes with the latency of a failed check.
+
+Why a report comes before its job's slot is freed. A report names the slot whose job owned the
+word. The job table takes a report only for a busy slot whose job has traffic (characterised
+with commands); as it takes reports one cycle ahead of the registered completion events, a
+report that arrives no later than one cycle after the job's last completion event
+(``rddone``, ``wrdone``, ``out_done``, the last record) fails the job before the slot is
+finished and its entry taken. Every word a job needs is used before that: the reorder
+buffer's beats of a job that has not failed are consumed by the packer before the job's last
+codeword leaves it, and ``out_done`` comes from the output merge after the whole datapath
+(``rddone`` marks the end of a command's R beats into the reorder buffer, not their delivery,
+so it bounds nothing here); a write burst buffer beat is read for W before its burst's B
+response, which precedes the ``wrdone``; codeword buffer rows and errata are read at the
+release, before the codeword reaches the output merge; erasure flags are read by the decision
+scan before the release. The exception is a job that has failed already: the packer drains
+the beats of its streams still open after its cut last codeword, and those deliveries may come
+after the job's last event, even after its slot has been given to another job. There the
+argument does not hold, and the queue manager cannot tell two jobs of one slot apart. The
+rule for the reporters is therefore: a word used after its job has failed (a drained beat of a
+cut command) is reported with ``job = 0`` (it still counts for ``ERR_CAUSE.PARITY``,
+``PAR_CAPTURE`` and the counters, and its job has failed already). The queue manager's guard
+drops reports for a free slot or a slot without traffic, and ``ers_qm_chk`` flags every job
+report that is not for a busy slot with traffic whose job has not finished (``a_par_live``),
+so that a late report fails a simulation instead of a later job.
+
+Cost. The prefetch RAM stores 33 parity bits per entry in enterprise (296 bits, seven 32 x 46
+macros instead of six) and 35 at boot (8 x 4 for the beats and 3 for the state: 280 flops
+more; the check now reads the reserved descriptor bits of the per-beat arrays, so synthesis
+keeps them); the XOR trees are in the wrappers. The unit adds the ORs of the byte flags (33
+or 35 inputs), three D2 flag registers, the popped entry's address register and the report
+register, a 16-bit SQ head select, one bit of descriptor arrival state, and in the job table
+a 4-bit RAM field per slot and the report decode (9 entries x 4 slots). Not synthesized yet.
+
+Not built: the reports' addresses are not kept (the register block captures the first error);
+with a failed SQ head the completion's ``sq_head`` is later than the descriptor's own.
+
 State and buffers
 -----------------
 
@@ -326,8 +421,8 @@ job slot (per slot)             free, allocated, characterised, finished; taken 
 =============================================  ===============  ===============
 buffer                                         enterprise       boot
 =============================================  ===============  ===============
-prefetch RAM (1R1W)                            32 x 263 bits    8 x (8 x 32 + 19)
-                                                                bits, flops
+prefetch RAM (1R1W), data and parity          32 x (263 + 33)  8 x (8 x (32 + 4)
+                                               bits             + 19 + 3) bits, flops
 descriptor assembly register                   128 bits         none
 fetch commands outstanding (FIFO)              8                8
 job table and command records                  4 slots          4 slots
@@ -335,9 +430,11 @@ slot FIFOs (rdcmd, data, status, job)          4 x 4            4 x 4
 completion entries awaiting wrdone (FIFO)      8                8
 =============================================  ===============  ===============
 
-In synthesis the enterprise prefetch RAM (8,416 bits) is six 32 x 46 register-file macros side
-by side (Architecture, RAMs and macros); at boot it is flops (the reserved bits of the per-beat
-arrays are not read, and synthesis removes them).
+In synthesis the enterprise prefetch RAM (9,472 bits with parity; 8,416 without) is seven 32 x
+46 register-file macros side by side (six without parity; Architecture, RAMs and macros); at
+boot it is flops. Without parity the reserved bits of the boot per-beat arrays are not read
+and synthesis removes them; with parity the byte checks read them. The area and timing
+figures below are of the design before parity.
 
 Latency and throughput
 ----------------------
@@ -532,6 +629,12 @@ completion landings only with an outstanding command; the lock raised only for a
 only the slot allocated for it (busy, not characterised, not taken, no allocation in the same
 cycle), the credit count takes the return back, and a queue waiting for a computing profile is
 never granted unless it is aborting.
+Parity (``ers_qm_chk``): every report with ``job = 1`` names a busy slot with traffic whose
+job has not finished (``a_par_live``, the rule of "RAM parity"), and the slot is failed with
+an error status in the next cycle; the prefetch report comes exactly one cycle after each
+dispatch result of ``CPL_PARITY`` with RAM 7 and at no other time, with ``job = 0``; an entry
+taken with ``CPL_PARITY`` has a RAM number below ``N_PAR_RAMS`` in bits 115:112, zero bits
+117:116 and zero counts.
 
 Tests run
 ---------

@@ -1,7 +1,7 @@
 // ers_qm_bind: checkers bound into the queue manager. Valid/ready protocol of every handshake
 // of ers_qm (its command, data and job outputs and the descriptor data input), one-hot grants
-// of its three arbiters, and the job table, order, credit, prefetch and lock invariants of
-// ers_qm_chk.
+// of its three arbiters, and the job table, order, credit, prefetch, lock and parity
+// invariants of ers_qm_chk.
 
 bind ers_qm ers_chk_vr #(
     .W   (ers_pkg::STREAM_W + ers_pkg::JOB_W + ers_pkg::ADDR_W + ers_pkg::LEN_W),
@@ -125,6 +125,18 @@ bind ers_qm ers_qm_chk #(
     .wait_mask   (u_jobtab.wait_mask),
     .qidx        (u_jobtab.qidx),
     .failed      (u_jobtab.failed),
+    .acquired    (u_jobtab.acquired),
+    .finished    (u_jobtab.finished),
+    .status      (u_jobtab.status),
+    .perr_valid  (perr.valid),
+    .perr_job    (perr.job),
+    .perr_slot   (perr.slot),
+    .pf_rep_valid(perr_out.valid[0]),
+    .pf_rep_job  (perr_out.job[0]),
+    .info_valid  (info_valid),
+    .info_status (info.status),
+    .info_ram    (info.ram),
+    .cpl_entry   (cpl_info.entry),
     .ev_rd_v     (u_jobtab.ev_rd_v),
     .ev_rd_slot  (u_jobtab.ev_rd_slot),
     .ev_wr_v     (u_jobtab.ev_wr_v),

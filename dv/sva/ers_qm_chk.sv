@@ -10,7 +10,11 @@
 // flight never exceed the buffer; a descriptor fetch command of 1 to PF_DEPTH descriptors
 // that crosses neither the ring wrap nor a 4 KB boundary; descriptor data and completion landings only with a matching outstanding command;
 // the profile lock raised only for a valid profile; failed only on busy slots; eng_idle only
-// with no busy slot.
+// with no busy slot. Parity: a report that fails a job names a busy slot with traffic that
+// is not yet finished (the report precedes the job's retire), and the slot is failed with an
+// error status in the next cycle; the prefetch report follows, once, each dispatch result
+// CPL_PARITY of RAM PAR_PREFETCH and nothing else, with job = 0; an entry taken with status
+// CPL_PARITY carries a RAM number in bits 115:112, zero write flag, zero counts.
 module ers_qm_chk
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -30,6 +34,19 @@ module ers_qm_chk
     input logic        [    N_JOBS-1:0][  N_JOBS-1:0] wait_mask,
     input logic        [    N_JOBS-1:0][ QUEUE_W-1:0] qidx,
     input logic        [    N_JOBS-1:0]               failed,
+    input logic        [    N_JOBS-1:0]               acquired,
+    input logic        [    N_JOBS-1:0]               finished,
+    input cpl_status_e [    N_JOBS-1:0]               status,
+    // parity reports (every RAM) and the prefetch report
+    input logic        [N_PAR_RAMS-1:0]               perr_valid,
+    input logic        [N_PAR_RAMS-1:0]               perr_job,
+    input logic        [N_PAR_RAMS-1:0][   JOB_W-1:0] perr_slot,
+    input logic                                       pf_rep_valid,
+    input logic                                       pf_rep_job,
+    input logic                                       info_valid,
+    input cpl_status_e                                info_status,
+    input par_ram_e                                   info_ram,
+    input logic        [     CPL_W-1:0]               cpl_entry,
     // registered completion events as the table applies them
     input logic                                       ev_rd_v,
     input logic        [     JOB_W-1:0]               ev_rd_slot,
@@ -98,6 +115,28 @@ module ers_qm_chk
   logic [N_QUEUES-1:0][RING_W-1:0] consumed;  // entries the head moved past this cycle
   logic take_oldest;
   logic acq_ok;
+  logic [N_JOBS-1:0] par_hit;  // a job report names the slot
+  logic [N_JOBS-1:0] par_hit_q;
+  logic pf_expect_q;  // a dispatch result of CPL_PARITY, RAM PAR_PREFETCH, last cycle
+
+  always_comb begin
+    for (int s = 0; s < N_JOBS; s++) begin
+      par_hit[s] = 1'b0;
+      for (int r = 0; r < N_PAR_RAMS; r++) begin
+        if (perr_valid[r] && perr_job[r] && perr_slot[r] == JOB_W'(s)) par_hit[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      par_hit_q   <= '0;
+      pf_expect_q <= 1'b0;
+    end else begin
+      par_hit_q   <= par_hit;
+      pf_expect_q <= info_valid && info_status == CPL_PARITY && info_ram == PAR_PREFETCH;
+    end
+  end
 
   // ---------------------------------------------------------------- reference bookkeeping
   always_ff @(posedge clk) begin
@@ -277,6 +316,34 @@ module ers_qm_chk
   a_desc_last :
   assert property (@(posedge clk) disable iff (chk_off) desc_beat && desc_final |-> desc_last)
   else $error("ers_qm: descriptor command longer than requested");
+
+  // ---------------------------------------------------------------- parity
+  for (genvar s = 0; s < N_JOBS; s++) begin : g_par_slot
+    a_par_live :
+    assert property (@(posedge clk) disable iff (chk_off)
+        par_hit[s] |-> busy[s] && acquired[s] && !finished[s])
+    else $error("ers_qm: parity report for slot %0d after its job's last event, or no job", s);
+
+    a_par_fails :
+    assert property (@(posedge clk) disable iff (chk_off)
+        par_hit_q[s] |-> failed[s] && status[s] != CPL_OK)
+    else $error("ers_qm: parity report did not fail the job of slot %0d", s);
+  end
+
+  a_pf_report :
+  assert property (@(posedge clk) disable iff (chk_off) pf_rep_valid == pf_expect_q)
+  else $error("ers_qm: prefetch parity report without its CPL_PARITY dispatch, or missing");
+
+  a_pf_report_job :
+  assert property (@(posedge clk) disable iff (chk_off) pf_rep_valid |-> !pf_rep_job)
+  else $error("ers_qm: prefetch parity report names a job");
+
+  a_cpl_parity :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cpl_take && cpl_entry[CPL_STATUS_LSB+:8] == CPL_PARITY |->
+      cpl_entry[CPL_PAR_RAM_LSB+:PAR_RAM_W] < PAR_RAM_W'(N_PAR_RAMS) &&
+      cpl_entry[CPL_PAR_RAM_LSB+PAR_RAM_W+:2] == '0 && cpl_entry[CPL_NCW_LSB+:64] == '0)
+  else $error("ers_qm: CPL_PARITY entry with a bad RAM field, write bits or counts");
 
   // ---------------------------------------------------------------- lock and idle
   a_acq_valid :

@@ -109,6 +109,12 @@ module ers_qm
   logic      [   N_QUEUES-1:0]               pop_pend;
   logic                                      unpop_valid;
   logic      [    QUEUE_W-1:0]               unpop_q;
+  logic                                      pop_perr;
+  logic                                      pop_perr_tag;
+  logic                                      pop_perr_head;
+  logic      [ PAR_ADDR_W-1:0]               pop_addr;
+  logic                                      pf_perr_valid;
+  logic      [ PAR_ADDR_W-1:0]               pf_perr_addr;
 
   // ---------------------------------------------------------------- dispatch to table, issue
   logic      [     N_JOBS-1:0]               slot_busy;
@@ -198,29 +204,33 @@ module ers_qm
       .N_QUEUES(N_QUEUES),
       .AXI_DW  (AXI_DW)
   ) u_fetch (
-      .clk        (clk),
-      .rst        (rst),
-      .par_inj    (par_inj),
-      .sq_base    (sq_base),
-      .sq_size    (sq_size),
-      .sq_tail    (sq_tail),
-      .sq_reset   (sq_reset),
-      .fetch_en   (fetch_en),
-      .fcmd_valid (fcmd_valid),
-      .fcmd_take  (fcmd_take),
-      .fcmd_addr  (fcmd_addr),
-      .fcmd_len   (fcmd_len),
-      .desc_rd    (desc_rd),
-      .sq_head    (sq_head),
-      .pf_count   (pf_count),
-      .pf_inflight(pf_inflight),
-      .fetch_busy (fetch_busy),
-      .pop_valid  (pop_valid),
-      .pop_q      (pop_q),
-      .pop_entry  (pop_entry),
-      .pop_pend   (pop_pend),
-      .unpop_valid(unpop_valid),
-      .unpop_q    (unpop_q)
+      .clk          (clk),
+      .rst          (rst),
+      .par_inj      (par_inj),
+      .sq_base      (sq_base),
+      .sq_size      (sq_size),
+      .sq_tail      (sq_tail),
+      .sq_reset     (sq_reset),
+      .fetch_en     (fetch_en),
+      .fcmd_valid   (fcmd_valid),
+      .fcmd_take    (fcmd_take),
+      .fcmd_addr    (fcmd_addr),
+      .fcmd_len     (fcmd_len),
+      .desc_rd      (desc_rd),
+      .sq_head      (sq_head),
+      .pf_count     (pf_count),
+      .pf_inflight  (pf_inflight),
+      .fetch_busy   (fetch_busy),
+      .pop_valid    (pop_valid),
+      .pop_q        (pop_q),
+      .pop_entry    (pop_entry),
+      .pop_pend     (pop_pend),
+      .unpop_valid  (unpop_valid),
+      .unpop_q      (unpop_q),
+      .pop_perr     (pop_perr),
+      .pop_perr_tag (pop_perr_tag),
+      .pop_perr_head(pop_perr_head),
+      .pop_addr     (pop_addr)
   );
 
   ers_qm_disp #(
@@ -228,50 +238,57 @@ module ers_qm
       .T_MAX     (T_MAX),
       .N_PROFILES(N_PROFILES)
   ) u_disp (
-      .clk         (clk),
-      .rst         (rst),
-      .q_run       (q_run),
-      .q_aborting  (q_aborting),
-      .pf_count    (pf_count),
-      .weight      (weight),
-      .addr_ext    (addr_ext),
-      .cq_size     (cq_size),
-      .cq_head     (cq_head),
-      .cq_reset    (cq_reset),
-      .resv_ptr    (resv_ptr),
-      .pop_valid   (pop_valid),
-      .pop_q       (pop_q),
-      .pop_entry   (pop_entry),
-      .pop_pend    (pop_pend),
-      .unpop_valid (unpop_valid),
-      .unpop_q     (unpop_q),
-      .slot_busy   (slot_busy),
-      .slot_aborted(slot_aborted),
-      .alloc_valid (alloc_valid),
-      .alloc_slot  (alloc_slot),
-      .alloc_queue (alloc_queue),
-      .alloc_cq_idx(alloc_cq_idx),
-      .alloc_phase (alloc_phase),
-      .cancel_valid(cancel_valid),
-      .cancel_slot (cancel_slot),
-      .info_valid  (info_valid),
-      .info_slot   (info_slot),
-      .info        (info),
-      .prof        (prof),
-      .acq_valid   (prof_lock.acq_valid),
-      .acq_prof    (prof_lock.acq_prof),
-      .hdr_valid   (hdr_valid),
-      .hdr_slot    (hdr_slot),
-      .hdr         (hdr),
-      .len_valid   (len_valid),
-      .len_slot    (len_slot),
-      .len_cw      (len_cw),
-      .len_aux     (len_aux),
-      .st_valid    (st_valid),
-      .st_slot     (st_slot),
-      .st_count    (st_count),
-      .st_lo       (st_lo),
-      .st_c        (st_c)
+      .clk          (clk),
+      .rst          (rst),
+      .q_run        (q_run),
+      .q_aborting   (q_aborting),
+      .pf_count     (pf_count),
+      .weight       (weight),
+      .addr_ext     (addr_ext),
+      .cq_size      (cq_size),
+      .cq_head      (cq_head),
+      .cq_reset     (cq_reset),
+      .resv_ptr     (resv_ptr),
+      .pop_valid    (pop_valid),
+      .pop_q        (pop_q),
+      .pop_entry    (pop_entry),
+      .pop_pend     (pop_pend),
+      .unpop_valid  (unpop_valid),
+      .unpop_q      (unpop_q),
+      .pop_perr     (pop_perr),
+      .pop_perr_tag (pop_perr_tag),
+      .pop_perr_head(pop_perr_head),
+      .sq_head      (sq_head),
+      .pop_addr     (pop_addr),
+      .pf_perr_valid(pf_perr_valid),
+      .pf_perr_addr (pf_perr_addr),
+      .slot_busy    (slot_busy),
+      .slot_aborted (slot_aborted),
+      .alloc_valid  (alloc_valid),
+      .alloc_slot   (alloc_slot),
+      .alloc_queue  (alloc_queue),
+      .alloc_cq_idx (alloc_cq_idx),
+      .alloc_phase  (alloc_phase),
+      .cancel_valid (cancel_valid),
+      .cancel_slot  (cancel_slot),
+      .info_valid   (info_valid),
+      .info_slot    (info_slot),
+      .info         (info),
+      .prof         (prof),
+      .acq_valid    (prof_lock.acq_valid),
+      .acq_prof     (prof_lock.acq_prof),
+      .hdr_valid    (hdr_valid),
+      .hdr_slot     (hdr_slot),
+      .hdr          (hdr),
+      .len_valid    (len_valid),
+      .len_slot     (len_slot),
+      .len_cw       (len_cw),
+      .len_aux      (len_aux),
+      .st_valid     (st_valid),
+      .st_slot      (st_slot),
+      .st_count     (st_count),
+      .st_lo        (st_lo),
+      .st_c         (st_c)
   );
 
   ers_qm_issue u_issue (
@@ -320,6 +337,9 @@ module ers_qm
       .rddone      (rddone),
       .wrdone      (wrdone),
       .rec         (rec),
+      .perr_valid  (perr.valid),
+      .perr_job    (perr.job),
+      .perr_slot   (perr.slot),
       .abort_start (abort_start),
       .slot_busy   (slot_busy),
       .slot_aborted(slot_aborted),
@@ -395,11 +415,13 @@ module ers_qm
 
 
   // ---------------------------------------------------------------- parity error reports
-  // No report yet: the RAMs' checks are not acted on.
-  assign perr_out.valid = '0;
-  assign perr_out.addr = '0;
-  assign perr_out.job = '0;
+  // Entry 0, the descriptor prefetch RAM: a failing entry used by the dispatcher (registered
+  // there). It belongs to no job slot: the descriptor completes as CPL_PARITY itself. The
+  // reports of every RAM fail their jobs in the job table; their addresses are not needed.
+  assign perr_out.valid = pf_perr_valid;
+  assign perr_out.addr = pf_perr_addr;
+  assign perr_out.job = 1'b0;
   assign perr_out.slot = '0;
-  logic unused_perr;
-  assign unused_perr = ^{perr.valid, perr.addr, perr.job, perr.slot};
+  logic unused_perr_addr;
+  assign unused_perr_addr = ^perr.addr;
 endmodule

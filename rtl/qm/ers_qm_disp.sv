@@ -6,17 +6,18 @@
 //     cycles, and no path from the checks back into the grant.
 // D1: the popped descriptor is registered (macro RAM), so the checks start from a flop; a RAM
 //     of flops is read directly (its read register holds the word through D2).
-// D2: descriptor checks (fetch error, abort, opcode, count, copies, profile). A job whose
-//     profile is being computed is returned: the descriptor goes back to the head of its
-//     queue, the slot and the CQ reservation are released, and the queue is not eligible
-//     until the profile leaves PS_COMPUTING. Otherwise the result goes to the job table; a
-//     passing job raises its profile lock in the same cycle and writes its command header.
+// D2: descriptor checks (prefetch parity, registered in D1; fetch error, abort, opcode,
+//     count, copies, profile). A job whose profile is being computed is returned: the
+//     descriptor goes back to the head of its queue, the slot and the CQ reservation are
+//     released, and the queue is not eligible until the profile leaves PS_COMPUTING.
+//     Otherwise the result goes to the job table; a passing job raises its profile lock in
+//     the same cycle and writes its command header.
 // D3-D5: count x codeword bytes (D4), count x message or bitmap bytes (D5), one pipelined
 //     multiplier used twice; D5 writes the lengths and starts the reads, data write and job.
 // D5-D7: status record address dst + roundup16(count x codeword bytes), two adder stages; D7
 //     writes it with the record count and starts the status write.
-// Latency: grant to issue start five cycles, seven for the status write. Handshakes: none
-// outward (pulses).
+// Latency: grant to issue start five cycles, seven for the status write; a failing prefetch
+// entry's report (pf_perr_*) one cycle after D2. Handshakes: none outward (pulses).
 module ers_qm_disp
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -44,6 +45,14 @@ module ers_qm_disp
     output logic [N_QUEUES-1:0] pop_pend,  // popped, in D1 or D2
     output logic unpop_valid,  // D2 returns the entry
     output logic [QUEUE_W-1:0] unpop_q,
+    input logic pop_perr,  // parity of the popped entry, with pop_entry
+    input logic pop_perr_tag,
+    input logic pop_perr_head,
+    input logic [N_QUEUES-1:0][RING_W-1:0] sq_head,  // SQ heads (descriptors accepted)
+    input logic [PAR_ADDR_W-1:0] pop_addr,  // its RAM word address
+    // parity error report of the prefetch RAM (a failing entry used at D2)
+    output logic pf_perr_valid,
+    output logic [PAR_ADDR_W-1:0] pf_perr_addr,
     // job table: slot state, allocation at D0, check result at D2
     input logic [N_JOBS-1:0] slot_busy,
     input logic [N_JOBS-1:0] slot_aborted,
@@ -109,6 +118,10 @@ module ers_qm_disp
 
   // ---------------------------------------------------------------- D2 state and checks
   pf_entry_t                                  d2_entry;
+  logic                                       d2_perr;  // the entry failed its parity check
+  logic                                       d2_perr_tag;  // ... in a byte of tag or flag
+  logic                                       d2_perr_head;  // ... in a byte of the SQ head
+  logic                                       d2_rob_perr;  // failed fetch: parity, not RRESP
   logic                                       d2_v;
   logic        [       JOB_W-1:0]             d2_slot;
   logic        [     QUEUE_W-1:0]             d2_q;
@@ -304,6 +317,16 @@ module ers_qm_disp
     assign d2_entry = pop_entry;
   end
 
+  // The entry's parity flags (the byte checks behind the RAM's read data) are registered in
+  // D1 in both configurations, so that the checks start from a flop.
+  always_ff @(posedge clk) begin
+    if (d1_v) begin
+      d2_perr      <= pop_perr;
+      d2_perr_tag  <= pop_perr_tag;
+      d2_perr_head <= pop_perr_head;
+    end
+  end
+
   // ---------------------------------------------------------------- D2: descriptor fields
   assign d2_desc = desc_unpack(d2_entry.desc);
   assign dsc_op = d2_desc[DESC_OPCODE_LSB+:4];
@@ -344,10 +367,15 @@ module ers_qm_disp
   assign prof_ok = prof_in && (p_state == PS_VALID) && (p_nk <= CNT_W'(2 * T_MAX));
   assign prof_busy = prof_in && (p_state == PS_COMPUTING);
 
+  // A failed fetch whose beats answered OKAY failed the reorder buffer's parity check.
+  assign d2_rob_perr = d2_entry.bad && !d2_entry.resp[1];
+
+  // The prefetch entry's own parity comes first: nothing read from it can be trusted.
   always_comb begin
     d2_status = CPL_OK;
     d2_wait   = 1'b0;
-    if (d2_entry.bad) d2_status = CPL_READ_ERROR;
+    if (d2_perr || d2_rob_perr) d2_status = CPL_PARITY;
+    else if (d2_entry.bad) d2_status = CPL_READ_ERROR;
     else if (aborted) d2_status = CPL_ABORTED;
     else if (!op_ok) d2_status = CPL_BAD_OPCODE;
     else if (dsc_count == '0) d2_status = CPL_BAD_COUNT;
@@ -407,19 +435,40 @@ module ers_qm_disp
   assign info_valid = d2_fire;
   assign info_slot = d2_slot;
 
+  // The tag is the descriptor's unless the fetch failed or a byte holding the tag or the
+  // failed-fetch flag failed its parity check.
   always_comb begin
-    info.tag = d2_entry.bad ? '0 : d2_desc[DESC_TAG_LSB+:TAG_W];
-    info.sq_head = d2_entry.sq_head;
-    info.irq = dsc_irq || d2_entry.bad;
+    info.tag = (d2_entry.bad || d2_perr_tag) ? '0 : d2_desc[DESC_TAG_LSB+:TAG_W];
+    // An SQ head that failed its check is replaced by the queue's SQ head now, which is past
+    // the descriptor (every descriptor before it is accepted): safe for software to reuse.
+    info.sq_head = d2_perr_head ? sq_head[d2_q] : d2_entry.sq_head;
+    info.irq = dsc_irq || d2_entry.bad || d2_perr;
     info.encode = is_enc;
     info.prof = dsc_prof;
     info.count = dsc_count;
     info.status = d2_status;
     info.resp = d2_entry.resp;
+    info.ram = d2_perr ? PAR_PREFETCH : PAR_ROB;
     info.traffic = (d2_status == CPL_OK);
     info.n_rd = (d2_status == CPL_OK) ? RDP_W'(copies_eff) + RDP_W'(bmp_eff) : '0;
     info.n_wr = (d2_status == CPL_OK) ? (is_enc ? WRP_W'(1) : WRP_W'(2)) : '0;
     info.recs = (d2_status == CPL_OK) && !is_enc;
+  end
+
+  // ---------------------------------------------------------------- D2: parity report
+  // Once per failing entry used: a failing entry is never returned (its status is set before
+  // the profile wait), so each report is of a pop that D2 consumed. The address is held by
+  // the fetch block until the next pop, which comes after D2.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pf_perr_valid <= 1'b0;
+    end else begin
+      pf_perr_valid <= d2_fire && d2_perr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d2_fire && d2_perr) pf_perr_addr <= pop_addr;
   end
 
   assign hdr_valid = d2_pass;

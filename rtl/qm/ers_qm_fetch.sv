@@ -11,6 +11,10 @@
 // stays there until the next pop. Until the dispatcher has used it (pop_pend) the entry is
 // still counted as held for the refill, so an unpop (a job returned for a computing profile)
 // puts it back at the head of its queue intact.
+// Parity: a beat flagged perr by the read engine fails its descriptor's fetch (PF_RESP_PARITY
+// unless a beat answered an error); pop_perr, pop_perr_tag (a byte holding the tag or the
+// failed-fetch flag) and pop_perr_head (a byte holding the SQ head) come with pop_entry from
+// the RAM's byte checks (combinational), for the dispatcher to register in D1.
 module ers_qm_fetch
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -45,7 +49,12 @@ module ers_qm_fetch
     output pf_entry_t pop_entry,
     input logic [N_QUEUES-1:0] pop_pend,
     input logic unpop_valid,
-    input logic [QUEUE_W-1:0] unpop_q
+    input logic [QUEUE_W-1:0] unpop_q,
+    // parity check of the popped entry (RAM PAR_PREFETCH), with pop_entry
+    output logic pop_perr,  // a byte of the entry failed
+    output logic pop_perr_tag,  // a byte holding the tag or the failed-fetch flag failed
+    output logic pop_perr_head,  // a byte holding the SQ head failed
+    output logic [PAR_ADDR_W-1:0] pop_addr  // RAM word address of the popped entry
 );
   localparam int DESC_BEATS = DESC_W / AXI_DW;
   localparam int BT_W = (DESC_BEATS > 1) ? $clog2(DESC_BEATS) : 1;
@@ -55,6 +64,12 @@ module ers_qm_fetch
   localparam int PF_BITS = PF_RAM_DEPTH * PF_ENTRY_W;
   localparam int DESC_PER_4K = AXI_4K / DESC_BYTES;
   localparam int FQ_W = QUEUE_W + PF_CNT_W;
+  // Bits of the tag in the stored forms: in the entry (descriptor without its reserved
+  // fields) and in the descriptor as the beats hold it.
+  localparam int TAG_ENT_LO = pfd_bit(DESC_TAG_LSB);
+  localparam int TAG_ENT_HI = pfd_bit(DESC_TAG_LSB + TAG_W - 1);
+  localparam int TAG_DSC_LO = DESC_TAG_LSB;
+  localparam int TAG_DSC_HI = DESC_TAG_LSB + TAG_W - 1;
 
   if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128) begin : g_bad_param0
     $fatal(1, "ers_qm_fetch: AXI_DW must be 32, 64 or 128");
@@ -64,6 +79,18 @@ module ers_qm_fetch
   end
   if ((1 << PF_PTR_W) != PF_DEPTH || FETCH_MIN > PF_DEPTH) begin : g_bad_param2
     $fatal(1, "ers_qm_fetch: PF_DEPTH must be 2^PF_PTR_W and at least FETCH_MIN");
+  end
+
+  // The named bit positions of the stored entry (for the parity byte maps) match the
+  // structures.
+  localparam pf_entry_t ENT_BAD = '{sq_head: '0, resp: '0, bad: 1'b1, desc: '0};
+  localparam pf_entry_t ENT_HEAD = '{sq_head: RING_W'(1), resp: '0, bad: 1'b0, desc: '0};
+  localparam pf_meta_t META_BAD = '{sq_head: '0, resp: '0, bad: 1'b1};
+  localparam pf_meta_t META_HEAD = '{sq_head: RING_W'(1), resp: '0, bad: 1'b0};
+  if (ENT_BAD != pf_entry_t'(1) << PF_BAD_BIT || ENT_HEAD != pf_entry_t'(1) << PF_HEAD_LSB ||
+      META_BAD != pf_meta_t'(1) << PF_META_BAD_BIT ||
+      META_HEAD != pf_meta_t'(1) << PF_META_HEAD_LSB) begin : g_bad_layout
+    $fatal(1, "ers_qm_fetch: PF_*_BIT and PF_*_LSB do not match pf_entry_t, pf_meta_t");
   end
 
   typedef enum logic [2:0] {
@@ -115,6 +142,8 @@ module ers_qm_fetch
   logic [BT_W-1:0] a_beat;  // beat inside the descriptor
   logic a_flush;  // closing a command cut short
   logic [1:0] a_resp;  // worst response of the descriptor so far
+  logic a_perr;  // a beat of the descriptor so far failed the reorder buffer's parity
+  logic beat_perr;
   logic beat;
   logic unused_desc;
   logic final_beat;
@@ -133,6 +162,11 @@ module ers_qm_fetch
   function automatic logic [PF_CNT_W-1:0] min_pf(input logic [PF_CNT_W-1:0] a,
                                                  input logic [PF_CNT_W-1:0] b);
     return (a < b) ? a : b;
+  endfunction
+
+  // Byte g of a stored word holds one of the bits lo..hi.
+  function automatic logic byte_hit(input int g, input int lo, input int hi);
+    return (g * PAR_GRAIN <= hi) && (g * PAR_GRAIN + PAR_GRAIN - 1 >= lo);
   endfunction
 
   function automatic logic [RING_W-1:0] ring_next(input logic [RING_W-1:0] v,
@@ -260,6 +294,7 @@ module ers_qm_fetch
   assign ent_wr = a_flush || (beat && (final_beat || desc_rd.last));
   assign cmd_end = ent_wr && last_desc;
   assign beat_resp = (desc_rd.resp > a_resp) ? desc_rd.resp : a_resp;
+  assign beat_perr = desc_rd.perr || a_perr;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -267,10 +302,12 @@ module ers_qm_fetch
       a_beat  <= '0;
       a_flush <= 1'b0;
       a_resp  <= AXI_RESP_OKAY;
+      a_perr  <= 1'b0;
     end else begin
       if (beat) begin
         a_beat <= (final_beat || desc_rd.last) ? '0 : a_beat + BT_W'(1);
         a_resp <= (final_beat || desc_rd.last) ? AXI_RESP_OKAY : beat_resp;
+        a_perr <= (final_beat || desc_rd.last) ? 1'b0 : beat_perr;
       end
       if (ent_wr) a_done <= last_desc ? '0 : a_done + PF_CNT_W'(1);
       if (beat && desc_rd.last && !last_desc) a_flush <= 1'b1;
@@ -278,12 +315,14 @@ module ers_qm_fetch
     end
   end
 
-  // The entry's state, written with its last beat (or as a failed fetch).
+  // The entry's state, written with its last beat (or as a failed fetch). An error response
+  // names the failure before a parity error of the same descriptor (read error first).
   always_comb begin
     ent_meta.sq_head = ring_next(sq_head[a_q], sq_size[a_q]);
-    ent_meta.bad = a_flush || !final_beat || beat_resp[1];
+    ent_meta.bad = a_flush || !final_beat || beat_resp[1] || beat_perr;
     ent_meta.resp = a_flush ? AXI_RESP_SLVERR : beat_resp;
     if (!a_flush && !final_beat && !beat_resp[1]) ent_meta.resp = AXI_RESP_SLVERR;
+    if (!a_flush && final_beat && !beat_resp[1] && beat_perr) ent_meta.resp = PF_RESP_PARITY;
   end
 
   // ---------------------------------------------------------------- prefetch RAM
@@ -291,6 +330,11 @@ module ers_qm_fetch
   // that can be popped. Descriptors are kept without their reserved fields.
   assign ram_waddr = PF_AW'({a_q, pf_wr[a_q]});
   assign ram_raddr = PF_AW'({pop_q, pf_rd[pop_q]});
+
+  // The popped entry's address, held with it (for the parity report).
+  always_ff @(posedge clk) begin
+    if (pop_valid) pop_addr <= PAR_ADDR_W'(ram_raddr);
+  end
 
   if (PF_BITS > RAM_FLOP_BITS) begin : g_whole
     // Register-file macros: the beats are assembled and the whole entry is written with the
@@ -318,11 +362,23 @@ module ers_qm_fetch
       };
     end
 
-    // failing bytes of the word read
+    // Failing bytes of the word read; the tag's bytes and the failed-fetch flag's byte.
+    localparam int NG = (PF_ENTRY_W + PAR_GRAIN - 1) / PAR_GRAIN;
+    logic [NG-1:0] perr_ram;
+    logic [NG-1:0] tag_bytes;
+    logic [NG-1:0] head_bytes;
 
-    logic [(PF_ENTRY_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram;
-    logic unused_perr_ram;
-    assign unused_perr_ram = ^perr_ram;
+    always_comb begin
+      for (int g = 0; g < NG; g++) begin
+        tag_bytes[g]  = byte_hit(g, TAG_ENT_LO, TAG_ENT_HI) || byte_hit(g, PF_BAD_BIT, PF_BAD_BIT);
+        head_bytes[g] = byte_hit(g, PF_HEAD_LSB, PF_HEAD_LSB + RING_W - 1);
+      end
+    end
+
+    assign pop_perr = (perr_ram != '0);
+    assign pop_perr_tag = ((perr_ram & tag_bytes) != '0);
+    assign pop_perr_head = ((perr_ram & head_bytes) != '0);
+
     ers_ram_1r1w #(
         .W     (PF_ENTRY_W),
         .DEPTH (PF_RAM_DEPTH),
@@ -347,11 +403,29 @@ module ers_qm_fetch
     pf_meta_t                              rd_meta;
     logic                                  unused_rsv;
 
+    localparam int NGB = AXI_DW / PAR_GRAIN;  // bytes of a beat
+    localparam int NGM = ($bits(pf_meta_t) + PAR_GRAIN - 1) / PAR_GRAIN;  // of the state
+    logic [DESC_BEATS-1:0] beat_perr_any;
+    logic [DESC_BEATS-1:0] beat_perr_tag;
+    logic [NGM-1:0] perr_meta;  // failing bytes of the state read
+    logic [NGM-1:0] bad_bytes;
+    logic [NGM-1:0] head_bytes;
+
     for (genvar b = 0; b < DESC_BEATS; b++) begin : g_beat
-      // failing bytes of the word read
-      logic [(AXI_DW + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram_b;
-      logic unused_perr_ram_b;
-      assign unused_perr_ram_b = ^perr_ram_b;
+      // Failing bytes of the beat read; the bytes holding tag bits (descriptor bits
+      // b*AXI_DW + 8g ...).
+      logic [NGB-1:0] perr_ram_b;
+      logic [NGB-1:0] tag_bytes;
+
+      always_comb begin
+        for (int g = 0; g < NGB; g++) begin
+          tag_bytes[g] = byte_hit(g, TAG_DSC_LO - b * AXI_DW, TAG_DSC_HI - b * AXI_DW);
+        end
+      end
+
+      assign beat_perr_any[b] = (perr_ram_b != '0);
+      assign beat_perr_tag[b] = ((perr_ram_b & tag_bytes) != '0);
+
       ers_ram_1r1w #(
           .W     (AXI_DW),
           .DEPTH (PF_RAM_DEPTH),
@@ -370,11 +444,17 @@ module ers_qm_fetch
       );
     end
 
-    // failing bytes of the word read
+    always_comb begin
+      for (int g = 0; g < NGM; g++) begin
+        bad_bytes[g]  = byte_hit(g, PF_META_BAD_BIT, PF_META_BAD_BIT);
+        head_bytes[g] = byte_hit(g, PF_META_HEAD_LSB, PF_META_HEAD_LSB + RING_W - 1);
+      end
+    end
 
-    logic [($bits(pf_meta_t) + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_meta;
-    logic unused_perr_meta;
-    assign unused_perr_meta = ^perr_meta;
+    assign pop_perr = (beat_perr_any != '0) || (perr_meta != '0);
+    assign pop_perr_tag = (beat_perr_tag != '0) || ((perr_meta & bad_bytes) != '0);
+    assign pop_perr_head = ((perr_meta & head_bytes) != '0);
+
     ers_ram_1r1w #(
         .W     ($bits(pf_meta_t)),
         .DEPTH (PF_RAM_DEPTH),
@@ -459,9 +539,4 @@ module ers_qm_fetch
   end
 
   assign fetch_busy = (fs != FS_IDLE) || fq_rd_valid;
-
-
-  // Parity of the reorder buffer: not yet acted on.
-  logic unused_rd_perr;
-  assign unused_rd_perr = desc_rd.perr;
 endmodule

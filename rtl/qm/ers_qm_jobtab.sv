@@ -7,9 +7,12 @@
 // response marks the slot failed and records the first error; a queue abort marks every
 // unfinished slot of the queue failed and aborted. A finished slot whose earlier same-queue
 // jobs have all had their completion entries issued is ready for the completion writer; the
-// take frees the slot and releases its profile lock (registered pulse).
+// take frees the slot and releases its profile lock (registered pulse). A parity error report
+// (perr_*, registered by the reporting unit) fails its slot's job like a read error, with
+// CPL_PARITY and the RAM number.
 // Latency: completion inputs are registered once before they update the table, so cpl_ready
-// follows the last completion event by two cycles. Handshakes: none (pulses, monitor).
+// follows the last completion event by two cycles; parity reports act in their own cycle.
+// Handshakes: none (pulses, monitor).
 module ers_qm_jobtab
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -17,40 +20,44 @@ module ers_qm_jobtab
     parameter int N_QUEUES = 8,
     parameter int T_MAX    = 16
 ) (
-    input  logic                             clk,
-    input  logic                             rst,
+    input  logic                                          clk,
+    input  logic                                          rst,
     // allocation at the dispatch grant
-    input  logic                             alloc_valid,
-    input  logic              [   JOB_W-1:0] alloc_slot,
-    input  logic              [ QUEUE_W-1:0] alloc_queue,
-    input  logic              [  RING_W-1:0] alloc_cq_idx,
-    input  logic                             alloc_phase,
+    input  logic                                          alloc_valid,
+    input  logic              [     JOB_W-1:0]            alloc_slot,
+    input  logic              [   QUEUE_W-1:0]            alloc_queue,
+    input  logic              [    RING_W-1:0]            alloc_cq_idx,
+    input  logic                                          alloc_phase,
     // allocation undone at the dispatch check (job returned for a computing profile)
-    input  logic                             cancel_valid,
-    input  logic              [   JOB_W-1:0] cancel_slot,
+    input  logic                                          cancel_valid,
+    input  logic              [     JOB_W-1:0]            cancel_slot,
     // dispatch check result
-    input  logic                             info_valid,
-    input  logic              [   JOB_W-1:0] info_slot,
-    input  jt_info_t                         info,
+    input  logic                                          info_valid,
+    input  logic              [     JOB_W-1:0]            info_slot,
+    input  jt_info_t                                      info,
     // completion events of the datapath and data mover
-           ers_evt_if.dst                    out_done,
-           ers_rddone_if.dst                 rddone,
-           ers_wrdone_if.dst                 wrdone,
-           ers_rec_if.mon                    rec,
+           ers_evt_if.dst                                 out_done,
+           ers_rddone_if.dst                              rddone,
+           ers_wrdone_if.dst                              wrdone,
+           ers_rec_if.mon                                 rec,
+    // parity error reports of every RAM (ers_pkg::par_ram_e order)
+    input  logic              [N_PAR_RAMS-1:0]            perr_valid,
+    input  logic              [N_PAR_RAMS-1:0]            perr_job,
+    input  logic              [N_PAR_RAMS-1:0][JOB_W-1:0] perr_slot,
     // queue abort (first cycle of each abort)
-    input  logic              [N_QUEUES-1:0] abort_start,
+    input  logic              [  N_QUEUES-1:0]            abort_start,
     // slot state
-    output logic              [  N_JOBS-1:0] slot_busy,
-    output logic              [  N_JOBS-1:0] slot_aborted,
-           ers_jobstat_if.src                jobstat,
+    output logic              [    N_JOBS-1:0]            slot_busy,
+    output logic              [    N_JOBS-1:0]            slot_aborted,
+           ers_jobstat_if.src                             jobstat,
     // completion writer
-    output logic              [  N_JOBS-1:0] cpl_ready,
-    input  logic                             cpl_take,
-    input  logic              [   JOB_W-1:0] cpl_slot,
-    output cpl_info_t                        cpl_info,      // of cpl_slot
+    output logic              [    N_JOBS-1:0]            cpl_ready,
+    input  logic                                          cpl_take,
+    input  logic              [     JOB_W-1:0]            cpl_slot,
+    output cpl_info_t                                     cpl_info,      // of cpl_slot
     // profile lock release
-    output logic                             rel_valid,
-    output logic              [  PROF_W-1:0] rel_prof
+    output logic                                          rel_valid,
+    output logic              [    PROF_W-1:0]            rel_prof
 );
   if (N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param0
     $fatal(1, "ers_qm_jobtab: N_QUEUES must be 1..8");
@@ -108,6 +115,7 @@ module ers_qm_jobtab
   logic [N_JOBS-1:0][1:0] err_resp;
   logic [N_JOBS-1:0][STREAM_W-1:0] err_stream;
   logic [N_JOBS-1:0] err_wr;
+  par_ram_e [N_JOBS-1:0] err_ram;  // RAM of a CPL_PARITY status
   logic [N_JOBS-1:0][CW_IDX_W-1:0] n_cw;
   logic [N_JOBS-1:0][NSYM_W-1:0] n_sym;
   logic [N_JOBS-1:0][CW_IDX_W-1:0] n_unc;
@@ -116,6 +124,7 @@ module ers_qm_jobtab
   logic [N_JOBS-1:0][1:0] err_resp_n;
   logic [N_JOBS-1:0][STREAM_W-1:0] err_stream_n;
   logic [N_JOBS-1:0] err_wr_n;
+  par_ram_e [N_JOBS-1:0] err_ram_n;
 
   // ---------------------------------------------------------------- per-slot strobes
   logic [N_JOBS-1:0] s_alloc;
@@ -129,10 +138,13 @@ module ers_qm_jobtab
   logic [N_JOBS-1:0] s_rd_err;
   logic [N_JOBS-1:0] s_wr_err;
   logic [N_JOBS-1:0] s_abort;
+  logic [N_JOBS-1:0] s_par;  // a parity error report fails the slot's job
+  par_ram_e [N_JOBS-1:0] s_par_ram;  // the lowest RAM reporting for the slot
   logic [N_JOBS-1:0] finished;
   logic [N_JOBS-1:0] same_q;  // busy slots of the allocated job's queue
   logic c_err;  // the entry of cpl_slot has an error status
   logic c_axi_err;  // ... a read or write error, with response and stream
+  logic c_par_err;  // ... a parity error, with the RAM
 
   // ---------------------------------------------------------------- event input stage
   // One register stage keeps the relative order of all completion events, so the record of a
@@ -189,6 +201,23 @@ module ers_qm_jobtab
           out_seen[s] && rec_seen[s];
       s_abort[s] = busy[s] && !finished[s] && q_bit(8'(abort_start), qidx[s]);
       same_q[s] = busy[s] && (qidx[s] == alloc_queue);
+    end
+  end
+
+  // Parity reports naming a slot. Only a slot whose job has traffic (busy, characterised with
+  // commands: acquired) can have used words; a report for any other slot would be late (its
+  // job retired) and is dropped (the checker flags it). Reports come from registers of their
+  // units and act in their own cycle, one cycle ahead of the registered completion events.
+  always_comb begin
+    for (int s = 0; s < N_JOBS; s++) begin
+      s_par[s] = 1'b0;
+      s_par_ram[s] = PAR_ROB;
+      for (int r = N_PAR_RAMS - 1; r >= 0; r--) begin
+        if (perr_valid[r] && perr_job[r] && perr_slot[r] == JOB_W'(s)) begin
+          s_par[s] = busy[s] && acquired[s];
+          s_par_ram[s] = par_ram_e'(r);
+        end
+      end
     end
   end
 
@@ -266,7 +295,7 @@ module ers_qm_jobtab
           failed[s]  <= 1'b0;
           aborted[s] <= 1'b0;
         end else begin
-          if (s_rd_err[s] || s_wr_err[s] || s_abort[s]) failed[s] <= 1'b1;
+          if (s_rd_err[s] || s_wr_err[s] || s_par[s] || s_abort[s]) failed[s] <= 1'b1;
           if (s_abort[s]) aborted[s] <= 1'b1;
         end
       end
@@ -274,8 +303,8 @@ module ers_qm_jobtab
   end
 
   // ---------------------------------------------------------------- status
-  // The dispatch check sets the status; the first read error, write error or abort of a job
-  // that is still CPL_OK replaces it (read before write before abort in one cycle).
+  // The dispatch check sets the status; the first read error, write error, parity error or
+  // abort of a job that is still CPL_OK replaces it (in that order in one cycle).
   always_comb begin
     for (int s = 0; s < N_JOBS; s++) begin
       status_n[s] = s_info[s] ? info.status : status[s];
@@ -283,6 +312,7 @@ module ers_qm_jobtab
       err_resp_n[s] = info.resp;
       err_stream_n[s] = STREAM_W'(RS_DESC);
       err_wr_n[s] = 1'b0;
+      err_ram_n[s] = info.ram;
       if (status_n[s] == CPL_OK && s_rd_err[s]) begin
         status_n[s] = CPL_READ_ERROR;
         err_resp_n[s] = ev_rd_resp;
@@ -292,6 +322,9 @@ module ers_qm_jobtab
         err_resp_n[s] = ev_wr_resp;
         err_stream_n[s] = STREAM_W'(ev_wr_chan);
         err_wr_n[s] = 1'b1;
+      end else if (status_n[s] == CPL_OK && s_par[s]) begin
+        status_n[s]  = CPL_PARITY;
+        err_ram_n[s] = s_par_ram[s];
       end else if (status_n[s] == CPL_OK && s_abort[s]) begin
         status_n[s] = CPL_ABORTED;
       end else if (!s_info[s]) begin
@@ -308,6 +341,7 @@ module ers_qm_jobtab
         err_resp[s]   <= err_resp_n[s];
         err_stream[s] <= err_stream_n[s];
         err_wr[s]     <= err_wr_n[s];
+        err_ram[s]    <= err_ram_n[s];
       end
     end
   end
@@ -357,6 +391,7 @@ module ers_qm_jobtab
   // job: its count; a decode job: its records), zero for every error status.
   assign c_err = (status[cpl_slot] != CPL_OK);
   assign c_axi_err = (status[cpl_slot] == CPL_READ_ERROR) || (status[cpl_slot] == CPL_WRITE_ERROR);
+  assign c_par_err = (status[cpl_slot] == CPL_PARITY);
 
   always_comb begin
     cpl_info.entry = '0;
@@ -374,6 +409,7 @@ module ers_qm_jobtab
       cpl_info.entry[CPL_STREAM_LSB+:STREAM_W] = err_stream[cpl_slot];
       cpl_info.entry[CPL_WRSIDE] = err_wr[cpl_slot];
     end
+    if (c_par_err) cpl_info.entry[CPL_PAR_RAM_LSB+:PAR_RAM_W] = err_ram[cpl_slot];
     cpl_info.entry[CPL_PHASE] = phase[cpl_slot];
     cpl_info.qidx = qidx[cpl_slot];
     cpl_info.cq_idx = cq_idx[cpl_slot];

@@ -28,15 +28,31 @@ package ers_qm_pkg;
   localparam int RSV1_W = 8;
   localparam int PFD_W = DESC_W - RSV0_W - RSV1_W;
 
+  // Position of descriptor bit d in the prefetch buffer's form (reserved fields dropped).
+  function automatic int pfd_bit(input int d);
+    if (d < RSV0_LSB) return d;
+    if (d < RSV1_LSB) return d - RSV0_W;
+    return d - RSV0_W - RSV1_W;
+  endfunction
+
   // ---------------------------------------------------------------- prefetch entry
-  // One fetched descriptor; bad marks a fetch that failed (its data are undefined and it
-  // completes with CPL_READ_ERROR on stream RS_DESC).
+  // One fetched descriptor; bad marks a fetch that failed (its data are undefined). A failed
+  // fetch with an error response (resp SLVERR or DECERR) completes with CPL_READ_ERROR on
+  // stream RS_DESC; one whose beats all answered OKAY but one failed the reorder buffer's
+  // parity check has resp = PF_RESP_PARITY and completes with CPL_PARITY (RAM PAR_ROB).
   typedef struct packed {
     logic [RING_W-1:0] sq_head;  // SQ head after this descriptor's acceptance
     logic [1:0]        resp;     // worst RRESP of the descriptor's beats
     logic              bad;
     logic [PFD_W-1:0]  desc;     // the descriptor without its reserved fields
   } pf_entry_t;
+  localparam logic [1:0] PF_RESP_PARITY = AXI_RESP_OKAY;  // resp of a bad entry: parity
+  // Positions of bad and of the SQ head's LSB in pf_entry_t (above the descriptor) and in
+  // pf_meta_t (bad its LSB); ers_qm_fetch checks them against the structures.
+  localparam int PF_BAD_BIT = PFD_W;
+  localparam int PF_HEAD_LSB = PFD_W + 3;
+  localparam int PF_META_BAD_BIT = 0;
+  localparam int PF_META_HEAD_LSB = 3;
 
   // The entry's state alone (prefetch RAM of flip-flops, where the beats are kept apart).
   typedef struct packed {
@@ -76,6 +92,7 @@ package ers_qm_pkg;
     logic [CW_IDX_W-1:0] count;
     cpl_status_e         status;   // CPL_OK, or the failed check
     logic [1:0]          resp;     // response of a failed fetch
+    par_ram_e            ram;      // RAM of a CPL_PARITY status
     logic                traffic;
     logic [RDP_W-1:0]    n_rd;     // read commands the job issues
     logic [WRP_W-1:0]    n_wr;     // write commands the job issues
