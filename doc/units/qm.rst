@@ -639,6 +639,30 @@ taken with ``CPL_PARITY`` has a RAM number below ``N_PAR_RAMS`` in bits 115:112,
 Tests run
 ---------
 
+RAM parity (the design of "RAM parity" above, on the shared parity definitions, before the
+other units' parity logic): ``make lint`` and ``make elab`` pass in both configurations. With
+every bound checker on (the new parity assertions of ``ers_qm_chk`` among them), ``dv/run.py
+--only top_boot_traffic --only top_boot_errors --only top_enterprise_traffic --only
+top_enterprise_errors --test "Desc|Abort|Err|Prefetch|Ring|Cq"``: ``top_boot_traffic`` 2 of 2,
+``top_boot_errors`` 16 of 19 (``AbortSolverTest``, the known failure; ``DiscardAbortTest``
+and ``DiscardReadErrorTest`` fail reading the counter at 0x3700, which the monitor does not
+answer yet after the counter area grew to 112 slots: not a queue manager path),
+``top_enterprise_traffic`` 2 of 2; the enterprise error bench with that selection had not
+finished when this was written. The parity paths themselves are not exercised by the suite on this
+design (no unit reports yet and no injection register): they were checked by stand-alone
+benches of the job table and of the prefetch block (not part of the suite: reports of two
+RAMs in one cycle, read error and parity in one cycle, parity before a read error, abort
+before parity, ``job = 0``, a report for a slot without traffic or a free slot, a report one
+cycle after the job's last event, the dispatcher's PARITY status; descriptor beats with
+``perr``, with ``perr`` and SLVERR, an injected byte 0 and all bytes in both configurations),
+and on a local merge with the data mover's parity logic, the injection register and the
+parity tests of the top-level bench (boot, ``--test`` for the prefetch, prefetch with ALL,
+reorder buffer on a data and on the descriptor stream, data and record burst buffers, and the
+abort race): every completion, tag, RAM field and the absence of traffic matched, and the
+only mismatches were ``PAR_CAPTURE`` and the ``PAR_ERR`` counters, not built yet in the
+register block and the monitor (``PAR_CAPTURE`` reads were taken as 0 locally); the two-RAM
+case fails on the codeword buffer's report, not built yet.
+
 After the area cut and the earlier start of the command issue (D5), with every bound checker
 on (``ers_qm_chk`` among them): ``make lint`` and ``make elab`` pass; ``top_boot_regs``,
 ``top_boot_traffic`` and ``top_boot_errors`` 46 of 47 (``AbortSolverTest``, a known failure),
