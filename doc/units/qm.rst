@@ -328,7 +328,9 @@ for every RAM's reports (Architecture, "RAM parity"). Three paths:
 * Descriptor prefetch. The popped entry's byte checks (``rd_perr``: in enterprise one wrapper
   for the whole 263-bit entry, 33 bytes; at boot one wrapper per beat position, four bytes
   each, and one for the entry's state, three bytes) are ORed in the fetch block and
-  registered in D1 in both configurations, so that the D2 checks start from flops. A failing
+  registered in D1 in both configurations, so that the D2 checks start from flops (at boot
+  the beat words of an entry whose state, passing its check, says failed fetch are not used
+  and not checked: a command cut short leaves them unwritten). A failing
   entry completes with ``CPL_PARITY``, RAM 7 and no data traffic, as a failed check does: it
   keeps its slot and CQ reservation, issues nothing and completes in its turn; the queue goes
   on. Its tag is the entry's when every byte holding the tag and the byte holding the

@@ -451,7 +451,9 @@ module ers_qm_fetch
       end
     end
 
-    assign pop_perr = (beat_perr_any != '0) || (perr_meta != '0);
+    // A failed fetch's beats are not used (a command cut short leaves them unwritten): only
+    // the state word's check counts for such an entry.
+    assign pop_perr = ((beat_perr_any != '0) && !rd_meta.bad) || (perr_meta != '0);
     assign pop_perr_tag = (beat_perr_tag != '0) || ((perr_meta & bad_bytes) != '0);
     assign pop_perr_head = ((perr_meta & head_bytes) != '0);
 
