@@ -649,8 +649,9 @@ top_enterprise_errors --test "Desc|Abort|Err|Prefetch|Ring|Cq"``: ``top_boot_tra
 ``top_boot_errors`` 16 of 19 (``AbortSolverTest``, the known failure; ``DiscardAbortTest``
 and ``DiscardReadErrorTest`` fail reading the counter at 0x3700, which the monitor does not
 answer yet after the counter area grew to 112 slots: not a queue manager path),
-``top_enterprise_traffic`` 2 of 2; the enterprise error bench with that selection had not
-finished when this was written. The parity paths themselves are not exercised by the suite on this
+``top_enterprise_traffic`` 2 of 2, ``top_enterprise_errors`` 17 of 19 (the same two counter
+reads fail; ``AbortSolverTest`` passes). The boot runs were repeated after the last change
+(a failed fetch's beats not checked at boot). The parity paths themselves are not exercised by the suite on this
 design (no unit reports yet and no injection register): they were checked by stand-alone
 benches of the job table and of the prefetch block (not part of the suite: reports of two
 RAMs in one cycle, read error and parity in one cycle, parity before a read error, abort
