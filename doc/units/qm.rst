@@ -661,7 +661,8 @@ cycle after the job's last event, the dispatcher's PARITY status; descriptor bea
 and on a local merge with the data mover's parity logic, the injection register and the
 parity tests of the top-level bench (boot, ``--test`` for the prefetch, prefetch with ALL,
 reorder buffer on a data and on the descriptor stream, data and record burst buffers, and the
-abort race): every completion, tag, RAM field and the absence of traffic matched, and the
+abort race; enterprise, the same less the descriptor-stream and ALL cases, which the bench runs
+at boot only): every completion, tag, RAM field and the absence of traffic matched, and the
 only mismatches were ``PAR_CAPTURE`` and the ``PAR_ERR`` counters, not built yet in the
 register block and the monitor (``PAR_CAPTURE`` reads were taken as 0 locally); the two-RAM
 case fails on the codeword buffer's report, not built yet.
