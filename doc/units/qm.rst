@@ -650,9 +650,10 @@ top_enterprise_errors --test "Desc|Abort|Err|Prefetch|Ring|Cq"``: ``top_boot_tra
 and ``DiscardReadErrorTest`` fail reading the counter at 0x3700, which the monitor does not
 answer yet after the counter area grew to 112 slots: not a queue manager path),
 ``top_enterprise_traffic`` 2 of 2, ``top_enterprise_errors`` 17 of 19 (the same two counter
-reads fail; ``AbortSolverTest`` passes). The boot runs were repeated after the last change
-(a failed fetch's beats not checked at boot). The parity paths themselves are not exercised by the suite on this
-design (no unit reports yet and no injection register): they were checked by stand-alone
+reads fail; ``AbortSolverTest`` passes); the boot runs were repeated after the last change (a
+failed fetch's beats not checked at boot) with the same results. The parity paths themselves
+are not exercised by the suite on this design (no unit reports yet and no injection
+register): they were checked, before that last change, by stand-alone
 benches of the job table and of the prefetch block (not part of the suite: reports of two
 RAMs in one cycle, read error and parity in one cycle, parity before a read error, abort
 before parity, ``job = 0``, a report for a slot without traffic or a free slot, a report one
