@@ -90,7 +90,8 @@ Because entries are reserved at the command, the descriptor data are always acce
 descriptor at 128 bits, 8 at 32 bits; bus-aligned, since descriptors are) are assembled in a
 register and the descriptor is written to the RAM with its last beat; then the SQ head
 advances: the descriptor is accepted. A beat with ``RRESP`` SLVERR or DECERR, or flagged
-``perr`` by the read engine ("RAM parity"), marks the descriptor's fetch failed. If ``last`` comes before the expected final beat, the descriptor in
+``perr`` by the read engine ("RAM parity"), marks the descriptor's fetch failed. If ``last`` comes
+before the expected final beat, the descriptor in
 progress and the command's remaining descriptors are written as failed fetches (SLVERR), one
 per cycle, with ``ready`` low; each of them is accepted and completes as a read error.
 
@@ -151,7 +152,8 @@ the returned one.
 
 Checks, in priority order: parity error of the prefetch entry (``CPL_PARITY``, RAM 7, see "RAM
 parity"), failed fetch (``CPL_READ_ERROR``, stream ``RS_DESC``, the fetch's response, tag 0; or
-``CPL_PARITY``, RAM 0, tag 0 when a beat failed the reorder buffer's parity check), queue aborting or slot marked aborted (``CPL_ABORTED``), opcode not encode,
+``CPL_PARITY``, RAM 0, tag 0 when a beat failed the reorder buffer's parity check), queue aborting
+or slot marked aborted (``CPL_ABORTED``), opcode not encode,
 decode or combine (``CPL_BAD_OPCODE``), count 0 (``CPL_BAD_COUNT``), combine with copies not 2
 or 3 (``CPL_BAD_COPIES``), profile index ``>= N_PROFILES``, state not ``PS_VALID`` or
 ``n-k > 2*T_MAX`` (``CPL_BAD_PROFILE``). A failed check gives a job without traffic: it keeps
@@ -234,7 +236,8 @@ queue's abort is done.
 The entry (``CPL_*`` positions of ``ers_pkg``): tag, status, queue, SQ head after the
 descriptor's acceptance, codewords processed, symbols corrected, uncorrectable codewords,
 and, for ``CPL_READ_ERROR`` and ``CPL_WRITE_ERROR`` only, the response, the stream (the read
-stream, or the write channel for a write error) and the write flag, for ``CPL_PARITY`` the RAM in bits 115:112; phase bit 127, 1 on the
+stream, or the write channel for a write error) and the write flag, for ``CPL_PARITY`` the RAM in
+bits 115:112; phase bit 127, 1 on the
 first pass over the ring.
 
 Errors and abort
