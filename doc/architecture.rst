@@ -363,6 +363,10 @@ completion channel          W                       entry's write counts as fail
                             entry                   (``PERR``) set; no job is affected
 ==========================  ======================  ==========================================
 
+A write burst buffer's beat that the write engine hands to W in the cycle it is written (the
+data channel's, into an empty buffer) is not read from the RAM: it is not checked, and its
+stored copy is never read. Status and completion beats are always read from their buffer.
+
 A job's data in the destination are undefined once it has failed, as after a read error: bytes
 of bursts that started before the failure reached the queue manager may be written with their
 strobes. The completion status says that the data are not good.

@@ -465,6 +465,72 @@ its last beat. If the command's last burst was not issued, a marker closes the c
 tracker, and ``wrdone`` follows the B responses of its issued bursts. Completion commands are
 never cut: the queue manager writes a failed job's completion after clearing its failed state.
 
+RAM parity
+----------
+
+(Architecture, "RAM parity".) The unit owns four RAMs, each an ``ers_ram_1r1w`` with byte
+parity: the reorder buffer (``par_ram_e`` 0) and the burst buffers of the data, status and
+completion channels (1, 2, 3). The wrappers generate the parity and flag each failing byte of a
+word read (``rd_perr``); the unit decides when a word is used, what happens to it and what it
+reports on ``perr`` (one entry per RAM, in that order, registered pulses: ``addr`` is the RAM's
+word address, ``job`` and ``slot`` the job to fail).
+
+Reorder buffer. A word is used when it is read from the RAM into its stream's output FIFO: a
+beat read there is always delivered, and nothing reads the RAM otherwise. The wrapper's byte
+flags are ORed as the word enters the output FIFO, and the flag travels with the beat to the
+consumer as ``perr`` of its ``ers_rddata_if`` (data, RRESP and the rest of the beat are passed
+on unchanged). A dummy entry reads no word and is never flagged. The report (``perr[0]``)
+pulses in the cycle after the word's read data, that is in the cycle the beat is offered to the
+consumer at the earliest (read in cycle 1 after its R handshake, report in cycle 3), with the
+word address (slot x 16 + beat) and the beat's job slot; ``job`` = 1 on the bitmap and the
+copies, whose job the queue manager fails, and 0 on the descriptor stream, whose descriptor
+the queue manager completes itself from the flagged beat. The read engine does not cut the job
+itself (as it does after an error beat): the cut follows the queue manager's ``jobstat.failed``,
+and until then the job's bursts are read as usual.
+
+Burst buffers. A word is used when the W engine reads it for W: the beat read from the buffer
+is checked as it enters the W output FIFO (the channel ORs its buffer's byte flags, the W engine
+takes the flag of the channel it read) and a failing beat enters the FIFO, and so leaves on W,
+with WSTRB = 0: a failing beat never reaches memory with strobes, whatever the queue manager
+does. The beat keeps its place in its burst, so the burst stays whole. The report (``perr[1 + c]``
+for channel ``c``) pulses in the cycle after the beat enters the FIFO, at the latest in the
+cycle of its W handshake, with the buffer word address and the burst's job slot; ``job`` = 1 on
+the data and status channels. The queue manager then fails the job, and its later bursts go out
+with WSTRB = 0 (Failed jobs, above). A beat of a job that has already failed is checked and
+reported too (it is read for W; its strobes are zero anyway).
+
+Completion channel: a completion entry belongs to no job (``job`` = 0). Its write counts as
+failed as one answered SLVERR: the W engine ORs the flags of the beats of each completion burst
+(one burst per entry) and hands the result to the B tracking with the burst's last beat, into a
+FIFO of one bit per completion burst in W order (``AXI_MAX_WR`` deep); W follows AW order, so
+the completion channel's B responses (``BID`` = 2) come in the same order, and each takes its
+bit: a burst with a failing beat is answered at least SLVERR (DECERR stays DECERR). The entry's
+``wrdone`` then carries that response, and the queue manager (``ers_qm_cpl``, which reads
+``wrdone.resp[1]``) takes it as a failed entry write and enters the queue's CQ error state. The
+bit is written in the cycle the last beat enters the W FIFO, before that beat's W handshake, so
+it is there when its B arrives (the bound checker asserts it).
+
+Bypass. When a channel's buffer is empty, the W engine takes the beat that the channel writes in
+this cycle straight from the writer (``wr_now``, ``wr_word``) into its bypass register; the
+copy written into the RAM is never read (the read pointer steps over it). Such a beat is not
+read from the RAM and is not checked. Only the data channel's beats take this path: its bursts
+are queued on the packer's promise, ahead of their beats. The status and completion channels
+queue a burst only once its beats are written (their commands are 16-byte aligned, so no
+closing beat follows), so their beats are always read from the RAM; the bound checker asserts
+that no other channel bypasses. An injection into the data channel's buffer
+(``PAR_INJ``) therefore fails only the injected beats that are read from the RAM: a beat
+written into an empty buffer while the W engine waits for it is sent from the bypass, good, and
+not reported. With W back-pressured (the W FIFO full), every beat is read from the RAM.
+
+Cost and timing. On each read path the check adds the OR of the wrapper's byte flags (19 at the
+enterprise reorder buffer, 18 at a burst buffer; 5 each at boot) behind the wrapper's XOR trees,
+beside the read data: into one extra bit of each output FIFO entry (reorder buffer), and through
+the W engine's 3:1 channel pick into the strobe clear (an AND per WSTRB bit, merged with the
+clear of a failed job's burst). The flag is not registered on its own: it enters the same
+register (output FIFO, W FIFO) as the beat, so beat and flag stay aligned and no latency is
+added. The report registers, the word addresses kept with the beat in flight, the completion
+accumulator and its one-bit FIFO are the rest.
+
 Pipeline, latency and throughput
 --------------------------------
 
@@ -667,6 +733,10 @@ Checkers
   count rises without a grant, or if the engine's limit is below ``K`` codewords plus the
   allowance it reports. The allowance never exceeds its cap. The bursts of each copy-0 command
   count exactly its length (the sum of their command bytes equals ``rdcmd.len``).
+* Parity. A W beat whose burst-buffer word failed its check leaves with WSTRB = 0 (a model of
+  the W FIFO's flags). At most one burst-buffer report per cycle. Every B of the completion
+  channel finds its burst's parity bit. Only data-channel beats take the bypass. The reorder
+  buffer's ``perr`` flag is part of each read stream's payload for ``ers_chk_vr``.
 * The merge inputs' valid lanes are contiguous. Every internal valid/ready stream passes
   ``ers_chk_vr``, and every arbiter passes ``ers_chk_onehot``.
 
@@ -704,5 +774,9 @@ Known limitations
   ``AXI_MAX_RD`` bursts outstanding in both configurations.
 * A data command whose stream ends short (the failed job's codewords were discarded before its
   failure is known) writes its remaining beats with zero strobes until ``jobstat.failed`` rises.
+* A data-channel beat handed to W from the bypass (written into an empty burst buffer in the
+  cycle the W engine takes it) is not read from the RAM and so not checked (RAM parity, above):
+  a parity injection into the data burst buffer gives a report only for the injected beats
+  that are read from the RAM, which depends on the W channel's timing.
 * Boot (4 slots) allows one burst per read stream, so a single stream's read rate depends on
   the memory latency.

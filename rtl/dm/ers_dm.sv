@@ -14,6 +14,9 @@
 // output bytes per cycle.
 // Handshakes: valid/ready on every stream, AXI4 on the manager port; CACHE 0011, PROT 000,
 // LOCK 0, SIZE = bus width, BURST INCR.
+// Parity: perr entry 0 reports a reorder-buffer beat read for its consumer that failed its
+// check (one cycle after the RAM read's data), entries 1-3 a burst-buffer beat read for W
+// (one cycle after it enters the W FIFO with WSTRB = 0); registered pulses.
 module ers_dm #(
     parameter int AXI_DW = 128,  // AXI data width
     parameter int AXI_MAX_RD = 16,  // reads outstanding
@@ -122,11 +125,19 @@ module ers_dm #(
   localparam int BEAT_LG = $clog2(AXI_DW / 8);
   localparam int PB_W = BEAT_LG + 5;  // command bytes of one burst
 
-  logic             pace_hold;  // read pacing: no copy-0 burst is scheduled
-  logic [ PB_W-1:0] c0_bytes;  // command bytes of the copy-0 burst granted, or 0
-  logic [JOB_W-1:0] c0_slot;  // job slot of the copy-0 burst presented
-  logic             w_tag_data;  // the beat on W is a data channel beat
-  logic [JOB_W-1:0] w_tag_slot;  // its job slot
+  logic                  pace_hold;  // read pacing: no copy-0 burst is scheduled
+  logic [      PB_W-1:0] c0_bytes;  // command bytes of the copy-0 burst granted, or 0
+  logic [     JOB_W-1:0] c0_slot;  // job slot of the copy-0 burst presented
+  logic                  w_tag_data;  // the beat on W is a data channel beat
+  logic [     JOB_W-1:0] w_tag_slot;  // its job slot
+  logic                  rob_perr_valid;  // reorder buffer: a word read failed its parity check
+  logic [PAR_ADDR_W-1:0] rob_perr_addr;
+  logic                  rob_perr_job;
+  logic [     JOB_W-1:0] rob_perr_slot;
+  logic [N_WR_CHANS-1:0] wb_perr_valid;  // burst buffers, by write channel
+  logic [PAR_ADDR_W-1:0] wb_perr_addr;
+  logic [N_WR_CHANS-1:0] wb_perr_job;
+  logic [     JOB_W-1:0] wb_perr_slot;
 
   // ---------------------------------------------------------------- read engine
   ers_dm_rd #(
@@ -157,7 +168,11 @@ module ers_dm #(
       .failed       (jobstat.failed),
       .copy0_hold   (pace_hold),
       .copy0_bytes  (c0_bytes),
-      .copy0_slot   (c0_slot)
+      .copy0_slot   (c0_slot),
+      .perr_valid   (rob_perr_valid),
+      .perr_addr    (rob_perr_addr),
+      .perr_job     (rob_perr_job),
+      .perr_slot    (rob_perr_slot)
   );
 
   // ---------------------------------------------------------------- output merge and packer
@@ -313,13 +328,29 @@ module ers_dm #(
       .wrdone         (wrdone),
       .failed         (jobstat.failed),
       .w_data         (w_tag_data),
-      .w_slot         (w_tag_slot)
+      .w_slot         (w_tag_slot),
+      .perr_valid     (wb_perr_valid),
+      .perr_addr      (wb_perr_addr),
+      .perr_job       (wb_perr_job),
+      .perr_slot      (wb_perr_slot)
   );
 
   // ---------------------------------------------------------------- parity error reports
-  // No report yet: the RAMs' checks are not acted on.
-  assign perr.valid = '0;
-  assign perr.addr  = '0;
-  assign perr.job   = '0;
-  assign perr.slot  = '0;
+  // Entry 0: reorder buffer; entries 1 + c: the burst buffer of write channel c (data, status
+  // records, completion entries), in ers_pkg::par_ram_e order. All are registers.
+  if (perr.N != 1 + N_WR_CHANS) begin : g_bad_param2
+    $fatal(1, "ers_dm: perr must have one entry for the reorder buffer and one per write channel");
+  end
+
+  assign perr.valid[0] = rob_perr_valid;
+  assign perr.addr[0]  = rob_perr_addr;
+  assign perr.job[0]   = rob_perr_job;
+  assign perr.slot[0]  = rob_perr_slot;
+
+  for (genvar c = 0; c < N_WR_CHANS; c++) begin : g_wb_perr
+    assign perr.valid[1+c] = wb_perr_valid[c];
+    assign perr.addr[1+c]  = wb_perr_addr;
+    assign perr.job[1+c]   = wb_perr_job[c];
+    assign perr.slot[1+c]  = wb_perr_slot;
+  end
 endmodule

@@ -14,46 +14,52 @@
 // per cycle; R every cycle (the slots bound the outstanding reads to MAX_RD). Read pacing: while
 // copy0_hold is high no copy-0 burst is scheduled (a cut, which issues nothing, still is);
 // copy0_bytes gives the command bytes of each copy-0 burst scheduled, copy0_slot the job slot of
-// the copy-0 burst presented.
+// the copy-0 burst presented. Parity: the reorder buffer's report (perr_*, a registered pulse per
+// failing beat read for a consumer; ers_dm_rob).
 module ers_dm_rd #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_RD = 16,  // reads outstanding = reorder-buffer slots
     localparam int N_S = ers_pkg::N_RD_STREAMS,
     localparam int BEAT_LG = $clog2(DW / 8)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst,
-    input  ers_pkg::par_inj_t                         par_inj,        // parity injection (monitor)
+    input logic clk,
+    input logic rst,
+    input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
     // AXI4 AR channel
-    output logic              [ers_pkg::AXI_ID_W-1:0] m_axi_arid,
-    output logic              [  ers_pkg::ADDR_W-1:0] m_axi_araddr,
-    output logic              [                  7:0] m_axi_arlen,
-    output logic                                      m_axi_arvalid,
-    input  logic                                      m_axi_arready,
+    output logic [ers_pkg::AXI_ID_W-1:0] m_axi_arid,
+    output logic [ers_pkg::ADDR_W-1:0] m_axi_araddr,
+    output logic [7:0] m_axi_arlen,
+    output logic m_axi_arvalid,
+    input logic m_axi_arready,
     // AXI4 R channel
-    input  logic                                      m_axi_rvalid,
-    output logic                                      m_axi_rready,
-    input  logic              [ers_pkg::AXI_ID_W-1:0] m_axi_rid,
-    input  logic              [               DW-1:0] m_axi_rdata,
-    input  logic              [                  1:0] m_axi_rresp,
-    input  logic                                      m_axi_rlast,
+    input logic m_axi_rvalid,
+    output logic m_axi_rready,
+    input logic [ers_pkg::AXI_ID_W-1:0] m_axi_rid,
+    input logic [DW-1:0] m_axi_rdata,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
     // read commands (queue manager)
-           ers_rdcmd_if.dst                           rdcmd,
+    ers_rdcmd_if.dst rdcmd,
     // read data per stream
-           ers_rddata_if.src                          desc_rd,
-           ers_rddata_if.src                          bmp_rd,
-           ers_rddata_if.src                          copy0_rd,
-           ers_rddata_if.src                          copy1_rd,
-           ers_rddata_if.src                          copy2_rd,
+    ers_rddata_if.src desc_rd,
+    ers_rddata_if.src bmp_rd,
+    ers_rddata_if.src copy0_rd,
+    ers_rddata_if.src copy1_rd,
+    ers_rddata_if.src copy2_rd,
     // command completions
-           ers_rddone_if.src                          rddone,
+    ers_rddone_if.src rddone,
     // failed job slots (queue manager)
-    input  logic              [  ers_pkg::N_JOBS-1:0] failed,
+    input logic [ers_pkg::N_JOBS-1:0] failed,
     // read pacing (ers_dm): no copy-0 burst is scheduled while held; the command bytes of
     // each one scheduled, and the job slot of the one presented
-    input  logic                                      copy0_hold,
-    output logic              [          BEAT_LG+4:0] copy0_bytes,
-    output logic              [   ers_pkg::JOB_W-1:0] copy0_slot
+    input logic copy0_hold,
+    output logic [BEAT_LG+4:0] copy0_bytes,
+    output logic [ers_pkg::JOB_W-1:0] copy0_slot,
+    // parity error of a reorder-buffer word read (ers_dm_rob)
+    output logic perr_valid,
+    output logic [ers_pkg::PAR_ADDR_W-1:0] perr_addr,
+    output logic perr_job,
+    output logic [ers_pkg::JOB_W-1:0] perr_slot
 );
   import ers_pkg::*;
 
@@ -313,7 +319,11 @@ module ers_dm_rd #(
       .copy2_rd      (copy2_rd),
       .rddone        (rddone),
       .err_beat_valid(err_beat_valid),
-      .err_beat_slot (err_beat_slot)
+      .err_beat_slot (err_beat_slot),
+      .perr_valid    (perr_valid),
+      .perr_addr     (perr_addr),
+      .perr_job      (perr_job),
+      .perr_slot     (perr_slot)
   );
 
   // The error's rddone follows the error beat, and the queue manager frees the slot (its failed

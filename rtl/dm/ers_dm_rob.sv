@@ -11,6 +11,9 @@
 // valid at the consumer in 3. Throughput: R every cycle; one consumer beat per cycle in total.
 // rddone pulses one cycle after a command's last R beat (or its dummy fill), worst RRESP of
 // the command's received beats; err_beat pulses one cycle after each error beat of a data stream.
+// Parity: a beat read from the RAM (into its output FIFO, so always delivered) whose word fails
+// its check carries perr to the consumer; perr_valid pulses one cycle after that RAM read's
+// data (cycle 3), with the word address and the job slot (perr_job = 0 on the descriptor stream).
 module ers_dm_rob #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_RD = 16,  // burst slots = reads outstanding
@@ -48,7 +51,12 @@ module ers_dm_rob #(
     ers_rddone_if.src rddone,
     // an R beat of a data stream answered SLVERR or DECERR (registered pulse, its job slot)
     output logic err_beat_valid,
-    output logic [ers_pkg::JOB_W-1:0] err_beat_slot
+    output logic [ers_pkg::JOB_W-1:0] err_beat_slot,
+    // a beat read from the RAM failed its parity check (registered pulse)
+    output logic perr_valid,
+    output logic [ers_pkg::PAR_ADDR_W-1:0] perr_addr,  // RAM word address
+    output logic perr_job,  // a data stream's beat: its job fails
+    output logic [ers_pkg::JOB_W-1:0] perr_slot
 );
   import ers_pkg::*;
 
@@ -67,7 +75,9 @@ module ers_dm_rob #(
   localparam int AV_W = $clog2(MAX_RD * BEATS + 1);
   localparam int OF_DEPTH = 3;  // output FIFO: covers the RAM read and FIFO write latency
   localparam int OF_CW = $clog2(OF_DEPTH + 1);
-  localparam int OF_W = JOB_W + 2 + 2 + DW;
+  localparam int OF_W = JOB_W + 3 + 2 + DW;  // slot, perr, last, first, RRESP, data
+  localparam int RAM_AW = SLOT_W + 4;  // RAM word address: slot, beat
+  localparam int RAM_NG = (RAM_W + PAR_GRAIN - 1) / PAR_GRAIN;  // parity bytes of a word
 
   if (N_S != 5) begin : g_bad_param0
     $fatal(1, "ers_dm_rob: the consumer ports assume five read streams");
@@ -77,6 +87,9 @@ module ers_dm_rob #(
   end
   if (CAP_COPY0 + 2 * CAP_OTHER >= MAX_RD) begin : g_bad_param2
     $fatal(1, "ers_dm_rob: stream caps leave no slot for a waiting stream");
+  end
+  if (RAM_AW > PAR_ADDR_W) begin : g_bad_param4
+    $fatal(1, "ers_dm_rob: RAM word address wider than a parity report's address");
   end
   if (desc_rd.DW != DW || bmp_rd.DW != DW || copy0_rd.DW != DW || copy1_rd.DW != DW
       || copy2_rd.DW != DW) begin : g_bad_param3
@@ -307,19 +320,15 @@ module ers_dm_rob #(
 
   // ---------------------------------------------------------------- reorder RAM
   logic              ram_wr_en;
-  logic [SLOT_W+3:0] ram_wr_addr;
+  logic [RAM_AW-1:0] ram_wr_addr;
   logic              ram_rd_en;
-  logic [SLOT_W+3:0] ram_rd_addr;
+  logic [RAM_AW-1:0] ram_rd_addr;
   logic [ RAM_W-1:0] ram_rd_data;
+  logic [RAM_NG-1:0] ram_rd_perr;  // failing bytes of the word read
 
   assign ram_wr_en   = r_fire && rid_ok;
   assign ram_wr_addr = {r_slot, fill_beat_q[rs]};
 
-  // failing bytes of the word read
-
-  logic [(RAM_W + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_ram;
-  logic unused_perr_ram;
-  assign unused_perr_ram = ^perr_ram;
   ers_ram_1r1w #(
       .W     (RAM_W),
       .DEPTH (MAX_RD * BEATS),
@@ -334,7 +343,7 @@ module ers_dm_rob #(
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data),
-      .rd_perr(perr_ram)
+      .rd_perr(ram_rd_perr)
   );
 
   // ---------------------------------------------------------------- read-out to consumers
@@ -351,6 +360,8 @@ module ers_dm_rob #(
   logic                  p_last;
   logic                  p_dummy;
   logic   [   JOB_W-1:0] p_jslot;
+  logic   [  RAM_AW-1:0] p_addr;  // RAM word of the read
+  logic                  p_perr;  // the word read failed its parity check
   logic   [    OF_W-1:0] of_wdata;
 
   always_comb begin
@@ -420,11 +431,31 @@ module ers_dm_rob #(
       p_last   <= re.cmd_last && rend;
       p_dummy  <= re.dummy;
       p_jslot  <= re.jslot;
+      p_addr   <= ram_rd_addr;
     end
   end
 
-  assign of_wdata = p_dummy ? {p_jslot, p_last, p_first, AXI_RESP_SLVERR, {DW{1'b0}}}
-                            : {p_jslot, p_last, p_first, ram_rd_data};
+  // Parity: the word read in the cycle before is checked as it enters the output FIFO (one OR
+  // of the wrapper's byte flags); the flag travels with the beat. A dummy reads no word.
+  assign p_perr = !p_dummy && (ram_rd_perr != '0);
+
+  assign of_wdata = p_dummy ? {p_jslot, 1'b0, p_last, p_first, AXI_RESP_SLVERR, {DW{1'b0}}}
+                            : {p_jslot, p_perr, p_last, p_first, ram_rd_data};
+
+  // Report: one registered pulse per failing word read. A descriptor beat's job is the queue
+  // manager's own (it completes the descriptor itself), so no job is named.
+  always_ff @(posedge clk) begin
+    if (rst) perr_valid <= 1'b0;
+    else perr_valid <= p_valid && p_perr;
+  end
+
+  always_ff @(posedge clk) begin
+    if (p_valid) begin
+      perr_addr <= PAR_ADDR_W'(p_addr);
+      perr_job  <= (p_stream != STREAM_W'(RS_DESC));
+      perr_slot <= p_jslot;
+    end
+  end
 
   for (genvar s = 0; s < N_S; s++) begin : g_out
     assign of_wr[s] = p_valid && (p_stream == STREAM_W'(s));
@@ -446,29 +477,23 @@ module ers_dm_rob #(
   end
 
   // Consumer ports: stream numbers as in ers_pkg (desc, bitmap, copy 0..2).
-  // Parity: no beat is flagged yet.
-  assign desc_rd.perr = 1'b0;
-  assign bmp_rd.perr = 1'b0;
-  assign copy0_rd.perr = 1'b0;
-  assign copy1_rd.perr = 1'b0;
-  assign copy2_rd.perr = 1'b0;
   assign desc_rd.valid = of_valid[RS_DESC];
-  assign {desc_rd.slot, desc_rd.last, desc_rd.first, desc_rd.resp, desc_rd.data} =
+  assign {desc_rd.slot, desc_rd.perr, desc_rd.last, desc_rd.first, desc_rd.resp, desc_rd.data} =
       of_rdata[RS_DESC];
   assign of_ready[RS_DESC] = desc_rd.ready;
   assign bmp_rd.valid = of_valid[RS_BITMAP];
-  assign {bmp_rd.slot, bmp_rd.last, bmp_rd.first, bmp_rd.resp, bmp_rd.data} = of_rdata[RS_BITMAP];
+  assign {bmp_rd.slot, bmp_rd.perr, bmp_rd.last, bmp_rd.first, bmp_rd.resp, bmp_rd.data} = of_rdata[RS_BITMAP];
   assign of_ready[RS_BITMAP] = bmp_rd.ready;
   assign copy0_rd.valid = of_valid[RS_COPY0];
-  assign {copy0_rd.slot, copy0_rd.last, copy0_rd.first, copy0_rd.resp, copy0_rd.data} =
+  assign {copy0_rd.slot, copy0_rd.perr, copy0_rd.last, copy0_rd.first, copy0_rd.resp, copy0_rd.data} =
       of_rdata[RS_COPY0];
   assign of_ready[RS_COPY0] = copy0_rd.ready;
   assign copy1_rd.valid = of_valid[RS_COPY1];
-  assign {copy1_rd.slot, copy1_rd.last, copy1_rd.first, copy1_rd.resp, copy1_rd.data} =
+  assign {copy1_rd.slot, copy1_rd.perr, copy1_rd.last, copy1_rd.first, copy1_rd.resp, copy1_rd.data} =
       of_rdata[RS_COPY1];
   assign of_ready[RS_COPY1] = copy1_rd.ready;
   assign copy2_rd.valid = of_valid[RS_COPY2];
-  assign {copy2_rd.slot, copy2_rd.last, copy2_rd.first, copy2_rd.resp, copy2_rd.data} =
+  assign {copy2_rd.slot, copy2_rd.perr, copy2_rd.last, copy2_rd.first, copy2_rd.resp, copy2_rd.data} =
       of_rdata[RS_COPY2];
   assign of_ready[RS_COPY2] = copy2_rd.ready;
 endmodule

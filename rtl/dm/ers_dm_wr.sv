@@ -14,6 +14,10 @@
 // Latency: a queued burst is in the AW register two cycles later; a beat written into an empty
 // burst buffer is on W two cycles after the write (three through the buffer's read port).
 // Throughput: one W beat per cycle, bursts back to back; one AW per cycle.
+// Parity: a beat read from a burst buffer (not one bypassed from the channel's write) whose
+// word fails its check enters the W FIFO with WSTRB = 0; perr_valid[c] pulses one cycle later
+// with the buffer word address and the job slot (job = 0 on the completion channel, whose
+// command's wrdone then carries SLVERR).
 module ers_dm_wr #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_WR = 8,  // writes outstanding
@@ -56,7 +60,12 @@ module ers_dm_wr #(
     input logic [ers_pkg::N_JOBS-1:0] failed,
     // the beat on W: a data channel beat, and its job slot (read pacing)
     output logic w_data,
-    output logic [ers_pkg::JOB_W-1:0] w_slot
+    output logic [ers_pkg::JOB_W-1:0] w_slot,
+    // parity errors of the burst buffers, by channel (registered pulses)
+    output logic [ers_pkg::N_WR_CHANS-1:0] perr_valid,
+    output logic [ers_pkg::PAR_ADDR_W-1:0] perr_addr,  // buffer word, of the channel pulsing
+    output logic [ers_pkg::N_WR_CHANS-1:0] perr_job,
+    output logic [ers_pkg::JOB_W-1:0] perr_slot
 );
   import ers_pkg::*;
 
@@ -123,6 +132,12 @@ module ers_dm_wr #(
   logic [N_C-1:0] wr_now;
   logic [DW+BW-1:0] wr_word[N_C];
   logic [DW+BW-1:0] buf_data[N_C];
+  logic [N_C-1:0] buf_perr;  // buf_data failed its parity check
+  logic [PAR_ADDR_W-1:0] buf_raddr[N_C];  // buffer word read by rd_beat
+  logic cpl_beat;  // a completion channel beat enters the W FIFO
+  logic cpl_acc_q;  // a beat of the completion burst under way failed its parity check
+  logic cpl_par_push;  // the completion burst's last beat enters the W FIFO
+  logic cpl_par_fail;  // a beat of that burst failed its parity check
 
   // Data: two bursts of buffer; a burst as soon as any beat is guaranteed. A promise covers its
   // codeword's whole beats, and the beats of the promised bytes left below a full burst would
@@ -158,7 +173,9 @@ module ers_dm_wr #(
       .rd_avail   (rd_avail[WC_DATA]),
       .wr_now     (wr_now[WC_DATA]),
       .wr_word    (wr_word[WC_DATA]),
-      .rd_data    (buf_data[WC_DATA])
+      .rd_data    (buf_data[WC_DATA]),
+      .rd_perr    (buf_perr[WC_DATA]),
+      .rd_addr    (buf_raddr[WC_DATA])
   );
 
   // Status records: a burst as soon as one beat of records is gathered. Records arrive far
@@ -194,7 +211,9 @@ module ers_dm_wr #(
       .rd_avail   (rd_avail[WC_STATUS]),
       .wr_now     (wr_now[WC_STATUS]),
       .wr_word    (wr_word[WC_STATUS]),
-      .rd_data    (buf_data[WC_STATUS])
+      .rd_data    (buf_data[WC_STATUS]),
+      .rd_perr    (buf_perr[WC_STATUS]),
+      .rd_addr    (buf_raddr[WC_STATUS])
   );
 
   // Completion entries are 16 bytes at 16-byte aligned addresses (the CQ base is 16-byte
@@ -230,7 +249,9 @@ module ers_dm_wr #(
       .rd_avail   (rd_avail[WC_CPL]),
       .wr_now     (wr_now[WC_CPL]),
       .wr_word    (wr_word[WC_CPL]),
-      .rd_data    (buf_data[WC_CPL])
+      .rd_data    (buf_data[WC_CPL]),
+      .rd_perr    (buf_perr[WC_CPL]),
+      .rd_addr    (buf_raddr[WC_CPL])
   );
 
   // ---------------------------------------------------------------- AW arbiter
@@ -334,7 +355,9 @@ module ers_dm_wr #(
       .m_axi_bresp  (m_axi_bresp),
       .wrdone       (wrdone),
       .err_valid    (b_err_valid),
-      .err_slot     (b_err_slot)
+      .err_slot     (b_err_slot),
+      .par_push     (cpl_par_push),
+      .par_fail     (cpl_par_fail)
   );
 
   // ---------------------------------------------------------------- W order list
@@ -405,6 +428,9 @@ module ers_dm_wr #(
   logic p_byp;
   logic [DW+BW-1:0] p_word;
   logic [DW+BW-1:0] p_buf;
+  logic [PAR_ADDR_W-1:0] p_addr;  // buffer word read for the beat
+  logic p_perr;  // the beat read from its buffer failed its parity check
+  logic p_zero;  // the beat goes out with WSTRB = 0
 
   assign nx_valid  = wq_valid || aw_push;
   assign nx_chan   = wq_valid ? h_chan : ag;
@@ -461,6 +487,7 @@ module ers_dm_wr #(
       p_kill <= KILL_MASK[r_chan] && cut_slot[r_slot];
       p_slot <= r_slot;
       p_byp  <= byp;
+      p_addr <= buf_raddr[r_chan];
     end
   end
 
@@ -468,7 +495,13 @@ module ers_dm_wr #(
     if (rd_go && byp) p_word <= wr_word[r_chan];
   end
 
-  assign p_buf = p_byp ? p_word : buf_data[p_chan];
+  assign p_buf  = p_byp ? p_word : buf_data[p_chan];
+
+  // Parity: a beat read from its buffer is checked as it enters the W FIFO (the wrappers' byte
+  // flags ORed per channel, the channel's picked); a failing beat never leaves with strobes.
+  // A bypassed beat is taken from the channel's write, not read from the RAM: no check.
+  assign p_perr = !p_byp && buf_perr[p_chan];
+  assign p_zero = p_kill || p_perr;
 
   // Each beat carries its channel (data or not) and job slot, for the read pacing.
   ers_fifo #(
@@ -480,7 +513,7 @@ module ers_dm_wr #(
       .wr_valid(p_valid),
       .wr_ready(wf_space_unused),
       .wr_data({
-        p_kill ? {BW{1'b0}} : p_buf[DW+BW-1:DW],
+        p_buf[DW+BW-1:DW] & {BW{!p_zero}},
         p_buf[DW-1:0],
         p_last,
         p_chan == WCHAN_W'(WC_DATA),
@@ -491,6 +524,39 @@ module ers_dm_wr #(
       .rd_data({m_axi_wstrb, m_axi_wdata, m_axi_wlast, w_data, w_slot}),
       .count(wf_count)
   );
+
+  // Parity reports: one registered pulse per failing beat read for W, on its channel's entry.
+  // Data and status beats name their job; a completion entry's beat does not (no job's
+  // traffic): its command's wrdone carries SLVERR instead (ers_dm_wr_resp).
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      perr_valid <= '0;
+    end else begin
+      for (int c = 0; c < N_C; c++) begin
+        perr_valid[c] <= p_valid && p_perr && (p_chan == WCHAN_W'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p_valid) begin
+      perr_addr <= p_addr;
+      perr_slot <= p_slot;
+    end
+  end
+
+  assign perr_job     = KILL_MASK;  // data and status: job traffic
+
+  // Completion channel: a burst (= its command) failed when any of its beats failed; the flag
+  // is handed to the response tracking with the burst's last beat, before its B can arrive.
+  assign cpl_beat     = p_valid && (p_chan == WCHAN_W'(WC_CPL));
+  assign cpl_par_push = cpl_beat && p_last;
+  assign cpl_par_fail = cpl_acc_q || p_perr;
+
+  always_ff @(posedge clk) begin
+    if (rst) cpl_acc_q <= 1'b0;
+    else if (cpl_beat) cpl_acc_q <= !p_last && cpl_par_fail;
+  end
 
   // W follows its AW: a burst starts only when more AWs were accepted than W bursts started.
   assign m_axi_wvalid = wf_valid && (w_mid_q || (aw_open_q != '0));

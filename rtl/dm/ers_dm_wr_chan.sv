@@ -19,6 +19,8 @@
 // Throughput: one beat per cycle, one burst per two cycles; one idle cycle between commands.
 // Handshakes: valid/ready; the queued burst is a register, held until bq_ready.
 // CL_W: bits of the command length kept (every command of the channel is below 2^CL_W bytes).
+// Parity: rd_perr flags a word of rd_data that failed its check (any byte), with rd_data's
+// timing; rd_addr is the buffer word that the next rd_beat reads.
 module ers_dm_wr_chan #(
     parameter int DW = 128,  // AXI data width
     parameter int BUF_DEPTH = 32,  // burst buffer beats, a power of two, >= MAX_BURST
@@ -34,32 +36,34 @@ module ers_dm_wr_chan #(
     localparam int BUF_AW = $clog2(BUF_DEPTH),
     localparam int PW = BUF_AW + 1
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst,
-    input  ers_pkg::par_inj_t                       par_inj,      // parity injection (monitor)
+    input logic clk,
+    input logic rst,
+    input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
     // write commands and their byte stream
-           ers_wrcmd_if.dst                         cmd,
-           ers_wrdata_if.dst                        stream,
+    ers_wrcmd_if.dst cmd,
+    ers_wrdata_if.dst stream,
     // failed job slots (queue manager)
-    input  logic              [ers_pkg::N_JOBS-1:0] failed,
+    input logic [ers_pkg::N_JOBS-1:0] failed,
     // promised stream bytes (PROMISE only; in stream order, ahead of the bytes themselves)
-    input  logic                                    prom_valid,
-    input  logic              [ ers_pkg::CWB_W-1:0] prom_bytes,
+    input logic prom_valid,
+    input logic [ers_pkg::CWB_W-1:0] prom_bytes,
     // queued bursts, to the AW arbiter
-    output logic                                    bq_valid,
-    input  logic                                    bq_ready,
-    output logic              [ers_pkg::ADDR_W-1:0] bq_addr,
-    output logic              [                4:0] bq_blen,
-    output logic              [ ers_pkg::JOB_W-1:0] bq_slot,
-    output logic                                    bq_cmd_last,  // last burst of its command
-    output logic                                    bq_marker,    // no data: closes a cut command
+    output logic bq_valid,
+    input logic bq_ready,
+    output logic [ers_pkg::ADDR_W-1:0] bq_addr,
+    output logic [4:0] bq_blen,
+    output logic [ers_pkg::JOB_W-1:0] bq_slot,
+    output logic bq_cmd_last,  // last burst of its command
+    output logic bq_marker,  // no data: closes a cut command
     // buffer read side (W engine): one beat per rd_beat while rd_avail, or the beat being
     // written (wr_now, wr_word) when the buffer is empty
-    input  logic                                    rd_beat,
-    output logic                                    rd_avail,
-    output logic                                    wr_now,
-    output logic              [          DW+BW-1:0] wr_word,
-    output logic              [          DW+BW-1:0] rd_data       // {WSTRB, WDATA}, next cycle
+    input logic rd_beat,
+    output logic rd_avail,
+    output logic wr_now,
+    output logic [DW+BW-1:0] wr_word,
+    output logic [DW+BW-1:0] rd_data,  // {WSTRB, WDATA}, next cycle
+    output logic rd_perr,  // rd_data failed its parity
+    output logic [ers_pkg::PAR_ADDR_W-1:0] rd_addr  // word read by rd_beat
 );
   import ers_pkg::*;
 
@@ -72,6 +76,7 @@ module ers_dm_wr_chan #(
   localparam int LAG_W = 12;  // issued minus written beats, two's complement
   localparam int LAG_LIMIT = 1 << (LAG_W - 2);
   localparam int MIN_B = (MIN_BURST < MAX_BURST) ? MIN_BURST : MAX_BURST;
+  localparam int BUF_NG = (DW + BW + PAR_GRAIN - 1) / PAR_GRAIN;  // parity bytes of a word
 
   if ((8 << BEAT_LG) != DW || DW < 32) begin : g_bad_param0
     $fatal(1, "ers_dm_wr_chan: DW must be a power of two of at least 32");
@@ -87,6 +92,9 @@ module ers_dm_wr_chan #(
   end
   if (ONE_BURST && MIN_BURST < MAX_BURST) begin : g_bad_param4
     $fatal(1, "ers_dm_wr_chan: ONE_BURST needs MIN_BURST >= MAX_BURST (no partial bursts)");
+  end
+  if (BUF_AW > PAR_ADDR_W) begin : g_bad_param6
+    $fatal(1, "ers_dm_wr_chan: buffer word address wider than a parity report's address");
   end
   if (CL_W > LEN_W || REM_W < 5 || (PROMISE && CL_W <= PEND_W)) begin : g_bad_param5
     $fatal(1, "ers_dm_wr_chan: CL_W must be at most LEN_W, cover 16 beats and the promises");
@@ -520,10 +528,8 @@ module ers_dm_wr_chan #(
   end
 
   // ---------------------------------------------------------------- buffer RAM
-  // failing bytes of the word read
-  logic [(DW + BW + ers_pkg::PAR_GRAIN-1)/ers_pkg::PAR_GRAIN-1:0] perr_buf;
-  logic unused_perr_buf;
-  assign unused_perr_buf = ^perr_buf;
+  logic [BUF_NG-1:0] perr_buf;  // failing bytes of the word read
+
   ers_ram_1r1w #(
       .W     (DW + BW),
       .DEPTH (BUF_DEPTH),
@@ -540,6 +546,9 @@ module ers_dm_wr_chan #(
       .rd_data(rd_data),
       .rd_perr(perr_buf)
   );
+
+  assign rd_perr     = (perr_buf != '0);
+  assign rd_addr     = PAR_ADDR_W'(rp_q[BUF_AW-1:0]);
 
   // ---------------------------------------------------------------- queued burst
   // A marker carries no address or length; its slot and command-last flag close the command.

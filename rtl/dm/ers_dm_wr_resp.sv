@@ -5,6 +5,9 @@
 // response FIFO entry. One tracked entry completes per cycle (round robin over the channels);
 // the last burst of a command pulses wrdone with the worst BRESP of the command's bursts; a
 // data or status burst with an error response also pulses err at once, for its job slot.
+// Parity: a completion burst (one per command) with a beat that failed its buffer's parity
+// check is answered as SLVERR at least: par_push/par_fail give each completion burst's flag
+// in W order, with its last beat, before its B can arrive; its B takes the flag.
 // Latency: wrdone one cycle after the completing entry, at least two after its B handshake.
 module ers_dm_wr_resp #(
     parameter int MAX_WR = 8,  // writes outstanding
@@ -30,7 +33,10 @@ module ers_dm_wr_resp #(
     ers_wrdone_if.src wrdone,
     // a data or status burst answered SLVERR or DECERR (registered pulse, its job slot)
     output logic err_valid,
-    output logic [ers_pkg::JOB_W-1:0] err_slot
+    output logic [ers_pkg::JOB_W-1:0] err_slot,
+    // completion bursts' parity flags, in W order (the last beat of each)
+    input logic par_push,
+    input logic par_fail  // with par_push: a beat of the burst failed its parity check
 );
   import ers_pkg::*;
 
@@ -45,6 +51,11 @@ module ers_dm_wr_resp #(
   logic [N_C-1:0] cgrant;
   logic [WCHAN_W-1:0] cg;
   logic [1:0] acc_q[N_C];  // worst BRESP of the command's completed bursts
+  logic [1:0] b_resp[N_C];  // response taken for the channel's B
+  logic par_head;  // the oldest completion burst without B failed its parity check
+  logic par_valid_unused;  // never empty at a completion B (bound checker)
+  logic par_space_unused;  // never full: one entry per completion burst written, B pending
+  logic [$clog2(MAX_WR+1)-1:0] par_count_unused;
 
   always_ff @(posedge clk) begin
     if (rst) m_axi_bready <= 1'b0;
@@ -86,7 +97,7 @@ module ers_dm_wr_resp #(
         .rst     (rst),
         .wr_valid(b_push[c]),
         .wr_ready(r_space_unused),
-        .wr_data (m_axi_bresp),
+        .wr_data (b_resp[c]),
         .rd_valid(r_valid[c]),
         .rd_ready(r_pop[c]),
         .rd_data (r_data[c]),
@@ -97,6 +108,28 @@ module ers_dm_wr_resp #(
     assign creq[c]   = t_valid[c] && (!t_needs_b || r_valid[c]);
     assign t_pop[c]  = cgrant[c];
     assign r_pop[c]  = cgrant[c] && t_needs_b;
+  end
+
+  // Completion bursts' parity flags: one entry per burst whose W beats have all been read, in W
+  // order, which is AW order and so B order on the channel's ID.
+  ers_fifo #(
+      .W    (1),
+      .DEPTH(MAX_WR)
+  ) u_par (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_valid(par_push),
+      .wr_ready(par_space_unused),
+      .wr_data (par_fail),
+      .rd_valid(par_valid_unused),
+      .rd_ready(b_push[WC_CPL]),
+      .rd_data (par_head),
+      .count   (par_count_unused)
+  );
+
+  always_comb begin
+    for (int c = 0; c < N_C; c++) b_resp[c] = m_axi_bresp;
+    if (par_head) b_resp[WC_CPL] = worst(m_axi_bresp, AXI_RESP_SLVERR);
   end
 
   ers_rr_arb #(
