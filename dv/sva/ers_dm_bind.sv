@@ -129,5 +129,14 @@ bind ers_dm ers_dm_chk #(
     .rd_payload1({bmp_rd.data, bmp_rd.resp, bmp_rd.first, bmp_rd.last, bmp_rd.slot}),
     .rd_payload2({copy0_rd.data, copy0_rd.resp, copy0_rd.first, copy0_rd.last, copy0_rd.slot}),
     .rd_payload3({copy1_rd.data, copy1_rd.resp, copy1_rd.first, copy1_rd.last, copy1_rd.slot}),
-    .rd_payload4({copy2_rd.data, copy2_rd.resp, copy2_rd.first, copy2_rd.last, copy2_rd.slot})
+    .rd_payload4({copy2_rd.data, copy2_rd.resp, copy2_rd.first, copy2_rd.last, copy2_rd.slot}),
+    .rd_perr({copy2_rd.perr, copy1_rd.perr, copy0_rd.perr, bmp_rd.perr, desc_rd.perr}),
+    .wf_push(u_wr.p_valid),
+    .wf_push_perr(u_wr.p_perr),
+    .wf_count(u_wr.wf_count),
+    .wb_perr_valid(u_wr.perr_valid),
+    .cpl_b(u_wr.u_resp.b_push[ers_pkg::WC_CPL]),
+    .cpl_par_avail(u_wr.u_resp.par_valid_unused),
+    .w_byp(u_wr.rd_go && u_wr.byp),
+    .w_byp_chan(u_wr.r_chan)
 );

@@ -18,6 +18,9 @@
 // beat are contiguous.
 // After a data beat with an error response no burst of that job is issued. Every internal
 // valid/ready stream is checked with ers_chk_vr, every arbiter grant with ers_chk_onehot.
+// Parity: a W beat read from a burst buffer with a failing word leaves with WSTRB = 0; at most
+// one burst-buffer report per cycle; every completion-channel B finds its burst's parity flag;
+// only data-channel beats bypass their buffer (the others are always read, so checked).
 module ers_dm_chk #(
     parameter int AXI_DW = 128,
     parameter int AXI_MAX_RD = 16,
@@ -144,7 +147,18 @@ module ers_dm_chk #(
     input logic [    AXI_DW+5:0] rd_payload1,
     input logic [    AXI_DW+5:0] rd_payload2,
     input logic [    AXI_DW+5:0] rd_payload3,
-    input logic [    AXI_DW+5:0] rd_payload4
+    input logic [    AXI_DW+5:0] rd_payload4,
+    // read data parity flags, in stream order
+    input logic [       N_S-1:0] rd_perr,
+    // parity of the W beats: a beat enters the W FIFO, its buffer word failed, the FIFO's fill
+    input logic                  wf_push,
+    input logic                  wf_push_perr,
+    input logic [           1:0] wf_count,
+    input logic [       N_C-1:0] wb_perr_valid,     // burst-buffer reports
+    input logic                  cpl_b,             // a B of the completion channel
+    input logic                  cpl_par_avail,     // a completion burst's parity flag waits
+    input logic                  w_byp,             // the W engine takes a beat being written
+    input logic [           1:0] w_byp_chan         // of this channel
 );
 
   // The checks start once the synchronized reset has been seen asserted: before it every
@@ -534,10 +548,16 @@ module ers_dm_chk #(
   );
 
   logic [  BQ_W-1:0] bq_payload[N_C];
-  logic [AXI_DW+5:0] rd_payload[N_S];
+  logic [AXI_DW+6:0] rd_payload[N_S];
 
   assign bq_payload = '{bq_payload0, bq_payload1, bq_payload2};
-  assign rd_payload = '{rd_payload0, rd_payload1, rd_payload2, rd_payload3, rd_payload4};
+  assign rd_payload = '{
+          {rd_perr[0], rd_payload0},
+          {rd_perr[1], rd_payload1},
+          {rd_perr[2], rd_payload2},
+          {rd_perr[3], rd_payload3},
+          {rd_perr[4], rd_payload4}
+      };
 
   for (genvar c = 0; c < N_C; c++) begin : g_bq
     ers_chk_vr #(
@@ -606,6 +626,48 @@ module ers_dm_chk #(
   );
   // A read error beat of a data stream cuts its job's remaining bursts: no real burst of a data
   // stream is allocated for a slot marked by an error beat.
+  // ---------------------------------------------------------------- parity
+  // A model of the W FIFO's parity flags (entry 0 the head): a beat whose buffer word failed
+  // its check never leaves with strobes.
+  logic [3:0] wf_perr_q;
+
+  always_ff @(posedge clk) begin
+    logic [3:0] m;
+    logic [2:0] n;
+    if (rst) begin
+      wf_perr_q <= '0;
+    end else begin
+      m = wf_perr_q;
+      n = 3'(wf_count);
+      if (wvalid && wready) begin
+        m = m >> 1;
+        n = n - 3'd1;
+      end
+      if (wf_push) m[n[1:0]] = wf_push_perr;
+      wf_perr_q <= m;
+    end
+  end
+
+  a_perr_wstrb :
+  assert property (@(posedge clk) disable iff (chk_off) wvalid && wf_perr_q[0] |-> wstrb == '0)
+  else $error("ers_dm: a W beat with a burst-buffer parity error leaves with strobes");
+
+  a_perr_wb_one :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(wb_perr_valid))
+  else $error("ers_dm: more than one burst-buffer parity report in a cycle");
+
+  a_perr_cpl_flag :
+  assert property (@(posedge clk) disable iff (chk_off) cpl_b |-> cpl_par_avail)
+  else $error("ers_dm: completion B before its burst's parity flag");
+
+  // Only the data channel (bursts queued on promised bytes) hands a beat over in the cycle it
+  // is written; status and completion beats are always read from their buffer RAM, so their
+  // parity is always checked.
+  a_byp_data_only :
+  assert property (@(posedge clk) disable iff (chk_off)
+      w_byp |-> w_byp_chan == 2'(ers_pkg::WC_DATA))
+  else $error("ers_dm: a status or completion beat bypassed its burst buffer");
+
   a_err_cut :
   assert property (@(posedge clk) disable iff (chk_off)
       alloc_valid && !alloc_dummy && alloc_stream != 3'(ers_pkg::RS_DESC) |->
