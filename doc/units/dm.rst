@@ -531,6 +531,26 @@ register (output FIFO, W FIFO) as the beat, so beat and flag stay aligned and no
 added. The report registers, the word addresses kept with the beat in flight, the completion
 accumulator and its one-bit FIFO are the rest.
 
+Measured with ``make synth CONFIG=enterprise UNIT=ers_dm`` (before placement, slow corner),
+on the design before the checks were acted on (the wrappers' flags unused) and after: worst
+setup slack +191.3 ps before, +139.5 ps after, both on the path from the merge input's context
+(``enc_in.ctx``) through the packer's promise to the data channel's queued burst, which the
+parity logic does not touch (the difference is the synthesis's); no parity path is among the
+20 worst (all above +369 ps: read engine paths from ``jobstat.failed``). Cells 81,583 before,
+86,433 after; area 12,966.2 um^2 before, 13,564.8 after (+4.6%). Most of the difference is
+storage that the synthesis had removed while the flags were unused: the stored parity bits of
+the flop-built status and completion burst buffers (16 and 4 words x 18 bits), their
+generation and read multiplexers (status channel 17,448 to 20,251 cells, completion channel
+6,815 to 8,234); the macro-built reorder buffer and data channel grow by 122 and 175 cells,
+the write engine's own logic by 317. Hold at the fast corner is unchanged (-42.5 ps at the data
+burst buffer's macro write address).
+
+Synthesized on its own (``make synth UNIT=ers_dm``), the unit's interface ports take the
+interfaces' default parameters (Area in both configurations, below), and ``ers_perr_if``'s is
+one entry: the unit then drives the reorder buffer's entry only and leaves the burst buffers'
+report registers out (their strobe clears and the completion channel's response stay). In the
+top level ``perr`` has the four entries; any other width is refused at elaboration.
+
 Pipeline, latency and throughput
 --------------------------------
 

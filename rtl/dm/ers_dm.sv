@@ -337,20 +337,24 @@ module ers_dm #(
 
   // ---------------------------------------------------------------- parity error reports
   // Entry 0: reorder buffer; entries 1 + c: the burst buffer of write channel c (data, status
-  // records, completion entries), in ers_pkg::par_ram_e order. All are registers.
-  if (perr.N != 1 + N_WR_CHANS) begin : g_bad_param2
-    $fatal(1, "ers_dm: perr must have one entry for the reorder buffer and one per write channel");
-  end
-
+  // records, completion entries), in ers_pkg::par_ram_e order. All are registers. The unit
+  // synthesized on its own has the interface's default of one entry: the reorder buffer's only.
   assign perr.valid[0] = rob_perr_valid;
   assign perr.addr[0]  = rob_perr_addr;
   assign perr.job[0]   = rob_perr_job;
   assign perr.slot[0]  = rob_perr_slot;
 
-  for (genvar c = 0; c < N_WR_CHANS; c++) begin : g_wb_perr
-    assign perr.valid[1+c] = wb_perr_valid[c];
-    assign perr.addr[1+c]  = wb_perr_addr;
-    assign perr.job[1+c]   = wb_perr_job[c];
-    assign perr.slot[1+c]  = wb_perr_slot;
+  if (perr.N == 1 + N_WR_CHANS) begin : g_wb_perr
+    for (genvar c = 0; c < N_WR_CHANS; c++) begin : g_chan
+      assign perr.valid[1+c] = wb_perr_valid[c];
+      assign perr.addr[1+c]  = wb_perr_addr;
+      assign perr.job[1+c]   = wb_perr_job[c];
+      assign perr.slot[1+c]  = wb_perr_slot;
+    end
+  end else if (perr.N == 1) begin : g_wb_perr_alone
+    logic unused_wb_perr;
+    assign unused_wb_perr = ^{wb_perr_valid, wb_perr_addr, wb_perr_job, wb_perr_slot};
+  end else begin : g_bad_param2
+    $fatal(1, "ers_dm: perr must have one entry for the reorder buffer and one per write channel");
   end
 endmodule
