@@ -545,6 +545,18 @@ generation and read multiplexers (status channel 17,448 to 20,251 cells, complet
 the write engine's own logic by 317. Hold at the fast corner is unchanged (-42.5 ps at the data
 burst buffer's macro write address).
 
+Run with these changes: ``make lint``, ``make elab``; ``top_boot_traffic`` (all 11 tests
+pass), ``top_enterprise_traffic`` with ``--test "Dec.*Single|Enc.*Single"`` (2 pass),
+``top_boot_errors`` with ``--test "Err|Write|Burst"`` (10 pass; ``DiscardReadErrorTest``,
+which the expression also selects, fails on a monitor register read at 0x3700, the counter
+area, answered SLVERR: outside this unit). No test of the parity reactions is part of the
+benches yet (the injection register ``PAR_INJ`` was not in the design); the paths above were
+exercised by a directed check outside the repository, in the boot configuration, that forced
+the injection broadcast: the reorder buffer's descriptor and data beats (reports, ``job``, the
+``perr`` flags delivered), a status-record beat and a completion-entry beat (WSTRB = 0, the
+report, the entry's ``wrdone`` SLVERR and the queue's CQ error state), and data beats with W
+back-pressured (WSTRB = 0, the destination beats left unwritten, one report each).
+
 Synthesized on its own (``make synth UNIT=ers_dm``), the unit's interface ports take the
 interfaces' default parameters (Area in both configurations, below), and ``ers_perr_if``'s is
 one entry: the unit then drives the reorder buffer's entry only and leaves the burst buffers'
