@@ -549,7 +549,9 @@ Run with these changes: ``make lint``, ``make elab``; ``top_boot_traffic`` (all 
 pass), ``top_enterprise_traffic`` with ``--test "Dec.*Single|Enc.*Single"`` (2 pass),
 ``top_boot_errors`` with ``--test "Err|Write|Burst"`` (10 pass; ``DiscardReadErrorTest``,
 which the expression also selects, fails on a monitor register read at 0x3700, the counter
-area, answered SLVERR: outside this unit). No test of the parity reactions is part of the
+area, answered SLVERR: outside this unit); ``top_enterprise_perf`` with ``--test "EncPerfTest$|DecPerfTest$"`` (2
+pass: ``EncPerfTest`` 15.95 bytes per cycle; ``DecPerfTest`` 15.44 input bytes per cycle, read
+busy 96.5%, 38 cycles isolated and 37 to 39 for the 64 codewords). No test of the parity reactions is part of the
 benches yet (the injection register ``PAR_INJ`` was not in the design); the paths above were
 exercised by a directed check outside the repository, in the boot configuration, that forced
 the injection broadcast: the reorder buffer's descriptor and data beats (reports, ``job``, the
