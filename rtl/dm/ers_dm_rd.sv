@@ -303,6 +303,7 @@ module ers_dm_rd #(
       .alloc_last    (g_last[sg] || s_cut),
       .alloc_dummy   (s_cut),
       .alloc_jslot   (g_slot[sg]),
+      .failed        (failed),
       .list_full     (list_full),
       .dummy_pend    (dummy_pend),
       .free_any      (free_any),

@@ -13,7 +13,8 @@
 // the command's received beats; err_beat pulses one cycle after each error beat of a data stream.
 // Parity: a beat read from the RAM (into its output FIFO, so always delivered) whose word fails
 // its check carries perr to the consumer; perr_valid pulses one cycle after that RAM read's
-// data (cycle 3), with the word address and the job slot (perr_job = 0 on the descriptor stream).
+// data (cycle 3), with the word address and the job slot; perr_job = 0 on the descriptor stream
+// and for a beat of a job that has failed or left its slot (job generation, below).
 module ers_dm_rob #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_RD = 16,  // burst slots = reads outstanding
@@ -31,6 +32,8 @@ module ers_dm_rob #(
     input logic alloc_last,  // last burst of its command
     input logic alloc_dummy,  // cut command: no slot, no AR
     input logic [ers_pkg::JOB_W-1:0] alloc_jslot,
+    // failed job slots (queue manager): a parity report names a job only while it is live
+    input logic [ers_pkg::N_JOBS-1:0] failed,
     output logic [N_S-1:0] list_full,  // stream holds its cap of entries
     output logic [N_S-1:0] dummy_pend,  // stream has an unfilled dummy entry
     output logic free_any,  // a burst slot is free
@@ -104,6 +107,7 @@ module ers_dm_rob #(
 
   typedef struct packed {
     logic [JOB_W-1:0]  jslot;
+    logic              gen;        // job generation of the slot at allocation
     logic              dummy;
     logic              cmd_first;
     logic              cmd_last;
@@ -132,6 +136,27 @@ module ers_dm_rob #(
   logic [N_S-1:0] inflight;  // RAM read issued last cycle for the stream
   logic [N_S-1:0] of_space_unused;  // never full: reads are issued against its room
 
+  // ---------------------------------------------------------------- job generations
+  // A failed job's streams are drained after its cut, and their beats may leave the RAM after
+  // the job has retired and its slot has been given to the next job. Each job slot's
+  // generation bit toggles when the slot's failed flag falls (the slot is freed); an entry
+  // keeps the generation of its allocation, so a parity report of a beat names its job only
+  // when the entry's generation is the slot's and the slot has not failed (a failed job needs
+  // no second failure). No entry outlives two frees of its slot: a slot's next job retires
+  // only after its own reads, which follow the entry in the stream's list.
+  logic [N_JOBS-1:0] slot_gen;
+  logic [N_JOBS-1:0] failed_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_gen <= '0;
+      failed_q <= '0;
+    end else begin
+      failed_q <= failed;
+      slot_gen <= slot_gen ^ (failed_q & ~failed);
+    end
+  end
+
   // ---------------------------------------------------------------- slot allocation
   logic [MAX_RD-1:0] free_q;
   logic [MAX_RD-1:0] free_low;  // lowest free slot, one-hot
@@ -155,6 +180,7 @@ module ers_dm_rob #(
 
   always_comb begin
     alloc_e.jslot     = alloc_jslot;
+    alloc_e.gen       = slot_gen[alloc_jslot];
     alloc_e.dummy     = alloc_dummy;
     alloc_e.cmd_first = alloc_first;
     alloc_e.cmd_last  = alloc_last;
@@ -360,6 +386,7 @@ module ers_dm_rob #(
   logic                  p_last;
   logic                  p_dummy;
   logic   [   JOB_W-1:0] p_jslot;
+  logic                  p_gen;
   logic   [  RAM_AW-1:0] p_addr;  // RAM word of the read
   logic                  p_perr;  // the word read failed its parity check
   logic   [    OF_W-1:0] of_wdata;
@@ -431,6 +458,7 @@ module ers_dm_rob #(
       p_last   <= re.cmd_last && rend;
       p_dummy  <= re.dummy;
       p_jslot  <= re.jslot;
+      p_gen    <= re.gen;
       p_addr   <= ram_rd_addr;
     end
   end
@@ -452,7 +480,8 @@ module ers_dm_rob #(
   always_ff @(posedge clk) begin
     if (p_valid) begin
       perr_addr <= PAR_ADDR_W'(p_addr);
-      perr_job  <= (p_stream != STREAM_W'(RS_DESC));
+      perr_job  <= (p_stream != STREAM_W'(RS_DESC)) && (p_gen == slot_gen[p_jslot])
+          && !failed[p_jslot];
       perr_slot <= p_jslot;
     end
   end
