@@ -1,6 +1,7 @@
 // ers_top_bind: binds the AXI4 and AXI4-Lite protocol checkers to the ports of ers_top, with
 // the limits of the instance's parameters (outstanding bursts) and of ers_pkg (read streams and
 // write channels as IDs). Each checker is disabled while its domain's reset input is low.
+// ers_chk_parity watches the collected parity error reports and the injection broadcast.
 bind ers_top ers_chk_axi4 #(
     .DW      (AXI_DW),
     .MAX_RD  (AXI_MAX_RD),
@@ -69,4 +70,15 @@ bind ers_top ers_chk_axil u_chk_axil (
     .rresp  (s_axil_rresp),
     .rvalid (s_axil_rvalid),
     .rready (s_axil_rready)
+);
+
+// No parity error report without an injection, on the collected reports of every RAM.
+bind ers_top ers_chk_parity #(
+    .N(ers_pkg::N_PAR_RAMS)
+) u_chk_parity (
+    .clk       (clk),
+    .rst       (rst),
+    .inj       (par_inj),
+    .perr_valid(perr.valid),
+    .perr_job  (perr.job)
 );

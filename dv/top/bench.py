@@ -35,6 +35,7 @@ SVA = [
     "dv/sva/ers_chk_regbus.sv",
     "dv/sva/ers_chk_axi4.sv",
     "dv/sva/ers_chk_axil.sv",
+    "dv/sva/ers_chk_parity.sv",
     "dv/sva/ers_top_bind.sv",
     "dv/sva/ers_if_bind.sv",
     "dv/sva/ers_common_bind.sv",

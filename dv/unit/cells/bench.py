@@ -1,6 +1,7 @@
 """Unit tests of the common cells: FIFO, skid buffer, round-robin and weighted round-robin
 arbiters, clock-domain-crossing handshake; and the reference model's cross-check against
-reedsolo and galois, which needs no HDL and so shares this build. All cell harnesses sit in one
+reedsolo and galois, which needs no HDL and so shares this build. The RAM wrappers with parity
+have a top level of their own, tb_ram (bench unit_cells_ram). All cell harnesses sit in one
 top level, tb_cells, each instance with its own parameters, so the cells share one build; each
 test drives one instance (the test name ends with the instance name)."""
 
@@ -25,4 +26,17 @@ TESTS = ["test_fifo_fill_drain", "test_fifo_simultaneous", "test_fifo_random",
 BENCHES = [
     {"name": "unit_cells_common", "toplevel": "tb_cells", "sources": SOURCES, "module": TESTS,
      "seed": 51, "timeout_s": 600},
+]
+
+# The RAM wrappers with parity (ers_ram_par, ers_ram_1r1w, ers_ram_1p over the behavioural
+# macro models): a top level of their own, tb_ram.
+RAM_RTL = ["ers_pkg.sv", "ers_ram_par.sv", "ers_ram_rf_macro.sv", "ers_ram_sp_macro.sv",
+           "ers_ram_1r1w.sv", "ers_ram_1p.sv"]
+BENCHES += [
+    {"name": "unit_cells_ram", "toplevel": "tb_ram",
+     "sources": [f"rtl/common/{name}" for name in RAM_RTL]
+     + [str((HERE / "tb_ram.sv").relative_to(ROOT))],
+     "module": ["test_ram_par_cell", "test_ram_random", "test_ram_inject",
+                "test_ram_no_parity"],
+     "seed": 52, "timeout_s": 600},
 ]
