@@ -115,6 +115,12 @@ def global_regs(params):
         RegSpec("CQ_IRQ_STATUS", R["ERS_R_CQ_IRQ_STATUS"], 0, "W1C", nq, volatile=True),
         RegSpec("CQ_IRQ_ENABLE", R["ERS_R_CQ_IRQ_ENABLE"], 0, "RW", nq),
         RegSpec("SCRATCH", R["ERS_R_SCRATCH"], 0, "RW", full),
+        # RAM parity (next release): the first parity error since reset or the last clear of
+        # ERR_CAUSE.PARITY; zero until an error.
+        RegSpec("PAR_CAPTURE", R["ERS_R_PAR_CAPTURE"], 0, "RO",
+                (R["ERS_PARCAP_ADDR_MASK"] << R["ERS_PARCAP_ADDR_LSB"])
+                | (R["ERS_PARCAP_RAM_MASK"] << R["ERS_PARCAP_RAM_LSB"])
+                | 1 << R["ERS_PARCAP_VALID_BIT"], volatile=True),
     ]
 
 
@@ -173,7 +179,7 @@ def profile_regs(p, prof):
 def unmapped_addresses(params):
     """Addresses that must answer SLVERR in every build (the monitor range and the debug window
     belong to the monitor and are not listed)."""
-    g = [0x002C, 0x003C, 0x0040, 0x0100, 0x0FFC]
+    g = [0x002C, 0x003C, 0x0044, 0x0100, 0x0FFC]
     nq, npf = params["N_QUEUES"], params["N_PROFILES"]
     qs = [q_reg(0, 0x3C), q_reg(nq - 1, 0x3C)]
     if nq < 64:
@@ -210,7 +216,7 @@ def cnt_index(params):
     included)."""
     t = params["T_MAX"]
     idx = {n[4:]: v for n, v in M.items() if n.startswith("CNT_") and n not in
-           ("CNT_STRIDE", "CNT_HIST", "CNT_OCC", "CNT_OCC_STRIDE", "CNT_SNAP")}
+           ("CNT_STRIDE", "CNT_HIST", "CNT_OCC", "CNT_OCC_STRIDE", "CNT_SNAP", "CNT_PAR")}
     for b in range(t + 1):
         idx[f"HIST{b}"] = M["CNT_HIST"] + b
     idx["HIST_UNC"] = M["CNT_HIST"] + t + 1
@@ -218,6 +224,8 @@ def cnt_index(params):
         base = M["CNT_OCC"] + M["CNT_OCC_STRIDE"] * q
         for k, name in enumerate(("SQ_OCC_SUM", "SQ_OCC_MAX", "CQ_OCC_SUM", "CQ_OCC_MAX")):
             idx[f"{name}{q}"] = base + k
+    for r in range(R["ERS_N_PAR_RAMS"]):
+        idx[f"PAR_ERR{r}"] = R["ERS_CNT_PAR"] + r  # parity errors of RAM r (par_ram_e)
     return idx
 
 
@@ -269,17 +277,40 @@ def monitor_regs(params):
         RegSpec("HALT_TAG", M["R_HALT_TAG"], 0, "RO", 0xFFFF, volatile=True),
         RegSpec("HALT_DEC", M["R_HALT_DEC"], 0, "RO", full, volatile=True),
         RegSpec("HALT_ERA", M["R_HALT_ERA"], 0, "RO", 0x13F, volatile=True),
+        # RAM parity injection (next release): reads the last value written, ARM as 0.
+        RegSpec("PAR_INJ", M["R_PAR_INJ"], 0, "RW", PAR_INJ_MASK),
     ]
+
+
+# PAR_INJ's fields that read back: RAM, ALL, COUNT (ARM reads as 0).
+PAR_INJ_MASK = (R["ERS_PARCAP_RAM_MASK"] << M["PINJ_RAM_LSB"]
+                | 1 << M["PINJ_ALL_BIT"] | 0xFF << M["PINJ_COUNT_LSB"])
 
 
 def monitor_unmapped():
     """Monitor-range and window offsets that must answer SLVERR (read and write), and window
     addresses that are readable (writes answer SLVERR)."""
-    holes = [0x300C, 0x3024, 0x302C, 0x3048, 0x304C, 0x306C, 0x3100, 0x33FC, 0x3700, 0x3FFC,
-             0xC500, 0xFFFC]
+    holes = [0x300C, 0x3024, 0x302C, 0x3048, 0x304C, 0x306C, 0x3074, 0x3100, 0x33FC, 0x3800,
+             0x3FFC, 0xC500, 0xFFFC]
     return holes
 
 
 def pconst_addr(p, name, j=0):
     """Debug-window word of profile p's constant NAME (ERS_PC_<NAME>), entry j of a table."""
     return R["ERS_W_PCONST"] + p * R["ERS_PCONST_STRIDE"] + R[f"ERS_PC_{name}"] + 4 * j
+
+
+# ------------------------------------------------------------------------------------------
+# RAM parity (Architecture, "RAM parity"): register values
+# ------------------------------------------------------------------------------------------
+def par_capture(ram, addr):
+    """PAR_CAPTURE of a captured error of RAM `ram` at word address `addr`."""
+    return ((1 << R["ERS_PARCAP_VALID_BIT"]) | (ram << R["ERS_PARCAP_RAM_LSB"])
+            | (addr << R["ERS_PARCAP_ADDR_LSB"]))
+
+
+def par_inj(ram, count, all_=False, arm=True):
+    """PAR_INJ value: invert the parity of the next `count` writes of RAM `ram` (byte 0's bit,
+    or with all_ every byte's); without arm the RAM's wrappers are not loaded."""
+    return ((ram << R["ERS_PINJ_RAM_LSB"]) | (int(all_) << R["ERS_PINJ_ALL_BIT"])
+            | (count << R["ERS_PINJ_COUNT_LSB"]) | (int(arm) << R["ERS_PINJ_ARM_BIT"]))

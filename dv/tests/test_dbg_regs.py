@@ -1,6 +1,6 @@
 """Monitor registers and debug window, register level: reset value and access type of every
 monitor register (RO ignores writes, RW writable bits only, WO reads zero; TIMESTAMP counts);
-every counter snapshot slot (0x3400 + 8i, both halves, i < 96) reads zero after reset, and
+every counter snapshot slot (0x3400 + 8i, both halves, i < 112) reads zero after reset, and
 after a snapshot the listed indices hold values and the unlisted ones still read zero; the
 snapshot area ignores writes (answered OKAY); MON_SNAP_COUNT counts snapshots; SLVERR, with no
 effect, on the monitor range's unlisted offsets, on writes into the debug window, on the window

@@ -67,6 +67,11 @@ REG_TESTS += [
 REG_TESTS += [
     "tests.test_regs_pace",
 ]
+# RAM parity: PAR_CAPTURE, PAR_INJ, ERR_CAUSE.PARITY and the PAR_ERR counters, through the
+# trace RAM.
+REG_TESTS += [
+    "tests.test_regs_parity",
+]
 # Tests written for the mutant table (dv/mutants/mutants.tsv): each catches a planted bug that
 # the other tests let through.
 MUTANT_REG_TESTS = [
