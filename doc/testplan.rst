@@ -88,6 +88,13 @@ Protocol checkers (``dv/sva``), bound to ``ers_top`` in every top-level test:
   ``ers_credit`` (the user's take only while ``avail``, give only while units are held or with a
   take; count at most ``MAX``, ``avail`` exactly ``count < MAX``, count steps by take minus
   give, zero with ``avail`` after reset), wherever a unit uses the cell.
+* ``ers_chk_parity`` (RAM parity, next release), on the collected parity error reports of
+  ``ers_top`` and the injection broadcast: a report of RAM ``r`` only after an injection with
+  ``COUNT`` > 0 was loaded for ``r`` since the core reset (a sticky flag per RAM: a miscount of
+  injected writes is not found, a report without any injection is), and never a job report
+  from the RAMs the specification gives none (write burst buffer of the completion channel,
+  descriptor prefetch, trace RAM). Every top-level test without an injection so shows that no
+  RAM reports an error of its own.
 * Units' own checkers (``ers_<unit>_chk.sv`` with ``ers_<unit>_bind.sv``) join the build when
   the unit is in ``rtl/ers.f``.
 
@@ -148,6 +155,20 @@ test_regs_pace               both   PACE_CTRL and PACE_STATUS (cap AXI_MAX_RD x 
                                     measurement and filter); always ALLOW = min(cap, LAT x
                                     AXI_DW/8); a phase with FIXED = 1 keeps ALLOW at BYTES
                                     under traffic
+test_regs_parity             both   RAM parity registers: PAR_CAPTURE, PAR_INJ, ERR_CAUSE and
+                                    PAR_ERR[r] (and the counter area to 0x37FF) zero after
+                                    reset; PAR_CAPTURE ignores writes; PAR_INJ reads back RAM,
+                                    ALL and COUNT, ARM and unused bits 0; a write of
+                                    ERR_CAUSE.PARITY does not set it. Through the trace RAM
+                                    (encode jobs, trace on): PAR_INJ without ARM, for RAM 15, or
+                                    cancelled by COUNT 0 fails no entry; COUNT 2 fails the first
+                                    two entries written (PERR on read, the others without),
+                                    ERR_CAUSE = PARITY alone, IRQ_STATUS.ERROR and irq_error,
+                                    PAR_CAPTURE = RAM 8 and the address of the first entry read
+                                    (entry 1 before entry 0), PAR_ERR[8] = 2, the other
+                                    counters 0; the clear of ERR_CAUSE.PARITY clears
+                                    PAR_CAPTURE.VALID; a one-shot ALL fails the next entry,
+                                    captured with its index
 test_desc_checks             both   bad opcode (0, 4, 15), count 0, combine with 0 or 1 copies,
                                     profile past the table (boot) or INVALID (enterprise):
                                     error status, zero counts, no AXI error detail, no data
@@ -474,6 +495,43 @@ driver and the specification's decision rule (``decision_rule.py``: no erasure o
 degree failure, and the roots of ``sigma`` at the valid positions ``i < n`` that are not
 erasures equal to its degree; the reason the first cause in the order overflow, degree
 failure, root count), computed term by term from the field tables.
+
+RAM wrappers with parity (``dv/unit/cells``, bench ``unit_cells_ram``, harness ``tb_ram``):
+``ers_ram_1r1w`` of 20 x 16 (flip-flops), 70 x 160 (two banks of two 128x64 register-file
+tiles) and 130 x 32 (four 32x46 tiles), ``ers_ram_1p`` of 36 x 32 (flip-flops) and 40 x 512 (two
+banks of two 256x32 tiles), an ``ers_ram_1r1w`` without parity, and ``ers_ram_par`` alone, all
+over the behavioural macro models. Expected values from a model of the wrapper headers and the
+architecture chapter ("RAM parity"): a word reads back as written one cycle after its read,
+``rd_data`` and ``rd_perr`` hold the last read's word (through the single-port wrapper's writes
+too), ``rd_perr`` flags exactly the bytes whose stored bit an injection inverted. No word is
+read in the cycle it is written or before it is written.
+
+=========================  ==================================================================
+test                       what it covers
+=========================  ==================================================================
+test_ram_random            random writes and reads in five write/read mixes, every cycle
+                           checked: data as written, ``rd_perr`` 0; words written before a
+                           reset read back after it
+test_ram_inject            one-shot (byte 0 only), ALL (every byte, the last one partial),
+                           COUNT = n over back-to-back writes (n random, 2 to 8; byte 0 and
+                           ALL), reads between the single-port wrapper's writes not counted,
+                           COUNT = 0 cancelling a pending injection, loads for every other
+                           RAM number neither arming nor cancelling, a load in the cycle of a
+                           write taking effect from the next write (with nothing and with a
+                           one-shot ALL pending), the reset clearing a pending injection;
+                           every word read back once more at the end
+test_ram_no_parity         ``PARITY = 0``: data as written, ``rd_perr`` 0 with injections
+                           loaded for its RAM number
+test_ram_par_cell          ``ers_ram_par``: the stored word ``{parity, data}`` with each bit
+                           the even parity of its byte (computed in the test), inverted for
+                           injected writes; ``rd_data`` the data part and ``rd_perr[g]`` the
+                           odd parity of byte ``g`` with its stored bit, for random stored
+                           words; the injection cases as above
+=========================  ==================================================================
+
+The behavioural macro models keep their read output when not read, so the wrappers' hold
+register (the word of the last read while the macros are not read) is not exercised: a wrapper
+that took the macros' output in every cycle would pass these tests.
 
 Chien search (``dv/unit/csee``, harness ``tb_csee``, ``N_SLOTS`` 4 and 2). Every codeword's
 erasure flags go out on ``era_flags`` (the decode stream's beats: lane ``l`` of beat ``b``
