@@ -176,9 +176,10 @@ class RegsParityTest(ErsBaseTest):
         await regs.wr(cause, R["ERS_ERR_PARITY"])
         await regs.wr(irq, R["ERS_IRQ_ERROR"])
         await self.expect(cause, 0, "ERR_CAUSE after its clear")
-        v = await regs.rd(cap)
-        if v >> R["ERS_PARCAP_VALID_BIT"] & 1:
-            self.err(f"PAR_CAPTURE.VALID set after the clear of ERR_CAUSE.PARITY (0x{v:08x})")
+        v, resp = await regs.read(cap)
+        if resp != OKAY or v >> R["ERS_PARCAP_VALID_BIT"] & 1:
+            self.err(f"PAR_CAPTURE after the clear of ERR_CAUSE.PARITY: 0x{v:08x} response "
+                     f"{resp}, expected VALID clear, OKAY")
         await settle_irq(dut)
         if int(dut.irq_error.value) != 0:
             self.err("irq_error high after ERR_CAUSE and IRQ_STATUS were cleared")
