@@ -142,9 +142,9 @@ class RamDriver:
         if fresh and perr:
             self.failing_reads += 1
         if got_d != data or got_p != perr:
-            self.errors.append(f"cycle {self.checked}: word {addr} ({'read now' if fresh else 'held'}"
-                               f"): rd_data 0x{got_d:x} rd_perr 0b{got_p:b}, expected 0x{data:x} "
-                               f"0b{perr:b}")
+            how = "read now" if fresh else "held"
+            self.errors.append(f"cycle {self.checked}: word {addr} ({how}): rd_data 0x{got_d:x} "
+                               f"rd_perr 0b{got_p:b}, expected 0x{data:x} 0b{perr:b}")
 
     async def reset(self, cycles=2):
         for _ in range(cycles):
