@@ -35,6 +35,7 @@ SVA = [
     "dv/sva/ers_chk_regbus.sv",
     "dv/sva/ers_chk_axi4.sv",
     "dv/sva/ers_chk_axil.sv",
+    "dv/sva/ers_chk_parity.sv",
     "dv/sva/ers_top_bind.sv",
     "dv/sva/ers_if_bind.sv",
     "dv/sva/ers_common_bind.sv",
@@ -65,6 +66,11 @@ REG_TESTS += [
 # memory read latencies.
 REG_TESTS += [
     "tests.test_regs_pace",
+]
+# RAM parity: PAR_CAPTURE, PAR_INJ, ERR_CAUSE.PARITY and the PAR_ERR counters, through the
+# trace RAM.
+REG_TESTS += [
+    "tests.test_regs_parity",
 ]
 # Tests written for the mutant table (dv/mutants/mutants.tsv): each catches a planted bug that
 # the other tests let through.
