@@ -538,6 +538,78 @@ any other word the decision the same rule takes on the model's solver result; an
 ``UNC_ERASURE_OVF``; a miscorrection (a word beyond capacity decided ok) corrected by the
 result's errata values must be a codeword. Decisions per outcome are a figure of every test.
 
+RAM parity tests
+----------------
+
+The next release's RAM parity (Architecture, "RAM parity" and "Errors"; the memory formats
+chapter, completion status 8; the register map chapter, ``ERR_CAUSE.PARITY``, ``PAR_CAPTURE``,
+``PAR_INJ``, counters ``PAR_ERR[r]``, trace entry word 1 bit 15 ``PERR``), in
+``top_<cfg>_traffic``. Each test arms ``PAR_INJ`` with ``COUNT`` 1 at a point where the RAM's
+next write is one that a job J of queue 0 reads back and uses: with the RAM idle (the other
+queue's earlier jobs finished), or, for the reorder buffer, while the test memory holds back
+J's chosen R beat inside its read process after every earlier beat was delivered (the held
+beat is the next write; the first R beat after the arm is checked to be it). Traffic that
+cannot write into that RAM runs beside J (encode jobs beside the decoder's RAMs and the record
+channel); other decode and encode jobs follow once the ports show the failing write (a W beat
+without strobes, the descriptor's or the held beat's R handshake) or J has completed. Every
+test checks, besides its own case: J's one completion (status PARITY with the RAM in bits
+115:112, counts zero, its output bytes each as before or the model's: model
+``parity_outcome``), every other job's bytes, records and completion against the model and the
+whole memory at the end; ``PAR_ERR[r]`` = 1 and every other RAM's counter 0 (snapshot);
+``PAR_CAPTURE`` valid with RAM r; ``ERR_CAUSE.PARITY`` and ``.JOB``, ``IRQ_STATUS.ERROR`` and
+``irq_error``; the cause's W1C clears ``PAR_CAPTURE.VALID``, the interrupt's W1C drops
+``irq_error``. Jobs are one to six codewords of profile 0. Boot runs every case, enterprise one
+per RAM (marked b/e below).
+
+=====================  ====  ==================================================================
+test                   cfg   what it covers
+=====================  ====  ==================================================================
+test_par_inj_cancel    b     ``PAR_INJ`` reads back its last value with ARM 0; an injection
+                             loaded and then cancelled (COUNT 0) before any write: jobs through
+                             every RAM exact, no counter, capture or cause
+test_par_rob_data      b e   reorder buffer, data stream: J's first copy-0 beat fails when
+                             delivered; J fails with RAM 0
+test_par_rob_desc      b     reorder buffer, descriptor stream: J's first descriptor beat
+                             fails; the descriptor completes as a failed fetch (tag 0) with
+                             status PARITY, no data traffic; the queue goes on
+test_par_wbuf_data     b e   data write burst buffer: J's first data beat goes out with
+                             WSTRB = 0, J fails with RAM 1
+test_par_wbuf_rec      b e   record write burst buffer: J's first record beat goes out with
+                             WSTRB = 0, J fails with RAM 2, encode jobs beside it
+test_par_wbuf_cpl      b e   completion write burst buffer: J's entry goes out with WSTRB = 0
+                             and counts as a failed entry write: CQ_TAIL past it, the ring slot
+                             untouched, ``Q_STATUS.CQ_ERROR``, ENABLE held clear, J's data and
+                             records exact; software skips it, clears CQ_ERROR, runs on
+test_par_cbuf          b e   codeword buffer: row 0 of J's first codeword fails at its release
+test_par_errata        b e   errata store: row 0 of J's first (correctable) codeword's errata
+                             fails at its release
+test_par_eflags        b e   Chien erasure flags: J's first flag entry (a bitmap job) fails in
+                             the decision scan
+test_par_prefetch      b e   descriptor prefetch without ALL: status PARITY, RAM 7, no data
+                             traffic; tag kept in enterprise (entry byte 0 is descriptor byte
+                             0), 0 in boot (byte 0 of the beat-1 array is the tag's low byte)
+test_par_prefetch_all  b     descriptor prefetch with ALL: tag 0
+test_par_trace         b e   trace RAM: the entry written after the arm reads back with PERR;
+                             one window read makes one report (``PAR_ERR[8]`` = 1), capture
+                             address = the entry's index, ``ERR_CAUSE.PARITY`` without JOB, no
+                             job affected; the other entries without PERR
+test_par_two_rams      b     codeword buffer and errata store in row 0 of one codeword (read in
+                             one release cycle): one completion naming either RAM, both
+                             counters 1, the capture the lower RAM (codeword buffer)
+test_par_last_cw       b     reorder buffer in the last codeword of a three-codeword job (the
+                             first beat wholly inside it): status PARITY, counts zero
+test_par_abort         b e   reorder-buffer error on codeword 2 of a six-codeword job together
+                             with a queue abort: one completion, ABORTED or PARITY (first
+                             error); the jobs behind aborted; ``PAR_ERR[0]`` 0 or 1 and 1 for
+                             PARITY, capture and cause following it; the pending injection
+                             cancelled after ABORT_DONE; the queue runs again
+=====================  ====  ==================================================================
+
+Not covered by these tests: an error in the copy-1/2 or bitmap streams of the reorder buffer,
+an injection with COUNT above 1 in one job, the capture's address except for the trace RAM
+(the other RAMs' word addresses are not visible at the ports), and the rank of errors of two
+RAMs reported in one cycle beyond the codeword buffer / errata store pair.
+
 Cover points
 ------------
 
@@ -668,6 +740,21 @@ Performance
 * job rate of one-codeword jobs on eight queues (measured, no target): test_dec_job_rate
 * three-read combine rate: test_combine_perf
 * decode rate with the monitor running: test_dbg_perf
+
+RAM parity (next release)
+
+* detection in the read reorder buffer, data stream (job failed): test_par_rob_data,
+  test_par_last_cw; descriptor stream (descriptor failed, tag 0): test_par_rob_desc
+* detection in the write burst buffers: data test_par_wbuf_data, records test_par_wbuf_rec,
+  completion entries (CQ error state) test_par_wbuf_cpl
+* detection in the codeword buffer: test_par_cbuf; errata store: test_par_errata; both in one
+  cycle (capture rank): test_par_two_rams
+* detection in the Chien erasure flags: test_par_eflags
+* detection in the descriptor prefetch, tag kept or lost: test_par_prefetch,
+  test_par_prefetch_all
+* detection in the trace RAM (PERR, no job affected): test_par_trace
+* parity error meeting a queue abort: test_par_abort
+* injection readback and cancel: test_par_inj_cancel
 
 Status
 ------

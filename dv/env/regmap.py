@@ -115,6 +115,12 @@ def global_regs(params):
         RegSpec("CQ_IRQ_STATUS", R["ERS_R_CQ_IRQ_STATUS"], 0, "W1C", nq, volatile=True),
         RegSpec("CQ_IRQ_ENABLE", R["ERS_R_CQ_IRQ_ENABLE"], 0, "RW", nq),
         RegSpec("SCRATCH", R["ERS_R_SCRATCH"], 0, "RW", full),
+        # RAM parity (next release): the first parity error since reset or the last clear of
+        # ERR_CAUSE.PARITY; zero until an error.
+        RegSpec("PAR_CAPTURE", R["ERS_R_PAR_CAPTURE"], 0, "RO",
+                (R["ERS_PARCAP_ADDR_MASK"] << R["ERS_PARCAP_ADDR_LSB"])
+                | (R["ERS_PARCAP_RAM_MASK"] << R["ERS_PARCAP_RAM_LSB"])
+                | 1 << R["ERS_PARCAP_VALID_BIT"], volatile=True),
     ]
 
 
@@ -173,7 +179,7 @@ def profile_regs(p, prof):
 def unmapped_addresses(params):
     """Addresses that must answer SLVERR in every build (the monitor range and the debug window
     belong to the monitor and are not listed)."""
-    g = [0x002C, 0x003C, 0x0040, 0x0100, 0x0FFC]
+    g = [0x002C, 0x003C, 0x0044, 0x0100, 0x0FFC]
     nq, npf = params["N_QUEUES"], params["N_PROFILES"]
     qs = [q_reg(0, 0x3C), q_reg(nq - 1, 0x3C)]
     if nq < 64:
@@ -269,14 +275,21 @@ def monitor_regs(params):
         RegSpec("HALT_TAG", M["R_HALT_TAG"], 0, "RO", 0xFFFF, volatile=True),
         RegSpec("HALT_DEC", M["R_HALT_DEC"], 0, "RO", full, volatile=True),
         RegSpec("HALT_ERA", M["R_HALT_ERA"], 0, "RO", 0x13F, volatile=True),
+        # RAM parity injection (next release): reads the last value written, ARM as 0.
+        RegSpec("PAR_INJ", M["R_PAR_INJ"], 0, "RW", PAR_INJ_MASK),
     ]
+
+
+# PAR_INJ's fields that read back: RAM, ALL, COUNT (ARM reads as 0).
+PAR_INJ_MASK = (R["ERS_PARCAP_RAM_MASK"] << M["PINJ_RAM_LSB"]
+                | 1 << M["PINJ_ALL_BIT"] | 0xFF << M["PINJ_COUNT_LSB"])
 
 
 def monitor_unmapped():
     """Monitor-range and window offsets that must answer SLVERR (read and write), and window
     addresses that are readable (writes answer SLVERR)."""
-    holes = [0x300C, 0x3024, 0x302C, 0x3048, 0x304C, 0x306C, 0x3100, 0x33FC, 0x3700, 0x3FFC,
-             0xC500, 0xFFFC]
+    holes = [0x300C, 0x3024, 0x302C, 0x3048, 0x304C, 0x306C, 0x3074, 0x3100, 0x33FC, 0x3800,
+             0x3FFC, 0xC500, 0xFFFC]
     return holes
 
 

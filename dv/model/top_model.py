@@ -714,6 +714,31 @@ def failed_job_output(job, decided):
 CPL_READ_ERROR = PKGC["CPL_READ_ERROR"]
 CPL_WRITE_ERROR = PKGC["CPL_WRITE_ERROR"]
 CPL_ABORTED = PKGC["CPL_ABORTED"]
+CPL_PARITY = PKGC["CPL_PARITY"]
+# RAM numbers of the parity reports (par_ram_e; Architecture, "RAM parity").
+PAR_RAMS = ("ROB", "WBUF_DATA", "WBUF_REC", "WBUF_CPL", "CBUF", "ERRATA", "EFLAGS", "PREFETCH",
+            "TRACE")
+PAR = {name: PKGC[f"PAR_{name}"] for name in PAR_RAMS}
+
+
+def parity_outcome(ram, tag=None):
+    """The completion of a job (or a descriptor) ended by a parity error of RAM `ram` (the
+    memory formats chapter, completion entry): status PARITY, the RAM in bits 115:112 in place
+    of resp and stream (so resp holds its bits 1:0 and stream its bits 3:2, stream bit 2 and
+    the write flag zero), counts zero; tag None is the descriptor's, 0 for a descriptor whose
+    tag was lost."""
+    if not 0 <= ram < PKGC["N_PAR_RAMS"]:
+        raise ValueError(f"no RAM {ram}")
+    lsb = PKGC["CPL_PAR_RAM_LSB"] - PKGC["CPL_RESP_LSB"]
+    v = ram << lsb
+    return Outcome(CPL_PARITY, v & 3, v >> 2, 0, tag)
+
+
+def parity_ram(cpl):
+    """The RAM field (bits 115:112) of a completion with status PARITY."""
+    v = cpl.resp | cpl.stream << 2
+    lsb = PKGC["CPL_PAR_RAM_LSB"] - PKGC["CPL_RESP_LSB"]
+    return (v >> lsb) & ((1 << PKGC["PAR_RAM_W"]) - 1)
 
 
 def allowed_outcomes(job):

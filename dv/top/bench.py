@@ -194,6 +194,41 @@ PERF_TESTS += [
     "tests.test_dec_job_rate",
 ]
 
+# RAM parity (Architecture, "RAM parity"): an injected parity error in each RAM, in two RAMs of
+# one job, in the last codeword, during an abort, and the injection's cancel; small jobs. Every
+# case runs in boot; enterprise, whose simulation is slower, runs one case per RAM.
+PAR_TESTS = {
+    "boot": [
+        "tests.test_par_inj_cancel",
+        "tests.test_par_rob_data",
+        "tests.test_par_rob_desc",
+        "tests.test_par_wbuf_data",
+        "tests.test_par_wbuf_rec",
+        "tests.test_par_wbuf_cpl",
+        "tests.test_par_cbuf",
+        "tests.test_par_errata",
+        "tests.test_par_eflags",
+        "tests.test_par_prefetch",
+        "tests.test_par_prefetch_all",
+        "tests.test_par_trace",
+        "tests.test_par_two_rams",
+        "tests.test_par_last_cw",
+        "tests.test_par_abort",
+    ],
+    "enterprise": [
+        "tests.test_par_rob_data",
+        "tests.test_par_wbuf_data",
+        "tests.test_par_wbuf_rec",
+        "tests.test_par_wbuf_cpl",
+        "tests.test_par_cbuf",
+        "tests.test_par_errata",
+        "tests.test_par_eflags",
+        "tests.test_par_prefetch",
+        "tests.test_par_trace",
+        "tests.test_par_abort",
+    ],
+}
+
 
 def _benches(cfg, seed, perf):
     # The tests reach only the ports of ers_top: the build makes nothing else public.
@@ -202,7 +237,8 @@ def _benches(cfg, seed, perf):
     # Wall-clock limits: the first bench of a build includes the Verilator build of ers_top
     # (about six minutes for enterprise on a loaded two-core machine).
     out = [dict(base, name=f"top_{cfg}_regs", module=REG_TESTS, timeout_s=1800),
-           dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS, timeout_s=2400)]
+           dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS + PAR_TESTS[cfg],
+                timeout_s=2400)]
     # The performance bench alone (--only top_enterprise_perf) is the first bench of its build:
     # its simulation takes about 3 minutes on a loaded machine, the build 6 to 18 minutes.
     if perf:

@@ -1,0 +1,390 @@
+"""Scenarios of the RAM parity tests (Architecture, "RAM parity" and "Errors"; the memory
+formats chapter, completion status PARITY; the register map chapter). Each test file runs one
+case of ParityCase on queue 0 (the job J whose word fails, and a job J2 behind it) and the last
+queue (other traffic):
+
+  * before the injection, the other queue runs a decode and an encode job to completion, so
+    that the RAM is idle and the next writes into it are J's;
+  * PAR_INJ is armed with COUNT 1 (RAM r's wrappers invert the parity of their next write) at
+    a point where that write is one J reads back and uses (each case says which), then J runs;
+    traffic that cannot write into that RAM (encode jobs for the decoder's RAMs and the record
+    channel) runs beside J, and other decode and encode jobs follow once the failing write is
+    seen to have happened at the ports (or J has completed, where the ports cannot show it);
+  * J completes once with status PARITY, the RAM in bits 115:112, counts zero, its output
+    bytes each as before or the model's (model: parity_outcome); every other job's bytes,
+    records and completion are the model's (scoreboard), and the whole memory at the end;
+  * PAR_ERR[r] = 1 and every other RAM's counter 0, PAR_CAPTURE valid with RAM r,
+    ERR_CAUSE.PARITY and .JOB, IRQ_STATUS.ERROR and irq_error; clearing the cause clears the
+    capture (check_parity_report).
+Jobs are small (one to three codewords of profile 0) so that the tests stay short."""
+
+from cocotb.triggers import ClockCycles
+
+from env.dbg_access import MonitorAccess
+from env.err_tools import (RS_COPY, RS_DESC, WC_CPL, WC_DATA, WC_STATUS, abort_queue,
+                           check_completed, mark_abort_window, reenable_queue)
+from env.parity import (PAR, ParityAccess, ReadGate, check_parity_report, first_r_after,
+                        wait_until)
+from env.regmap import M, R, q_reg, trace_addr
+from env.stimulus import decode_job, encode_job, stream_job
+from model.top_model import CPL_ABORTED, CPL_PARITY, Outcome, parity_outcome, parity_ram
+
+
+class ParityCase:
+    def __init__(self, test):
+        self.test = test
+        self.env = test.env
+        self.errs = []
+        self.jobs = []
+
+    # -------------------------------------------------------------- jobs
+    def dec(self, q, tag, n):
+        t = self.env.profiles[0].t
+        job = decode_job(self.env, q, tag, 0, [self.env.rng.randint(1, t) for _ in range(n)])
+        self.jobs.append(job)
+        return job
+
+    def enc(self, q, tag, n):
+        job = encode_job(self.env, q, tag, 0, n)
+        self.jobs.append(job)
+        return job
+
+    def dec_era(self, q, tag, n):
+        """A decode job with an erasure bitmap: one erasure and up to t-1 errors a codeword
+        (correctable)."""
+        t = self.env.profiles[0].t
+        rng = self.env.rng
+        job = stream_job(self.env, q, tag, 0, [rng.randint(0, t - 1) for _ in range(n)],
+                         erasures=[1] * n)
+        self.jobs.append(job)
+        return job
+
+    async def setup(self):
+        env = self.env
+        self.q1 = env.params["N_QUEUES"] - 1
+        await self.test.bring_up(queues=(0, self.q1))
+        self.par = ParityAccess(env)
+        await self.par.start()
+        # Before the injection: other traffic, finished, so that the RAM is idle at the arm.
+        await env.drv.submit(self.q1, [self.dec(self.q1, 0x300, 2), self.enc(self.q1, 0x301, 2)])
+        await env.drv.run_until_done()
+
+    async def others(self, decode=True):
+        """Traffic after (or beside) J: the other queue's jobs."""
+        q1 = self.q1
+        base = 0x310 + 4 * sum(1 for j in self.jobs if j.queue == q1)
+        lst = [self.enc(q1, base + 1, 2)]
+        if decode:
+            lst = [self.dec(q1, base, 2)] + lst + [self.dec(q1, base + 2, 1)]
+        await self.env.drv.submit(q1, lst)
+
+    def desc_addr(self, job):
+        return self.env.drv.queues[job.queue].desc_addr(job.sq_index) % self.env.mem.size
+
+    async def end(self, rams, **kw):
+        await self.test.finish()
+        check_completed(self.env, self.jobs)
+        self.errs += await check_parity_report(self.env, self.par, rams, **kw)
+        if self.errs:
+            raise AssertionError(f"{len(self.errs)} mismatches: " + "; ".join(self.errs))
+
+    def expect_parity(self, job, rams, tag=None):
+        job.outcomes = [parity_outcome(r, tag) for r in rams]
+
+    def check_no_traffic(self, job):
+        mon = self.env.monitor
+        if mon.r_beat_with(job.src, RS_COPY[0]) or any(
+                b.id == WC_DATA and job.dst <= b.lo % self.env.mem.size < job.dst + 16
+                for b in mon.w):
+            self.errs.append(f"job 0x{job.tag:04x}: data traffic for a descriptor whose "
+                             f"prefetch entry failed")
+
+    # -------------------------------------------------------------- cases
+    async def rob_data(self, cw=0):
+        """Reorder buffer, data stream: the test memory holds back J's first copy-0 R beat of
+        codeword `cw` (the first beat wholly inside it) inside its read process, after every
+        earlier beat (J's descriptor, its earlier codewords) was delivered; PAR_INJ is armed
+        then, so the next write into the reorder buffer is that beat, which is delivered to the
+        packer (used)."""
+        env = self.env
+        await self.setup()
+        j = self.dec(0, 0x100, 3)
+        j2 = self.dec(0, 0x101, 1)
+        self.expect_parity(j, [PAR["ROB"]])
+        nb = env.mem.nb
+        cwb = j.prof.cw_bytes
+        start = j.src + cw * cwb
+        word = -(-start // nb) * nb
+        gate = ReadGate(env)
+        gate.hold(RS_COPY[0], word)
+        await env.drv.submit(0, [j])
+        await gate.wait_held()
+        _, armed = await self.par.arm(PAR["ROB"])
+        gate.release()
+        await wait_until(env, lambda: first_r_after(env.monitor, armed) is not None,
+                         "the held R beat")
+        b = first_r_after(env.monitor, armed)
+        if b.id != RS_COPY[0] or b.lo % env.mem.size != word:
+            raise AssertionError(f"the first R beat after the arm is id {b.id} at 0x{b.lo:x}, "
+                                 f"not the held copy-0 beat at 0x{word:x}")
+        await env.drv.submit(0, [j2])
+        await self.others()
+        await self.end([PAR["ROB"]])
+
+    async def rob_desc(self):
+        """Reorder buffer, descriptor stream: armed with the engine idle, so the next write
+        into the reorder buffer is the first beat of J's descriptor; J completes as a failed
+        fetch does (tag 0) with status PARITY and no data traffic; J2 behind it in the queue
+        runs normally."""
+        env = self.env
+        await self.setup()
+        j = self.dec(0, 0x110, 2)
+        j2 = self.dec(0, 0x111, 1)
+        self.expect_parity(j, [PAR["ROB"]], tag=0)
+        _, armed = await self.par.arm(PAR["ROB"])
+        await env.drv.submit(0, [j])
+        da = self.desc_addr(j)
+        await wait_until(env, lambda: env.monitor.r_beat_with(da + 31, RS_DESC, armed),
+                         "J's descriptor read")
+        await env.drv.submit(0, [j2])
+        await self.others()
+        await self.test.finish()
+        self.check_no_traffic(j)
+        await self.end([PAR["ROB"]])
+
+    async def wbuf(self, name, wid):
+        """Write burst buffer `name`: armed with the engine idle, so that the next write into
+        that channel's buffer is J's (its first data beat, or its first status record); the
+        beat is read for W and goes out with WSTRB = 0 (seen at the port before other traffic
+        is submitted). Encode jobs, which write no status records, run beside J for the record
+        channel."""
+        env = self.env
+        await self.setup()
+        j = self.dec(0, 0x120, 3)
+        j2 = self.dec(0, 0x121, 1)
+        self.expect_parity(j, [PAR[name]])
+        _, armed = await self.par.arm(PAR[name])
+        await env.drv.submit(0, [j])
+        if name == "WBUF_REC":
+            await self.others(decode=False)
+        await wait_until(env, lambda: any(b.id == wid and b.cycle > armed
+                                          for b in env.monitor.w), f"J's first {name} beat")
+        first = next(b for b in env.monitor.w if b.id == wid and b.cycle > armed)
+        if first.strb:
+            self.errs.append(f"the failing {name} beat went out with WSTRB 0x{first.strb:x}, "
+                             f"0 expected")
+        await env.drv.submit(0, [j2])
+        await self.others()
+        await self.end([PAR[name]])
+
+    async def wbuf_cpl(self):
+        """Write burst buffer of the completion entries: armed with the engine idle, so that
+        the next entry written is J's (a one-job queue). The entry goes out with WSTRB = 0 and
+        its write counts as failed, as an entry write answered SLVERR (the queue manager
+        chapter, "Completion entry write error"): CQ_TAIL advances past it, the ring slot stays
+        as software left it, Q_STATUS.CQ_ERROR is set and Q_CTRL.ENABLE held clear, no job
+        fails (J's data and records are the model's). Software skips the entry, clears
+        CQ_ERROR and enables the queue again; J2 and the other queue's jobs complete
+        normally."""
+        env = self.env
+        regs = env.regs
+        drv = env.drv
+        await self.setup()
+        qm = drv.queues[0]
+        j = self.dec(0, 0x130, 2)
+        j2 = self.dec(0, 0x131, 1)
+        _, armed = await self.par.arm(PAR["WBUF_CPL"])
+        await drv.submit(0, [j])
+        status = q_reg(0, R["ERS_Q_STATUS"])
+        ctrl = q_reg(0, R["ERS_Q_CTRL"])
+        cq_error = R["ERS_QSTATUS_CQ_ERROR"]
+        for _ in range(200):
+            st = await regs.rd(status)
+            if st & cq_error:
+                break
+            await ClockCycles(env.dut.core_clk, 100)
+        else:
+            raise AssertionError(f"Q_STATUS 0x{st:x}: no CQ error after the entry's parity "
+                                 f"error")
+        beats = [b for b in env.monitor.w if b.id == WC_CPL and b.cycle > armed]
+        if not beats or beats[0].strb:
+            self.errs.append(f"J's entry beat: {beats[:1]} (WSTRB 0 expected)")
+        if await regs.rd(ctrl) & R["ERS_QCTRL_ENABLE"]:
+            self.errs.append("Q_CTRL.ENABLE set in the CQ error state")
+        tail = await regs.rd(q_reg(0, R["ERS_Q_CQ_TAIL"]))
+        if tail != 1:
+            self.errs.append(f"CQ_TAIL {tail}: the failed entry not counted as written")
+        if await drv.poll(0):
+            self.errs.append("the entry whose write failed landed in the ring")
+        env.sb.check_job_memory(j)
+        qm.pop()
+        self.jobs.remove(j)
+        await regs.wr(q_reg(0, R["ERS_Q_CQ_HEAD"]), qm.cq_head)
+        await regs.wr(status, cq_error)
+        await regs.wr(ctrl, R["ERS_QCTRL_ENABLE"])
+        await drv.submit(0, [j2])
+        await self.others()
+        await self.end([PAR["WBUF_CPL"]])
+
+    async def decoder_ram(self, name):
+        """Codeword buffer, errata store or Chien erasure flags: armed with the engine idle, so
+        that the next write into the RAM is J's first codeword's (its first buffer row, its
+        first errata row, its first erasure-flag entry). The codewords are correctable (1..t
+        errors, or one erasure and fewer errors), so the buffer row and the errata row are
+        read for release and the flag entry by the decision scan. Encode jobs of the other
+        queue, which never enter these RAMs, run beside J; the other decode jobs follow J's
+        completion (the ports cannot show when the failing write happened)."""
+        env = self.env
+        await self.setup()
+        j = self.dec_era(0, 0x140, 2) if name == "EFLAGS" else self.dec(0, 0x140, 2)
+        j2 = self.dec(0, 0x141, 1)
+        self.expect_parity(j, [PAR[name]])
+        await self.par.arm(PAR[name])
+        await env.drv.submit(0, [j])
+        await self.others(decode=False)
+        await env.drv.run_until_done([0])
+        await env.drv.submit(0, [j2])
+        await self.others()
+        await self.end([PAR[name]])
+
+    async def prefetch(self, all_bytes):
+        """Descriptor prefetch: armed with the engine idle, so that the next write into the
+        prefetch RAM is J's entry (boot: each of its per-beat arrays and the state array
+        inverts its next write, all J's). J completes with status PARITY and no data traffic;
+        the queue goes on (J2). The tag is J's when the bytes holding it passed: with ALL
+        every byte fails, so tag 0; without ALL only byte 0 of each wrapper's word fails: in
+        enterprise byte 0 of the entry holds descriptor bits 7:0 (the entry is the descriptor
+        without its reserved bits, in order), so the tag is kept; in boot the array of beat 1
+        holds descriptor bytes 4-7, whose byte 0 is the tag's low byte, so the tag is lost."""
+        env = self.env
+        await self.setup()
+        j = self.dec(0, 0x150, 2)
+        j2 = self.dec(0, 0x151, 1)
+        keep = not all_bytes and env.cfg_name == "enterprise"
+        self.expect_parity(j, [PAR["PREFETCH"]], tag=None if keep else 0)
+        _, armed = await self.par.arm(PAR["PREFETCH"], all_bytes=all_bytes)
+        await env.drv.submit(0, [j])
+        da = self.desc_addr(j)
+        await wait_until(env, lambda: env.monitor.r_beat_with(da + 31, RS_DESC, armed),
+                         "J's descriptor read")
+        await ClockCycles(env.dut.core_clk, 40)
+        await env.drv.submit(0, [j2])
+        await self.others()
+        await self.test.finish()
+        self.check_no_traffic(j)
+        await self.end([PAR["PREFETCH"]])
+
+    async def trace(self):
+        """Trace RAM: the trace is cleared and enabled (stop when full, so that no later
+        write overwrites the entry), then armed, so that the next entry written (index
+        TRC_STATUS.PTR at the arm) fails. Jobs on both queues run and complete normally (no
+        job is affected). One window read of that entry's word 1 shows PERR (bit 15) and makes
+        the one report (PAR_ERR[8] = 1, PAR_CAPTURE RAM 8 with the entry's index as address);
+        the other entries read back with PERR clear; ERR_CAUSE.PARITY without JOB."""
+        env = self.env
+        await self.setup()
+        dbg = MonitorAccess(env)
+        await dbg.trace_ctrl(enable=True, stop_full=True)
+        await dbg.trace_clear()
+        idx = (await dbg.trace_status())["ptr"]
+        await self.par.arm(PAR["TRACE"])
+        await env.drv.submit(0, [self.dec(0, 0x160, 1), self.enc(0, 0x161, 1)])
+        await self.others()
+        await self.test.finish()
+        st = await dbg.trace_status()
+        n = env.params["TRACE_DEPTH"] if st["wrapped"] else st["ptr"]
+        if n <= idx:
+            raise AssertionError(f"no trace entry written at index {idx} (status {st})")
+        w1 = await env.regs.rd(trace_addr(idx, 1))
+        perr = 1 << M["TRC_PERR_BIT"]
+        if not w1 & perr:
+            self.errs.append(f"trace entry {idx} word 1 0x{w1:08x}: PERR clear after its "
+                             f"injected write")
+        got = await self.par.snap_counters()
+        if got[PAR["TRACE"]] != 1:
+            self.errs.append(f"PAR_ERR[8] = {got[PAR['TRACE']]} after one window read of the "
+                             f"failing entry, 1 expected")
+        for i in range(min(n, 8)):
+            if i == idx:
+                continue
+            v = await env.regs.rd(trace_addr(i, 1))
+            if v & perr:
+                self.errs.append(f"trace entry {i} word 1 0x{v:08x}: PERR set")
+        await self.end([PAR["TRACE"]], counts={}, job_error=False, addr=idx)
+
+    async def two_rams(self):
+        """Errors in two RAMs of one job: the codeword buffer and the errata store, both armed
+        with the engine idle, so that row 0 of J's first codeword fails in both. The release
+        reads row b of the slot and of the errata area in one cycle (codeword buffer chapter,
+        Release), so both words are used together: both counters count one, the capture holds
+        the lower RAM number (codeword buffer) and J's status names either RAM."""
+        env = self.env
+        await self.setup()
+        j = self.dec(0, 0x170, 2)
+        j2 = self.dec(0, 0x171, 1)
+        self.expect_parity(j, [PAR["CBUF"], PAR["ERRATA"]])
+        await self.par.arm(PAR["CBUF"])
+        await self.par.arm(PAR["ERRATA"])
+        await env.drv.submit(0, [j])
+        await self.others(decode=False)
+        await env.drv.run_until_done([0])
+        await env.drv.submit(0, [j2])
+        await self.others()
+        await self.end([PAR["CBUF"], PAR["ERRATA"]], capture_rams=[PAR["CBUF"]])
+
+    async def abort(self):
+        """An error during an abort of the same queue: J (6 codewords) with J2 and J3 behind
+        it on queue 0; the memory holds back J's first beat of codeword 2, PAR_INJ is armed
+        for the reorder buffer, Q_CTRL.ABORT is written and the beat released at once, so the
+        failing beat and the abort meet. J completes once, as ABORTED or PARITY (the first
+        error wins; which came first is timing); J2 and J3 as aborted (or OK if finished).
+        The beat is used only if delivered for the job: PAR_ERR[0] is 0 or 1, and 1 when J
+        reports PARITY; the capture and ERR_CAUSE.PARITY follow the counter. The pending
+        injection is cancelled (COUNT 0) after the abort is done, so nothing later fails;
+        the queue is enabled again and runs a new job."""
+        env = self.env
+        await self.setup()
+        j = self.dec(0, 0x180, 6)
+        j2 = self.dec(0, 0x181, 1)
+        j3 = self.enc(0, 0x182, 1)
+        nb = env.mem.nb
+        word = -(-(j.src + 2 * j.prof.cw_bytes) // nb) * nb
+        gate = ReadGate(env)
+        gate.hold(RS_COPY[0], word)
+        await env.drv.submit(0, [j, j2, j3])
+        await gate.wait_held()
+        mark_abort_window(env, 0)
+        j.outcomes = [parity_outcome(PAR["ROB"]), Outcome(CPL_ABORTED)]
+        await self.par.arm(PAR["ROB"])
+        await env.regs.wr(q_reg(0, R["ERS_Q_CTRL"]), R["ERS_QCTRL_ABORT"])
+        gate.release()
+        await abort_queue(env, 0, write=False)
+        await self.par.cancel(PAR["ROB"])
+        for x in env.drv.queues[0].pending:
+            x.outcomes = None
+        await reenable_queue(env, 0)
+        await env.drv.submit(0, [self.dec(0, 0x183, 1)])
+        await self.others()
+        await self.test.finish()
+        check_completed(env, self.jobs)
+        got = await self.par.snap_counters()
+        st = j.cpl.status
+        n0 = got[PAR["ROB"]]
+        if any(got[r] for r in range(len(got)) if r != PAR["ROB"]):
+            self.errs.append(f"PAR_ERR {got}: a report of another RAM")
+        if n0 > 1 or (st == CPL_PARITY and n0 != 1):
+            self.errs.append(f"J status {st}, PAR_ERR[0] = {n0}")
+        if st == CPL_PARITY and parity_ram(j.cpl) != PAR["ROB"]:
+            self.errs.append(f"J's PARITY completion names RAM {parity_ram(j.cpl)}")
+        cap = await self.par.capture()
+        cause = await env.regs.rd(R["ERS_R_ERR_CAUSE"])
+        parity_cause = bool(cause & R["ERS_ERR_PARITY"])
+        if bool(cap["valid"]) != bool(n0) or parity_cause != bool(n0):
+            self.errs.append(f"PAR_ERR[0] = {n0}, PAR_CAPTURE 0x{cap['raw']:08x}, ERR_CAUSE "
+                             f"0x{cause:x}: capture and cause follow the report")
+        env.logger.info(f"PARITY abort: J status {st}, PAR_ERR[0] {n0}")
+        if n0:
+            # The counters were read by the snapshot above: only the capture and the cause.
+            self.errs += await check_parity_report(env, self.par, [PAR["ROB"]], counts={})
+        if self.errs:
+            raise AssertionError(f"{len(self.errs)} mismatches: " + "; ".join(self.errs))
