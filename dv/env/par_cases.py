@@ -18,6 +18,7 @@ queue (other traffic):
     capture (check_parity_report).
 Jobs are small (one to three codewords of profile 0) so that the tests stay short."""
 
+import cocotb
 from cocotb.triggers import ClockCycles
 
 from env.dbg_access import MonitorAccess
@@ -335,9 +336,11 @@ class ParityCase:
     async def abort(self):
         """An error during an abort of the same queue: J (6 codewords) with J2 and J3 behind
         it on queue 0; the memory holds back J's first beat of codeword 2, PAR_INJ is armed
-        for the reorder buffer, Q_CTRL.ABORT is written and the beat released at once, so the
-        failing beat and the abort meet. J completes once, as ABORTED or PARITY (the first
-        error wins; which came first is timing); J2 and J3 as aborted (or OK if finished).
+        for the reorder buffer, then Q_CTRL.ABORT is written and the beat released while the
+        write is under way (a random 0..60 cycles after its issue), so the failing beat and
+        the abort meet within a few cycles, either first. J completes once, as ABORTED or
+        PARITY (the first error wins; which came first is timing); J2 and J3 as aborted (or
+        OK if finished).
         The beat is used only if delivered for the job: PAR_ERR[0] is 0 or 1, and 1 when J
         reports PARITY; the capture and ERR_CAUSE.PARITY follow the counter. The pending
         injection is cancelled (COUNT 0) after the abort is done, so nothing later fails;
@@ -356,8 +359,13 @@ class ParityCase:
         mark_abort_window(env, 0)
         j.outcomes = [parity_outcome(PAR["ROB"]), Outcome(CPL_ABORTED)]
         await self.par.arm(PAR["ROB"])
-        await env.regs.wr(q_reg(0, R["ERS_Q_CTRL"]), R["ERS_QCTRL_ABORT"])
+        # The abort write and the beat's release race: the write takes effect some tens of
+        # core cycles after its issue (the register clock crossing), the beat is delivered a
+        # few cycles after its release; the release comes 0..60 cycles after the issue.
+        write = cocotb.start_soon(env.regs.wr(q_reg(0, R["ERS_Q_CTRL"]), R["ERS_QCTRL_ABORT"]))
+        await ClockCycles(env.dut.core_clk, 1 + env.rng.randrange(60))
         gate.release()
+        await write
         await abort_queue(env, 0, write=False)
         await self.par.cancel(PAR["ROB"])
         for x in env.drv.queues[0].pending:
