@@ -572,8 +572,11 @@ test_par_rob_data      b e   reorder buffer, data stream: J's first copy-0 beat 
 test_par_rob_desc      b     reorder buffer, descriptor stream: J's first descriptor beat
                              fails; the descriptor completes as a failed fetch (tag 0) with
                              status PARITY, no data traffic; the queue goes on
-test_par_wbuf_data     b e   data write burst buffer: J's first data beat goes out with
-                             WSTRB = 0, J fails with RAM 1
+test_par_wbuf_data     b e   data write burst buffer: COUNT 255 over J's data beats, WREADY
+                             held low at J's first burst so that its later beats are read from
+                             the RAM (a bypassed beat is not checked); J fails with RAM 1, a W
+                             beat of J without strobes, ``PAR_ERR[1]`` >= 1; the injection
+                             cancelled after J, then the other jobs
 test_par_wbuf_rec      b e   record write burst buffer: J's first record beat goes out with
                              WSTRB = 0, J fails with RAM 2, encode jobs beside it
 test_par_wbuf_cpl      b e   completion write burst buffer: J's entry goes out with WSTRB = 0

@@ -153,30 +153,66 @@ class ParityCase:
         self.check_no_traffic(j)
         await self.end([PAR["ROB"]])
 
-    async def wbuf(self, name, wid):
-        """Write burst buffer `name`: armed with the engine idle, so that the next write into
-        that channel's buffer is J's (its first data beat, or its first status record); the
-        beat is read for W and goes out with WSTRB = 0 (seen at the port before other traffic
-        is submitted). Encode jobs, which write no status records, run beside J for the record
-        channel."""
+    async def wbuf_rec(self):
+        """Write burst buffer of the status records: armed with the engine idle, so that the
+        next write into the buffer is J's first status record (status beats are always read
+        from their buffer: data mover chapter, "RAM parity"); the beat is read for W and goes
+        out with WSTRB = 0, seen at the port before other decode traffic is submitted. Encode
+        jobs, which write no status records, run beside J."""
         env = self.env
         await self.setup()
         j = self.dec(0, 0x120, 3)
         j2 = self.dec(0, 0x121, 1)
-        self.expect_parity(j, [PAR[name]])
-        _, armed = await self.par.arm(PAR[name])
+        self.expect_parity(j, [PAR["WBUF_REC"]])
+        _, armed = await self.par.arm(PAR["WBUF_REC"])
         await env.drv.submit(0, [j])
-        if name == "WBUF_REC":
-            await self.others(decode=False)
-        await wait_until(env, lambda: any(b.id == wid and b.cycle > armed
-                                          for b in env.monitor.w), f"J's first {name} beat")
-        first = next(b for b in env.monitor.w if b.id == wid and b.cycle > armed)
+        await self.others(decode=False)
+        await wait_until(env, lambda: any(b.id == WC_STATUS and b.cycle > armed
+                                          for b in env.monitor.w), "J's first status beat")
+        first = next(b for b in env.monitor.w if b.id == WC_STATUS and b.cycle > armed)
         if first.strb:
-            self.errs.append(f"the failing {name} beat went out with WSTRB 0x{first.strb:x}, "
+            self.errs.append(f"the failing status beat went out with WSTRB 0x{first.strb:x}, "
                              f"0 expected")
         await env.drv.submit(0, [j2])
         await self.others()
-        await self.end([PAR[name]])
+        await self.end([PAR["WBUF_REC"]])
+
+    async def wbuf_data(self):
+        """Write burst buffer of the codeword data: a beat written into an empty buffer while
+        the W engine waits for it goes to W from the bypass and is not checked (Architecture,
+        "RAM parity"; data mover chapter, "RAM parity"), so which of J's beats are read from
+        the RAM depends on W's timing. The test therefore arms COUNT 255 with the engine idle
+        (every data-buffer write from then on, all J's: no other job runs until J has
+        completed), and holds WREADY low from before J's data until 300 cycles after J's first
+        data AW, so that the W FIFO is full and J's later beats are written into the RAM and
+        read from it. J fails with status PARITY (RAM 1); PAR_ERR[1] counts J's injected beats
+        read from the RAM (at least one), and at least one of J's data W beats goes out with
+        WSTRB = 0 (a failing beat never reaches memory with strobes; which beats came from the
+        RAM the ports do not show, so J's bytes are checked as before or the model's). After
+        J's completion the injection is cancelled (COUNT 0) and the other jobs run."""
+        env = self.env
+        mon = env.monitor
+        await self.setup()
+        j = self.dec(0, 0x124, 3)
+        j2 = self.dec(0, 0x125, 1)
+        self.expect_parity(j, [PAR["WBUF_DATA"]])
+        await self.par.arm(PAR["WBUF_DATA"], count=255)
+        wch = env.mem.ram.write_if.w_channel
+        wch.pause = True
+        await env.drv.submit(0, [j])
+        lo, hi = j.dst, j.dst + j.desc.count * j.prof.cw_bytes
+        await wait_until(env, lambda: any(a.id == WC_DATA and lo <= a.addr % env.mem.size < hi
+                                          for a in mon.aw), "J's first data AW")
+        await ClockCycles(env.dut.core_clk, 300)
+        wch.pause = False
+        await env.drv.run_until_done([0])
+        await self.par.cancel(PAR["WBUF_DATA"])
+        if not any(b.id == WC_DATA and not b.strb and lo - env.mem.nb < b.lo % env.mem.size < hi
+                   for b in mon.w):
+            self.errs.append("no data W beat of J without strobes")
+        await env.drv.submit(0, [j2])
+        await self.others()
+        await self.end([PAR["WBUF_DATA"]], counts={PAR["WBUF_DATA"]: (1, 255)})
 
     async def wbuf_cpl(self):
         """Write burst buffer of the completion entries: armed with the engine idle, so that
