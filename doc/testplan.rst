@@ -579,10 +579,11 @@ test_par_wbuf_data     b e   data write burst buffer: COUNT 255 over J's data be
                              cancelled after J, then the other jobs
 test_par_wbuf_rec      b e   record write burst buffer: J's first record beat goes out with
                              WSTRB = 0, J fails with RAM 2, encode jobs beside it
-test_par_wbuf_cpl      b e   completion write burst buffer: J's entry goes out with WSTRB = 0
-                             and counts as a failed entry write: CQ_TAIL past it, the ring slot
-                             untouched, ``Q_STATUS.CQ_ERROR``, ENABLE held clear, J's data and
-                             records exact; software skips it, clears CQ_ERROR, runs on
+test_par_wbuf_cpl      b e   completion write burst buffer, COUNT = an entry's beats: J's
+                             entry goes out with WSTRB = 0 (one report a beat) and counts as a
+                             failed entry write: CQ_TAIL past it, the ring slot untouched,
+                             ``Q_STATUS.CQ_ERROR``, ENABLE held clear, J's data and records
+                             exact; software skips it, clears CQ_ERROR, runs on
 test_par_cbuf          b e   codeword buffer: row 0 of J's first codeword fails at its release
 test_par_errata        b e   errata store: row 0 of J's first (correctable) codeword's errata
                              fails at its release

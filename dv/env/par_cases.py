@@ -28,7 +28,8 @@ from env.parity import (PAR, ParityAccess, ReadGate, check_parity_report, first_
                         wait_until)
 from env.regmap import M, R, q_reg, trace_addr
 from env.stimulus import decode_job, encode_job, stream_job
-from model.top_model import CPL_ABORTED, CPL_PARITY, Outcome, parity_outcome, parity_ram
+from model.top_model import (CPL_ABORTED, CPL_PARITY, PKGC, Outcome, parity_outcome,
+                             parity_ram)
 
 
 class ParityCase:
@@ -215,12 +216,15 @@ class ParityCase:
         await self.end([PAR["WBUF_DATA"]], counts={PAR["WBUF_DATA"]: (1, 255)})
 
     async def wbuf_cpl(self):
-        """Write burst buffer of the completion entries: armed with the engine idle, so that
-        the next entry written is J's (a one-job queue). The entry goes out with WSTRB = 0 and
-        its write counts as failed, as an entry write answered SLVERR (the queue manager
-        chapter, "Completion entry write error"): CQ_TAIL advances past it, the ring slot stays
-        as software left it, Q_STATUS.CQ_ERROR is set and Q_CTRL.ENABLE held clear, no job
-        fails (J's data and records are the model's). Software skips the entry, clears
+        """Write burst buffer of the completion entries: armed with the engine idle and a COUNT
+        of one entry's beats (16 bytes / bus width: 1 in enterprise, 4 in boot), so that every
+        beat of the next entry written, J's (a one-job queue), fails (with COUNT 1 in boot only
+        the first beat would lose its strobes and the rest of the entry land: the entry may be
+        missing in part). Each beat goes out with WSTRB = 0 and is one report (PAR_ERR[3] =
+        the beats), and the entry's write counts as failed, as one answered SLVERR (the queue
+        manager chapter, "Completion entry write error"): CQ_TAIL advances past it, the ring
+        slot stays as software left it, Q_STATUS.CQ_ERROR is set and Q_CTRL.ENABLE held clear,
+        no job fails (J's data and records are the model's). Software skips the entry, clears
         CQ_ERROR and enables the queue again; J2 and the other queue's jobs complete
         normally."""
         env = self.env
@@ -230,7 +234,8 @@ class ParityCase:
         qm = drv.queues[0]
         j = self.dec(0, 0x130, 2)
         j2 = self.dec(0, 0x131, 1)
-        _, armed = await self.par.arm(PAR["WBUF_CPL"])
+        beats = PKGC["CPL_BYTES"] // env.mem.nb
+        _, armed = await self.par.arm(PAR["WBUF_CPL"], count=beats)
         await drv.submit(0, [j])
         status = q_reg(0, R["ERS_Q_STATUS"])
         ctrl = q_reg(0, R["ERS_Q_CTRL"])
@@ -243,9 +248,9 @@ class ParityCase:
         else:
             raise AssertionError(f"Q_STATUS 0x{st:x}: no CQ error after the entry's parity "
                                  f"error")
-        beats = [b for b in env.monitor.w if b.id == WC_CPL and b.cycle > armed]
-        if not beats or beats[0].strb:
-            self.errs.append(f"J's entry beat: {beats[:1]} (WSTRB 0 expected)")
+        got = [b for b in env.monitor.w if b.id == WC_CPL and b.cycle > armed][:beats]
+        if len(got) != beats or any(b.strb for b in got):
+            self.errs.append(f"J's entry beats: {got} ({beats} beats with WSTRB 0 expected)")
         if await regs.rd(ctrl) & R["ERS_QCTRL_ENABLE"]:
             self.errs.append("Q_CTRL.ENABLE set in the CQ error state")
         tail = await regs.rd(q_reg(0, R["ERS_Q_CQ_TAIL"]))
@@ -261,7 +266,7 @@ class ParityCase:
         await regs.wr(ctrl, R["ERS_QCTRL_ENABLE"])
         await drv.submit(0, [j2])
         await self.others()
-        await self.end([PAR["WBUF_CPL"]])
+        await self.end([PAR["WBUF_CPL"]], counts={PAR["WBUF_CPL"]: beats})
 
     async def decoder_ram(self, name):
         """Codeword buffer, errata store or Chien erasure flags: armed with the engine idle, so

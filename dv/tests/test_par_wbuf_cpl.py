@@ -1,7 +1,8 @@
-"""RAM parity, write burst buffer of the completion entry channel: the next entry written after
-the arm is J's; it goes out with WSTRB = 0 and counts as a failed entry write: the queue enters
-its CQ error state (queue manager chapter, "Errors and abort"; Q_STATUS.CQ_ERROR), no job fails
-(env/par_cases.py, ParityCase.wbuf_cpl)."""
+"""RAM parity, write burst buffer of the completion entry channel: every beat of the next entry
+written after the arm (COUNT = the entry's beats) is J's and fails; the beats go out with
+WSTRB = 0, one report each, and the entry's write counts as failed: the queue enters its CQ
+error state (queue manager chapter, "Errors and abort"; Q_STATUS.CQ_ERROR), no job fails, the
+ring slot stays as software left it (env/par_cases.py, ParityCase.wbuf_cpl)."""
 
 import pyuvm
 
