@@ -93,6 +93,23 @@ class ParityCase:
     def expect_parity(self, job, rams, tag=None):
         job.outcomes = [parity_outcome(r, tag) for r in rams]
 
+    def check_records_dropped(self, job, first):
+        """Records of codewords `first`.. of a job failed in codeword `first` are never written
+        (Architecture, "RAM parity": the codeword's record is dropped with the job's, so it is
+        never reported correct; a discarded codeword's record never reaches memory): no W beat
+        of the status channel strobes a byte of them."""
+        size = self.env.mem.size
+        lo = (job.rec_addr + 8 * first) % size
+        hi = (job.rec_addr + 8 * job.desc.count) % size
+        for b in self.env.monitor.w:
+            if b.id != WC_STATUS or not b.strb:
+                continue
+            blo = b.lo % size
+            if any(b.strb >> i & 1 and lo <= blo + i < hi for i in range(self.env.mem.nb)):
+                self.errs.append(f"job 0x{job.tag:04x}: W beat in cycle {b.cycle} strobes a "
+                                 f"status record of codeword {first} or later")
+                return
+
     def check_no_traffic(self, job):
         mon = self.env.monitor
         if mon.r_beat_with(job.src, RS_COPY[0]) or any(
@@ -107,7 +124,8 @@ class ParityCase:
         codeword `cw` (the first beat wholly inside it) inside its read process, after every
         earlier beat (J's descriptor, its earlier codewords) was delivered; PAR_INJ is armed
         then, so the next write into the reorder buffer is that beat, which is delivered to the
-        packer (used)."""
+        packer (used). No status record of codeword `cw` or later is written (the discarded
+        codewords' records never reach memory)."""
         env = self.env
         await self.setup()
         j = self.dec(0, 0x100, 3)
@@ -131,6 +149,8 @@ class ParityCase:
                                  f"not the held copy-0 beat at 0x{word:x}")
         await env.drv.submit(0, [j2])
         await self.others()
+        await self.test.finish()
+        self.check_records_dropped(j, cw)
         await self.end([PAR["ROB"]])
 
     async def rob_desc(self):
@@ -273,9 +293,10 @@ class ParityCase:
         that the next write into the RAM is J's first codeword's (its first buffer row, its
         first errata row, its first erasure-flag entry). The codewords are correctable (1..t
         errors, or one erasure and fewer errors), so the buffer row and the errata row are
-        read for release and the flag entry by the decision scan. Encode jobs of the other
-        queue, which never enter these RAMs, run beside J; the other decode jobs follow J's
-        completion (the ports cannot show when the failing write happened)."""
+        read for release and the flag entry by the decision scan; no status record of J is
+        written (the failing codeword's record is dropped with the job's). Encode jobs of the
+        other queue, which never enter these RAMs, run beside J; the other decode jobs follow
+        J's completion (the ports cannot show when the failing write happened)."""
         env = self.env
         await self.setup()
         j = self.dec_era(0, 0x140, 2) if name == "EFLAGS" else self.dec(0, 0x140, 2)
@@ -287,6 +308,7 @@ class ParityCase:
         await env.drv.run_until_done([0])
         await env.drv.submit(0, [j2])
         await self.others()
+        self.check_records_dropped(j, 0)
         await self.end([PAR[name]])
 
     async def prefetch(self, all_bytes):
@@ -372,6 +394,7 @@ class ParityCase:
         await env.drv.run_until_done([0])
         await env.drv.submit(0, [j2])
         await self.others()
+        self.check_records_dropped(j, 0)
         await self.end([PAR["CBUF"], PAR["ERRATA"]], capture_rams=[PAR["CBUF"]])
 
     async def abort(self):
