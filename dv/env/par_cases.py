@@ -315,11 +315,12 @@ class ParityCase:
         """Descriptor prefetch: armed with the engine idle, so that the next write into the
         prefetch RAM is J's entry (boot: each of its per-beat arrays and the state array
         inverts its next write, all J's). J completes with status PARITY and no data traffic;
-        the queue goes on (J2). The tag is J's when the bytes holding it passed: with ALL
-        every byte fails, so tag 0; without ALL only byte 0 of each wrapper's word fails: in
-        enterprise byte 0 of the entry holds descriptor bits 7:0 (the entry is the descriptor
-        without its reserved bits, in order), so the tag is kept; in boot the array of beat 1
-        holds descriptor bytes 4-7, whose byte 0 is the tag's low byte, so the tag is lost."""
+        the queue goes on (J2). The tag is J's when the bytes holding it (and the failed-fetch
+        flag's byte) passed (queue manager chapter, "RAM parity": enterprise tag bytes 3 to 5
+        and flag byte 30 of the one entry word; boot tag bytes 0 and 1 of the beat-1 array,
+        flag byte 0 of the state array): with ALL every byte fails, so tag 0; without ALL only
+        byte 0 of each wrapper's word fails, so the tag is kept in enterprise and lost in
+        boot."""
         env = self.env
         await self.setup()
         j = self.dec(0, 0x150, 2)

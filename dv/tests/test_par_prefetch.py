@@ -1,8 +1,8 @@
 """RAM parity, descriptor prefetch, PAR_INJ without ALL (byte 0's parity bit of each wrapper's
 word): J's entry fails when popped for dispatch; J completes with status PARITY (RAM 7) and no
-data traffic, the queue goes on. The tag is kept in enterprise (byte 0 of the entry is the
-descriptor's first byte) and lost (0) in boot (byte 0 of the beat-1 array is the tag's low
-byte) (env/par_cases.py, ParityCase.prefetch)."""
+data traffic, the queue goes on. The tag is kept in enterprise (the tag and the failed-fetch
+flag are not in byte 0 of the entry word) and lost (0) in boot (byte 0 of the beat-1 array is
+the tag's low byte; queue manager chapter, "RAM parity") (env/par_cases.py, ParityCase.prefetch)."""
 
 import pyuvm
 
