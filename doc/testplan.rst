@@ -590,8 +590,9 @@ test_par_errata        b e   errata store: row 0 of J's first (correctable) code
 test_par_eflags        b e   Chien erasure flags: J's first flag entry (a bitmap job) fails in
                              the decision scan
 test_par_prefetch      b e   descriptor prefetch without ALL: status PARITY, RAM 7, no data
-                             traffic; tag kept in enterprise (entry byte 0 is descriptor byte
-                             0), 0 in boot (byte 0 of the beat-1 array is the tag's low byte)
+                             traffic; tag kept in enterprise (neither the tag nor the
+                             failed-fetch flag is in byte 0 of the entry), 0 in boot (byte 0
+                             of the beat-1 array is the tag's low byte)
 test_par_prefetch_all  b     descriptor prefetch with ALL: tag 0
 test_par_trace         b e   trace RAM: the entry written after the arm reads back with PERR;
                              one window read makes one report (``PAR_ERR[8]`` = 1), capture
