@@ -558,18 +558,20 @@ test checks, besides its own case: J's one completion (status PARITY with the RA
 whole memory at the end; ``PAR_ERR[r]`` = 1 and every other RAM's counter 0 (snapshot);
 ``PAR_CAPTURE`` valid with RAM r; ``ERR_CAUSE.PARITY`` and ``.JOB``, ``IRQ_STATUS.ERROR`` and
 ``irq_error``; the cause's W1C clears ``PAR_CAPTURE.VALID``, the interrupt's W1C drops
-``irq_error``. Jobs are one to six codewords of profile 0. Boot runs every case, enterprise one
-per RAM (marked b/e below).
+``irq_error``. Jobs are one to six codewords of profile 0, a few seconds of simulation per test
+in either configuration (``top_boot_traffic``: 15 tests, about 125 s of simulator wall time
+with the start-up; ``top_enterprise_traffic``: about 2 s a test after a 30 s start-up), so
+every case runs in both (b e below).
 
 =====================  ====  ==================================================================
 test                   cfg   what it covers
 =====================  ====  ==================================================================
-test_par_inj_cancel    b     ``PAR_INJ`` reads back its last value with ARM 0; an injection
+test_par_inj_cancel    b e   ``PAR_INJ`` reads back its last value with ARM 0; an injection
                              loaded and then cancelled (COUNT 0) before any write: jobs through
                              every RAM exact, no counter, capture or cause
 test_par_rob_data      b e   reorder buffer, data stream: J's first copy-0 beat fails when
                              delivered; J fails with RAM 0
-test_par_rob_desc      b     reorder buffer, descriptor stream: J's first descriptor beat
+test_par_rob_desc      b e   reorder buffer, descriptor stream: J's first descriptor beat
                              fails; the descriptor completes as a failed fetch (tag 0) with
                              status PARITY, no data traffic; the queue goes on
 test_par_wbuf_data     b e   data write burst buffer: COUNT 255 over J's data beats, WREADY
@@ -593,18 +595,19 @@ test_par_prefetch      b e   descriptor prefetch without ALL: status PARITY, RAM
                              traffic; tag kept in enterprise (neither the tag nor the
                              failed-fetch flag is in byte 0 of the entry), 0 in boot (byte 0
                              of the beat-1 array is the tag's low byte)
-test_par_prefetch_all  b     descriptor prefetch with ALL: tag 0
+test_par_prefetch_all  b e   descriptor prefetch with ALL: tag 0
 test_par_trace         b e   trace RAM: the entry written after the arm reads back with PERR;
                              one window read makes one report (``PAR_ERR[8]`` = 1), capture
                              address = the entry's index, ``ERR_CAUSE.PARITY`` without JOB, no
                              job affected; the other entries without PERR
-test_par_two_rams      b     codeword buffer and errata store in row 0 of one codeword (read in
+test_par_two_rams      b e   codeword buffer and errata store in row 0 of one codeword (read in
                              one release cycle): one completion naming either RAM, both
                              counters 1, the capture the lower RAM (codeword buffer)
-test_par_last_cw       b     reorder buffer in the last codeword of a three-codeword job (the
+test_par_last_cw       b e   reorder buffer in the last codeword of a three-codeword job (the
                              first beat wholly inside it): status PARITY, counts zero
 test_par_abort         b e   reorder-buffer error on codeword 2 of a six-codeword job together
-                             with a queue abort: one completion, ABORTED or PARITY (first
+                             with a queue abort, twice (beat released at the write's issue, then
+                             after its answer): one completion, ABORTED or PARITY (first
                              error); the jobs behind aborted; ``PAR_ERR[0]`` 0 or 1 and 1 for
                              PARITY, capture and cause following it; the pending injection
                              cancelled after ABORT_DONE; the queue runs again

@@ -399,65 +399,89 @@ class ParityCase:
         await self.end([PAR["CBUF"], PAR["ERRATA"]], capture_rams=[PAR["CBUF"]])
 
     async def abort(self):
-        """An error during an abort of the same queue: J (6 codewords) with J2 and J3 behind
-        it on queue 0; the memory holds back J's first beat of codeword 2, PAR_INJ is armed
-        for the reorder buffer, then Q_CTRL.ABORT is written and the beat released while the
-        write is under way (a random 0..60 cycles after its issue), so the failing beat and
-        the abort meet within a few cycles, either first. J completes once, as ABORTED or
-        PARITY (the first error wins; which came first is timing); J2 and J3 as aborted (or
-        OK if finished).
-        The beat is used only if delivered for the job: PAR_ERR[0] is 0 or 1, and 1 when J
-        reports PARITY; the capture and ERR_CAUSE.PARITY follow the counter. The pending
-        injection is cancelled (COUNT 0) after the abort is done, so nothing later fails;
-        the queue is enabled again and runs a new job."""
+        """An error during an abort of the same queue, in two rounds on queue 0: J (6
+        codewords) with J2 and J3 behind it; the memory holds back J's first beat of codeword
+        2, PAR_INJ is armed for the reorder buffer, and Q_CTRL.ABORT is written: in the first
+        round the beat is released at the write's issue (it is delivered a few cycles later,
+        while the write crosses into the core clock domain: the parity report tends to come
+        first), in the second once the write has been answered (the abort first). Each time J
+        completes once, as ABORTED or PARITY (the first error wins; which came first the ports
+        do not show exactly); J2 and J3 as aborted (or OK if finished). The beat is used only
+        if delivered for the job: PAR_ERR[0] is 0 or 1, and 1 when J reports PARITY; the
+        capture and ERR_CAUSE.PARITY follow the counter, and are cleared after each round.
+        The pending injection is cancelled (COUNT 0) after the abort is done, so nothing later
+        fails; the queue is enabled again, and runs a new job after the second round."""
         env = self.env
         await self.setup()
-        j = self.dec(0, 0x180, 6)
-        j2 = self.dec(0, 0x181, 1)
-        j3 = self.enc(0, 0x182, 1)
-        nb = env.mem.nb
-        word = -(-(j.src + 2 * j.prof.cw_bytes) // nb) * nb
-        gate = ReadGate(env)
-        gate.hold(RS_COPY[0], word)
-        await env.drv.submit(0, [j, j2, j3])
-        await gate.wait_held()
-        mark_abort_window(env, 0)
-        j.outcomes = [parity_outcome(PAR["ROB"]), Outcome(CPL_ABORTED)]
-        await self.par.arm(PAR["ROB"])
-        # The abort write and the beat's release race: the write takes effect some tens of
-        # core cycles after its issue (the register clock crossing), the beat is delivered a
-        # few cycles after its release; the release comes 0..60 cycles after the issue.
-        write = cocotb.start_soon(env.regs.wr(q_reg(0, R["ERS_Q_CTRL"]), R["ERS_QCTRL_ABORT"]))
-        await ClockCycles(env.dut.core_clk, 1 + env.rng.randrange(60))
-        gate.release()
-        await write
-        await abort_queue(env, 0, write=False)
-        await self.par.cancel(PAR["ROB"])
-        for x in env.drv.queues[0].pending:
-            x.outcomes = None
-        await reenable_queue(env, 0)
-        await env.drv.submit(0, [self.dec(0, 0x183, 1)])
+        for rnd, beat_first in enumerate((True, False)):
+            tag = 0x180 + 8 * rnd
+            j = self.dec(0, tag, 6)
+            self.dec(0, tag + 1, 1)
+            self.enc(0, tag + 2, 1)
+            nb = env.mem.nb
+            word = -(-(j.src + 2 * j.prof.cw_bytes) // nb) * nb
+            gate = ReadGate(env)
+            gate.hold(RS_COPY[0], word)
+            await env.drv.submit(0, self.jobs[-3:])
+            await gate.wait_held()
+            mark_abort_window(env, 0)
+            j.outcomes = [parity_outcome(PAR["ROB"]), Outcome(CPL_ABORTED)]
+            await self.par.arm(PAR["ROB"])
+            write = cocotb.start_soon(env.regs.wr(q_reg(0, R["ERS_Q_CTRL"]),
+                                                  R["ERS_QCTRL_ABORT"]))
+            if beat_first:
+                gate.release()
+            await write
+            gate.release()
+            await abort_queue(env, 0, write=False)
+            await self.par.cancel(PAR["ROB"])
+            for x in env.drv.queues[0].pending:
+                x.outcomes = None
+            await reenable_queue(env, 0)
+            await self.abort_round_checks(j, "beat released first" if beat_first else
+                                          "abort answered first")
+        await env.drv.submit(0, [self.dec(0, 0x190, 1)])
         await self.others()
         await self.test.finish()
         check_completed(env, self.jobs)
+        self.errs += [f"after the rounds: {e}" for e in
+                      await self.parity_quiet()]
+        if self.errs:
+            raise AssertionError(f"{len(self.errs)} mismatches: " + "; ".join(self.errs))
+
+    async def parity_quiet(self):
+        """No parity report since the last snapshot, nothing captured, no parity cause."""
+        errs = []
+        got = await self.par.snap_counters()
+        cap = await self.par.capture()
+        cause = await self.env.regs.rd(R["ERS_R_ERR_CAUSE"])
+        if any(got) or cap["valid"] or cause & R["ERS_ERR_PARITY"]:
+            errs.append(f"PAR_ERR {got}, PAR_CAPTURE 0x{cap['raw']:08x}, ERR_CAUSE 0x{cause:x}")
+        return errs
+
+    async def abort_round_checks(self, j, what):
+        env = self.env
         got = await self.par.snap_counters()
         st = j.cpl.status
         n0 = got[PAR["ROB"]]
+        errs = []
         if any(got[r] for r in range(len(got)) if r != PAR["ROB"]):
-            self.errs.append(f"PAR_ERR {got}: a report of another RAM")
+            errs.append(f"PAR_ERR {got}: a report of another RAM")
         if n0 > 1 or (st == CPL_PARITY and n0 != 1):
-            self.errs.append(f"J status {st}, PAR_ERR[0] = {n0}")
+            errs.append(f"J status {st}, PAR_ERR[0] = {n0}")
         if st == CPL_PARITY and parity_ram(j.cpl) != PAR["ROB"]:
-            self.errs.append(f"J's PARITY completion names RAM {parity_ram(j.cpl)}")
+            errs.append(f"J's PARITY completion names RAM {parity_ram(j.cpl)}")
         cap = await self.par.capture()
         cause = await env.regs.rd(R["ERS_R_ERR_CAUSE"])
         parity_cause = bool(cause & R["ERS_ERR_PARITY"])
         if bool(cap["valid"]) != bool(n0) or parity_cause != bool(n0):
-            self.errs.append(f"PAR_ERR[0] = {n0}, PAR_CAPTURE 0x{cap['raw']:08x}, ERR_CAUSE "
-                             f"0x{cause:x}: capture and cause follow the report")
-        env.logger.info(f"PARITY abort: J status {st}, PAR_ERR[0] {n0}")
+            errs.append(f"PAR_ERR[0] = {n0}, PAR_CAPTURE 0x{cap['raw']:08x}, ERR_CAUSE "
+                        f"0x{cause:x}: capture and cause follow the report")
+        env.logger.info(f"PARITY abort ({what}): J status {st}, PAR_ERR[0] {n0}")
         if n0:
-            # The counters were read by the snapshot above: only the capture and the cause.
-            self.errs += await check_parity_report(env, self.par, [PAR["ROB"]], counts={})
-        if self.errs:
-            raise AssertionError(f"{len(self.errs)} mismatches: " + "; ".join(self.errs))
+            # The counters were read by the snapshot above: the capture, the cause, clearing.
+            errs += await check_parity_report(env, self.par, [PAR["ROB"]], counts={})
+        else:
+            await env.regs.wr(R["ERS_R_ERR_CAUSE"], cause)
+            await env.regs.wr(R["ERS_R_IRQ_STATUS"], R["ERS_IRQ_ERROR"])
+        self.errs += [f"round '{what}': {e}" for e in errs]

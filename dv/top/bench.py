@@ -195,39 +195,26 @@ PERF_TESTS += [
 ]
 
 # RAM parity (Architecture, "RAM parity"): an injected parity error in each RAM, in two RAMs of
-# one job, in the last codeword, during an abort, and the injection's cancel; small jobs. Every
-# case runs in boot; enterprise, whose simulation is slower, runs one case per RAM.
-PAR_TESTS = {
-    "boot": [
-        "tests.test_par_inj_cancel",
-        "tests.test_par_rob_data",
-        "tests.test_par_rob_desc",
-        "tests.test_par_wbuf_data",
-        "tests.test_par_wbuf_rec",
-        "tests.test_par_wbuf_cpl",
-        "tests.test_par_cbuf",
-        "tests.test_par_errata",
-        "tests.test_par_eflags",
-        "tests.test_par_prefetch",
-        "tests.test_par_prefetch_all",
-        "tests.test_par_trace",
-        "tests.test_par_two_rams",
-        "tests.test_par_last_cw",
-        "tests.test_par_abort",
-    ],
-    "enterprise": [
-        "tests.test_par_rob_data",
-        "tests.test_par_wbuf_data",
-        "tests.test_par_wbuf_rec",
-        "tests.test_par_wbuf_cpl",
-        "tests.test_par_cbuf",
-        "tests.test_par_errata",
-        "tests.test_par_eflags",
-        "tests.test_par_prefetch",
-        "tests.test_par_trace",
-        "tests.test_par_abort",
-    ],
-}
+# one job, in the last codeword, during an abort, and the injection's cancel; small jobs (a few
+# seconds of simulation each in either configuration), so every case runs in both.
+PAR_TESTS = [
+    "tests.test_par_inj_cancel",
+    "tests.test_par_rob_data",
+    "tests.test_par_rob_desc",
+    "tests.test_par_wbuf_data",
+    "tests.test_par_wbuf_rec",
+    "tests.test_par_wbuf_cpl",
+    "tests.test_par_cbuf",
+    "tests.test_par_errata",
+    "tests.test_par_eflags",
+    "tests.test_par_prefetch",
+    "tests.test_par_prefetch_all",
+    "tests.test_par_trace",
+    "tests.test_par_two_rams",
+    "tests.test_par_last_cw",
+    "tests.test_par_abort",
+]
+PAR_TESTS = {"boot": PAR_TESTS, "enterprise": PAR_TESTS}
 
 
 def _benches(cfg, seed, perf):
