@@ -90,7 +90,8 @@ Because entries are reserved at the command, the descriptor data are always acce
 descriptor at 128 bits, 8 at 32 bits; bus-aligned, since descriptors are) are assembled in a
 register and the descriptor is written to the RAM with its last beat; then the SQ head
 advances: the descriptor is accepted. A beat with ``RRESP`` SLVERR or DECERR, or flagged
-``perr`` by the read engine ("RAM parity"), marks the descriptor's fetch failed. If ``last`` comes before the expected final beat, the descriptor in
+``perr`` by the read engine ("RAM parity"), marks the descriptor's fetch failed. If ``last`` comes
+before the expected final beat, the descriptor in
 progress and the command's remaining descriptors are written as failed fetches (SLVERR), one
 per cycle, with ``ready`` low; each of them is accepted and completes as a read error.
 
@@ -151,7 +152,8 @@ the returned one.
 
 Checks, in priority order: parity error of the prefetch entry (``CPL_PARITY``, RAM 7, see "RAM
 parity"), failed fetch (``CPL_READ_ERROR``, stream ``RS_DESC``, the fetch's response, tag 0; or
-``CPL_PARITY``, RAM 0, tag 0 when a beat failed the reorder buffer's parity check), queue aborting or slot marked aborted (``CPL_ABORTED``), opcode not encode,
+``CPL_PARITY``, RAM 0, tag 0 when a beat failed the reorder buffer's parity check), queue aborting
+or slot marked aborted (``CPL_ABORTED``), opcode not encode,
 decode or combine (``CPL_BAD_OPCODE``), count 0 (``CPL_BAD_COUNT``), combine with copies not 2
 or 3 (``CPL_BAD_COPIES``), profile index ``>= N_PROFILES``, state not ``PS_VALID`` or
 ``n-k > 2*T_MAX`` (``CPL_BAD_PROFILE``). A failed check gives a job without traffic: it keeps
@@ -234,7 +236,8 @@ queue's abort is done.
 The entry (``CPL_*`` positions of ``ers_pkg``): tag, status, queue, SQ head after the
 descriptor's acceptance, codewords processed, symbols corrected, uncorrectable codewords,
 and, for ``CPL_READ_ERROR`` and ``CPL_WRITE_ERROR`` only, the response, the stream (the read
-stream, or the write channel for a write error) and the write flag, for ``CPL_PARITY`` the RAM in bits 115:112; phase bit 127, 1 on the
+stream, or the write channel for a write error) and the write flag, for ``CPL_PARITY`` the RAM in
+bits 115:112; phase bit 127, 1 on the
 first pass over the ring.
 
 Errors and abort
@@ -649,9 +652,11 @@ top_enterprise_errors --test "Desc|Abort|Err|Prefetch|Ring|Cq"``: ``top_boot_tra
 ``top_boot_errors`` 16 of 19 (``AbortSolverTest``, the known failure; ``DiscardAbortTest``
 and ``DiscardReadErrorTest`` fail reading the counter at 0x3700, which the monitor does not
 answer yet after the counter area grew to 112 slots: not a queue manager path),
-``top_enterprise_traffic`` 2 of 2; the enterprise error bench with that selection had not
-finished when this was written. The parity paths themselves are not exercised by the suite on this
-design (no unit reports yet and no injection register): they were checked by stand-alone
+``top_enterprise_traffic`` 2 of 2, ``top_enterprise_errors`` 17 of 19 (the same two counter
+reads fail; ``AbortSolverTest`` passes); the boot runs were repeated after the last change (a
+failed fetch's beats not checked at boot) with the same results. The parity paths themselves
+are not exercised by the suite on this design (no unit reports yet and no injection
+register): they were checked, before that last change, by stand-alone
 benches of the job table and of the prefetch block (not part of the suite: reports of two
 RAMs in one cycle, read error and parity in one cycle, parity before a read error, abort
 before parity, ``job = 0``, a report for a slot without traffic or a free slot, a report one
@@ -660,7 +665,8 @@ cycle after the job's last event, the dispatcher's PARITY status; descriptor bea
 and on a local merge with the data mover's parity logic, the injection register and the
 parity tests of the top-level bench (boot, ``--test`` for the prefetch, prefetch with ALL,
 reorder buffer on a data and on the descriptor stream, data and record burst buffers, and the
-abort race): every completion, tag, RAM field and the absence of traffic matched, and the
+abort race; enterprise, the same less the descriptor-stream and ALL cases, which the bench runs
+at boot only): every completion, tag, RAM field and the absence of traffic matched, and the
 only mismatches were ``PAR_CAPTURE`` and the ``PAR_ERR`` counters, not built yet in the
 register block and the monitor (``PAR_CAPTURE`` reads were taken as 0 locally); the two-RAM
 case fails on the codeword buffer's report, not built yet.
