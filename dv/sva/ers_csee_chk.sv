@@ -344,7 +344,8 @@ module ers_csee_chk
 
   // ---------------------------------------------------------------- decision fields
   a_dec_reason :
-  assert property (@(posedge clk) disable iff (chk_off) d_valid |-> (d_ok == (d_reason == UNC_NONE)))
+  assert property (@(posedge clk) disable iff (chk_off)
+                   d_valid |-> (d_ok == (d_reason == UNC_NONE)))
   else $error("ers_csee: decision ok and reason disagree");
 
   a_dec_no_err_count :

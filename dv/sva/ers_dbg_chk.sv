@@ -10,7 +10,8 @@
 // counter, never halts, and is traced as uncorrectable with reason UNC_DISCARDED and no counts;
 // an encoder codeword counts in exactly one of CW_ENCODED and CW_DISCARDED. Parity: the
 // injection broadcast loads exactly in the cycle after a PAR_INJ write with ARM, with the fields
-// written; the trace reports only with a window read's answer that carries the PERR flag; each PAR_ERR counter increments once per report of its RAM.
+// written; the trace reports only with a window read's answer that carries the PERR flag; each
+// PAR_ERR counter increments once per report of its RAM.
 module ers_dbg_chk
   import ers_pkg::*;
   import ers_reg_pkg::*;

@@ -8,7 +8,8 @@
 // returns and the software head's moves, independently of the design's pointers; software may
 // consume an entry, seen in memory, before its B response lands); prefetch entries held and in
 // flight never exceed the buffer; a descriptor fetch command of 1 to PF_DEPTH descriptors
-// that crosses neither the ring wrap nor a 4 KB boundary; descriptor data and completion landings only with a matching outstanding command;
+// that crosses neither the ring wrap nor a 4 KB boundary; descriptor data and completion landings
+// only with a matching outstanding command;
 // the profile lock raised only for a valid profile; failed only on busy slots; eng_idle only
 // with no busy slot. Parity: a report that fails a job names a busy slot with traffic that
 // is not yet finished (the report precedes the job's retire), and the slot is failed with an

@@ -79,6 +79,7 @@ module ers_dm_rob #(
   localparam int OF_DEPTH = 3;  // output FIFO: covers the RAM read and FIFO write latency
   localparam int OF_CW = $clog2(OF_DEPTH + 1);
   localparam int OF_W = JOB_W + 3 + 2 + DW;  // slot, perr, last, first, RRESP, data
+  localparam int OF_CTL_LSB = 2 + DW;  // slot, perr, last, first above RRESP and data
   localparam int RAM_AW = SLOT_W + 4;  // RAM word address: slot, beat
   localparam int RAM_NG = (RAM_W + PAR_GRAIN - 1) / PAR_GRAIN;  // parity bytes of a word
 
@@ -507,22 +508,28 @@ module ers_dm_rob #(
 
   // Consumer ports: stream numbers as in ers_pkg (desc, bitmap, copy 0..2).
   assign desc_rd.valid = of_valid[RS_DESC];
-  assign {desc_rd.slot, desc_rd.perr, desc_rd.last, desc_rd.first, desc_rd.resp, desc_rd.data} =
-      of_rdata[RS_DESC];
+  assign {desc_rd.slot, desc_rd.perr, desc_rd.last, desc_rd.first} =
+      of_rdata[RS_DESC][OF_W-1:OF_CTL_LSB];
+  assign {desc_rd.resp, desc_rd.data} = of_rdata[RS_DESC][OF_CTL_LSB-1:0];
   assign of_ready[RS_DESC] = desc_rd.ready;
   assign bmp_rd.valid = of_valid[RS_BITMAP];
-  assign {bmp_rd.slot, bmp_rd.perr, bmp_rd.last, bmp_rd.first, bmp_rd.resp, bmp_rd.data} = of_rdata[RS_BITMAP];
+  assign {bmp_rd.slot, bmp_rd.perr, bmp_rd.last, bmp_rd.first} =
+      of_rdata[RS_BITMAP][OF_W-1:OF_CTL_LSB];
+  assign {bmp_rd.resp, bmp_rd.data} = of_rdata[RS_BITMAP][OF_CTL_LSB-1:0];
   assign of_ready[RS_BITMAP] = bmp_rd.ready;
   assign copy0_rd.valid = of_valid[RS_COPY0];
-  assign {copy0_rd.slot, copy0_rd.perr, copy0_rd.last, copy0_rd.first, copy0_rd.resp, copy0_rd.data} =
-      of_rdata[RS_COPY0];
+  assign {copy0_rd.slot, copy0_rd.perr, copy0_rd.last, copy0_rd.first} =
+      of_rdata[RS_COPY0][OF_W-1:OF_CTL_LSB];
+  assign {copy0_rd.resp, copy0_rd.data} = of_rdata[RS_COPY0][OF_CTL_LSB-1:0];
   assign of_ready[RS_COPY0] = copy0_rd.ready;
   assign copy1_rd.valid = of_valid[RS_COPY1];
-  assign {copy1_rd.slot, copy1_rd.perr, copy1_rd.last, copy1_rd.first, copy1_rd.resp, copy1_rd.data} =
-      of_rdata[RS_COPY1];
+  assign {copy1_rd.slot, copy1_rd.perr, copy1_rd.last, copy1_rd.first} =
+      of_rdata[RS_COPY1][OF_W-1:OF_CTL_LSB];
+  assign {copy1_rd.resp, copy1_rd.data} = of_rdata[RS_COPY1][OF_CTL_LSB-1:0];
   assign of_ready[RS_COPY1] = copy1_rd.ready;
   assign copy2_rd.valid = of_valid[RS_COPY2];
-  assign {copy2_rd.slot, copy2_rd.perr, copy2_rd.last, copy2_rd.first, copy2_rd.resp, copy2_rd.data} =
-      of_rdata[RS_COPY2];
+  assign {copy2_rd.slot, copy2_rd.perr, copy2_rd.last, copy2_rd.first} =
+      of_rdata[RS_COPY2][OF_W-1:OF_CTL_LSB];
+  assign {copy2_rd.resp, copy2_rd.data} = of_rdata[RS_COPY2][OF_CTL_LSB-1:0];
   assign of_ready[RS_COPY2] = copy2_rd.ready;
 endmodule
