@@ -1,26 +1,24 @@
 // ers_dm_chk: checker bound into ers_dm (internal properties of the data mover).
-// Read engine: reads outstanding within AXI_MAX_RD and each covered by an allocated reorder-
-// buffer slot; a slot is allocated only when free and released only when allocated; no list
-// entry beyond its stream's cap; every R beat finds an unfilled burst entry (never a dummy) and
-// RLAST falls on the entry's last beat; RREADY stays high; a read command is never refused, and
-// its length fits the length bits of its stream's command queue.
-// Write engine: writes outstanding within AXI_MAX_WR and matching the engine's counter; no W
-// burst starts before its AW; burst buffers never over- or underflow; internal byte streams
-// carry full beats but the last; the data channel never takes a byte that the packer has not
-// promised, and its count of promised bytes never overflows; the issue lag of every channel
+// Read engine: reads outstanding within AXI_MAX_RD and each covered by an allocated reorder- buffer
+// slot; a slot is allocated only when free and released only when allocated; no list entry beyond
+// its stream's cap; every R beat finds an unfilled burst entry (never a dummy) and RLAST falls on
+// the entry's last beat; RREADY stays high; a read command is never refused, and its length fits
+// the length bits of its stream's command queue. Write engine: writes outstanding within AXI_MAX_WR
+// and matching the engine's counter; no W burst before its AW; burst buffers never over- or
+// underflow; byte streams full but the last; the data channel never takes a byte that the packer
+// has not promised, and its count of promised bytes never overflows; the issue lag of every channel
 // stays in its range; the issued beats of a failed job's data command are written (zero beats)
-// within a bound while W is not held; a status burst is never granted while a data burst can
-// go. Read pacing: the command bytes of a copy-0 command's bursts add up to its length, and a
-// copy-0 burst held by the pacing's count is released within PACE_LAG cycles once the data
-// bytes written on W have brought the exact count (kept here from the grants and the W beats)
-// below the limit (K codewords plus the allowance output, its lower value of this cycle and
-// the one before); the allowance never exceeds its cap. Merge: the valid lanes of an input
-// beat are contiguous.
-// After a data beat with an error response no burst of that job is issued. Every internal
-// valid/ready stream is checked with ers_chk_vr, every arbiter grant with ers_chk_onehot.
-// Parity: a W beat read from a burst buffer with a failing word leaves with WSTRB = 0; at most
-// one burst-buffer report per cycle; every completion-channel B finds its burst's parity flag;
-// only data-channel beats bypass their buffer (the others are always read, so checked).
+// within a bound while W is not held; a status burst is never granted while a data burst can go.
+// Read pacing: the command bytes of a copy-0 command's bursts add up to its length, and a copy-0
+// burst held by the pacing's count is released within PACE_LAG cycles once the data bytes written
+// on W have brought the exact count below the limit (K codewords plus the allowance output, its
+// lower value of this cycle and the one before); the allowance never exceeds its cap. Merge: the
+// valid lanes of an input beat are contiguous. After a data beat with an error response no burst of
+// that job is issued. Every internal stream is checked with ers_chk_vr, every arbiter grant with
+// ers_chk_onehot. Parity: a W beat read from a burst buffer with a failing word leaves with WSTRB =
+// 0; at most one burst- buffer report per cycle; every completion-channel B finds its burst's
+// parity flag; only data- channel beats bypass their buffer (the others are always read, so
+// checked).
 module ers_dm_chk #(
     parameter int AXI_DW = 128,
     parameter int AXI_MAX_RD = 16,

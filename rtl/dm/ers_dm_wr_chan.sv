@@ -12,15 +12,12 @@
 // written as zero beats, written beats beyond the issued ones are taken back, the rest of the
 // stream is drained, and a marker closes the command when its last burst was not issued.
 // ONE_BURST: each command is one burst, its address never advanced. KILL, PROMISE and ONE_BURST
-// select their logic at elaboration: a channel without one has none of its logic.
+// select their logic at elaboration. CL_W: command length bits kept (commands below 2^CL_W B).
 // Latency: a command starts one cycle after it reaches the FIFO head; a beat is in the buffer
-// one cycle after its handshake (offered to the W engine in that cycle when the buffer is
-// empty); a burst is offered to the AW arbiter the cycle after its beats are guaranteed.
-// Throughput: one beat per cycle, one burst per two cycles; one idle cycle between commands.
-// Handshakes: valid/ready; the queued burst is a register, held until bq_ready.
-// CL_W: bits of the command length kept (every command of the channel is below 2^CL_W bytes).
-// Parity: rd_perr flags a word of rd_data that failed its check (any byte), with rd_data's
-// timing; rd_addr is the buffer word that the next rd_beat reads.
+// one cycle after its handshake (offered to the W engine then when the buffer is empty); a burst
+// is offered to the AW arbiter the cycle after its beats are guaranteed. Throughput: one beat a
+// cycle, one burst per two cycles; one idle cycle between commands. Handshakes: valid/ready.
+// Parity: rd_perr flags a failing word of rd_data (rd_data's timing); rd_addr is its word.
 module ers_dm_wr_chan #(
     parameter int DW = 128,  // AXI data width
     parameter int BUF_DEPTH = 32,  // burst buffer beats, a power of two, >= MAX_BURST
