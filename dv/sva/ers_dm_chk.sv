@@ -15,10 +15,9 @@
 // lower value of this cycle and the one before); the allowance never exceeds its cap. Merge: the
 // valid lanes of an input beat are contiguous. After a data beat with an error response no burst of
 // that job is issued. Every internal stream is checked with ers_chk_vr, every arbiter grant with
-// ers_chk_onehot. Parity: a W beat read from a burst buffer with a failing word leaves with WSTRB =
-// 0; at most one burst- buffer report per cycle; every completion-channel B finds its burst's
-// parity flag; only data- channel beats bypass their buffer (the others are always read, so
-// checked).
+// ers_chk_onehot. Parity: a W beat read from a burst buffer with a failing word has WSTRB = 0; one
+// burst-buffer report a cycle at most; each completion B finds its parity flag; only data beats
+// bypass their buffer.
 module ers_dm_chk #(
     parameter int AXI_DW = 128,
     parameter int AXI_MAX_RD = 16,
