@@ -382,6 +382,20 @@ cycle after the job's last completion event; the words a job needs are all used 
 A word used after its job has failed (a beat drained from a cut command) is reported with
 ``job = 0``, since its slot may already hold another job.
 
+What counts as a use. A word counts whole: a failing byte in a pad or punctured lane of a
+codeword buffer row still reports (masking by lane would hide an injection into byte 0 of row
+0, a pad lane of RS(255,239) at P = 16). A codeword buffer row is used when it goes out with
+output, an errata row when its values are applied (decision ok), a Chien flag entry when the
+decision scan reads it for a codeword not yet discarded. A trace entry is checked only if it
+has been written since reset (the RAM has no initial contents), and each window read of a
+failing entry reports once. A data write beat passed straight to W from an empty burst buffer
+is not read from the RAM and is not checked.
+
+Records of a failed job. A codeword's status record enters the record path when its release
+starts, before its later rows are read, so the record of the codeword whose row b > 0 fails
+may already be written. As for every failed job, the destination, records included, is then
+undefined; the completion's status ``PARITY`` is what software acts on.
+
 Injection. ``PAR_INJ`` selects a RAM and a count: the RAM's wrappers invert the stored parity of
 their next ``COUNT`` writes (the bit of byte 0, or with ``ALL`` every byte's bit), so the word
 fails when it is read back. The monitor broadcasts the load to every wrapper (one register
