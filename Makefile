@@ -151,8 +151,8 @@ pnr:
 # cell models where they lie and the RAM macros' views on the behavioural models of rtl/common:
 # the reset test (dv/gate/tb_gate_reset.sv: every register at X, reset, then every control
 # output known), then the top-level tests of GATE_TESTS through cocotb and the pyuvm environment
-# without the bound checkers (dv/gate/run_gate.py), from a random power-up state (GATE_START=x:
-# from X, where registers without reset stay X, see dv/gate/gate_init.py). Both run; the target
+# without the bound checkers (dv/gate/run_gate.py), from X (GATE_START=random: from a random
+# power-up state, see dv/gate/gate_init.py). Both run; the target
 # fails if either fails or cannot run, and ends with one result line.
 GATE_WORK = $(abspath $(BUILD))/gate
 GATE_RVT = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
@@ -160,7 +160,7 @@ GATE_CELLS = $(GATE_RVT) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MODELS = rtl/common/ers_ram_rf_macro.sv rtl/common/ers_ram_sp_macro.sv \
   $(sort $(wildcard dv/gate/fake*.sv))
 GATE_TESTS ?= tests.test_dec_single tests.test_enc_single
-GATE_START ?= random
+GATE_START ?= x
 gate: $(if $(filter $(VENV)/bin/python,$(PYTHON)),venv)
 	@test -f $(PNR_NETLIST) || { echo "gate: no netlist $(PNR_NETLIST) (run make pnr)"; \
 	  echo "gate: FAIL, no netlist"; exit 1; }

@@ -111,21 +111,19 @@ netlist, cell model, tool or result line is a failure.
    netlist's ports, with the seed of the boot top-level benches, so the jobs are those of the
    RTL run; the scoreboard checks every destination byte, status record and completion entry
    against the model, and the end checks (no AXI transaction open, engine idle, whole memory
-   as expected) run as at RTL. The netlist starts from a random power-up state
-   (``GATE_START=random``): before the clocks start, ``dv/gate/gate_init.py`` gives every
-   flip-flop of the netlist (the state net of its cell model) and every word of the RAM views a
-   value drawn from the seed, as the RTL benches start from Verilator's random initial state.
+   as expected) run as at RTL. The netlist starts from X (``GATE_START=x``, the default): every
+   flip-flop and RAM word is X until reset or its first write. ``GATE_START=random`` starts it
+   from a random power-up state instead (``dv/gate/gate_init.py`` gives every flip-flop of the
+   netlist, the state net of its cell model, and every word of the RAM views a value drawn from
+   the seed, as the RTL benches start from Verilator's random initial state).
 
-Why the top-level test does not start from X: in the four-state simulation, the synthesized
-logic keeps registers without reset at X. The flow's optimisation turns a hold or load
-multiplexer into forms such as AND(q, NOT q) or NOR(q, NOT q), which are 0 for either value of
-q in hardware but X for an X q. With ``GATE_START=x`` the decode test fails at its first
-status record (the Chien search's root count ``root_acc`` keeps an X bit through such a gate,
-so the decision's ``ok`` and ``reason`` are X on the AXI4 write data), and the encode test at
-its first parity beat (the profile unit's generator engine loads its root index ``ridx_q``
-through such a gate, so the generator polynomial, and with it the encoder's coefficient matrix,
-stays X). In both cases the gate's output is the same for either value of its X input: an
-artefact of the X simulation, not a difference from the RTL.
+X start: in the four-state simulation the synthesized logic keeps registers without reset at
+X, and the flow's optimisation turns a hold or load multiplexer into forms such as AND(q, NOT q)
+or NOR(q, NOT q), which are the same for either value of q in hardware but X for an X q. Every
+control register that reaches such a gate has a reset (the Chien search's root count, the
+profile generator's root index and the profile constant engine's step counters were given one
+for this reason), so the top-level tests pass from X on the present boot netlist (5,615 core
+cycles).
 
 Not covered: the bound SystemVerilog checkers (protocol checkers on the ports of ``ers_top``,
 each unit's checker) cannot bind into a netlist, so the top-level test runs without them and
@@ -134,11 +132,11 @@ cell models run with zero delay, their specify blocks ignored; timing is the lay
 timing analysis); the RAM macros are simulated by behavioural views, not by models from the
 platform; the test runs in the core and register clocks' nominal ratio only.
 
-What has been run, on the boot netlist of the present design (``make pnr``'s synthesis step,
-255,478 cells) on a shared machine: ``make gate`` passed in 763 s of wall time (one core): the
-reset test and both top-level tests from a random start (5,615 core cycles). From X
-(``make gate GATE_START=x``) both top-level tests stop at the first register read, whose RDATA
-carries X (known-issues list). Earlier, on the boot netlist of an earlier design (248,504
+What has been run, on the boot netlist of the present design (the whole-top boot synthesis of
+``make pnr``'s first step) on a shared machine: ``make gate`` (from X) passed in 1,083 s of wall
+time: the reset test and both top-level tests from X (5,615 core cycles). On the netlist before
+the profile engine's reset, ``make gate GATE_START=random`` passed in 763 s and the same tests
+from X stopped at the first read of a profile's STATE, whose RDATA carried X. Earlier, on the boot netlist of an earlier design (248,504
 cells): ``make gate`` passed in 548 s of wall time (9 min 8 s; one core): the reset test (14 control outputs known for 400 core cycles after reset), then
 both top-level tests from a random start, 5,615 core cycles simulated in 470 s
 (``DecSingleTest`` 2,950 cycles, 13 jobs and 13 codewords checked; ``EncSingleTest`` 2,665

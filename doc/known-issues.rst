@@ -140,16 +140,12 @@ Known weaknesses
   synthesis and timing on a shared machine; single-threaded, mostly ABC): the
   encoder's 16 x 32 matrix of variable multipliers is one module of about 175,000 cells that no
   hierarchy setting splits.
-* Gate level: ``make gate`` on the present boot netlist runs the top-level tests from a random
-  power-up state (as the RTL benches do) and passes; only the reset test runs from X. Started
-  from X (``make gate GATE_START=x``), ``DecSingleTest`` and ``EncSingleTest`` both stop at the
-  environment's first read of a profile's STATE register, whose AXI-Lite RDATA carries X: the
-  profile constant engine's step counters had no reset, and the synthesized load of the series
-  index's bit 0 gives the same value for either value of the register but X while it is X (the
-  cell models' X-pessimism), so the end of the first power and the shipped profiles' state
-  became X after reset. The counters now have a reset (the profile unit's chapter, Engines);
-  the netlist of that RTL has not been synthesized or simulated from X. The gate-level tests
-  have no bound checkers and zero-delay cell models.
+* Gate level: the gate-level tests have no bound checkers and run with zero-delay cell models.
+  They start from X since the profile constant engine's step counters were given a reset (its
+  load of the series index's bit 0 gave the same value for either value of the register but X
+  while it was X, so the shipped profiles' state became X after reset in the four-state
+  simulation). Another register without reset could show the same pattern after a later
+  synthesis; ``make gate`` (from X) would then fail, not pass silently.
 * Layout: the flow warns (STA-1111) that the platform's fast-corner library of simple cells is
   another release than the slow-corner one, and some arcs of HAxp5 and XNOR2 are missing from
   one of them; this comes from the platform as installed, not from the project's settings.

@@ -130,12 +130,11 @@ short before its detailed route ended; the data mover, the monitor
 and the queue manager (changed by their area cuts) have not been laid out on the present
 design (known-issues list).
 
-`make gate` passed on the present design's boot netlist: from X in Icarus the netlist leaves
-reset with every control output known (14 outputs, 400 cycles), and the top-level tests
-`DecSingleTest` and `EncSingleTest` (every byte, record and completion checked) pass on it from
-a random power-up state (5,615 core cycles, 763 s). Started from X instead (`make gate
-GATE_START=x`), both top-level tests stop at the first read of a profile's STATE, whose RDATA
-holds X (known-issues list).
+`make gate` passed on the present design's boot netlist (whole-top boot synthesis with the
+profile unit's step counters reset): from X in Icarus the netlist leaves reset with every
+control output known (14 outputs, 400 cycles), and the top-level tests `DecSingleTest` and
+`EncSingleTest` (every byte, record and completion checked) pass on it started from X (`make
+gate GATE_START=x`, now the default: 5,615 core cycles, 1,083 s on a loaded machine).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
@@ -176,7 +175,8 @@ make lint elab formal test coverage mutants
 * `make pnr`: layout of the boot configuration unit by unit by the stock flow, then `make gate`
   (not in CI; hours).
 * `make gate`: the boot netlist's reset test from X and the top-level tests `GATE_TESTS` on it
-  in Icarus (not in CI; about 10 minutes).
+  in Icarus, from X (`GATE_START=random` starts them from a random power-up state instead; not
+  in CI; about 10 to 20 minutes).
 
 Documentation (reStructuredText) is in `doc/`: architecture, memory formats, register map, unit
 microarchitecture, integration guide, test plan, known issues. `sw/` holds the register header
