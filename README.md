@@ -85,7 +85,7 @@ of `make pnr`, timed by `make sta CONFIG=boot`):
 | core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +590.0 ps (codeword buffer to the write engine's data channel) |
 | reg_clk 10 ns, worst setup slack | +6628.9 ps | +6656.5 ps |
 | hold, slow / fast corner | -2.1 / -51.9 ps (queue manager's prefetch macro data input, before hold repair) | +17.6 / -42.5 ps (codeword buffer macro address input, before hold repair) |
-| cells, area | 854,023, 122,587 um2 | 255,478, 37,056 um2 |
+| cells, area | 854,023, 122,587 um2 | 255,391, 37,043 um2 |
 | RAM macros | fakeregfile_128x64 x16, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
 Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
@@ -99,15 +99,16 @@ Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
 | solver bank (ers_kes_bank) | 77,222, 9,616 | 10,897, 1,392 |
 | erasure unit (ers_era) | 66,523, 8,229 | 17,147, 2,181 |
 | queue manager (ers_qm) | 48,077, 7,010 | 38,398, 5,446 |
-| profile unit (ers_prof) | 37,824, 6,101 | 7,348, 1,070 |
+| profile unit (ers_prof) | 37,824, 6,101 | 7,324, 1,061 |
 | syndrome (ers_syn) | 31,322, 4,387 | 4,515, 615 |
-| packer and combiner (ers_rc) | 33,032, 4,415 | 11,400, 1,576 |
+| packer and combiner (ers_rc) | 33,032, 4,415 | 11,337, 1,572 |
 | codeword buffer (ers_cbuf) | 9,909, 3,746 | 4,679, 2,801 |
 | register block (ers_regs) | 2,451, 370 | 2,278, 346 |
-| top-level glue | 35, 5 | 35, 5 |
+| top-level glue | 35, 5 | 31, 4 |
 The boot control units after their area cuts (unit chapters, "Area"), whole-top synthesis
 before and after: data mover 59,307 to 56,936 cells, monitor 41,995 to 40,823, queue manager
-43,068 to 38,398; the whole boot top 263,670 to 255,478.
+43,068 to 38,398; the whole boot top 263,670 to 255,478 (255,391 after the profile engine's
+reset).
 
 `make pnr` (boot, unit by unit) has laid out six of its twelve units on the present design
 (the syndrome computer, the encoder and the erasure unit unchanged since their layout); each
