@@ -85,7 +85,7 @@ of `make pnr`, timed by `make sta CONFIG=boot`):
 | core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +590.0 ps (codeword buffer to the write engine's data channel) |
 | reg_clk 10 ns, worst setup slack | +6628.9 ps | +6656.5 ps |
 | hold, slow / fast corner | -2.1 / -51.9 ps (queue manager's prefetch macro data input, before hold repair) | +17.6 / -42.5 ps (codeword buffer macro address input, before hold repair) |
-| cells, area | 854,023, 122,587 um2 | 255,478, 37,056 um2 |
+| cells, area | 854,023, 122,587 um2 | 255,391, 37,043 um2 |
 | RAM macros | fakeregfile_128x64 x16, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
 Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
@@ -99,15 +99,16 @@ Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
 | solver bank (ers_kes_bank) | 77,222, 9,616 | 10,897, 1,392 |
 | erasure unit (ers_era) | 66,523, 8,229 | 17,147, 2,181 |
 | queue manager (ers_qm) | 48,077, 7,010 | 38,398, 5,446 |
-| profile unit (ers_prof) | 37,824, 6,101 | 7,348, 1,070 |
+| profile unit (ers_prof) | 37,824, 6,101 | 7,324, 1,061 |
 | syndrome (ers_syn) | 31,322, 4,387 | 4,515, 615 |
-| packer and combiner (ers_rc) | 33,032, 4,415 | 11,400, 1,576 |
+| packer and combiner (ers_rc) | 33,032, 4,415 | 11,337, 1,572 |
 | codeword buffer (ers_cbuf) | 9,909, 3,746 | 4,679, 2,801 |
 | register block (ers_regs) | 2,451, 370 | 2,278, 346 |
-| top-level glue | 35, 5 | 35, 5 |
+| top-level glue | 35, 5 | 31, 4 |
 The boot control units after their area cuts (unit chapters, "Area"), whole-top synthesis
 before and after: data mover 59,307 to 56,936 cells, monitor 41,995 to 40,823, queue manager
-43,068 to 38,398; the whole boot top 263,670 to 255,478.
+43,068 to 38,398; the whole boot top 263,670 to 255,478 (255,391 after the profile engine's
+reset).
 
 `make pnr` (boot, unit by unit) has laid out six of its twelve units on the present design
 (the syndrome computer, the encoder and the erasure unit unchanged since their layout); each
@@ -130,12 +131,11 @@ short before its detailed route ended; the data mover, the monitor
 and the queue manager (changed by their area cuts) have not been laid out on the present
 design (known-issues list).
 
-`make gate` passed on the present design's boot netlist: from X in Icarus the netlist leaves
-reset with every control output known (14 outputs, 400 cycles), and the top-level tests
-`DecSingleTest` and `EncSingleTest` (every byte, record and completion checked) pass on it from
-a random power-up state (5,615 core cycles, 763 s). Started from X instead (`make gate
-GATE_START=x`), both top-level tests stop at the first read of a profile's STATE, whose RDATA
-holds X (known-issues list).
+`make gate` passed on the present design's boot netlist (whole-top boot synthesis with the
+profile unit's step counters reset): from X in Icarus the netlist leaves reset with every
+control output known (14 outputs, 400 cycles), and the top-level tests `DecSingleTest` and
+`EncSingleTest` (every byte, record and completion checked) pass on it started from X (`make
+gate GATE_START=x`, now the default: 5,615 core cycles, 1,083 s on a loaded machine).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
@@ -176,7 +176,8 @@ make lint elab formal test coverage mutants
 * `make pnr`: layout of the boot configuration unit by unit by the stock flow, then `make gate`
   (not in CI; hours).
 * `make gate`: the boot netlist's reset test from X and the top-level tests `GATE_TESTS` on it
-  in Icarus (not in CI; about 10 minutes).
+  in Icarus, from X (`GATE_START=random` starts them from a random power-up state instead; not
+  in CI; about 10 to 20 minutes).
 
 Documentation (reStructuredText) is in `doc/`: architecture, memory formats, register map, unit
 microarchitecture, integration guide, test plan, known issues. `sw/` holds the register header
