@@ -46,6 +46,33 @@ Unbuilt features and checks
 Known weaknesses
 ----------------
 
+* RAM parity (next release): the status record of a codeword enters the record path when its
+  release starts, so when a later row (row b > 0) of that codeword fails its check the record
+  may already be written; the job completes with status PARITY and its destination, records
+  included, is undefined (specification, "RAM parity").
+* RAM parity: a data beat passed straight to W from an empty write burst buffer is not read
+  from the RAM and so not checked; an injection into that buffer (RAM 1) is seen only for
+  beats that wait in it (the test holds W back). A failing data beat sent with WSTRB = 0 is not
+  counted by the read pacing, so the slot's count stays one beat high until the job's failure
+  clears it.
+* RAM parity: ``PAR_CAPTURE`` keeps only the first error until ``ERR_CAUSE.PARITY`` is cleared;
+  later errors are counted in ``PAR_ERR`` only. ``PAR_ERR[8]`` counts window reads of failing
+  trace entries, not entries. Trace entries never written since reset are returned unchecked,
+  and the count of written entries is not cleared by ``TRC_CLEAR``.
+* RAM parity: when a byte holding a prefetched descriptor's SQ head fails, its completion
+  reports the queue's SQ head at dispatch (at or past the descriptor) instead of its own. At
+  boot the prefetch's checks read the reserved descriptor bits, so synthesis keeps them (280
+  flops).
+* RAM parity: ``make synth UNIT=ers_dm`` (and any unit whose parity report interface has more
+  than one entry) elaborates the unit alone with the interface's default of one entry; the
+  data mover then drives its reorder-buffer report only, so its unit figures leave out the
+  burst-buffer report registers (a few tens of flops).
+* RAM parity tests: the behavioural macro models keep their output when not read, so the
+  wrappers' hold register is never exercised (a wrapper that took the macro output every cycle
+  passes every simulation); the bound checker's per-RAM "injection armed" flag follows the core
+  reset, so a word written with an injection before a reset and read after it would be flagged;
+  the generic register test writes ``PAR_INJ`` with ARM set, which arms real injections until the
+  next reset (no register test runs traffic after it).
 * Queue abort and job errors: a codeword of a failed job is discarded from its decision on
   (the specification's rule); before that it still takes its time in the syndrome computer,
   the erasure unit, a solver and the Chien search, and a codeword decided before its job

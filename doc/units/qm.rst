@@ -401,7 +401,13 @@ more; the check now reads the reserved descriptor bits of the per-beat arrays, s
 keeps them); the XOR trees are in the wrappers. The unit adds the ORs of the byte flags (33
 or 35 inputs), three D2 flag registers, the popped entry's address register and the report
 register, a 16-bit SQ head select, one bit of descriptor arrival state, and in the job table
-a 4-bit RAM field per slot and the report decode (9 entries x 4 slots). Not synthesized yet.
+a 4-bit RAM field per slot and the report decode (9 entries x 4 slots). Enterprise, ``make
+synth CONFIG=enterprise UNIT=ers_qm SYN_JOBS=1`` (before placement), without and with parity:
+52,239 to 53,087 cells, 7,425.3 to 7,633.9 um2 (+2.8%); the fetch block with its RAM 7,564 to
+8,780 cells (1,461.9 to 1,696.5 um2), the dispatcher 8,546 to 8,797, the job table 661 to
+677; worst setup slack +233.4 to +252.5 ps (the same path, the profile lock's acquire); hold
+-1.1 ps at the slow and -51.4 ps at the fast corner at the prefetch macro's data input, as
+before parity, left to the layout's hold repair.
 
 Not built: the reports' addresses are not kept (the register block captures the first error);
 with a failed SQ head the completion's ``sq_head`` is later than the descriptor's own.
@@ -439,7 +445,7 @@ In synthesis the enterprise prefetch RAM (9,472 bits with parity; 8,416 without)
 46 register-file macros side by side (six without parity; Architecture, RAMs and macros); at
 boot it is flops. Without parity the reserved bits of the boot per-beat arrays are not read
 and synthesis removes them; with parity the byte checks read them. The area and timing
-figures below are of the design before parity.
+figures below are of the design before parity; those with parity are under "RAM parity".
 
 Latency and throughput
 ----------------------

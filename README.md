@@ -33,7 +33,7 @@ monitor, 16 symbols per cycle.
 
 File lists: `rtl/cfg/enterprise.f`, `rtl/cfg/boot.f`.
 
-## What works now
+## What works now (release 1.0 scope)
 
 Every unit, the debug and performance monitor included, is built and wired into `ers_top`. At
 the top level, in both configurations, the tests run encode, decode and combine-and-decode jobs
@@ -145,6 +145,46 @@ coverage` after `make test` (237 passed, one known failure): RTL lines 99.1%, br
 Measured by `make mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy,
 two waived with a reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores,
 passed in 61 minutes (integration guide, "Continuous integration").
+
+## Next-release features landed
+
+These come after the release 1.0 scope above; the synthesis and layout figures above are of the
+design before them (the release 1.0 RTL), apart from the per-unit figures below.
+
+**Parity on every internal RAM** (specification, "RAM parity"). Every `ers_ram_1r1w` and
+`ers_ram_1p` stores one even-parity bit per byte beside its word and checks it on read
+(`PARITY`, on in both configurations). A failing word that its unit uses is reported with its
+RAM and word address: the job whose data or descriptor it was completes with status `PARITY`
+(8, the RAM in bits 115:112), in order, with its remaining codewords discarded as after a read
+error; a failing write beat leaves with WSTRB = 0; a failing completion entry puts its queue
+in the CQ error state; a failing trace entry reads back with its PERR flag. `ERR_CAUSE.PARITY`
+raises the error interrupt, `PAR_CAPTURE` holds the first error's RAM and address, the monitor
+counts each RAM's errors (`PAR_ERR[r]`), and `PAR_INJ` inverts the stored parity of a RAM's
+next writes (one shot or a count) without stalling anything. Measured by `make test`: the 15
+parity tests (`dv/tests/test_par_*.py`: an injected error in each of the nine RAMs while other
+queues run, two RAMs of one job, the last codeword, an abort race) pass in both
+configurations with every other job's bytes, records and completions checked against the
+model; the register test `RegsParityTest`, the wrapper bench `unit_cells_ram`, and a bound
+checker that fails any test in which a parity report rises without an injection armed. Every
+figure of the performance table above is unchanged with parity in (bench
+`top_enterprise_perf`: decode 15.44 / 15.50 / 14.64 B/cycle at read latency 2 / 64 / 128,
+worst latency 39 / 40 / 43 cycles, encode 15.95 / 15.48, RS(528,514) 16.0, combine 5.18, job
+rate 10.67 B/cycle). Cost by `make synth CONFIG=<name> UNIT=<unit>` (before placement, without
+and with parity):
+
+| unit | configuration | cells | area, um2 | worst setup slack, ps |
+|---|---|---|---|---|
+| codeword buffer (ers_cbuf) | enterprise | 9,742 to 11,301 | 3,771 to 3,966 | +425.9 to +375.1 |
+| data mover (ers_dm) | enterprise | 81,583 to 86,433 | 12,966 to 13,565 | +191.3 to +139.5 |
+| queue manager (ers_qm) | enterprise | 52,239 to 53,087 | 7,425 to 7,634 | +233.4 to +252.5 |
+| monitor (ers_dbg) | enterprise | 100,073 to 101,675 | 20,067 to 21,623 | +185.1 to +129.2 |
+| monitor (ers_dbg) | boot | 40,580 to 42,515 | 6,156 to 6,449 | +314.4 with parity |
+
+The worst paths are those of the design without parity (the monitor's: its injection stage's
+output to the decode fork, 56 ps less slack in this run with no parity logic on it); no parity
+path is among the 20 worst of any of these units. RAM macros with parity (enterprise): the descriptor prefetch takes seven register-file
+macros instead of six and the trace twenty single-port macros instead of sixteen; the others
+keep their count.
 
 ## Build and test
 
