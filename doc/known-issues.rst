@@ -29,6 +29,9 @@ monitor running.
 Unbuilt features and checks
 ---------------------------
 
+* Next-release features not built yet: the erasure-only rebuild path, GMD soft-decision trials,
+  cross-die product-code decoding and the 32-symbol-per-cycle configuration (the
+  architecture's next-release section). RAM parity is built.
 * ``make pnr`` (boot, unit by unit) has not run end to end on the present design. Laid out and
   passing (every net routed, no DRC violation, setup and hold met at both corners): the
   syndrome computer, the encoder and the erasure unit (unchanged since their layout), the
