@@ -32,16 +32,18 @@ Unbuilt features and checks
 * Next-release features not built yet: the erasure-only rebuild path, GMD soft-decision trials,
   cross-die product-code decoding and the 32-symbol-per-cycle configuration (the
   architecture's next-release section). RAM parity is built.
-* ``make pnr`` (boot, unit by unit) has not run end to end on the present design. Laid out and
-  passing (every net routed, no DRC violation, setup and hold met at both corners): the
-  syndrome computer, the encoder and the erasure unit (unchanged since their layout), the
-  codeword buffer (with its 20 ps hold repair target, ``syn/config.mk``; +16.1 ps of hold at the
-  fast corner), the register block and the packer and combiner (+3.4 and +2.9 ps of hold at
-  the fast corner). The profile unit passed on an earlier form (its generator has since had a
-  reset added to its root index). The solver bank was in detailed routing when this was
-  written; the Chien search (about 47,000 cells) was cut short in its detailed route after about two hours
-  on a loaded machine (two layouts at a time in 24 GB). The data mover, the monitor and the
-  queue manager have not been laid out since their area cuts. The release needs all twelve.
+* ``make pnr`` (boot, unit by unit) has not run end to end on the release 1.0 design (the RTL
+  before RAM parity). Laid out and passing (every net routed, no DRC violation, setup and hold
+  met at both corners): the syndrome computer, the encoder and the erasure unit (unchanged
+  since their layout), the codeword buffer (with its 20 ps hold repair target,
+  ``syn/config.mk``; +16.1 ps of hold at the fast corner), the register block, the packer and
+  combiner and the profile unit (+3.4, +2.9 and +2.1 ps of hold at the fast corner). The data
+  mover (about 57,000 cells) and the monitor (about 41,000) were in detailed routing after
+  about three and a half hours on a loaded machine when this was written (two layouts at a
+  time in 24 GB); the solver bank and the Chien search were queued behind them and the queue
+  manager not started. The release needs all twelve; the units changed by RAM parity (data
+  mover, queue manager, codeword buffer, Chien search, monitor, register block) have not been
+  laid out with it.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).

@@ -110,9 +110,10 @@ before and after: data mover 59,307 to 56,936 cells, monitor 41,995 to 40,823, q
 43,068 to 38,398; the whole boot top 263,670 to 255,478 (255,391 after the profile engine's
 reset).
 
-`make pnr` (boot, unit by unit) has laid out six of its twelve units on the present design
-(the syndrome computer, the encoder and the erasure unit unchanged since their layout); each
-passes (every net routed, no router DRC violation, setup and hold met at both corners):
+`make pnr` (boot, unit by unit) has laid out seven of its twelve units on the release 1.0
+design (the RTL before RAM parity; the syndrome computer, the encoder and the erasure unit
+unchanged since their layout); each passes (every net routed, no router DRC violation, setup
+and hold met at both corners):
 
 | unit | setup, slow / fast corner, ps | hold, slow / fast corner, ps |
 |---|---|---|
@@ -122,14 +123,12 @@ passes (every net routed, no router DRC violation, setup and hold met at both co
 | codeword buffer (ers_cbuf) | +625.4 / +1000.9 | +89.2 / +16.1 |
 | register block (ers_regs) | +992.8 / +1180.6 | +59.3 / +3.4 |
 | packer and combiner (ers_rc) | +538.4 / +983.2 | +57.4 / +2.9 |
+| profile unit (ers_prof) | +664.4 / +1047.2 | +55.1 / +2.1 |
 
 The codeword buffer's hold at its RAM macros' inputs is met with a 20 ps hold repair target
-for that unit (`syn/config.mk`, with its reason). The profile unit passed on an earlier form
-(its generator has since had a reset added to its root index); the solver bank was being laid
-out when this was written, and the Chien search's layout was cut
-short before its detailed route ended; the data mover, the monitor
-and the queue manager (changed by their area cuts) have not been laid out on the present
-design (known-issues list).
+for that unit (`syn/config.mk`, with its reason). The data mover and the monitor were in
+detailed routing when this was written, the solver bank and the Chien search queued behind
+them, and the queue manager not started (known-issues list).
 
 `make gate` passed on the present design's boot netlist (whole-top boot synthesis with the
 profile unit's step counters reset): from X in Icarus the netlist leaves reset with every
