@@ -72,6 +72,11 @@ Known weaknesses
   than one entry) elaborates the unit alone with the interface's default of one entry; the
   data mover then drives its reorder-buffer report only, so its unit figures leave out the
   burst-buffer report registers (a few tens of flops).
+* RAM parity: its cost was measured by unit synthesis for the codeword buffer, the data mover,
+  the queue manager and the monitor in the enterprise configuration and for the monitor in
+  boot (README, "Next-release features landed"); the Chien search and the register block were
+  not synthesized with parity, nor the boot codeword buffer and queue manager, and ``make
+  synth CONFIG=boot UNIT=ers_dm`` stops at elaboration (its interface defaults) as before.
 * RAM parity tests: the behavioural macro models keep their output when not read, so the
   wrappers' hold register is never exercised (a wrapper that took the macro output every cycle
   passes every simulation); the bound checker's per-RAM "injection armed" flag follows the core

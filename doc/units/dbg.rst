@@ -385,8 +385,13 @@ checks (16 x 16 bits in boot, the wrapper's), which are not the monitor's logic.
 of the same run (slow corner, 2.0 ns, unplaced, ideal clock): worst setup slack +314.4 ps, on
 the port-to-port path through the injection stage (``pk_dec`` context in, ``dec_out`` symbol
 out), as before parity; hold +46.4 ps at the slow corner and -3.8 ps at the fast corner (a trace
-holding-register flag, unbuffered netlist). The enterprise configuration was not synthesized
-with parity.
+holding-register flag, unbuffered netlist). Enterprise, ``make synth CONFIG=enterprise
+UNIT=ers_dbg SYN_JOBS=1`` before and with parity: 100,073 to 101,675 cells, 20,067 to 21,623
+um^2 (+7.8%), most of it the trace RAM's twenty single-port macros instead of sixteen (trace
+block 5,751 to 7,140 um^2); the counters ``cnt_par`` 66 cells; worst setup slack +185.1 to
++129.2 ps, both on the injection stage's output to the decode fork (``dec_out`` symbol), which
+parity does not touch; hold at the fast corner -17.9 to -13.9 ps at the trace macros' data
+inputs, left to the layout's hold repair.
 
 Run with the parity pieces: the boot and enterprise monitor benches (``top_boot_dbg``,
 ``top_enterprise_dbg``, every test passing, ``DbgRegsTest`` reading the 112 counter slots) and
