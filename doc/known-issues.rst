@@ -38,9 +38,11 @@ Unbuilt features and checks
   since their layout), the codeword buffer (with its 20 ps hold repair target,
   ``syn/config.mk``; +16.1 ps of hold at the fast corner), the register block, the packer and
   combiner and the profile unit (+3.4, +2.9 and +2.1 ps of hold at the fast corner). The data
-  mover (about 57,000 cells) and the monitor (about 41,000) were in detailed routing after
-  about three and a half hours on a loaded machine when this was written (two layouts at a
-  time in 24 GB); the solver bank and the Chien search were queued behind them and the queue
+  mover's layout (about 57,000 cells) was stopped by the out-of-memory killer in its detailed
+  route after 3 h 17 min (the route at 12.4 GB while test builds and a second layout shared
+  the machine's 23 GB): not a result of the design, to be run again with the machine to
+  itself. The monitor (about 41,000 cells) was in detailed routing and the solver bank being
+  laid out when this was written; the Chien search was queued behind them and the queue
   manager not started. The release needs all twelve; the units changed by RAM parity (data
   mover, queue manager, codeword buffer, Chien search, monitor, register block) have not been
   laid out with it.

@@ -126,9 +126,11 @@ and hold met at both corners):
 | profile unit (ers_prof) | +664.4 / +1047.2 | +55.1 / +2.1 |
 
 The codeword buffer's hold at its RAM macros' inputs is met with a 20 ps hold repair target
-for that unit (`syn/config.mk`, with its reason). The data mover and the monitor were in
-detailed routing when this was written, the solver bank and the Chien search queued behind
-them, and the queue manager not started (known-issues list).
+for that unit (`syn/config.mk`, with its reason). The data mover's layout was stopped by the
+machine's out-of-memory killer in its detailed route (12.4 GB of the 23 GB, after 3 h 17 min,
+while test builds shared the memory); the monitor was in detailed routing and the solver bank
+being laid out when this was written, the Chien search queued behind them and the queue
+manager not started (known-issues list).
 
 `make gate` passed on the present design's boot netlist (whole-top boot synthesis with the
 profile unit's step counters reset): from X in Icarus the netlist leaves reset with every
