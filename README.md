@@ -141,7 +141,7 @@ gate GATE_START=x`, now the default: 5,615 core cycles, 1,083 s on a loaded mach
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
 same properties hold in Verilator. Measured by `make
-coverage` after `make test` (283 passed, one known failure): RTL lines 99.1%, branches 98.9%
+coverage` after `make test` (283 passed, one known failure): RTL lines 99.2%, branches 99.2%
 (limit 90%), 74 cover points of the test plan met, the one of the known failing test not.
 Measured by `make mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy,
 two waived with a reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores,
