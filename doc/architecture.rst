@@ -86,6 +86,7 @@ rtl/prof        ers_prof          profile table, generator and alpha-power const
 rtl/enc         ers_enc           P-parallel systematic LFSR, parity puncturing
 rtl/syn         ers_syn           two-stage P-parallel Horner syndromes (16p-2s cell)
 rtl/era         ers_era           erasure positions, erasure locator, modified syndromes
+rtl/rbd         ers_rbd           rebuild path: reconstruction constants, value array
 rtl/kes         ers_kes_bank      RiBM systolic solver, N_SOLVERS instances in rotation
 rtl/csee        ers_csee          P-parallel Chien search, Forney magnitudes, root count
 rtl/cbuf        ers_cbuf          codeword buffer, errata store, corrector, in-order release
@@ -116,10 +117,12 @@ ers_wrdone_if        write engine to queue manager, per command
 ers_evt_if           output merge to queue manager: last codeword of a job has passed
 ers_sym_if           symbol stream (packer, syndrome, erasure, buffer, encoder, merge)
 ers_synd_if          syndrome computer to erasure unit
-ers_kes_if           erasure unit to solver bank
+ers_kes_if           erasure unit to rebuild unit, rebuild unit to solver bank
 ers_loc_if           solver bank to Chien search
-ers_errata_if        Chien search to buffer, error values per row
-ers_dec_if           Chien search to buffer, decision per codeword
+ers_errata_if        Chien search and rebuild unit to buffer, error values per row
+ers_dec_if           Chien search and rebuild unit to buffer, decision per codeword
+ers_plist_if         packer to rebuild unit, erasure position list of a rebuild job
+ers_jobfail_if       rebuild unit to queue manager: a job ends with a given status
 ers_rec_if           buffer to record gatherer (and queue manager counters)
 ===================  ====================================================================
 
@@ -403,6 +406,96 @@ stage); each wrapper keeps its own count, so a RAM of several wrappers (boot's d
 prefetch, one wrapper per beat and one for the entry state) inverts the next ``COUNT`` writes of
 each. The injection never stalls the datapath.
 
+Rebuild path
+------------
+
+A feature of the next release (after 1.0). Storage rebuilds symbols that are known lost (a
+failed die, plane or column): every codeword of a job misses the same positions and there are
+no errors to find. The rebuild opcode reconstructs up to ``n-k`` erased symbols per codeword
+from the syndromes with a multiply-accumulate array, without the solver bank and without the
+Chien search, at the decode rate and with a shorter latency. Its input is the erasure unit's
+output (errata syndromes and erasure count per codeword), so that a column syndrome
+accumulator can feed it later.
+
+Job. Opcode 4 (rebuild) takes the source, destination, profile and count of a decode job, and
+an erasure position list: ``n_list`` (descriptor bits 53:48) 16-bit little-endian entries at the
+list address (the bitmap address field; the bitmap flag and the copies field are ignored). An
+entry is a position ``i`` in the profile's numbering (position ``n-1`` is the first stored
+symbol, stored symbol ``s`` of a codeword is position ``n-1-s``); a valid entry has
+``p <= i <= n-1`` (a transmitted symbol; bits 15:10 zero). The engine adds the ``p`` punctured
+positions ``p-1..0`` itself; the job's erasure count is ``e = n_list + p`` for every codeword.
+Status records, the completion and the output are those of a decode job.
+
+Descriptor errors (completion status ``BAD_LIST``, 9, one completion in order):
+
+* at dispatch, with no data traffic: ``n_list + p > n-k``, or an odd list address (the list is
+  an array of 16-bit entries);
+* after the list is read: an entry out of range, or a position listed twice. The job then
+  fails like a job with a read error (no new reads, issued reads drained, its codewords
+  discarded, completion after the drain); the rebuild unit reports it on ``ers_jobfail_if``
+  before any decision of the job, so no codeword of a job with a bad list is written.
+
+An SLVERR or DECERR on the list read is a read error of the bitmap stream (status
+``READ_ERROR``, stream 1).
+
+Flow. The queue manager reads the list on the bitmap stream (one read of ``2*n_list`` bytes,
+none when ``n_list = 0``) before the job's codeword reads. The packer takes the list before the
+job's first codeword, hands it to the rebuild unit on ``ers_plist_if`` (a job with an empty or
+failed list read sends one empty transfer, so the rebuild unit sees one list per rebuild job),
+and flags the listed positions (in range) and the punctured positions as erasures in every
+codeword of the job (``ctx.rebuild`` = 1). The syndrome computer and the erasure unit treat the
+codeword as a decode codeword with those erasures. The rebuild unit sits between the erasure
+unit and the solver bank; every decode-path codeword passes it in stream order:
+
+* not a rebuild codeword: passed on to the solver bank unchanged;
+* a rebuild codeword of a job whose list is bad, or discarded (``ctx.discard``): passed on to
+  the solver bank (the codeword buffer discards it);
+* a rebuild codeword whose spare errata syndromes ``Q_0..Q_(n-k-e-1)`` are not all zero (only
+  possible when ``e < n-k``): it holds errors beyond the lost symbols and falls back to the
+  errors-and-erasures path: passed on to the solver bank with the same erasures; the Chien
+  search decides it (record flag ``fallback``), correcting ``2v+e <= n-k`` and marking the rest
+  uncorrectable;
+* otherwise it is rebuilt: the rebuild unit computes its ``e`` values, sends the codeword buffer
+  the errata rows that hold a listed or punctured position and a decision (``ok``, ``n_err`` 0,
+  ``n_era`` = e, ``rbd`` = 1, ``unchecked`` when ``e = n-k``: no redundancy was left to check),
+  and passes a ``skip`` token to the solver bank, which the bank passes through like an
+  erasure overflow (no iterations) and the Chien search uses only to drop the codeword's
+  erasure flags, in stream order, with no output.
+
+Reconstruction. With ``Q_i`` the errata syndromes of the erasure unit (coefficient ``e+i`` of
+``S(x) Gamma(x)``), the erasure evaluator is ``omega(x) = sum_{m<e} Q_(n-k-e+m) x^m`` (the
+high-order evaluator of ``ers_loc_if`` with ``sigma = 1``). For the job's positions ``i_j``,
+``X_j = alpha^(i_j)``, the reconstruction constants, computed once per job, are
+
+* ``X_j^-1``;
+* ``c_j = X_j^(-(fcr+n-k)) / D_j`` with ``D_j = prod_{k != j} (1 + X_k X_j^-1)``
+  (``D_j = Gamma_odd(X_j^-1)``, the odd part of the erasure locator at the root; it is zero
+  exactly when ``X_j`` is listed twice, which is how a repeated position is found);
+* the row ``(n+z-1-i_j) / P`` and lane ``(n+z-1-i_j) mod P`` of the position.
+
+Per codeword the value of position ``i_j`` is ``e_j = c_j * omega(X_j^-1)``: ``e`` Horner
+evaluations of degree ``e-1``, at most ``e*e`` products, in ``2*T_MAX`` lanes of the array.
+Reconstructed values are XORed into the stored symbols at release, like any errata value, so
+the content of a lost symbol in memory does not matter.
+
+Codeword buffer. Errata rows and decisions come from two sources (the Chien search and the
+rebuild unit), merged into one errata and one decision stream in front of the buffer
+(``ers_cbuf_arb``). Both are slot-addressed: each row and decision carries the codeword's buffer
+slot (``ctx.buf_slot``, the decode codeword count modulo ``N_SLOTS``, set by the packer), the
+errata store has one area per slot, and a row not sent reads as zero. Release stays in slot
+(fill) order. This is the interface that GMD trials will use.
+
+Counters and trace: ``CW_REBUILT`` (25), ``CW_FALLBACK`` (26) and ``CW_UNCHECKED`` (27) count
+rebuilt, fallen-back and unchecked decisions (not discarded); a rebuilt decision counts in
+``CW_DECODED``, ``ERASURES`` and ``HIST[0]`` like a decode decision. The ``CW_DECISION`` trace
+event carries the record's three flags in word 3 bits 6:4.
+
+Targets (enterprise, ``top_enterprise_perf``): RS(255,239) with 16 erased positions, 64
+contiguous codewords, at least 14 input bytes per cycle and last R to first W of a codeword at
+most 32 cycles, isolated and worst of 64; RS(255,223) with 32 erased positions at least 14
+input bytes per cycle; RS(528,514) in GF(2^10) with 14 erased positions at least 12 input bytes
+per cycle.
+
 Job flow and ordering
 ---------------------
 
@@ -452,6 +545,10 @@ RRESP SLVERR/DECERR            job failed (response and stream recorded); no new
 BRESP SLVERR/DECERR            the same, with a write-error status
 RAM parity error (next         the same, with status ``PARITY`` for the job whose word it was
 release)                       ("RAM parity" above)
+bad rebuild position list      at dispatch (too many entries, odd address): error completion
+(next release)                 ``BAD_LIST``, no data traffic; found after the list read (out of
+                               range, repeated): as an AXI error, with status ``BAD_LIST``
+                               ("Rebuild path" above)
 queue abort                    fetching stops; every accepted unfinished job of the queue,
                                prefetched ones included, completes as aborted after its
                                traffic has drained and its codewords have left the pipeline;

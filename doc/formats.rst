@@ -13,7 +13,9 @@ aligned, so a descriptor never crosses 4 KB).
 ==========  ==========  ===============================================================
 bits        field       meaning
 ==========  ==========  ===============================================================
-3:0         opcode      1 encode, 2 decode, 3 combine-and-decode; other values invalid
+3:0         opcode      1 encode, 2 decode, 3 combine-and-decode, 4 rebuild (next
+                        release: architecture chapter, "Rebuild path"); other values
+                        invalid
 5:4         copies      copies read by combine-and-decode: 2 or 3 (ignored otherwise)
 6           bitmap      an erasure bitmap is read from the bitmap address
 7           irq         request a completion interrupt (subject to coalescing)
@@ -24,11 +26,13 @@ bits        field       meaning
 15:12       reserved    zero
 31:16       count       codewords in the job, 1..65535 (0 is invalid)
 47:32       tag         returned in the completion entry
-55:48       reserved    zero
+53:48       n_list      rebuild: entries of the erasure position list (0..n-k-p);
+                        ignored otherwise
+55:54       reserved    zero
 95:56       src0        byte address bits 39:0 of copy 0 (the only source of encode/decode)
 135:96      src1        copy 1 (combine-and-decode)
 175:136     src2        copy 2 (combine-and-decode with 3 copies)
-215:176     bitmap      erasure bitmap address
+215:176     bitmap      erasure bitmap address; rebuild: position list address (even)
 255:216     dst         destination address
 ==========  ==========  ===============================================================
 
@@ -54,6 +58,15 @@ One bit per transmitted symbol in transmission order, least significant bit firs
 erasure. Each codeword's bitmap starts on a byte boundary (``ceil((n-p)/8)`` bytes), contiguous
 per job.
 
+Erasure position list (rebuild)
+-------------------------------
+
+``n_list`` 16-bit little-endian entries at the (even) list address, contiguous: entry ``q`` at
+``list + 2q``. Entry = position ``i`` of the profile's numbering, ``p <= i <= n-1`` (stored
+symbol ``s`` of a codeword is position ``n-1-s``), bits 15:10 zero, each position at most once;
+the same positions are erased in every codeword of the job. The punctured positions are added
+by the engine and are not listed. Specification: architecture chapter, "Rebuild path".
+
 Status record (8 bytes)
 -----------------------
 
@@ -68,7 +81,12 @@ bits     field           meaning
 31:24    n_erasures      erasures used (bitmap, disagreement, puncturing)
 32       uncorrectable   the codeword was written back unmodified
 35:33    reason          0 none, 1 erasure overflow, 2 degree failure, 3 root count
-63:36    reserved        zero
+36       rebuilt         rebuild job: decided by the rebuild unit (values from the
+                         syndromes, ``n_errors`` 0)
+37       fallback        rebuild job: spare errata syndromes not zero, decided by the
+                         errors-and-erasures path (solver bank and Chien search)
+38       unchecked       rebuilt with ``e = n-k``: no redundancy was left to check
+63:39    reserved        zero
 =======  ==============  ======================================================
 
 Completion entry (16 bytes)
@@ -84,7 +102,9 @@ bits      field            meaning
 23:16     status           0 OK, 1 bad opcode, 2 bad count, 3 bad copies, 4 bad
                            profile, 5 read error, 6 write error, 7 aborted, 8 parity
                            error (an internal RAM word of the job failed its parity
-                           check; next release)
+                           check; next release), 9 bad position list (rebuild: too
+                           many entries, odd address, an entry out of range or
+                           repeated; next release)
 26:24     queue            queue index
 47:32     sq_head          SQ head after this descriptor was fetched
 63:48     n_codewords      codewords processed

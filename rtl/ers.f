@@ -23,6 +23,8 @@ common/ers_regbus_if.sv
 common/ers_prof_if.sv
 common/ers_qmmon_if.sv
 common/ers_perr_if.sv
+common/ers_plist_if.sv
+common/ers_jobfail_if.sv
 common/ers_credit.sv
 common/ers_fifo.sv
 common/ers_skid.sv

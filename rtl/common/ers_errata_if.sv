@@ -1,8 +1,13 @@
-// ers_errata_if: error values of one row (beat) of a codeword, Chien search to codeword buffer.
-// Row b covers positions n+z-1-b*P-l in lane l, the same row order in which the buffer was
-// filled. val[l] is the value XORed into lane l at release (zero where no root was found).
-// Rows of a codeword come in order 0..B-1; last marks row B-1. The codeword's decision comes on
-// ers_dec_if independently of the rows (before, between or after them).
+// ers_errata_if: error values of one row (beat) of a codeword, to the codeword buffer, from the
+// Chien search or the rebuild unit (two instances, one per source).
+// Slot-addressed: ctx.buf_slot names the buffer slot that holds the codeword, row the row of that
+// slot. Row b covers positions n+z-1-b*P-l in lane l, the order in which the slot was filled.
+// val[l] is the value XORed into lane l at release. A source sends the rows of one codeword in
+// ascending order and may skip rows: a row not sent reads as zero. last marks the codeword's
+// final row (its errata are then complete); every codeword decided ok by a source gets at
+// least one row from it. The Chien search sends every row 0..B-1; the rebuild unit only the
+// rows that hold an erased position. The codeword's decision comes on ers_dec_if independently
+// of the rows (before, between or after them), from the same source.
 // Handshake: valid/ready, payload stable while valid and not ready.
 interface ers_errata_if #(
     parameter int P = 16

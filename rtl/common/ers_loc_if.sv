@@ -10,6 +10,8 @@
 // (psi_odd(X^-1) = X^-1 psi'(X^-1)). fail is the solver's degree failure (sigma's degree differs
 // from its BM length L, or 2L+e > n-k); overflow (e > n-k) is passed on from the erasure unit;
 // with overflow set, sigma = 1, omega = 0 and gamma is not defined.
+// skip: passed on from the erasure side (ers_kes_if): the Chien search consumes the codeword's
+// erasure flags and sends no errata row and no decision for it.
 // Handshake: valid/ready, one transfer per codeword, payload stable while valid and not ready.
 interface ers_loc_if #(
     parameter int T_MAX = 16
@@ -28,6 +30,7 @@ interface ers_loc_if #(
   logic [CNT_W-1:0] n_era;
   logic fail;
   logic overflow;
+  logic skip;  // decided by the rebuild unit: no solver run, no Chien output
   cw_ctx_t ctx;
 
   modport src(
@@ -39,6 +42,7 @@ interface ers_loc_if #(
       output n_era,
       output fail,
       output overflow,
+      output skip,
       output ctx,
       input ready
   );
@@ -51,6 +55,7 @@ interface ers_loc_if #(
       input n_era,
       input fail,
       input overflow,
+      input skip,
       input ctx,
       output ready
   );
@@ -63,6 +68,7 @@ interface ers_loc_if #(
       input n_era,
       input fail,
       input overflow,
+      input skip,
       input ctx,
       input ready
   );

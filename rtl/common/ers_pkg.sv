@@ -41,6 +41,8 @@ package ers_pkg;
   localparam int CWB_W = 11;  // bytes of one stored codeword (up to 1279)
   localparam int BEAT_W = 9;  // beats of one codeword at P symbols per beat (up to 256)
   localparam int AXI_ID_W = 4;
+  localparam int BUF_SLOT_W = 3;  // codeword buffer slot index (up to 8 slots)
+  localparam int LIST_W = 16;  // one entry of a rebuild job's erasure position list
 
   // ---------------------------------------------------------------- descriptor
   localparam int DESC_BYTES = 32;
@@ -54,16 +56,19 @@ package ers_pkg;
   localparam int DESC_FLAG_STRICT = 11;  // combine-and-decode: every disagreement an erasure
   localparam int DESC_COUNT_LSB = 16;  // [31:16] codeword count, 0 is invalid
   localparam int DESC_TAG_LSB = 32;  // [47:32]
+  localparam int DESC_NLIST_LSB = 48;  // [53:48] rebuild: entries of the erasure position list
+  localparam int DESC_NLIST_W = 6;
   localparam int DESC_SRC0_LSB = 56;  // [95:56]
   localparam int DESC_SRC1_LSB = 96;  // [135:96]
   localparam int DESC_SRC2_LSB = 136;  // [175:136]
-  localparam int DESC_BMP_LSB = 176;  // [215:176]
+  localparam int DESC_BMP_LSB = 176;  // [215:176] bitmap, or rebuild: position list
   localparam int DESC_DST_LSB = 216;  // [255:216]
 
   typedef enum logic [3:0] {
     OP_ENCODE  = 4'd1,
     OP_DECODE  = 4'd2,
-    OP_COMBINE = 4'd3
+    OP_COMBINE = 4'd3,
+    OP_REBUILD = 4'd4   // erasure-only rebuild of a job-wide position list
   } opcode_e;
 
   // ---------------------------------------------------------------- completion entry
@@ -90,7 +95,8 @@ package ers_pkg;
     CPL_READ_ERROR  = 8'd5,
     CPL_WRITE_ERROR = 8'd6,
     CPL_ABORTED     = 8'd7,
-    CPL_PARITY      = 8'd8   // internal parity error: a RAM word of the job failed its check
+    CPL_PARITY      = 8'd8,  // internal parity error: a RAM word of the job failed its check
+    CPL_BAD_LIST    = 8'd9   // rebuild: position list too long, odd, out of range or repeated
   } cpl_status_e;
   // Parity error status: the RAM (par_ram_e) in the bits of resp and stream.
   localparam int CPL_PAR_RAM_LSB = 112;  // [115:112]
@@ -109,7 +115,10 @@ package ers_pkg;
 
   typedef struct packed {
     logic [23:0] reserved;  // bytes 5-7, written as zero
-    logic [3:0] reserved_flags;  // byte 4 [7:4]
+    logic reserved_flag;  // byte 4 [7], written as zero
+    logic unchecked;  // byte 4 [6]: rebuilt with e = n-k, no errata syndrome left to check
+    logic fallback;  // byte 4 [5]: rebuild codeword decided by the errors-and-erasures path
+    logic rebuilt;  // byte 4 [4]: decided by the rebuild path (values from the syndromes)
     unc_reason_e reason;  // byte 4 [3:1]
     logic uncorrectable;  // byte 4 [0]
     logic [7:0] n_erasures;  // byte 3: erasures used
@@ -122,7 +131,7 @@ package ers_pkg;
   localparam int STREAM_W = 3;
   typedef enum logic [STREAM_W-1:0] {
     RS_DESC   = 3'd0,
-    RS_BITMAP = 3'd1,
+    RS_BITMAP = 3'd1,  // erasure bitmap, or the position list of a rebuild job
     RS_COPY0  = 3'd2,
     RS_COPY1  = 3'd3,
     RS_COPY2  = 3'd4
@@ -167,6 +176,8 @@ package ers_pkg;
     logic [PROF_W-1:0] prof;  // profile index
     logic discard;  // codeword of a failed or aborted job: no output, no record
     logic last_cw;  // last codeword of the job
+    logic rebuild;  // codeword of a rebuild job
+    logic [BUF_SLOT_W-1:0] buf_slot;  // codeword buffer slot: decode codeword count mod N_SLOTS
   } cw_ctx_t;
 
   // Job handed from the queue manager to the packer and the output side at dispatch.
@@ -176,6 +187,7 @@ package ers_pkg;
     logic [1:0] copies;  // 1 for encode and decode, 2 or 3 for combine-and-decode
     logic bitmap;  // erasure bitmap present
     logic strict;  // combine-and-decode: strict vote (every disagreement an erasure)
+    logic [DESC_NLIST_W-1:0] n_list;  // rebuild: entries of the position list (at bmp)
     logic [PROF_W-1:0] prof;
     logic [CW_IDX_W-1:0] count;
     logic [ADDR_W-1:0] src0;

@@ -401,8 +401,10 @@ module ers_csee
       .count   (dec_count)
   );
 
-  assign {errata.row, errata.val, errata.last, errata.ctx}   = err_rd_data;
+  assign {errata.row, errata.val, errata.last, errata.ctx} = err_rd_data;
   assign {dec.ok, dec.reason, dec.n_err, dec.n_era, dec.ctx} = dec_rd_data;
+  assign dec.rbd = 1'b0;
+  assign dec.unchecked = 1'b0;
 
   // ---------------------------------------------------------------- parity error reports
   // Entry 0, erasure-flag FIFO: each failed entry that the decision scan uses, in the cycle

@@ -257,4 +257,5 @@ module ers_era_mod
   end
 
   assign out.valid = out_valid;
+  assign out.skip  = 1'b0;
 endmodule

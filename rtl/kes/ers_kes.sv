@@ -439,5 +439,6 @@ module ers_kes #(
     out.sig_deg  = deg_pred;
     out.fail     = kfail || !(|(lead & (swap ? len_swap_eq : len_keep_eq)));
     out.overflow = ovf_q;
+    out.skip     = 1'b0;
   end
 endmodule

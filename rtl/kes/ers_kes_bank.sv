@@ -301,5 +301,6 @@ module ers_kes_bank #(
   assign out.n_era = out_nera_q;
   assign out.fail = out_fail_q;
   assign out.overflow = out_ovf_q;
+  assign out.skip = 1'b0;
   assign out.ctx = out_ctx_q;
 endmodule

@@ -441,5 +441,7 @@ module ers_rc_ctrl #(
   // its first cycle) is not in bad_q yet: a one-beat codeword leaving now must carry it.
   assign bt_ctx.discard = bad_q || failed[c_slot] || dummy_eff || (|(ring_err & c_used));
   assign bt_ctx.last_cw = last_eff;
+  assign bt_ctx.rebuild = 1'b0;
+  assign bt_ctx.buf_slot = '0;
   assign fld = c_fld;
 endmodule
