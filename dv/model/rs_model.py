@@ -311,12 +311,16 @@ def pack_prof_table(profiles, p_lanes, t_max, n_profiles, invalid_fill=None):
 
 
 # ------------------------------------------------------------------ interface structures
-def pack_ctx(slot, cw_idx, prof, discard, last_cw):
-    """cw_ctx_t: slot[22:21] cw_idx[20:5] prof[4:2] discard[1] last_cw[0]."""
-    return (slot << 21) | (cw_idx << 5) | (prof << 2) | (discard << 1) | last_cw
+def pack_ctx(slot, cw_idx, prof, discard, last_cw, rebuild=0, buf_slot=0):
+    """cw_ctx_t: slot[26:25] cw_idx[24:9] prof[8:6] discard[5] last_cw[4] rebuild[3]
+    buf_slot[2:0]."""
+    return (slot << 25) | (cw_idx << 9) | (prof << 6) | (discard << 5) | (last_cw << 4) | \
+        (rebuild << 3) | buf_slot
 
 
-CTX_W = 23
+CTX_W = 27
+CTX_DISCARD_BIT = 1 << 5  # cw_ctx_t discard
+CTX_SLOT_LSB = 25  # cw_ctx_t slot
 
 
 def pack_list(vals, width):

@@ -25,12 +25,12 @@ beat is in flight, so the entries it hits are known. Needs the era_flags port.""
 import pyuvm
 
 from csee_base_test import CseeBaseTest
-from model.rs_model import profile_sets
+from model.rs_model import CTX_DISCARD_BIT, CTX_SLOT_LSB, profile_sets
 
 PAR_CBUF = 4
 PAR_EFLAGS = 6
-DISCARD_BIT = 1 << 1  # cw_ctx_t discard (model.rs_model.pack_ctx)
-SLOT_SHIFT = 21
+DISCARD_BIT = CTX_DISCARD_BIT  # cw_ctx_t discard (model.rs_model.pack_ctx)
+SLOT_SHIFT = CTX_SLOT_LSB
 
 
 class ParityAgent:
