@@ -22,6 +22,12 @@ results for every erasure count (see "Algorithm"). The results come out of the a
 boot), uses them in strict rotation, so results leave in arrival order, and owns the output
 register that all of them write.
 
+Skip tokens (architecture, "Rebuild path"): a codeword that the rebuild unit has decided comes
+as a transfer with ``skip = 1``. The bank passes it through like an erasure overflow: it takes
+its turn in the rotation, its solver runs no iteration (the overflow seed, one shift), and it
+leaves in order with ``skip = 1`` and its context, with the overflow codeword's latency. The
+Chien search only drops its erasure flags.
+
 Files: ``rtl/kes/ers_kes_bank.sv`` (bank, output register, degree correction),
 ``ers_kes.sv`` (one solver: load, control, result), ``ers_kes_pe.sv`` (processing element).
 Checkers: ``dv/sva/ers_kes_chk.sv``, bound with the protocol, one-hot and ready checkers by
@@ -37,7 +43,8 @@ port        interface         use
 in          ers_kes_if.dst    ``tsyn`` = Q, the errata syndromes: ``Q_i`` = coefficient ``e+i``
                               of the full product Gamma(x)S(x), ``i < n-k`` (zero above; Q = S
                               when e = 0), ``gamma`` = Gamma (degree e, ``gamma[0] = 1``),
-                              ``n_era`` = e, ``overflow`` (e > n-k), ``ctx``; one codeword per
+                              ``n_era`` = e, ``overflow`` (e > n-k), ``skip`` (a skip token:
+                              the other fields are ignored), ``ctx``; one codeword per
                               transfer
 prof        ers_prof_if.user  ``nk[ctx.prof]`` (n-k, 2..2*T_MAX, odd allowed) and
                               ``cfg[ctx.prof].field``, sampled in the input transfer
@@ -47,7 +54,7 @@ out         ers_loc_if.src    ``sigma`` (error locator, coefficients 0..T_MAX, z
                               sigma(x)Gamma(x)S(x), S the plain syndromes, zero from n-k up);
                               ``sigma`` and ``omega`` carry one common nonzero scale factor,
                               ``gamma`` none; ``sig_deg`` (the degree of ``sigma``), ``n_era``,
-                              ``fail``, ``overflow``, ``ctx``
+                              ``fail``, ``overflow``, ``skip`` (the input's), ``ctx``
 ==========  ================  =================================================================
 
 The output contract is the architecture's "Solver result and Forney's formula" and the Chien
@@ -157,6 +164,11 @@ is always the value the last iteration writes:
 * Overflow (``overflow`` set or ``n_era > n-k``): ``f = t`` and a 1 alone in cell ``t+1``, one
   iteration: ``sigma = 1``, ``omega = 0``, degree 0, ``fail = 0``, ``overflow = 1`` (the
   erasure overflow is its reason); the Chien search treats it as uncorrectable.
+* Skip token (``skip`` set): the overflow seed and its one iteration, whatever ``tsyn``,
+  ``n_era`` and ``overflow`` hold: ``sigma = 1``, ``omega = 0``, degree 0, ``fail = 0``;
+  ``gamma`` and ``n_era`` pass as for any codeword, ``overflow`` is the input's (set also for
+  ``n_era > n-k``), ``skip = 1``. The interfaces define none of these fields for a skip token;
+  they are deterministic only so that the path is that of an overflow codeword.
 
 Degree and failure
 ------------------
@@ -198,6 +210,7 @@ e = 0                          N (RS(255,239): 16); N+1 with a hazard (only for 
 0 < e < N                      R+1 = N-e+1; R+2 with a hazard (only for 2v+e >= N)
 e = N                          2
 overflow (e > N)               2
+skip token                     2
 =============================  ===============================================================
 
 Cycle by cycle, e = 0: the array, counters and flags load at the end of cycle 0 with the
@@ -229,6 +242,15 @@ batches of t errors, e = n-k, random errata and the worst case e = 1 with the BM
 reaching n-k-e, no codeword taken late; boot, one solver, one codeword every 64 and 132
 cycles: none late). A solver whose promise does not come holds its second-to-last state; with
 strict rotation that costs no throughput, because results leave in dispatch order anyway.
+
+A skip token holds its solver as an overflow codeword does: loaded in its handshake cycle,
+offered in the next. Tokens back to back leave one every two cycles (the promise needs the
+output register empty one cycle ahead): measured 16 tokens taken in 28 cycles (enterprise) and
+30 (boot). In a stream of one codeword per B cycles in which some codewords are skip tokens,
+no codeword or token waits (measured: RS(255,239) and RS(528,514), B = 16 and 33, batches of
+16 with random tokens among codewords with t errors, e = n-k, random errata and the worst
+case; boot, RS(255,247) and RS(528,520), B = 64 and 132: none taken late). The other
+codewords' figures are unchanged by the token path.
 
 Stage contents (timing at 500 MHz): the iteration is one variable multiplier pair and a
 two-input XOR per cell; the nonzero flags add a 10-input OR behind it into flag registers. The
@@ -282,11 +304,12 @@ State
 
 * Array: ``delta``, ``theta`` per cell (2(3t+1) symbols); ``gamma``; ``k`` (signed, 7 bits);
   L; iteration index; iterations left.
-* Codeword: the erasure locator (2t+1 symbols), field, e, overflow, context, the one-hot
+* Codeword: the erasure locator (2t+1 symbols), field, e, overflow, skip, context, the one-hot
   readout position and the evaluator mask (2t bits, cells below f).
 * Result: nonzero flags of the ``delta`` of cells ``t+1..3t`` and of the ``theta`` of cells
   ``t..3t``; the promise register.
-* Bank: output register (sigma, gamma, omega, degree, erasure count, fail, overflow, context),
+* Bank: output register (sigma, gamma, omega, degree, erasure count, fail, overflow, skip,
+  context),
   its full, shown (``out.valid``) and pending flags and the pending length and counter flag,
   dispatch and collect pointers, ``in.ready``.
 * Control (reset): solver state (``ST_IDLE``, ``ST_BM``), ``in.ready``, iterations left,
@@ -302,7 +325,8 @@ Hazards and ordering
 * The e = 0 first iteration uses the evaluator cells' multipliers only while the solver is idle
   (state register); a codeword taken in a last-iteration cycle loads its plain seed instead.
 * The bank dispatches codeword c to solver ``c mod N_SOLVERS`` and moves results into the
-  output register in the same order; the collect pointer advances when a result moves in. The
+  output register in the same order, skip tokens included (a token is a codeword of the
+  rotation); the collect pointer advances when a result moves in. The
   promise goes to the solver that is the collect solver in the next cycle, only when the output
   register is then empty, so at most one solver holds it.
 * n-k and the field are sampled at the input transfer; the profile is locked while the
@@ -370,3 +394,13 @@ Run for this version of the unit:
 * Synthesis and static timing as above.
 * Not run: the repository's unit bench as rewritten for this interface, the top-level benches,
   formal proofs, coverage, layout.
+
+Skip tokens (``dv/unit/kes/test_kes_skip.py``, ``KesSkipTest``, written from the
+architecture's "Rebuild path" and the interfaces' ``skip``): tokens alone and in runs of up to
+three, with a random payload, interleaved with random codewords of every table's profiles
+under random stalls on both sides: every result in input order with its context, ``skip = 1``
+exactly on the tokens' results (every test of the bench checks ``skip = 0`` on every
+other result); isolated tokens within the overflow codeword's latency (2 cycles: measured 2);
+the paced stream above. The solver's checker asserts that a token is loaded with no iteration
+to run. ``unit_kes_enterprise`` and ``unit_kes_boot``: 8 of 8 tests pass in each (16 passed,
+0 failed), the isolated-codeword latencies per e equal to the table above.

@@ -3,14 +3,16 @@
 // without room (the issue credits), the erasure-flag FIFO never written when full nor popped when
 // empty; a result is taken only while the shadow set is free and never in a cycle a scan takes
 // the shadow set; errata rows of a codeword come in order 0, 1, .. with last on the final row;
-// decisions come in the order of the results taken, and each is formed with the erasure flags of
-// its own codeword (the flag stream's codeword order); a codeword takes ceil(B/2) pair rows and
-// the flag entry holding its last row is popped on its last pair row; the era_flags context is
-// constant over a codeword (discard and last_cw may only rise); the decision fields are
-// consistent (reason UNC_NONE exactly when ok, no errors counted when not ok). Parity of the
-// flag FIFO: a decision carries ctx.discard exactly when its codeword had it or one of its flag
-// entries failed its check; a report on perr exactly for each failed entry read for a codeword
-// not already discarded, one cycle after stage 2, with the entry's word and the job slot.
+// decisions and errata rows come in the order of the results taken that are not skip tokens (a
+// skip token gives neither); each decision is formed with the erasure flags of its own codeword
+// and each skip token pops its own (the flag stream's codeword order); a codeword takes
+// ceil(B/2) pair rows and the flag entry holding its last row is popped on its last pair row;
+// the era_flags context is constant over a codeword (discard and last_cw may only rise); the
+// decision fields are consistent (reason UNC_NONE exactly when ok, no errors counted when not
+// ok). Parity of the flag FIFO: a decision carries ctx.discard exactly when its codeword had it
+// or one of its flag entries failed its check; a report on perr exactly for each failed entry
+// read for a codeword not already discarded (skip tokens included), one cycle after stage 2,
+// with the entry's word and the job slot.
 module ers_csee_chk
   import ers_pkg::*;
 #(
@@ -27,6 +29,7 @@ module ers_csee_chk
     input logic                                            in_ready,
     input logic        [(5*T_MAX+2)*SYM_W-1:0]             in_coef,
     input logic        [        2*CNT_W+2-1:0]             in_flags,
+    input logic                                            in_skip,
     input cw_ctx_t                                         in_ctx,
     // era_flags
     input logic                                            f_valid,
@@ -67,6 +70,7 @@ module ers_csee_chk
     input cw_ctx_t                                         ds_ctx,
     input logic                                            ds_d1_valid,
     input logic                                            ds_d1_last,
+    input logic                                            ds_d1_skip,
     input logic                                            ef_wr_en,
     input logic                                            ef_pop,
     input logic                                            ef_rd_last,
@@ -91,7 +95,7 @@ module ers_csee_chk
   assign chk_off = rst || !rst_seen;
 
   // in_coef: sigma (T_MAX+1), gamma (2*T_MAX+1) and omega (2*T_MAX) coefficients.
-  localparam int IN_W = (5 * T_MAX + 2) * SYM_W + 2 * CNT_W + 2 + $bits(cw_ctx_t);
+  localparam int IN_W = (5 * T_MAX + 2) * SYM_W + 2 * CNT_W + 3 + $bits(cw_ctx_t);
   localparam int F_W = P + 1 + $bits(cw_ctx_t);
   localparam int E_W = BEAT_W + P * SYM_W + 1 + $bits(cw_ctx_t);
   localparam int D_W = 1 + $bits(unc_reason_e) + 2 * CNT_W + $bits(cw_ctx_t);
@@ -109,7 +113,7 @@ module ers_csee_chk
       .rst    (rst),
       .valid  (in_valid),
       .ready  (in_ready),
-      .payload({in_coef, in_flags, in_ctx})
+      .payload({in_coef, in_flags, in_skip, in_ctx})
   );
   ers_chk_vr #(
       .W   (F_W),
@@ -184,50 +188,66 @@ module ers_csee_chk
   else $error("ers_csee: errata row %0d, expected %0d", e_row, exp_row);
 
   // ---------------------------------------------------------------- decision order
-  // Contexts of the results taken, and of the codewords of the flag stream (at their last beat).
-  cw_ctx_t              in_q     [REF_DEPTH];
-  cw_ctx_t              flg_q    [REF_DEPTH];
+  // Contexts of the results taken that are not skip tokens (one queue read by the decisions,
+  // one by the errata rows), and of the codewords of the flag stream (at their last beat), read
+  // as the decision scan finishes each codeword, skip tokens included.
+  cw_ctx_t              in_q      [REF_DEPTH];
+  cw_ctx_t              flg_q     [REF_DEPTH];
   logic    [REF_AW-1:0] in_wp;
   logic    [REF_AW-1:0] in_rp;
   logic    [  REF_AW:0] in_n;
+  logic    [REF_AW-1:0] er_rp;
+  logic    [  REF_AW:0] er_n;
   logic    [REF_AW-1:0] flg_wp;
   logic    [REF_AW-1:0] flg_rp;
   logic    [  REF_AW:0] flg_n;
   logic                 in_take;
+  logic                 in_push;
   logic                 d_take;
+  logic                 e_cw_end;
   logic                 f_cw_end;
+  logic                 ds_cw_end;
 
-  assign in_take  = in_valid && in_ready;
-  assign d_take   = d_valid && d_ready;
-  assign f_cw_end = f_valid && f_ready && f_eof;
+  assign in_take   = in_valid && in_ready;
+  assign in_push   = in_take && !in_skip;
+  assign d_take    = d_valid && d_ready;
+  assign e_cw_end  = e_valid && e_ready && e_last;
+  assign f_cw_end  = f_valid && f_ready && f_eof;
+  assign ds_cw_end = ds_d1_valid && ds_d1_last;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       in_wp  <= '0;
       in_rp  <= '0;
       in_n   <= '0;
+      er_rp  <= '0;
+      er_n   <= '0;
       flg_wp <= '0;
       flg_rp <= '0;
       flg_n  <= '0;
     end else begin
-      if (in_take) begin
+      if (in_push) begin
         in_q[in_wp] <= in_ctx;
         in_wp <= in_wp + REF_AW'(1);
       end
       if (d_take) in_rp <= in_rp + REF_AW'(1);
-      in_n <= in_n + (REF_AW + 1)'(in_take) - (REF_AW + 1)'(d_take);
+      in_n <= in_n + (REF_AW + 1)'(in_push) - (REF_AW + 1)'(d_take);
+      if (e_cw_end) er_rp <= er_rp + REF_AW'(1);
+      er_n <= er_n + (REF_AW + 1)'(in_push) - (REF_AW + 1)'(e_cw_end);
       if (f_cw_end) begin
         flg_q[flg_wp] <= f_ctx;
         flg_wp <= flg_wp + REF_AW'(1);
       end
-      if (dec_wr) flg_rp <= flg_rp + REF_AW'(1);
-      flg_n <= flg_n + (REF_AW + 1)'(f_cw_end) - (REF_AW + 1)'(dec_wr);
+      if (ds_cw_end) flg_rp <= flg_rp + REF_AW'(1);
+      flg_n <= flg_n + (REF_AW + 1)'(f_cw_end) - (REF_AW + 1)'(ds_cw_end);
     end
   end
 
+  // The decision queue and the errata queue share the storage: the later reader of the two
+  // must not be overtaken by the writer.
   a_ref_room :
   assert property (@(posedge clk) disable iff (chk_off) in_n < (REF_AW + 1)'(REF_DEPTH)
-      && flg_n < (REF_AW + 1)'(REF_DEPTH))
+      && er_n < (REF_AW + 1)'(REF_DEPTH) && flg_n < (REF_AW + 1)'(REF_DEPTH))
   else $error("ers_csee: checker reference queue overflow");
 
   // ctx.discard may rise in the unit (a flag entry that failed its parity check).
@@ -237,6 +257,12 @@ module ers_csee_chk
       && d_ctx.prof == in_q[in_rp].prof && d_ctx.last_cw == in_q[in_rp].last_cw
       && (d_ctx.discard || !in_q[in_rp].discard))
   else $error("ers_csee: decision out of codeword order (codeword %0d)", d_ctx.cw_idx);
+
+  // The value scan passes the context unchanged; a skip token never reaches it.
+  a_err_order :
+  assert property (@(posedge clk) disable iff (chk_off) e_valid |-> er_n != '0
+      && e_ctx == in_q[er_rp])
+  else $error("ers_csee: errata row of codeword %0d out of codeword order", e_ctx.cw_idx);
 
   // The codeword is identified by slot, index and profile: discard and last_cw may rise within
   // a codeword's beats (a codeword cut short by an error), so the flag stream's last beat and
@@ -248,6 +274,17 @@ module ers_csee_chk
   else
     $error(
         "ers_csee: decision of codeword %0d formed without its own erasure flags", dec_wr_ctx.cw_idx
+    );
+
+  // A skip token pops exactly its own codeword's flag entries and writes no decision.
+  a_skip_own_flags :
+  assert property (@(posedge clk) disable iff (chk_off) ds_cw_end && ds_d1_skip |-> flg_n != '0
+      && ds_d1_ctx.slot == flg_q[flg_rp].slot && ds_d1_ctx.cw_idx == flg_q[flg_rp].cw_idx
+      && ds_d1_ctx.prof == flg_q[flg_rp].prof && !dec_wr)
+  else
+    $error(
+        "ers_csee: skip token of codeword %0d finished without its own erasure flags",
+        ds_d1_ctx.cw_idx
     );
 
   // ---------------------------------------------------------------- pair rows per codeword

@@ -24,25 +24,25 @@ bind ers_synd_if ers_chk_vr #(
 );
 
 bind ers_kes_if ers_chk_vr #(
-    .W($bits({tsyn, gamma, n_era, overflow, ctx})),
+    .W($bits({tsyn, gamma, n_era, overflow, skip, ctx})),
     .NAME("ers_kes_if")
 ) u_chk_kes_vr (
     .clk    (clk),
     .rst    (rst),
     .valid  (valid),
     .ready  (ready),
-    .payload({tsyn, gamma, n_era, overflow, ctx})
+    .payload({tsyn, gamma, n_era, overflow, skip, ctx})
 );
 
 bind ers_loc_if ers_chk_vr #(
-    .W($bits({sigma, gamma, omega, sig_deg, n_era, fail, overflow, ctx})),
+    .W($bits({sigma, gamma, omega, sig_deg, n_era, fail, overflow, skip, ctx})),
     .NAME("ers_loc_if")
 ) u_chk_loc_vr (
     .clk    (clk),
     .rst    (rst),
     .valid  (valid),
     .ready  (ready),
-    .payload({sigma, gamma, omega, sig_deg, n_era, fail, overflow, ctx})
+    .payload({sigma, gamma, omega, sig_deg, n_era, fail, overflow, skip, ctx})
 );
 
 bind ers_errata_if ers_chk_vr #(

@@ -4,7 +4,8 @@
 // promise); the iteration counter never runs past the iteration count and the BM length never
 // exceeds the iteration index; a result without hazard has no nonzero error locator (sigma)
 // coefficient above its BM length L; a solver is idle in the cycle after its result left
-// unless a new codeword was taken in that cycle.
+// unless a new codeword was taken in that cycle; a skip token runs no solver iteration (one
+// step left after its load, as an overflow codeword).
 module ers_kes_chk #(
     parameter int CW = 6,
     parameter int NS = 17
@@ -14,6 +15,7 @@ module ers_kes_chk #(
     // input handshake and solver state
     input logic          in_ready,
     input logic          fire_in,
+    input logic          in_skip,
     input logic          idle,
     // iterations and iterations left
     input logic          bm_iter,
@@ -60,6 +62,10 @@ module ers_kes_chk #(
   assert property (@(posedge clk) disable iff (chk_off) res_offer && !hazard |->
       (sig_flags >> (sig_len + CW'(1))) == '0)
   else $error("ers_kes: sigma coefficient above the BM length");
+
+  a_skip_no_iter :
+  assert property (@(posedge clk) disable iff (chk_off) fire_in && in_skip |=> left == CW'(1))
+  else $error("ers_kes: skip token loaded with solver iterations");
 
   a_taken_idle :
   assert property (@(posedge clk) disable iff (chk_off) res_offer && !fire_in |=> idle)

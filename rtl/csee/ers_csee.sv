@@ -9,7 +9,8 @@
 // Pipeline: start values (loc handshake) -> shadow set or straight into the row registers of
 // both scans -> value scan stage 1 lane sums -> stage 2 flags, psi_odd, F*omega -> stage 3 inverse
 // ROM and errata values into the errata FIFO; decision scan stage 1 sigma -> stage 2 count and
-// decision into the decision FIFO. The shadow set is freed once both scans have taken it.
+// decision into the decision FIFO. The shadow set is freed once both scans have taken it. A
+// skip token (rebuilt codeword) only pops its flag entries in the decision scan: no output.
 // Latency (both scans free): loc handshake in cycle c, row b issued at c+1+b, errata row b valid
 // at c+4+b; pair row m issued at c+1+m, decision valid at c+2+ceil(B/2), independently of the
 // errata rows. RS(255,239): result 22, rows 23..38, last errata row 41; decision 32.
@@ -77,6 +78,7 @@ module ers_csee
     logic [CNT_W-1:0] era;
     logic             fail;
     logic             ovf;
+    logic             skip;
     cw_ctx_t          ctx;
   } cw_meta_t;
 
@@ -180,13 +182,15 @@ module ers_csee
   // Each scan takes the next codeword when it is idle or issues its last row: from the shadow
   // set when that holds one it has not taken yet, else straight from the input. The input is
   // taken only while the shadow set is free, so a scan never has two sources in one cycle; a
-  // scan that has taken the shadow set waits until the other one has too.
+  // scan that has taken the shadow set waits until the other one has too. A skip token counts
+  // as taken by the value scan from the start, so it holds the shadow set only while the
+  // decision scan is busy and never delays the value scan's next codeword.
   assign v_free = !sc_valid || (issue && sc_last);
   assign v_start = sh_valid && !sh_v_taken && v_free;
   assign d_start = sh_valid && !sh_d_taken && d_free;
-  assign v_direct = load && v_free;
+  assign v_direct = load && v_free && !in.skip;
   assign d_direct = load && d_free;
-  assign load_shadow = load && !(v_free && d_free);
+  assign load_shadow = load && !((v_free || in.skip) && d_free);
   assign sh_done = (sh_v_taken || v_start) && (sh_d_taken || d_start);
   assign nx_pidx = sh_valid ? sh_pidx : in_pidx;
   assign nx_meta = sh_valid ? sh_meta : in_meta;
@@ -205,7 +209,7 @@ module ers_csee
     end else begin
       if (load_shadow) begin
         sh_valid   <= 1'b1;
-        sh_v_taken <= v_direct;
+        sh_v_taken <= v_direct || in.skip;
         sh_d_taken <= d_direct;
       end else if (sh_valid) begin
         if (sh_done) sh_valid <= 1'b0;
@@ -223,6 +227,7 @@ module ers_csee
   assign in_meta.era  = in.n_era;
   assign in_meta.fail = in.fail;
   assign in_meta.ovf  = in.overflow;
+  assign in_meta.skip = in.skip;
   assign in_meta.ctx  = in.ctx;
 
   // Codeword context of the shadow set and the value scan; profile values looked up when
@@ -344,6 +349,7 @@ module ers_csee
       .nx_era    (nx_meta.era),
       .nx_fail   (nx_meta.fail),
       .nx_ovf    (nx_meta.ovf),
+      .nx_skip   (nx_meta.skip),
       .nx_ctx    (nx_meta.ctx),
       .free      (d_free),
       .flg_avail (flg_avail),

@@ -10,6 +10,7 @@
 // The pair row's erasure flags are popped from the erasure-flag FIFO at issue and read in stage 2
 // with their parity flag: a failed entry of the codeword sets ctx.discard of its decision, and
 // flg_use says the entry read is used (its codeword not already discarded) for the report.
+// A skip token pops its codeword's entries in the same pair rows and writes no decision.
 // Latency: start values (direct or start) in cycle c-1, pair row m issued in c+m; the decision
 // of a codeword of B rows is written at the end of c+ceil(B/2) (valid at the FIFO output in the
 // cycle after). RS(255,239): result 22, pair rows 23..30, decision valid 32.
@@ -39,6 +40,7 @@ module ers_csee_dscan
     input  logic        [    CNT_W-1:0] nx_era,
     input  logic                        nx_fail,
     input  logic                        nx_ovf,
+    input  logic                        nx_skip,
     input  cw_ctx_t                     nx_ctx,
     output logic                        free,
     // erasure flags of the pair row (flg_era in the cycle after the pop)
@@ -77,6 +79,7 @@ module ers_csee_dscan
     logic [CNT_W-1:0] era;
     logic             fail;
     logic             ovf;
+    logic             skip;  // decided by the rebuild unit: flags popped, no decision
     cw_ctx_t          ctx;
   } dmeta_t;
 
@@ -119,9 +122,11 @@ module ers_csee_dscan
 
   assign load = direct || start;
   assign dc_last = (dc_prow == dc_last_prow);
-  // Decisions held: in the FIFO and the one in stage 1 (written at the end of this cycle).
-  assign dec_credit = (DEC_CNT_W'(d1_valid && d1_last) + dec_count) < DEC_CNT_W'(DEC_DEPTH);
-  assign issue = dc_valid && flg_avail && (!dc_last || dec_credit);
+  // Decisions held: in the FIFO and the one in stage 1 (written at the end of this cycle). A
+  // skip token writes none, so its last pair row needs no credit.
+  assign dec_credit = (DEC_CNT_W'(d1_valid && d1_last && !d1_meta.skip) + dec_count) <
+      DEC_CNT_W'(DEC_DEPTH);
+  assign issue = dc_valid && flg_avail && (!dc_last || dec_credit || dc_meta.skip);
   assign free = !dc_valid || (issue && dc_last);
   assign flg_pop = issue;
 
@@ -151,6 +156,7 @@ module ers_csee_dscan
       dc_meta.era  <= nx_era;
       dc_meta.fail <= nx_fail;
       dc_meta.ovf  <= nx_ovf;
+      dc_meta.skip <= nx_skip;
       dc_meta.ctx  <= nx_ctx;
     end
   end
@@ -268,7 +274,7 @@ module ers_csee_dscan
     if (perr_cur) dec_ctx.discard = 1'b1;
   end
 
-  assign dec_wr = d1_valid && d1_last;
+  assign dec_wr = d1_valid && d1_last && !d1_meta.skip;
   assign dec_n_era = d1_meta.era;
   assign flg_use = d1_valid && !d1_meta.ctx.discard;
   assign flg_slot = d1_meta.ctx.slot;

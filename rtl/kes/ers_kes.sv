@@ -10,8 +10,10 @@
 // (exact unless both terms of the leading coefficient are nonzero: then hazard is set and the
 // bank corrects them from its registered copy). The last iteration runs only in a cycle in
 // which the bank has promised to take the result (res_sure, one cycle ahead).
+// A skip token (a codeword decided by the rebuild unit) runs as an overflow codeword (no
+// solver iterations: the seed alone, shifted once) and leaves with skip set and its context.
 // Latency, in handshake (cycle 0) to the result offered: e = 0: n-k-1 cycles; e > 0:
-// max(R, 1); overflow: 1; plus any wait for the promise.
+// max(R, 1); overflow and skip: 1; plus any wait for the promise.
 // Handshakes: in valid/ready, one codeword per transfer; in.ready is a register and
 // in_ready_next its next value: high when the solver is idle, and in the cycle of a promised
 // last iteration (the next codeword loads while the result leaves). out.valid is only high
@@ -86,9 +88,10 @@ module ers_kes #(
   logic [CNT_W-1:0] in_nk;
   field_e in_fld;
   logic in_ovf;
+  logic in_pass;  // overflow or skip token: no solver run, the seed alone shifted once
   logic in_first;  // no erasure: the first iteration runs in the load cycle
   logic [CNT_W-1:0] in_iters;
-  logic [CNT_W-1:0] in_shift;  // iterations that move the seed: R, zero for overflow
+  logic [CNT_W-1:0] in_shift;  // iterations that move the seed: R, zero for overflow and skip
   logic [CNT_W-1:0] in_left;  // iterations after the load cycle
   logic fire_in;
   logic in_ready_q;
@@ -100,15 +103,16 @@ module ers_kes #(
   assign in_fld = prof.cfg[in.ctx.prof].field;
   // More erasures than n-k are an overflow even if the flag were missing.
   assign in_ovf = in.overflow || (in.n_era > in_nk);
+  assign in_pass = in_ovf || in.skip;
   assign in_iters = in_nk - in.n_era;
-  assign in_shift = in_ovf ? '0 : in_iters;
+  assign in_shift = in_pass ? '0 : in_iters;
   // The first iteration in the load cycle needs the multipliers, free only while idle; n-k of
   // at least 2 leaves at least one iteration after it.
-  assign in_first = !in.overflow && (in.n_era == '0) && (in_nk > CNT_W'(1)) && first_q;
+  assign in_first = !in.overflow && !in.skip && (in.n_era == '0) && (in_nk > CNT_W'(1)) && first_q;
   // Iterations after the load: at least one, the result being the last iteration's value
-  // (R = 0 and overflow codewords load their seed one cell up and shift it down once).
+  // (R = 0, overflow and skip codewords load their seed one cell up and shift it down once).
   always_comb begin
-    if (in_ovf) in_left = CNT_W'(1);
+    if (in_pass) in_left = CNT_W'(1);
     else if (in_first) in_left = in_nk - CNT_W'(1);
     else if (in_iters == '0) in_left = CNT_W'(1);
     else in_left = in_iters;
@@ -119,7 +123,7 @@ module ers_kes #(
   // ---------------------------------------------------------------- readout position
   // The evaluator part of a correctable codeword ends below cell e+v <= floor((n-k+e)/2), and
   // sigma (v <= (n-k-e)/2 coefficients above its constant term) must start above it; the seed
-  // at f+R must fit cell 3t. Overflow codewords use the lowest position.
+  // at f+R must fit cell 3t. Overflow and skip codewords use the lowest position.
   logic [CNT_W:0] in_low;  // floor((n-k+e)/2)
   logic [NP-1:0] in_ge;  // in_low <= f_k
   logic [NP-1:0] in_fsel;  // one-hot position of the codeword
@@ -133,7 +137,7 @@ module ers_kes #(
     for (int k = 0; k < NP; k++) in_ge[k] = (in_low <= (CNT_W + 1)'(pos(T_MAX, k)));
     in_fsel[0] = in_ge[0];
     for (int k = 1; k < NP; k++) in_fsel[k] = in_ge[k] && !in_ge[k-1];
-    if (in_ovf) in_fsel = NP'(1);
+    if (in_pass) in_fsel = NP'(1);
     in_f = '0;
     for (int k = 0; k < NP; k++) in_f = in_f | (in_fsel[k] ? POS_W'(pos(T_MAX, k)) : '0);
     in_c = in_f + POS_W'(in_shift);
@@ -142,14 +146,14 @@ module ers_kes #(
 
   // ---------------------------------------------------------------- array initialization
   // Cells 0..n-k-1: Q (zero at and above n-k by the interface); a 1 at cell f+R (at or above
-  // n-k, so the parts never overlap); zero elsewhere. Overflow: the 1 alone. The array is
-  // linear in its seed: Q's part ends as the evaluator, the 1's part as sigma.
+  // n-k, so the parts never overlap); zero elsewhere. Overflow and skip: the 1 alone. The array
+  // is linear in its seed: Q's part ends as the evaluator, the 1's part as sigma.
   logic [NC-1:0][SYM_W-1:0] seed;
-  logic [NC-1:0][SYM_W-1:0] seed_ld;  // seed, one cell up for R = 0 and overflow
+  logic [NC-1:0][SYM_W-1:0] seed_ld;  // seed, one cell up for R = 0, overflow and skip
 
   always_comb begin
     for (int i = 0; i < NC; i++) seed[i] = c_one[i] ? sym_t'(1) : '0;
-    for (int i = 0; i < NS; i++) if (!in_ovf) seed[i] = seed[i] | in.tsyn[i];
+    for (int i = 0; i < NS; i++) if (!in_pass) seed[i] = seed[i] | in.tsyn[i];
   end
 
   // R = 0: one iteration with delta_0 = 0 and gamma = 1 shifts the seed back down. Cell 3t is
@@ -188,6 +192,7 @@ module ers_kes #(
   logic [CNT_W-1:0] nera_q;
   cw_ctx_t ctx_q;
   logic ovf_q;
+  logic skip_q;
   logic [NG-1:0][SYM_W-1:0] eloc_q;
   logic [NP-1:0] fsel_q;  // one-hot readout position
   logic [NS-1:0] om_mask_q;  // evaluator cells below the readout position
@@ -195,6 +200,7 @@ module ers_kes #(
   always_ff @(posedge clk) begin
     if (fire_in) begin
       ovf_q  <= in_ovf;
+      skip_q <= in.skip;
       fld_q  <= in_fld;
       nera_q <= in.n_era;
       ctx_q  <= in.ctx;
@@ -439,6 +445,6 @@ module ers_kes #(
     out.sig_deg  = deg_pred;
     out.fail     = kfail || !(|(lead & (swap ? len_swap_eq : len_keep_eq)));
     out.overflow = ovf_q;
-    out.skip     = 1'b0;
+    out.skip     = skip_q;
   end
 endmodule

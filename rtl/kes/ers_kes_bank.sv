@@ -8,9 +8,10 @@
 // solver runs its last iteration only then, straight into the output register. A result with
 // a hazard (tie at the predicted error locator top) stays hidden one cycle while its degree and
 // failure are recomputed from the registered error locator. Each solver holds its codeword's
-// erasure locator, which leaves with the result.
-// Latency: in handshake to out.valid, R = (n-k)-e: e = 0: n-k; e > 0: max(R, 1)+1; overflow:
-// 2; one cycle more with a hazard; plus any wait for the output register.
+// erasure locator, which leaves with the result. A skip token takes its turn in the rotation
+// like an overflow codeword and leaves with skip set.
+// Latency: in handshake to out.valid, R = (n-k)-e: e = 0: n-k; e > 0: max(R, 1)+1; overflow
+// and skip: 2; one cycle more with a hazard; plus any wait for the output register.
 // Initiation interval: a solver takes its next codeword in the cycle of its last iteration.
 // Handshakes: valid/ready. in.ready is a register: the next value of the dispatch solver's
 // in.ready. out.valid and the payload are registers; out.ready reaches the output register's
@@ -107,6 +108,7 @@ module ers_kes_bank #(
   logic [N_SOLVERS-1:0][CNT_W-1:0] sout_nera;
   logic [N_SOLVERS-1:0] sout_fail;
   logic [N_SOLVERS-1:0] sout_ovf;
+  logic [N_SOLVERS-1:0] sout_skip;
   cw_ctx_t [N_SOLVERS-1:0] sout_ctx;
   logic [N_SOLVERS-1:0] sout_hazard;
   logic [N_SOLVERS-1:0][CNT_W-1:0] sout_len;
@@ -119,6 +121,7 @@ module ers_kes_bank #(
     assign sin[g].gamma = in.gamma;
     assign sin[g].n_era = in.n_era;
     assign sin[g].overflow = in.overflow;
+    assign sin[g].skip = in.skip;
     assign sin[g].ctx = in.ctx;
     assign sin_ready[g] = sin[g].ready;
 
@@ -149,6 +152,7 @@ module ers_kes_bank #(
     assign sout_nera[g]  = sout[g].n_era;
     assign sout_fail[g]  = sout[g].fail;
     assign sout_ovf[g]   = sout[g].overflow;
+    assign sout_skip[g]  = sout[g].skip;
     assign sout_ctx[g]   = sout[g].ctx;
   end
 
@@ -182,6 +186,7 @@ module ers_kes_bank #(
   logic [CNT_W-1:0] res_nera;
   logic res_fail;
   logic res_ovf;
+  logic res_skip;
   cw_ctx_t res_ctx;
   logic res_hazard;
   logic [CNT_W-1:0] res_len;
@@ -197,6 +202,7 @@ module ers_kes_bank #(
     res_nera = '0;
     res_fail = 1'b0;
     res_ovf = 1'b0;
+    res_skip = 1'b0;
     res_ctx = '0;
     res_hazard = 1'b0;
     res_len = '0;
@@ -213,6 +219,7 @@ module ers_kes_bank #(
         res_nera = res_nera | sout_nera[g];
         res_fail = res_fail | sout_fail[g];
         res_ovf = res_ovf | sout_ovf[g];
+        res_skip = res_skip | sout_skip[g];
         res_ctx = res_ctx | sout_ctx[g];
       end
     end
@@ -244,6 +251,7 @@ module ers_kes_bank #(
   logic [CNT_W-1:0] out_nera_q;
   logic out_fail_q;
   logic out_ovf_q;
+  logic out_skip_q;
   cw_ctx_t out_ctx_q;
   logic [CNT_W-1:0] pend_len_q;
   logic pend_kfail_q;
@@ -289,6 +297,7 @@ module ers_kes_bank #(
       out_nera_q  <= res_nera;
       out_fail_q  <= res_fail;
       out_ovf_q   <= res_ovf;
+      out_skip_q  <= res_skip;
       out_ctx_q   <= res_ctx;
     end
   end
@@ -301,6 +310,6 @@ module ers_kes_bank #(
   assign out.n_era = out_nera_q;
   assign out.fail = out_fail_q;
   assign out.overflow = out_ovf_q;
-  assign out.skip = 1'b0;
+  assign out.skip = out_skip_q;
   assign out.ctx = out_ctx_q;
 endmodule

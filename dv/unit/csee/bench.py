@@ -9,7 +9,7 @@ HERE = Path(__file__).resolve().parent
 TESTS = ["test_csee_random", "test_csee_roots", "test_csee_capacity", "test_csee_flags",
          "test_csee_full_rate", "test_csee_reset", "test_csee_dec_order",
          "test_csee_erasures", "test_csee_short_codes", "test_csee_flag_fifo",
-         "test_csee_flag_parity"]
+         "test_csee_flag_parity", "test_csee_skip"]
 SOURCES = unit_sources("csee", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb_csee.sv"])
 
 # The tests reach only the signals of tb_csee: nothing inside the design is made public.

@@ -32,6 +32,14 @@ most N_SLOTS codewords hold a slot, counting the beat's own codeword, must be ta
 is counted from its first flag beat until both its decision and its last errata row have been
 taken (it holds its slot at least that long, its release needing both), so the count never
 exceeds the slots such codewords would hold.
+
+Skip tokens (ers_loc_if skip: a codeword decided by the rebuild unit; the architecture's
+"Rebuild path"): every result the bench sends has skip = 0 unless a test sends a skip token
+(send_skip): the codeword's flag beats, then a result with skip = 1 and a random payload, for
+which no errata row and no decision may come (both scoreboards expect nothing for it, so any
+output of it is out of order). For the flag FIFO's capacity check a skip token holds its slot
+until the decision of the next codeword the bench sends after it has been taken (its flags
+are consumed in stream order before that decision is formed).
 """
 
 from model.rs_model import (SYM_W, SolverResult, chien_decision, make_case, pack_list,
@@ -109,7 +117,8 @@ class CseeBaseTest(UnitTestBase):
         self.src = VrSource(eng, "in", "in_valid", "in_ready",
                             {"sigma": "in_sigma", "gamma": "in_gamma", "omega": "in_omega",
                              "sig_deg": "in_sig_deg", "n_era": "in_n_era", "fail": "in_fail",
-                             "overflow": "in_overflow", "ctx": "in_ctx"}, stall=self.in_stall)
+                             "overflow": "in_overflow", "skip": "in_skip", "ctx": "in_ctx"},
+                            stall=self.in_stall)
         self.err_sink = VrSink(eng, "errata", "errata_valid", "errata_ready",
                                {"row": "errata_row", "val": "errata_val", "last": "errata_last",
                                 "ctx": "errata_ctx"}, ready_prob=self.errata_ready)
@@ -141,6 +150,9 @@ class CseeBaseTest(UnitTestBase):
         self.order = {"before": 0, "between": 0, "after": 0}
         self.stats = {"ok": 0, "unc": 0}
         self.reasons = {}
+        self.skips_queued = []  # skip tokens sent since the last codeword with output
+        self.skips_ahead = {}  # decision ctx -> the skip tokens sent just before it
+        self.skips_sent = 0
 
     def _in_allowed(self, item):
         if item["ctx"] not in self.flags_done:
@@ -178,6 +190,8 @@ class CseeBaseTest(UnitTestBase):
     def _on_dec(self, item):
         ctx = item["ctx"]
         self.dec_seen[ctx] = (item["_first_valid"], item["_cycle"])
+        for skip_ctx in self.skips_ahead.pop(ctx, []):
+            self.holding.pop(skip_ctx, None)
         self._release(ctx, 0)
         self._codeword_done(ctx)
 
@@ -208,8 +222,9 @@ class CseeBaseTest(UnitTestBase):
         self.sb_rows.flush()
         self.sb_dec.flush()
         for d in (self.in_cycle, self.row_valid, self.row_taken, self.dec_seen,
-                  self.case_beats, self.holding, self.flags_done):
+                  self.case_beats, self.holding, self.flags_done, self.skips_ahead):
             d.clear()
+        self.skips_queued = []
 
     def require_era_flags(self):
         """Fail the test when the unit has no erasure-flag port (a check that cannot run)."""
@@ -262,10 +277,12 @@ class CseeBaseTest(UnitTestBase):
                                  f"({prof.name} {desc})")
         ctx = self.next_ctx(prof_idx)
         want_ctx, check_fields = self.dec_expectation(prof, ctx)
+        self.skips_ahead[want_ctx] = self.skips_queued
+        self.skips_queued = []
         self.queue_flags(prof, ctx, erasures)
         self.src.put({"sigma": pack_list(sigma, SYM_W), "gamma": pack_list(gamma, SYM_W),
                       "omega": pack_list(omega, SYM_W), "sig_deg": sig_deg, "n_era": n_era,
-                      "fail": fail, "overflow": overflow, "ctx": ctx})
+                      "fail": fail, "overflow": overflow, "skip": 0, "ctx": ctx})
         self.case_beats[ctx] = prof.beats(p)
         self.stats["ok" if want.ok else "unc"] += 1
         self.reasons[want.reason] = self.reasons.get(want.reason, 0) + 1
@@ -314,6 +331,36 @@ class CseeBaseTest(UnitTestBase):
 
         self.sb_dec.expect(text, check_dec)
         return exp
+
+    def send_skip(self, prof, prof_idx, erasures=None, desc="skip token"):
+        """Queue a skip token: the codeword's flag beats (erasures: the flagged positions, by
+        default the punctured ones and a random set of others, from none to all), then a
+        result with skip = 1 and a random payload (sigma, gamma, omega, counts, fail,
+        overflow), which the unit must ignore. Nothing is expected on either output."""
+        rng = self.rng
+        t_max = self.params.t_max
+        gf = prof.gf
+        if erasures is None:
+            free = list(range(prof.punct, prof.n))
+            erasures = list(range(prof.punct)) + rng.sample(free, rng.randrange(len(free) + 1))
+        erasures = sorted(set(erasures))
+        if any(not 0 <= i < prof.n for i in erasures) or \
+                not set(range(prof.punct)) <= set(erasures):
+            raise ValueError("stimulus: skip token flags outside the valid positions or "
+                             "without the punctured ones")
+        ctx = self.next_ctx(prof_idx)
+        self.queue_flags(prof, ctx, erasures)
+        cnt_w = self.src.widths["sig_deg"]
+        self.src.put({
+            "sigma": pack_list([rng.randrange(gf.size) for _ in range(t_max + 1)], SYM_W),
+            "gamma": pack_list([rng.randrange(gf.size) for _ in range(2 * t_max + 1)], SYM_W),
+            "omega": pack_list([rng.randrange(gf.size) for _ in range(2 * t_max)], SYM_W),
+            "sig_deg": rng.getrandbits(cnt_w), "n_era": rng.getrandbits(cnt_w),
+            "fail": rng.getrandbits(1), "overflow": rng.getrandbits(1), "skip": 1, "ctx": ctx,
+            "_desc": f"{prof.name} profile {prof_idx} ctx {ctx:#x} {desc}"})
+        self.skips_queued.append(ctx)
+        self.skips_sent += 1
+        return ctx
 
     def dec_expectation(self, prof, ctx):
         """The context the codeword's decision must carry, and whether its ok, reason and

@@ -63,6 +63,7 @@ module tb_csee
     input  logic [              CNT_W-1:0] in_n_era,
     input  logic                           in_fail,
     input  logic                           in_overflow,
+    input  logic                           in_skip,
     input  logic [              CTX_W-1:0] in_ctx,
     // errata rows out (ers_errata_if)
     output logic                           errata_valid,
@@ -195,6 +196,7 @@ module tb_csee
   assign in_if.n_era       = in_n_era;
   assign in_if.fail        = in_fail;
   assign in_if.overflow    = in_overflow;
+  assign in_if.skip        = in_skip;
   assign in_if.ctx         = in_ctx;
   assign in_ready          = in_if.ready;
 
@@ -264,14 +266,16 @@ module tb_csee
   );
 
   ers_chk_vr #(
-      .W   ((NS + NC + 2 * T_MAX) * SYM_W + 2 * CNT_W + 2 + CTX_W),
+      .W   ((NS + NC + 2 * T_MAX) * SYM_W + 2 * CNT_W + 3 + CTX_W),
       .NAME("csee.in")
   ) u_chk_in (
-      .clk    (clk),
-      .rst    (dut_rst),
-      .valid  (in_valid),
-      .ready  (in_ready),
-      .payload({in_sigma, in_gamma, in_omega, in_sig_deg, in_n_era, in_fail, in_overflow, in_ctx})
+      .clk(clk),
+      .rst(dut_rst),
+      .valid(in_valid),
+      .ready(in_ready),
+      .payload({
+        in_sigma, in_gamma, in_omega, in_sig_deg, in_n_era, in_fail, in_overflow, in_skip, in_ctx
+      })
   );
   ers_chk_vr #(
       .W   (BEAT_W + P * SYM_W + 1 + CTX_W),

@@ -6,7 +6,7 @@ from unit.lib.sources import BOOT, ENTERPRISE, ROOT, unit_sources
 
 HERE = Path(__file__).resolve().parent
 TESTS = ["test_kes_random", "test_kes_capacity", "test_kes_edges", "test_kes_every_e",
-         "test_kes_full_rate", "test_kes_reset", "test_kes_cancel"]
+         "test_kes_full_rate", "test_kes_reset", "test_kes_cancel", "test_kes_skip"]
 SOURCES = unit_sources("kes", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "tb_kes.sv"])
 
 # The tests reach only the signals of tb_kes: nothing inside the design is made public.

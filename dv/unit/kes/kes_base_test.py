@@ -13,6 +13,9 @@ verdict of an independent Berlekamp-Massey recursion on the Forney syndromes Q_0
 evaluator with the same scale, sig_deg its degree. A success (fail = 0, no overflow) with a
 sigma that is not the recursion's locator is counted as its own kind for every codeword.
 Overflow: overflow = 1, sigma = 1, omega = 0, sig_deg = 0, fail = 0 and the context pass.
+skip (ers_kes_if, ers_loc_if): every input the bench sends has skip = 0 unless a test sends a
+skip token (send_skip); every result must carry the skip of its input (kind "skip"). A skip
+token's other result fields are not defined by the interfaces and are not checked.
 
 Decision (kind "decision"): for every result, the decision the Chien search's decision scan
 would take from it, by the specification's rule computed in the bench (unit.lib.decision_rule:
@@ -70,11 +73,12 @@ class KesBaseTest(UnitTestBase):
         self.prof = ProfTable(eng, self.params)
         self.src = VrSource(eng, "in", "in_valid", "in_ready",
                             {"tsyn": "in_tsyn", "gamma": "in_gamma", "n_era": "in_n_era",
-                             "overflow": "in_overflow", "ctx": "in_ctx"}, stall=self.in_stall)
+                             "overflow": "in_overflow", "skip": "in_skip", "ctx": "in_ctx"},
+                            stall=self.in_stall)
         self.sink = VrSink(eng, "out", "out_valid", "out_ready",
                            {"sigma": "out_sigma", "gamma": "out_gamma", "omega": "out_omega",
                             "sig_deg": "out_sig_deg", "n_era": "out_n_era", "fail": "out_fail",
-                            "overflow": "out_overflow", "ctx": "out_ctx"},
+                            "overflow": "out_overflow", "skip": "out_skip", "ctx": "out_ctx"},
                            ready_prob=self.out_ready)
         self.sb = OrderedScoreboard("kes_sb", self)
         self.scoreboards.append(self.sb)
@@ -105,14 +109,16 @@ class KesBaseTest(UnitTestBase):
         self.in_cycle.clear()
         self.case_info.clear()
 
-    def _checker(self, ctx, run):
-        """A scoreboard check: the context, then run(actual) -> [(kind, text)]; mismatches
-        are counted per kind."""
+    def _checker(self, ctx, run, skip=0):
+        """A scoreboard check: the context and skip, then run(actual) -> [(kind, text)];
+        mismatches are counted per kind."""
 
         def check(actual):
             found = []
             if actual["ctx"] != ctx:
                 found.append(("ctx", f"ctx {actual['ctx']:#x}, expected {ctx:#x}"))
+            if actual["skip"] != skip:
+                found.append(("skip", f"skip {actual['skip']}, expected {skip}"))
             found += run(actual)
             self.kinds.update({kind for kind, _ in found})
             return [f"[{kind}] {text}" for kind, text in found]
@@ -131,7 +137,7 @@ class KesBaseTest(UnitTestBase):
         exp = expect(prof, case.synd, case.gamma, e, case.err if case.decodable else None)
         gamma_in = pack_list(pad_list(exp.gamma, nc), SYM_W)
         item = {"tsyn": pack_list(exp.qsyn + [0] * (t2 - nk), SYM_W), "gamma": gamma_in,
-                "n_era": e, "overflow": 0, "ctx": ctx}
+                "n_era": e, "overflow": 0, "skip": 0, "ctx": ctx}
         if offer_at is not None:
             item["_offer_at"] = offer_at
         self.src.put(item)
@@ -205,7 +211,7 @@ class KesBaseTest(UnitTestBase):
         ctx = self.next_ctx(prof_idx)
         self.src.put({"tsyn": rng.getrandbits(t2 * SYM_W),
                       "gamma": rng.getrandbits((t2 + 1) * SYM_W),
-                      "n_era": rng.getrandbits(6), "overflow": 1, "ctx": ctx})
+                      "n_era": rng.getrandbits(6), "overflow": 1, "skip": 0, "ctx": ctx})
         self.sent_kinds["overflow"] += 1
         text = f"{prof.name} profile {prof_idx} ctx {ctx:#x} {desc}"
         self.sb.expect(text, self._checker(
@@ -219,6 +225,24 @@ class KesBaseTest(UnitTestBase):
         if got.reason != UNC_ERASURE_OVF:
             return [("decision", f"decision on an overflow result: reason {got.reason}")]
         return []
+
+    def send_skip(self, prof, prof_idx, desc="skip token", offer_at=None):
+        """A skip token (ers_kes_if: a codeword decided by the rebuild unit): skip = 1 with a
+        random payload (errata syndromes, erasure locator, count and overflow flag), which the
+        bank must ignore. Its result must come in order with its context and skip = 1."""
+        t2 = 2 * self.params.t_max
+        rng = self.rng
+        ctx = self.next_ctx(prof_idx)
+        item = {"tsyn": rng.getrandbits(t2 * SYM_W), "gamma": rng.getrandbits((t2 + 1) * SYM_W),
+                "n_era": rng.getrandbits(6), "overflow": rng.getrandbits(1), "skip": 1,
+                "ctx": ctx}
+        if offer_at is not None:
+            item["_offer_at"] = offer_at
+        self.src.put(item)
+        self.sent_kinds["skip"] += 1
+        text = f"{prof.name} profile {prof_idx} ctx {ctx:#x} {desc}"
+        self.sb.expect(text, self._checker(ctx, lambda actual: [], skip=1))
+        return ctx
 
     def random_case(self, prof, beyond=False):
         rng = self.rng

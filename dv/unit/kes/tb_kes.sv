@@ -44,6 +44,7 @@ module tb_kes
     input  logic [           NC*SYM_W-1:0] in_gamma,
     input  logic [              CNT_W-1:0] in_n_era,
     input  logic                           in_overflow,
+    input  logic                           in_skip,
     input  logic [              CTX_W-1:0] in_ctx,
     // solver result (ers_loc_if)
     output logic                           out_valid,
@@ -55,6 +56,7 @@ module tb_kes
     output logic [              CNT_W-1:0] out_n_era,
     output logic                           out_fail,
     output logic                           out_overflow,
+    output logic                           out_skip,
     output logic [              CTX_W-1:0] out_ctx
 );
   assign par_p          = 8'(P);
@@ -124,6 +126,7 @@ module tb_kes
   assign in_if.gamma    = in_gamma;
   assign in_if.n_era    = in_n_era;
   assign in_if.overflow = in_overflow;
+  assign in_if.skip     = in_skip;
   assign in_if.ctx      = in_ctx;
   assign in_ready       = in_if.ready;
 
@@ -135,6 +138,7 @@ module tb_kes
   assign out_n_era      = out_if.n_era;
   assign out_fail       = out_if.fail;
   assign out_overflow   = out_if.overflow;
+  assign out_skip       = out_if.skip;
   assign out_ctx        = out_if.ctx;
   assign out_if.ready   = out_ready;
 
@@ -151,17 +155,17 @@ module tb_kes
   );
 
   ers_chk_vr #(
-      .W   (2 * T_MAX * SYM_W + NC * SYM_W + CNT_W + 1 + CTX_W),
+      .W   (2 * T_MAX * SYM_W + NC * SYM_W + CNT_W + 2 + CTX_W),
       .NAME("kes.in")
   ) u_chk_in (
       .clk    (clk),
       .rst    (dut_rst),
       .valid  (in_valid),
       .ready  (in_ready),
-      .payload({in_tsyn, in_gamma, in_n_era, in_overflow, in_ctx})
+      .payload({in_tsyn, in_gamma, in_n_era, in_overflow, in_skip, in_ctx})
   );
   ers_chk_vr #(
-      .W   (NS * SYM_W + NC * SYM_W + 2 * T_MAX * SYM_W + 2 * CNT_W + 2 + CTX_W),
+      .W   (NS * SYM_W + NC * SYM_W + 2 * T_MAX * SYM_W + 2 * CNT_W + 3 + CTX_W),
       .NAME("kes.out")
   ) u_chk_out (
       .clk(clk),
@@ -169,7 +173,15 @@ module tb_kes
       .valid(out_valid),
       .ready(out_ready),
       .payload({
-        out_sigma, out_gamma, out_omega, out_sig_deg, out_n_era, out_fail, out_overflow, out_ctx
+        out_sigma,
+        out_gamma,
+        out_omega,
+        out_sig_deg,
+        out_n_era,
+        out_fail,
+        out_overflow,
+        out_skip,
+        out_ctx
       })
   );
 endmodule
