@@ -69,6 +69,7 @@ dm/ers_dm_pace.sv
 dm/ers_dm.sv
 rc/ers_rc_bmsel.sv
 rc/ers_rc_ctrl.sv
+rc/ers_rc_list.sv
 rc/ers_rc_out.sv
 rc/ers_rc_ring.sv
 rc/ers_rc_unpack.sv

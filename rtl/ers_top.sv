@@ -446,6 +446,15 @@ module ers_top #(
       .clk(clk),
       .rst(rst)
   );
+  // Position lists of rebuild jobs, packer to the rebuild unit; taken every cycle until the
+  // rebuild unit is in place.
+  ers_plist_if #(
+      .NL(AXI_DW / 16)
+  ) rc_plist (
+      .clk(clk),
+      .rst(rst)
+  );
+  assign rc_plist.ready = 1'b1;
 
   // Queue manager state and events observed by the monitor.
   ers_qmmon_if #(
@@ -587,7 +596,8 @@ module ers_top #(
       .P         (P),
       .AXI_DW    (AXI_DW),
       .T_MAX     (T_MAX),
-      .N_PROFILES(N_PROFILES)
+      .N_PROFILES(N_PROFILES),
+      .N_SLOTS   (N_SLOTS)
   ) u_rc (
       .clk     (clk),
       .rst     (rst),
@@ -600,7 +610,8 @@ module ers_top #(
       .prof    (prof_tab),
       .jobstat (job_state),
       .dec_out (pk_dec),
-      .enc_out (enc_msg)
+      .enc_out (enc_msg),
+      .plist   (rc_plist)
   );
 
   // ---------------------------------------------------------------- encoder

@@ -89,6 +89,17 @@ bind ers_job_if ers_chk_vr #(
     .payload({job})
 );
 
+bind ers_plist_if ers_chk_vr #(
+    .W($bits({slot, prof, pos, en, last})),
+    .NAME("ers_plist_if")
+) u_chk_plist_vr (
+    .clk    (clk),
+    .rst    (rst),
+    .valid  (valid),
+    .ready  (ready),
+    .payload({slot, prof, pos, en, last})
+);
+
 bind ers_rdcmd_if ers_chk_vr #(
     .W($bits({stream, slot, addr, len})),
     .NAME("ers_rdcmd_if")

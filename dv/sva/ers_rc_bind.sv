@@ -2,7 +2,8 @@
 bind ers_rc ers_rc_chk #(
     .P(P),
     .AXI_DW(AXI_DW),
-    .N_PROFILES(N_PROFILES)
+    .N_PROFILES(N_PROFILES),
+    .N_SLOTS(N_SLOTS)
 ) u_ers_rc_chk (
     .clk(clk),
     .rst(rst),
@@ -24,8 +25,13 @@ bind ers_rc ers_rc_chk #(
     .rd_last({bmp_rd.last, copy2_rd.last, copy1_rd.last, copy0_rd.last}),
     .rd_slot({bmp_rd.slot, copy2_rd.slot, copy1_rd.slot, copy0_rd.slot}),
     .rd_ahead({
-      u_bmp_ring.ahead, g_copy[2].u_ring.ahead, g_copy[1].u_ring.ahead, g_copy[0].u_ring.ahead
+      u_bmp_ring.ahead || u_list.rd_ready,
+      g_copy[2].u_ring.ahead,
+      g_copy[1].u_ring.ahead,
+      g_copy[0].u_ring.ahead
     }),
+    .bmp_ring_ready(u_bmp_ring.rd_ready),
+    .lst_ready(u_list.rd_ready),
     .cur_slot(u_ctrl.c_slot),
     .next_slot(u_ctrl.jb_slot_q),
     .dec_valid(dec_out.valid),
@@ -36,6 +42,10 @@ bind ers_rc ers_rc_chk #(
     .enc_ready(enc_out.ready),
     .enc_beat({enc_out.sym, enc_out.era, enc_out.lane_vld, enc_out.sof, enc_out.eof}),
     .enc_ctx(enc_out.ctx),
+    .plist_valid(plist.valid),
+    .plist_ready(plist.ready),
+    .plist_last(plist.last),
+    .plist_slot(plist.slot),
     .prof_state(prof.state),
     .prof_beats(prof.beats),
     .prof_enc_beats(prof.enc_beats),

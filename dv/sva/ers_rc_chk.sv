@@ -6,11 +6,16 @@
 // never both valid; codeword framing (sof after eof, eof after exactly the profile's beats:
 // (n+z)/P decode, ceil(k/P) encode); context constant within a codeword except discard and
 // last_cw, which may only rise; pad lanes only on a codeword's first beat, zero symbols and no
-// erasure on lanes that are not valid. The profile of a running job is valid.
+// erasure on lanes that are not valid. The profile of a running job is valid. Decode
+// codewords: buf_slot counts them modulo N_SLOTS from 0. Position lists: the bitmap ring and
+// the list intake never take the stream together; a rebuild job's first codeword follows
+// exactly one final plist transfer of its slot (handshakes of plist: ers_chk_vr in the
+// interface bind).
 module ers_rc_chk #(
     parameter int P = 16,
     parameter int AXI_DW = 128,
-    parameter int N_PROFILES = 8
+    parameter int N_PROFILES = 8,
+    parameter int N_SLOTS = 4
 ) (
     input logic clk,
     input logic rst,
@@ -28,7 +33,9 @@ module ers_rc_chk #(
     input logic [3:0] rd_first,
     input logic [3:0] rd_last,
     input logic [3:0][ers_pkg::JOB_W-1:0] rd_slot,
-    input logic [3:0] rd_ahead,  // ring holds beats of the prepared job
+    input logic [3:0] rd_ahead,  // ring holds beats of the prepared job, or list intake
+    input logic bmp_ring_ready,
+    input logic lst_ready,
     input logic [ers_pkg::JOB_W-1:0] cur_slot,  // slot of the running job
     input logic [ers_pkg::JOB_W-1:0] next_slot,  // slot of the prepared job
     // output streams
@@ -40,6 +47,11 @@ module ers_rc_chk #(
     input logic enc_ready,
     input logic [P*(ers_pkg::SYM_W+2)+1:0] enc_beat,
     input ers_pkg::cw_ctx_t enc_ctx,
+    // position lists
+    input logic plist_valid,
+    input logic plist_ready,
+    input logic plist_last,
+    input logic [ers_pkg::JOB_W-1:0] plist_slot,
     // profile table and sequencer state
     input ers_pkg::prof_state_e [N_PROFILES-1:0] prof_state,
     input logic [N_PROFILES-1:0][ers_pkg::BEAT_W-1:0] prof_beats,
@@ -121,6 +133,48 @@ module ers_rc_chk #(
   assert property (@(posedge clk) disable iff (chk_off) order_valid |-> order_job == taken_q)
   else $error("rc: order announces another job than the one taken");
 
+  a_bmp_one_taker :
+  assert property (@(posedge clk) disable iff (chk_off) !(bmp_ring_ready && lst_ready))
+  else $error("rc: bitmap ring and list intake both ready on the bitmap stream");
+
+  // ---------------------------------------------------------------- buffer slots
+  logic [BUF_SLOT_W-1:0] bs_exp_q;  // slot of the next decode codeword
+  always_ff @(posedge clk) begin
+    if (rst) bs_exp_q <= '0;
+    else if (dec_valid && dec_ready && dec_beat[0]) begin
+      bs_exp_q <= (bs_exp_q == BUF_SLOT_W'(N_SLOTS - 1)) ? '0 : bs_exp_q + BUF_SLOT_W'(1);
+    end
+  end
+
+  a_buf_slot :
+  assert property (@(posedge clk) disable iff (chk_off) dec_valid |-> dec_ctx.buf_slot == bs_exp_q)
+  else $error("rc: buf_slot is not the decode codeword count modulo N_SLOTS");
+
+  // ---------------------------------------------------------------- position lists
+  logic [N_JOBS-1:0] lsent_q;  // slot's list sent, its job's last codeword not yet out
+  logic pl_last_hs;
+  logic dec_last_hs;
+  assign pl_last_hs  = plist_valid && plist_ready && plist_last;
+  assign dec_last_hs = dec_valid && dec_ready && dec_beat[0] && dec_ctx.last_cw && dec_ctx.rebuild;
+  always_ff @(posedge clk) begin
+    if (rst) lsent_q <= '0;
+    else begin
+      for (int j = 0; j < N_JOBS; j++) begin
+        if (pl_last_hs && int'(plist_slot) == j) lsent_q[j] <= 1'b1;
+        else if (dec_last_hs && int'(dec_ctx.slot) == j) lsent_q[j] <= 1'b0;
+      end
+    end
+  end
+
+  a_list_once :
+  assert property (@(posedge clk) disable iff (chk_off) pl_last_hs |-> !lsent_q[plist_slot])
+  else $error("rc: second position list for a job slot before its job's last codeword");
+
+  a_list_first :
+  assert property (@(posedge clk) disable iff (chk_off)
+      dec_valid && dec_ctx.rebuild |-> lsent_q[dec_ctx.slot])
+  else $error("rc: rebuild codeword before its job's position list");
+
   a_one_output :
   assert property (@(posedge clk) disable iff (chk_off) !(dec_valid && enc_valid))
   else $error("rc: dec_out and enc_out valid together");
@@ -188,7 +242,8 @@ module ers_rc_chk #(
     a_ctx_const :
     assert property (@(posedge clk) disable iff (chk_off)
         valid && in_cw_q |-> ctx.slot == ctx_q.slot && ctx.cw_idx == ctx_q.cw_idx &&
-        ctx.prof == ctx_q.prof && (ctx.discard || !ctx_q.discard) &&
+        ctx.prof == ctx_q.prof && ctx.rebuild == ctx_q.rebuild &&
+        ctx.buf_slot == ctx_q.buf_slot && (ctx.discard || !ctx_q.discard) &&
         (ctx.last_cw || !ctx_q.last_cw))
     else $error("rc: output %0d: context changed within a codeword", s);
 

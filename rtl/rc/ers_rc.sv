@@ -4,23 +4,26 @@
 // decode framing on dec_out (z = (-n) mod P pad lanes, n-p symbols, p punctured erasures),
 // erasure bitmap merge, encode framing on enc_out ((-k) mod P pad lanes, k symbols), and for
 // combine-and-decode the per-symbol vote of two or three copies (majority, or strict by the
-// job's flag: every symbol on which the copies do not all agree is an erasure).
+// job's flag: every symbol on which the copies do not all agree is an erasure); rebuild jobs:
+// the position list from the bitmap stream to `plist` and its positions flagged as erasures.
 // Structure: one ring per stream (ers_rc_ring: four bus beats per copy, two for the bitmap)
 // with its address tracker, a sequencer (ers_rc_ctrl), a symbol read-out per copy
-// (ers_rc_unpack), the bitmap read-out (ers_rc_bmsel) and the output stage (ers_rc_out).
+// (ers_rc_unpack), the bitmap read-out (ers_rc_bmsel), the list intake (ers_rc_list) and the
+// output stage (ers_rc_out). ctx.buf_slot: dec_out codeword count modulo N_SLOTS.
 // Latency: a read beat taken in cycle t is readable in t (forwarded) and in its ring from t+1;
 // a beat whose last data arrived in t is valid on dec_out or enc_out in t+1 (single copy), t+2
 // (combine: vote stage).
 // Throughput: P symbols a cycle when the streams deliver a beat a cycle (GF(2^8): one beat in,
-// one beat out; a codeword costs exactly its (n+z)/P output beats). Between jobs: the next
-// job's beats are taken behind the previous job's last beat and it starts with that job's
-// last output beat.
-// Handshakes: valid/ready everywhere; every ready and valid output is a register.
+// one beat out; a codeword costs its (n+z)/P output beats). Between jobs: the next job's beats
+// are taken behind the previous job's last beat; it starts with that job's last output beat.
+// Handshakes: valid/ready everywhere; every ready and valid output is a register (bmp_rd:
+// the OR of the ring's and the list intake's, never high together).
 module ers_rc #(
     parameter int P = 16,
     parameter int AXI_DW = 128,
     parameter int T_MAX = 16,
-    parameter int N_PROFILES = 8
+    parameter int N_PROFILES = 8,
+    parameter int N_SLOTS = 4
 ) (
     input logic              clk,
     input logic              rst,
@@ -37,7 +40,9 @@ module ers_rc #(
           ers_jobstat_if.mon jobstat,
     // symbol streams to the decoder and the encoder
           ers_sym_if.src     dec_out,
-          ers_sym_if.src     enc_out
+          ers_sym_if.src     enc_out,
+    // position lists of rebuild jobs to the rebuild unit
+          ers_plist_if.src   plist
 );
   import ers_pkg::*;
 
@@ -56,6 +61,9 @@ module ers_rc #(
   end
   if (T_MAX < 1 || 2 * T_MAX >= (1 << CNT_W)) begin : g_bad_param2
     $fatal(1, "ers_rc: T_MAX out of range");
+  end
+  if (N_SLOTS < 1 || N_SLOTS > (1 << BUF_SLOT_W)) begin : g_bad_param3
+    $fatal(1, "ers_rc: N_SLOTS must be 1 to 8");
   end
 
   // ---------------------------------------------------------------- control
@@ -99,10 +107,15 @@ module ers_rc #(
   logic bt_bmp;
   cw_ctx_t bt_ctx;
   field_e fld;
+  logic lst_done;
+  logic lst_err;
+  logic lst_hold;
+  logic [P-1:0] lst_era;
 
   ers_rc_ctrl #(
       .P(P),
       .N_PROFILES(N_PROFILES),
+      .N_SLOTS(N_SLOTS),
       .AW(AW)
   ) u_ctrl (
       .clk(clk),
@@ -111,6 +124,9 @@ module ers_rc #(
       .order(order),
       .prof(prof),
       .failed(jobstat.failed),
+      .lst_done(lst_done),
+      .lst_err(lst_err),
+      .lst_hold(lst_hold),
       .ring_start(ring_start),
       .ring_use(ring_use),
       .ring_pre(ring_pre),
@@ -220,6 +236,13 @@ module ers_rc #(
     );
   end
 
+  // The bitmap stream is taken by the bitmap ring or, for the list of a rebuild job, by the list
+  // intake; the two readies are never high together.
+  logic bmp_ring_ready;
+  logic lst_rd_ready;
+
+  assign bmp_rd.ready = bmp_ring_ready || lst_rd_ready;
+
   ers_rc_ring #(
       .P (P),
       .NR(NR_BMP),
@@ -228,7 +251,7 @@ module ers_rc #(
       .clk(clk),
       .rst(rst),
       .rd_valid(bmp_rd.valid),
-      .rd_ready(bmp_rd.ready),
+      .rd_ready(bmp_ring_ready),
       .rd_data(bmp_rd.data),
       .rd_resp(bmp_rd.resp),
       .rd_last(bmp_rd.last),
@@ -262,6 +285,39 @@ module ers_rc #(
       .bits(bm)
   );
 
+  // ---------------------------------------------------------------- position list
+  ers_rc_list #(
+      .P(P),
+      .T_MAX(T_MAX),
+      .N_PROFILES(N_PROFILES)
+  ) u_list (
+      .clk(clk),
+      .rst(rst),
+      .rd_valid(bmp_rd.valid),
+      .rd_ready(lst_rd_ready),
+      .rd_data(bmp_rd.data),
+      .rd_resp(bmp_rd.resp),
+      .rd_perr(bmp_rd.perr),
+      .rd_last(bmp_rd.last),
+      .ring_free(ring_closed[3]),
+      .accept(job.valid && job.ready),
+      .acc_op(job.job.opcode),
+      .acc_nlist(job.job.n_list),
+      .acc_e0(job.job.bmp[LP-1:1]),
+      .acc_slot(job.job.slot),
+      .acc_prof(job.job.prof),
+      .prof_cfg(prof.cfg),
+      .prof_pad(prof.pad),
+      .start(ring_start),
+      .go(emit_s || emit_v),
+      .eof(ring_adv_cw),
+      .done(lst_done),
+      .err(lst_err),
+      .hold(lst_hold),
+      .era(lst_era),
+      .plist(plist)
+  );
+
   // ---------------------------------------------------------------- output stage
   ers_rc_out #(
       .P(P)
@@ -281,6 +337,7 @@ module ers_rc #(
       .bt_strict(bt_strict),
       .bt_bmp(bt_bmp),
       .bt_ctx(bt_ctx),
+      .bt_lst(lst_era),
       .x0(c_sym[0]),
       .x1(c_sym[1]),
       .x2(c_sym[2]),
@@ -294,5 +351,5 @@ module ers_rc #(
   // Parity of the reorder buffer: the read engine's report fails the job; beats are not yet
   // acted on here.
   logic unused_rd_perr;
-  assign unused_rd_perr = ^{copy0_rd.perr, copy1_rd.perr, copy2_rd.perr, bmp_rd.perr};
+  assign unused_rd_perr = ^{copy0_rd.perr, copy1_rd.perr, copy2_rd.perr};
 endmodule

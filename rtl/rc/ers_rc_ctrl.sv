@@ -12,13 +12,16 @@
 // response, a cut); within a codeword discard and last_cw can only rise (valid at eof).
 // The next-beat quantities are kept one beat ahead (u1, u2, nb1, db1) so that every update is
 // one add or compare. Job end: last codeword out and every used stream closed (the streams
-// still open are drained to their last beat); the prepared job starts in the same cycle, and
-// its streams may already hold its first beats (ring state NEXT).
+// still open are drained to their last beat); the prepared job starts in the same cycle (a
+// rebuild job once its list is taken; its first beat waits for the list's last plist
+// transfer), and its streams may already hold its first beats (ring state NEXT). Context:
+// buf_slot counts dec_out codewords modulo N_SLOTS, rebuild marks rebuild jobs.
 // Latency: a beat goes out in the cycle its data is available (to the sink registers).
 // Handshakes: job and order valid/ready; job.ready and order.valid from registers.
 module ers_rc_ctrl #(
     parameter int P = 16,
     parameter int N_PROFILES = 8,
+    parameter int N_SLOTS = 4,
     parameter int AW = 12,
     localparam int LP = $clog2(P)
 ) (
@@ -29,6 +32,10 @@ module ers_rc_ctrl #(
            ers_job_if.src                                  order,
            ers_prof_if.user                                prof,
     input  logic             [ers_pkg::N_JOBS-1:0]         failed,
+    // position list of a rebuild job (ers_rc_list)
+    input  logic                                           lst_done,
+    input  logic                                           lst_err,
+    input  logic                                           lst_hold,
     // rings: index 0..2 copies 0..2, 3 bitmap
     output logic                                           ring_start,
     output logic             [                3:0]         ring_use,
@@ -80,6 +87,9 @@ module ers_rc_ctrl #(
 
   if ((1 << LP) != P || P < 2 || P > 32) begin : g_bad_param0
     $fatal(1, "ers_rc_ctrl: P must be a power of two from 2 to 32");
+  end
+  if (N_SLOTS < 1 || N_SLOTS > (1 << BUF_SLOT_W)) begin : g_bad_param1
+    $fatal(1, "ers_rc_ctrl: N_SLOTS must be 1 to 8");
   end
 
   // m*x for m = 8 or 10, by shift and add.
@@ -159,6 +169,7 @@ module ers_rc_ctrl #(
   logic s_three;
   logic s_strict;  // strict vote (combine only)
   logic s_bmp;
+  logic s_rbd;
   field_e s_fld;
   logic [N_W-1:0] s_t;  // symbols of a codeword in memory
   logic [LP-1:0] s_z;  // front pad lanes
@@ -194,7 +205,8 @@ module ers_rc_ctrl #(
       s_comb <= (jb_op_q == OP_COMBINE);
       s_three <= (jb_op_q == OP_COMBINE) && (jb_copies_q == 2'd3);
       s_strict <= (jb_op_q == OP_COMBINE) && jb_strict_q;
-      s_bmp <= jb_bitmap_q && (jb_op_q != OP_ENCODE);
+      s_bmp <= jb_bitmap_q && (jb_op_q != OP_ENCODE) && (jb_op_q != OP_REBUILD);
+      s_rbd <= (jb_op_q == OP_REBUILD);
       s_fld <= prof.cfg[pi].field;
       s_cnt_m1 <= jb_count_q - CW_IDX_W'(1);
       if (jb_op_q == OP_ENCODE) begin
@@ -257,6 +269,7 @@ module ers_rc_ctrl #(
   logic c_three;
   logic c_strict;
   logic c_bmp;
+  logic c_rbd;
   field_e c_fld;
   logic [JOB_W-1:0] c_slot;
   logic [PROF_W-1:0] c_prof;
@@ -282,6 +295,7 @@ module ers_rc_ctrl #(
   logic [CW_IDX_W-1:0] cw_idx_q;
   logic [CW_IDX_W-1:0] cw_left_q;  // codewords after the current one
   logic last_cw_q;
+  logic [BUF_SLOT_W-1:0] buf_slot_q;  // decode codewords emitted, modulo N_SLOTS
 
   logic rdy_all;
   logic cut_any;
@@ -299,13 +313,15 @@ module ers_rc_ctrl #(
   assign rdy_all = &(ring_avail | ~c_used);
   assign cut_any = |(c_used & ring_closed & ~ring_avail);
   assign sink_ok = c_comb ? comb_ok : single_ok;
-  assign go = run_q && !gen_done_q && sink_ok && (dummy_q || rdy_all || cut_any);
+  // A rebuild job's first beat waits for the last transfer of its position list (lst_hold).
+  assign go = run_q && !gen_done_q && !lst_hold && sink_ok && (dummy_q || rdy_all || cut_any);
   assign dummy_eff = dummy_q || cut_any;
   assign eof = (kleft_q == '0);
   assign last_eff = last_cw_q || dummy_eff;
   assign last_go = go && eof && last_eff;
   assign job_done = run_q && (gen_done_q || last_go) && (&ring_closed);
-  assign take = prep_q && (!run_q || job_done);
+  // A rebuild job starts once its list has been taken from the bitmap stream.
+  assign take = prep_q && lst_done && (!run_q || job_done);
   assign nb2 = clamp_lanes(u2_q);
 
   always_ff @(posedge clk) begin
@@ -320,7 +336,7 @@ module ers_rc_ctrl #(
         run_q <= 1'b1;
         gen_done_q <= 1'b0;
         dummy_q <= 1'b0;
-        bad_q <= 1'b0;
+        bad_q <= lst_err;
         c_used <= s_used;
       end else begin
         if (job_done) run_q <= 1'b0;
@@ -341,6 +357,7 @@ module ers_rc_ctrl #(
       c_three <= s_three;
       c_strict <= s_strict;
       c_bmp <= s_bmp;
+      c_rbd <= s_rbd;
       c_fld <= s_fld;
       c_slot <= jb_slot_q;
       c_prof <= jb_prof_q;
@@ -407,6 +424,15 @@ module ers_rc_ctrl #(
     end
   end
 
+  // Buffer slot: every codeword on dec_out takes the next slot of the codeword buffer, discarded
+  // ones included; emission order is dec_out order.
+  always_ff @(posedge clk) begin
+    if (rst) buf_slot_q <= '0;
+    else if (go && eof && !c_enc) begin
+      buf_slot_q <= (buf_slot_q == BUF_SLOT_W'(N_SLOTS - 1)) ? '0 : buf_slot_q + BUF_SLOT_W'(1);
+    end
+  end
+
   // ================================================================= outputs
   assign ring_start = take;
   assign ring_use = s_used;
@@ -441,7 +467,7 @@ module ers_rc_ctrl #(
   // its first cycle) is not in bad_q yet: a one-beat codeword leaving now must carry it.
   assign bt_ctx.discard = bad_q || failed[c_slot] || dummy_eff || (|(ring_err & c_used));
   assign bt_ctx.last_cw = last_eff;
-  assign bt_ctx.rebuild = 1'b0;
-  assign bt_ctx.buf_slot = '0;
+  assign bt_ctx.rebuild = c_rbd;
+  assign bt_ctx.buf_slot = buf_slot_q;
   assign fld = c_fld;
 endmodule

@@ -1,14 +1,14 @@
 // ers_rc_out: output stage of the packer: lane masking, bitmap merge, the combiner's vote stage
 // and the registered dec_out / enc_out beats.
-// Single-copy path (encode, decode): the beat formed in cycle t from copy 0 and the bitmap is
+// Single-copy path (encode, decode, rebuild): the beat formed in cycle t from copy 0 and the bitmap is
 // registered on dec_out or enc_out at the end of cycle t (single_ok: output register free and
 // the vote stage empty, so order holds when a combine job precedes).
 // Combine path: the beat's three copies go into the vote stage register in cycle t, are voted
 // in cycle t+1 and registered on dec_out: one cycle more latency, the same one beat a cycle.
 // The vote rule (majority or strict) travels with the beat, so jobs of either rule can follow
 // each other back to back.
-// Lanes: pad lanes lane_vld = 0, symbol 0; data lanes the symbol, era = bitmap bit or vote
-// disagreement; punctured lanes symbol 0, era = 1. A dummy beat (cut read) keeps the lane
+// Lanes: pad lanes lane_vld = 0, symbol 0; data lanes the symbol, era = bitmap bit, rebuild
+// list flag (single-copy path) or vote disagreement; punctured lanes symbol 0, era = 1. A dummy beat (cut read) keeps the lane
 // framing with zero symbols and no data erasures.
 // Handshakes: dec_out and enc_out valid/ready, valid and payload from registers; the two
 // share the payload registers (one carries a beat at a time).
@@ -31,6 +31,7 @@ module ers_rc_out #(
     input  logic                                         bt_strict,
     input  logic                                         bt_bmp,
     input  ers_pkg::cw_ctx_t                             bt_ctx,
+    input  logic             [P-1:0]                     bt_lst,     // rebuild list erasures
     // read-out of the rings
     input  logic             [P-1:0][ers_pkg::SYM_W-1:0] x0,
     input  logic             [P-1:0][ers_pkg::SYM_W-1:0] x1,
@@ -135,7 +136,7 @@ module ers_rc_out #(
     if (emit_s) begin
       for (int l = 0; l < P; l++) begin
         o_sym_q[l] <= (bt_dat[l] && !bt_dummy) ? x0[l] : '0;
-        o_era_q[l] <= bt_pun[l] || (bt_dat[l] && !bt_dummy && bt_bmp && bm[l]);
+        o_era_q[l] <= bt_pun[l] || (bt_dat[l] && !bt_dummy && ((bt_bmp && bm[l]) || bt_lst[l]));
       end
       o_vld_q <= ~bt_pad;
       o_sof_q <= bt_sof;
