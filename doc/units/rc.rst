@@ -25,10 +25,19 @@ streams into codewords:
   ``ceil(k/P)`` beats per codeword;
 * the combiner (combine-and-decode, two or three copies): each copy is realigned on its own
   stream, the symbols are voted per lane (majority, or strict by the descriptor's flag), then
-  framed as a decode codeword.
+  framed as a decode codeword;
+* rebuild jobs: the erasure position list is taken from the bitmap stream before the job's
+  first codeword, handed to the rebuild unit on ``plist`` and its positions in range flagged as
+  erasures in every codeword of the job, besides the punctured positions; the codewords are
+  otherwise framed as decode codewords (section "Rebuild position list" below).
 
 Every beat carries the codeword context: job slot, codeword index in the job, profile,
-``discard`` and ``last_cw`` (the job's last codeword).
+``discard``, ``last_cw`` (the job's last codeword), ``rebuild`` (a codeword of a rebuild job)
+and ``buf_slot``: the count of codewords sent on ``dec_out`` since reset, modulo ``N_SLOTS``
+(decode, combine-and-decode and rebuild codewords, discarded ones included, since each takes
+a slot of the codeword buffer; encode codewords do not count and carry the next value). The
+codeword buffer fills its slots in the same order, so ``buf_slot`` is the slot that the
+codeword occupies there; errata rows and decisions are addressed by it.
 
 Stream contract
 ---------------
@@ -39,7 +48,9 @@ one read command that covers the job's bytes: copy ``c`` reads ``count x cw_byte
 ``bmp``. Copy 0 is used by every job, copies 1 and 2 by combine-and-decode jobs with two or
 three copies, the bitmap stream by decode and combine-and-decode jobs with the bitmap flag.
 The packer takes a stream's beats up to the beat with ``last``; ``first`` and ``slot`` are
-checked by the bound checker only. For a combine job the read engine must deliver the copies'
+checked by the bound checker only. A rebuild job uses copy 0 like a decode job and, when
+``n_list`` is not zero, one read of ``2 x n_list`` bytes from ``bmp`` (the list) on the bitmap
+stream, issued before its copy-0 reads; its bitmap flag is not used. For a combine job the read engine must deliver the copies'
 beats of the same byte range close together (it interleaves their bursts): the packer holds at
 most four beats of each copy.
 
@@ -77,8 +88,13 @@ Structure
   next two beats' lane counts one beat ahead, so each step is one compare or one small add.
   A beat leaves when every stream the job uses holds its data and the sink is free.
 
+``ers_rc_list``
+  The position list of rebuild jobs: intake from the bitmap stream, the ``plist`` output
+  buffer, the prepared and the current entry table and the per-beat flag logic (section
+  "Rebuild position list").
+
 ``ers_rc_out``
-  Lane masking and bitmap merge into the output registers; the combiner's vote stage
+  Lane masking, bitmap merge and list flags into the output registers; the combiner's vote stage
   (``ers_rc_vote``); ``dec_out`` and ``enc_out`` share the payload registers (one of them is
   valid at a time).
 
@@ -106,6 +122,45 @@ then the job constants at the job's start) and travels with each beat into the v
 jobs of either rule follow each other back to back without a gap. The vote stage adds one cycle
 of latency to combine jobs only: the single-copy path bypasses it, and the vote stage takes a
 beat every cycle, so neither path loses throughput.
+
+Rebuild position list
+---------------------
+
+A rebuild job (``job.opcode`` rebuild; ``job.n_list`` entries at ``job.bmp``, an even address)
+sends exactly one list on ``plist`` (``ers_plist_if``, ``NL = AXI_DW/16`` entries per transfer)
+before its first codeword leaves on ``dec_out``:
+
+* intake: while the job waits in the setup registers and the bitmap stream has delivered the
+  running job's last beat (the bitmap ring is closed and the job does not use it), the list
+  intake takes the stream (its ``ready`` and the ring's are never high together) up to the
+  beat with ``last``. The job starts only after that beat (one cycle later at the earliest);
+  its streams' beats are stored ahead meanwhile as for any prepared job;
+* transfers: each list beat leaves as one transfer of its ``NL`` 16-bit entries (``pos[q]`` the
+  bus beat's bytes ``2q``, ``2q+1``), ``en`` marking the entries of the list: the first beat
+  starts at byte ``bmp mod (AXI_DW/8)``, the list ends after ``2 x n_list`` bytes; ``last`` on
+  the beat with the stream's ``last``; ``slot`` and ``prof`` are the job's. An empty list
+  (``n_list = 0``, no read) sends one transfer with ``en = 0`` and ``last``. A beat with an error
+  response (or a parity error) sends zero entries with ``en = 0``, and the job's codewords are
+  marked ``discard`` like those of a job with a bitmap read error; a read cut short ends with
+  its dummy ``last`` beat, so the job still sends one list with ``last``;
+* the output is an output register and a skid entry: a list beat a cycle while the rebuild
+  unit is ready; the stream's ``ready`` (a register) drops only when the rebuild unit is not;
+* order: the job's first beat waits until its list's final transfer has been accepted
+  (``hold``, released by the final transfer that carries the job's slot). With the rebuild
+  unit ready the first codeword's first beat leaves two cycles after the list's last beat
+  (the job starts in the next cycle, the beat in the one after); when the list was taken while
+  the previous job was still running, no cycle is lost between the jobs;
+* entries: each entry ``i`` of the list in range (``p <= i <= n-1``, bits 15:10 zero) is kept in
+  the prepared table (``2 x T_MAX`` entries: entry ``j`` of the list from lane
+  ``(j + bmp/2) mod NL`` of list beat ``(j + bmp/2) / NL``) as row ``(n+z-1-i) >> log2(P)`` and
+  lane ``(n+z-1-i) mod P``, with a valid bit; out-of-range and repeated entries are kept or
+  dropped without report (the rebuild unit reports them: out-of-range entries are not flagged).
+  The table moves to the current table when the job starts, so the next job's list can be
+  taken while the current job runs;
+* flags: lane ``l`` of beat ``b`` of every codeword of the job has ``era`` set when a valid
+  current entry has row ``b`` and lane ``l``: a row compare per entry and an OR of the entries'
+  one-hot lanes (``P x 2 x T_MAX`` AND-OR terms), no search; the punctured lanes are erasures as
+  for any decode codeword, dummy beats carry no list flags.
 
 Jobs in sequence
 ----------------
@@ -146,6 +201,9 @@ valid on ``dec_out`` / ``enc_out``
 output rate                                     one beat of ``P`` lanes per cycle
 input rate                                      one bus beat per cycle and stream
 idle cycles between jobs                        0 (next job's beats prefetched)
+rebuild list: last list beat to the job's       2 cycles (rebuild unit ready; 0 when the list
+first beat emitted                              was taken while the previous job ran)
+list beat handshake to its ``plist`` transfer   1 cycle
 ==============================================  ===============================================
 
 The unit-level figures below were measured before the read-out forwarding, when a beat reached
@@ -192,12 +250,21 @@ Hazards and ordering
   job is in flight, so they cannot change.
 * A job's beats on a stream are only counted for it up to its own last beat: a cut read cannot
   borrow the next job's beats.
+* The bitmap stream carries the jobs' bitmaps and lists in dispatch order. A rebuild job's list
+  is taken only once the running job's bitmap beats have all come, and the job starts only
+  after its list's last beat; the next job, whose bitmap beats follow the list, is taken into
+  the setup registers only after that start.
+* ``plist`` transfers leave in job order; a job's ``hold`` is released by the final transfer of
+  its slot (a slot is not reused before its job has retired), so a following job's list in the
+  buffer cannot release it.
 
 Resources
 ---------
 
 Four-beat rings for three copies and a two-beat bitmap ring (``14 x 8P`` bits), three read-outs,
-the vote stage (three beats of ``P`` symbols), the output registers and the sequencer. Scratch
+the vote stage (three beats of ``P`` symbols), the output registers and the sequencer. The list
+intake adds two ``plist`` payload registers (``8P + P/2 + 6`` bits each) and two entry tables of
+``2 x T_MAX`` entries (row, lane and valid: 12 bits each in the enterprise configuration). Scratch
 synthesis of the enterprise configuration: about 3,400 flip-flops and 27,000 cells before
 buffering.
 
@@ -205,5 +272,13 @@ Parameters
 ----------
 
 ``P`` (power of two, 4 to 32), ``AXI_DW`` (must be ``8 x P``: one bus beat per ``P`` GF(2^8)
-symbols, true of both shipped configurations), ``T_MAX``, ``N_PROFILES``; checked at
-elaboration.
+symbols, true of both shipped configurations), ``T_MAX``, ``N_PROFILES``, ``N_SLOTS`` (codeword
+buffer slots, 1 to 8); checked at elaboration, as is ``plist``'s ``NL = AXI_DW/16``.
+
+Ports
+-----
+
+``job`` and ``order`` (``ers_job_if``), the read streams ``copy0_rd`` .. ``copy2_rd`` and ``bmp_rd``
+(``ers_rddata_if``), ``prof`` (``ers_prof_if``), ``jobstat`` (``ers_jobstat_if``), ``dec_out`` and
+``enc_out`` (``ers_sym_if``), ``plist`` (``ers_plist_if``: the position lists of rebuild jobs, to the
+rebuild unit).
