@@ -235,7 +235,8 @@ offset   name             access  reset       fields
 0x3044   INJ_SYM          RW      0x0         9:0 symbol XOR mask (9:8 ignored in GF(2^8))
 0x3050   HALT_CTRL        RW      0x0         0 ARM (clears when a halt triggers); 1 ANY:
                                               halt on any codeword, not only uncorrectable;
-                                              a discarded codeword never halts
+                                              a discarded codeword never halts, nor one
+                                              decided by the rebuild unit
 0x3054   HALT_RESUME      WO      0x0         0: write 1 to end the halt and release
 0x3058   HALT_STATUS      RO      0x0         0 HALTED; 1 SNAP_VALID: a snapshot was taken;
                                               2 SNAP_MATCH: the captured stage entries
@@ -264,6 +265,7 @@ Counter indices: 0 CYCLES, 1 CW_DECODED, 2 CW_ENCODED, 3 CW_DISCARDED, 4 SYM_COR
 5 ERASURES, 6 UNC_ERASURE_OVF, 7 UNC_DEGREE_FAIL, 8 UNC_ROOT_COUNT, 9 CW_INJECTED, 10 RD_BEATS,
 11 WR_BEATS, 12 RD_ERR, 13 WR_ERR, 14 TRACE_DROPS, 16 STALL_PACK, 17 STALL_SYN, 18 STALL_ERA,
 19 STALL_KES, 20 STALL_CSEE, 21 STALL_CBUF, 22 STALL_WRITE, 23 STALL_ENC, 24 HALT_CYCLES,
+25 CW_REBUILT, 26 CW_FALLBACK, 27 CW_UNCHECKED (rebuild path, next release),
 32+b HIST[b] (b = 0..T_MAX), 33+T_MAX HIST_UNC, 64+4q SQ_OCC_SUM[q], 65+4q SQ_OCC_MAX[q],
 66+4q CQ_OCC_SUM[q], 67+4q CQ_OCC_MAX[q], 96+r PAR_ERR[r] (parity errors of RAM r, next release). A discarded codeword (its context flagged discard,
 or its job failed or aborted by the time of its decision, or of its last encoder beat) counts

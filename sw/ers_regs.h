@@ -190,6 +190,7 @@
 #define ERS_OP_ENCODE 1u
 #define ERS_OP_DECODE 2u
 #define ERS_OP_COMBINE 3u
+#define ERS_OP_REBUILD 4u /* erasure-only rebuild of a job-wide position list */
 
 /* ------------------------------------------------------------------ completion entry (16 B) */
 #define ERS_CPL_BYTES 16u
@@ -219,6 +220,7 @@
 #define ERS_CPL_WRITE_ERROR 6u
 #define ERS_CPL_ABORTED 7u
 #define ERS_CPL_PARITY 8u /* an internal RAM word of the job failed its parity check */
+#define ERS_CPL_BAD_LIST 9u /* rebuild: position list too long, odd, out of range or repeated */
 /* Parity error status: the RAM in bits 3:0 of the error byte (in place of resp and stream). */
 #define ERS_CPL_PAR_RAM_SHIFT 0
 #define ERS_CPL_PAR_RAM_MASK 0xFu
@@ -326,6 +328,9 @@
 #define ERS_CNT_STALL_WRITE 22u
 #define ERS_CNT_STALL_ENC 23u
 #define ERS_CNT_HALT_CYCLES 24u
+#define ERS_CNT_CW_REBUILT 25u   /* decisions of the rebuild unit */
+#define ERS_CNT_CW_FALLBACK 26u  /* rebuild codewords decided by the Chien search */
+#define ERS_CNT_CW_UNCHECKED 27u /* rebuilt with e = n-k: no errata syndrome left */
 #define ERS_CNT_HIST 32u /* HIST[b] at 32+b, b = 0..T_MAX; HIST_UNC at 33+T_MAX */
 #define ERS_CNT_OCC 64u /* queue q: 64+4q SQ sum, +1 SQ max, +2 CQ sum, +3 CQ max */
 #define ERS_CNT_OCC_STRIDE 4

@@ -51,16 +51,26 @@ the taps (counters, trace sources, halt logic) works on those registered pulses.
 combinational path runs from a unit across the chip into the counters, and an event is counted
 one cycle after its handshake.
 
+Observed boundaries on the rebuild path (architecture chapter, "Rebuild path"). The monitor's
+``era`` port observes the solver bank's input (the rebuild unit's output, which passes the
+erasure unit's output on and carries a ``skip`` token for each codeword the rebuild unit
+decided), its ``kes`` port the solver bank's output (which passes the skip tokens on), and its
+``errata`` and ``dec`` ports the merged errata and decision streams into the codeword buffer
+(the Chien search's and the rebuild unit's, ``ers_cbuf_arb``): a decision is either source's,
+``dec.rbd`` marks the rebuild unit's. The decisions of each source come in that source's
+codeword order, and the two sources interleave. Without rebuild jobs the streams carry no skip
+token and no ``rbd`` decision, and everything below is what it was before the rebuild path.
+
 Discarded codewords. The monitor also observes the queue manager's per-slot failed flags
-(``ers_jobstat_if``, ``mon`` modport). A decision (the ``ers_dec_if`` handshake between the Chien
-search and the codeword buffer) is discarded when its context carries ``discard`` or when
+(``ers_jobstat_if``, ``mon`` modport). A decision (the ``ers_dec_if`` handshake into the
+codeword buffer) is discarded when its context carries ``discard`` or when
 ``failed`` of its job slot is high in the handshake cycle; the tap registers that verdict with
 the decision. A codeword decided before its job failed is a decision like any other and stays
 counted and traced as such. Likewise an encoder codeword is discarded when its context carries
 ``discard`` or its slot has failed in the cycle of its last beat. A discarded decision counts
 in ``CW_DISCARDED`` only, is traced as a ``CW_DECISION`` event with reason ``DISCARDED``, never
 halts, never sets the trace trigger and never enters the halt snapshot; it still pops the capture
-rings and counts at the release gate, since its codeword passes every stage and leaves the
+rings (a Chien search decision) and counts at the release gate, since its codeword passes every stage and leaves the
 codeword buffer as one beat. The datapath of a failed job is not held for any of this.
 
 Counters
@@ -79,7 +89,7 @@ count and the occupancy sums, ``DBG_MAX_W`` = 16 for maxima.
 
 Counter ``i`` is read at ``0x3400 + 8*i`` (bits 31:0) and ``0x3404 + 8*i`` (bits 47:32, zero for
 the 32-bit and 16-bit counters), for ``i < 112``: the snapshot area is ``0x3400-0x37FF``.
-Indices not listed (15, 25 to 31, 105 to 111), histogram bins above ``T_MAX+1`` and queues
+Indices not listed (15, 28 to 31, 105 to 111), histogram bins above ``T_MAX+1`` and queues
 ``>= N_QUEUES`` read as zero.
 
 =========  ==================  =====  =====================================================
@@ -112,16 +122,30 @@ index      name                width  counts (one per event unless said otherwis
 16         STALL_PACK          32     cycles with a packer output (decode or encode stream)
                                       valid and not ready
 17         STALL_SYN           32     syndrome output valid, not ready
-18         STALL_ERA           32     erasure unit output valid, not ready
-19         STALL_KES           32     solver bank output valid, not ready
-20         STALL_CSEE          32     Chien search errata rows or decision valid, not ready
-                                      (a decision offered ahead of its rows counts while
-                                      the buffer does not take it)
+18         STALL_ERA           32     solver bank input valid, not ready (the rebuild
+                                      unit's output, which passes the erasure unit's
+                                      output on; skip tokens included)
+19         STALL_KES           32     solver bank output valid, not ready (skip tokens
+                                      included)
+20         STALL_CSEE          32     errata rows or decision into the codeword buffer
+                                      valid, not ready: the merged streams of the Chien
+                                      search and the rebuild unit (a decision offered
+                                      ahead of its rows counts while the buffer does not
+                                      take it)
 21         STALL_CBUF          32     codeword buffer output valid and not taken (a halt
                                       hold counts)
 22         STALL_WRITE         32     AXI WVALID high with WREADY low
 23         STALL_ENC           32     encoder output valid, not ready
 24         HALT_CYCLES         32     cycles with a halt in effect
+25         CW_REBUILT          32     decisions not discarded with ``dec.rbd`` (decided by
+                                      the rebuild unit; record flag ``rebuilt``)
+26         CW_FALLBACK         32     decisions not discarded of rebuild codewords
+                                      (``ctx.rebuild``) without ``dec.rbd``: fallen back
+                                      to the Chien search (record flag ``fallback``),
+                                      correctable or not
+27         CW_UNCHECKED        32     decisions not discarded with ``dec.unchecked``
+                                      (rebuilt with ``e = n-k``; record flag
+                                      ``unchecked``)
 32+b       HIST[b]             32     correctable decisions not discarded with
                                       ``n_err = b``, ``b = 0..T_MAX``
 33+T_MAX   HIST_UNC            32     uncorrectable decisions (not discarded)
@@ -136,10 +160,16 @@ index      name                width  counts (one per event unless said otherwis
                                       (section "RAM parity")
 =========  ==================  =====  =====================================================
 
-A decision is the Chien search's verdict on one codeword (the handshake into the codeword
-buffer): ``ok``, ``reason``, ``n_err`` (roots that were not erasures) and ``n_era`` (erasures
-used), the values that the codeword's status record carries; for a discarded decision the
-record, where one is written, carries reason ``UNC_DISCARDED``. In every period
+A decision is the verdict on one codeword (the handshake into the codeword buffer) of the Chien
+search or of the rebuild unit: ``ok``, ``reason``, ``n_err`` (roots that were not erasures) and
+``n_era`` (erasures used), the values that the codeword's status record carries; for a
+discarded decision the record, where one is written, carries reason ``UNC_DISCARDED``. A
+rebuilt decision is correctable with ``n_err`` = 0 and ``n_era`` = e: it counts in
+``CW_DECODED``, ``ERASURES`` and ``HIST[0]`` like any correctable decision, and in
+``CW_REBUILT`` (and ``CW_UNCHECKED`` when unchecked); a fallback decision is a Chien search
+decision like any other and counts in ``CW_FALLBACK`` as well. So ``CW_REBUILT +
+CW_FALLBACK`` is the number of rebuild-job decisions not discarded, and ``CW_UNCHECKED <=
+CW_REBUILT``. In every period
 ``CW_DECODED = sum(HIST) + HIST_UNC`` and ``HIST_UNC`` equals the sum of the three ``UNC_*``
 counters; every decision counts in exactly one of ``CW_DECODED`` and ``CW_DISCARDED``, every
 encoder codeword in exactly one of ``CW_ENCODED`` and ``CW_DISCARDED``. A ring of size below 2
@@ -179,10 +209,12 @@ type  event            detail
                        when the read engine still serves earlier jobs)
 4     CW_DECISION      the decision of every codeword of a decode or combine-and-decode job:
                        word 2 bits 15:0 codeword index, 23:16 ``n_err``, 31:24 ``n_era``;
-                       word 3 bit 0 uncorrectable, bits 3:1 reason. A discarded decision
-                       (``discard``, or the job slot failed in the handshake cycle) has
-                       word 3 bit 0 = 1, reason ``UNC_DISCARDED`` (4) and ``n_err`` =
-                       ``n_era`` = 0
+                       word 3 bit 0 uncorrectable, bits 3:1 reason, bits 6:4 the record's
+                       flags: bit 4 rebuilt (``dec.rbd``), bit 5 fallback (``ctx.rebuild``
+                       without ``dec.rbd``), bit 6 unchecked (``dec.unchecked``). A
+                       discarded decision (``discard``, or the job slot failed in the
+                       handshake cycle) has word 3 bit 0 = 1, reason ``UNC_DISCARDED`` (4),
+                       bits 6:4 zero and ``n_err`` = ``n_era`` = 0
 5     COMPLETION       the job's completion entry was handed to the write engine: word 2 bits
                        7:0 completion status, 31:16 codewords processed; word 3 symbols
                        corrected
@@ -210,7 +242,8 @@ pointer runs modulo ``TRACE_DEPTH`` and ``WRAPPED`` is set at the first wrap (th
 then the one at the pointer). ``STOP_FULL`` = 1 stops when the last entry (``TRACE_DEPTH-1``) has
 been written: the pointer wraps to 0, ``WRAPPED`` and ``STOPPED`` are set. Trigger: with
 ``TRIG_UNC`` set, the first ``CW_DECISION`` entry of an uncorrectable codeword written to the RAM
-sets ``TRIGGERED`` (an entry with reason ``DISCARDED`` never does); after it exactly ``TRC_POST``
+sets ``TRIGGERED`` (an entry with reason ``DISCARDED`` never does; a rebuilt decision is
+correctable and never does, an uncorrectable fallback decision does like any other); after it exactly ``TRC_POST``
 more entries are written, then ``STOPPED`` is set. Stopped, the trace records nothing until
 ``TRC_CLEAR``, which sets the pointer to 0, clears ``WRAPPED``, ``STOPPED``, ``TRIGGERED``,
 ``TRC_DROPS`` and the holding registers (the RAM keeps its contents). ``TIMESTAMP`` reads the
@@ -259,42 +292,55 @@ injects nothing there.
 Halt on failure
 ---------------
 
-Capture. At every handshake of the syndrome output (syndromes), the erasure unit's output
-(errata syndromes, erasure locator, erasure count, overflow) and the solver bank's output
-(error locator ``sigma``, errata evaluator, degree of ``sigma``, solver failure) the monitor
-writes the values with the codeword context into a ring per stage of ``N_SLOTS + 2`` entries (6
-in the enterprise configuration, 4 in boot). Every codeword passes each stage once and in
-order, so at each decision the oldest entry of each ring belongs to the deciding codeword, and
-the decision pops all three rings, a discarded one too. Only the solver's output is captured
-(the errata evaluator comes from the solver bank, not from the Chien search's rows), so the
-capture is the same whether the decision comes before, between or after the codeword's errata
-rows.
+Capture. At every handshake of the syndrome output (syndromes), the solver bank's input
+(errata syndromes, erasure locator, erasure count, overflow: the erasure unit's values, which
+the rebuild unit passes on) and the solver bank's output (error locator ``sigma``, errata
+evaluator, degree of ``sigma``, solver failure) the monitor writes the values with the codeword
+context into a ring per stage of ``N_SLOTS + 2`` entries (6 in the enterprise configuration, 4
+in boot). A skip token (``skip`` = 1: a codeword the rebuild unit decided, which never fails)
+takes no entry in the solver-side rings. So the solver-side rings hold the Chien search's
+codewords in the order in which it decides them, and at each Chien search decision their oldest
+entries belong to the deciding codeword; the decision pops them, a discarded one too. A rebuilt
+decision (``dec.rbd``) pops nothing. The syndrome ring holds every codeword in stream order; the
+solver bank's input also carries every codeword once and in stream order (skip tokens
+included), so the n-th transfer there belongs to the n-th syndrome entry, and its ring entry
+keeps that position, from which the snapshot takes the syndromes. Only the solver's output is
+captured (the errata evaluator comes from the solver bank, not from the Chien search's rows),
+so the capture is the same whether the decision comes before, between or after the codeword's
+errata rows.
 
-Trigger. With ``HALT_CTRL.ARM`` set, the first decision that is not discarded (section "Event
-taps": no ``discard`` and the job slot not failed in the handshake cycle) and is uncorrectable
-(``HALT_CTRL.ANY`` = 0), or the first such decision whatever its verdict (``ANY`` = 1), halts:
-the oldest ring entries and the decision are copied into the halt snapshot, ``ARM`` clears,
-``HALT_STATUS.HALTED`` and the global ``STATUS.HALTED`` rise, and ``IRQ_STATUS.HALT`` is set
-(``irq_halt`` when enabled). ``HALT_STATUS.SNAP_MATCH`` is 1 when the contexts of the three
-captured entries equal the decision's (it is the check that the rings were in step).
+Trigger. With ``HALT_CTRL.ARM`` set, the first Chien search decision that is not discarded
+(section "Event taps": no ``discard`` and the job slot not failed in the handshake cycle) and is
+uncorrectable (``HALT_CTRL.ANY`` = 0), or the first such decision whatever its verdict (``ANY``
+= 1), halts. A rebuilt decision never halts, with ``ANY`` either: it is always correctable and
+has no solver state to capture; a fallback decision is a Chien search decision and halts like
+any other. The halt: the oldest ring entries and the decision are copied into the halt snapshot,
+``ARM`` clears, ``HALT_STATUS.HALTED`` and the global ``STATUS.HALTED`` rise, and
+``IRQ_STATUS.HALT`` is set (``irq_halt`` when enabled). ``HALT_STATUS.SNAP_MATCH`` is 1 when the
+contexts of the three captured entries equal the decision's (it is the check that the rings were
+in step).
 
 Release gate. Between the codeword buffer's output and the data mover's output merge, the gate
-counts the decisions the monitor has seen, discarded ones included, and the codewords released
-(first beats that left; every codeword leaves the buffer with a first beat, a discarded one as one
-empty beat). While ``ARM`` is set or a halt is in effect, a codeword's first beat leaves only after
-its decision has been seen, and the halting codeword's first beat does not leave while the halt is
-in effect; every later codeword is behind it. A decision may be seen long before its codeword's
-release (the Chien search offers it before, between or after the errata rows); the codewords ahead
-of the halting one still leave, since the gate holds only the first beat whose number is the halting
-decision's. The codeword buffer, then the decoder, the packer and the output merge (encode jobs too)
-stall by their normal back-pressure; nothing is dropped. Status records of codewords already decided
-may still be written. A write of 1 to ``HALT_RESUME`` ends the halt: the held codeword leaves with
-its correction (or unmodified when uncorrectable) and everything continues in order, with no
+counts, per buffer slot (``ctx.buf_slot``), the decisions the monitor has seen, discarded and
+rebuilt ones included, and the codewords released (first beats that left; every codeword leaves
+the buffer with a first beat, a discarded one as one empty beat). Codewords leave in slot order
+and each slot holds one codeword at a time, but the two decision sources interleave, so a global
+count would not tell whose decision has been seen; the counts of one slot alternate. While
+``ARM`` is set or a halt is in effect, a codeword's first beat leaves only after its decision
+(the one of its slot with the same number) has been seen, and the halting codeword's first beat
+does not leave while the halt is in effect; every later codeword is behind it. A decision may be
+seen long before its codeword's release (the Chien search offers it before, between or after the
+errata rows); the codewords ahead of the halting one still leave, since the gate holds only the
+first beat whose slot and number within the slot are the halting decision's. The codeword
+buffer, then the decoder, the packer and the output merge (encode jobs too) stall by their
+normal back-pressure; nothing is dropped. Status records of codewords already decided may still
+be written. A write of 1 to ``HALT_RESUME`` ends the halt: the held codeword leaves with its
+correction (or unmodified when uncorrectable) and everything continues in order, with no
 codeword lost, duplicated or reordered. A queue abort written while halted leaves the halt in
-effect: the aborted queue's codewords, the held one included, leave the gate after ``HALT_RESUME``
-without any data byte written (the write engine drops the codewords of an aborted job), and the
-queue's abort-done status follows after the resume, once they have left the pipeline. Not armed and
-not halted, the gate passes valid and ready unchanged.
+effect: the aborted queue's codewords, the held one included, leave the gate after
+``HALT_RESUME`` without any data byte written (the write engine drops the codewords of an
+aborted job), and the queue's abort-done status follows after the resume, once they have left
+the pipeline. Not armed and not halted, the gate passes valid and ready unchanged.
 
 Snapshot readout (debug window). Syndromes ``S_j`` at ``0xC000 + 4j`` (``j < 2*T_MAX``), errata
 syndromes ``T_j`` at ``0xC100 + 4j`` (``j < 2*T_MAX``), erasure locator ``Gamma_j`` at ``0xC200 +
@@ -426,13 +472,18 @@ Hazards
   buffer (the decode fork lets a branch run one beat ahead), so all but one such codeword hold
   a slot, and a slot is refilled only behind its release, which does not start before the
   decision is in (at the earliest one cycle before the buffer takes it). This holds wherever
-  the decision falls among the errata rows; an earlier decision only shortens the span.
-  ``SNAP_MATCH`` reports a violation.
-* The release gate compares 8-bit wrapping counts of decisions and releases. Decided codewords
-  whose first beat has not left either hold a buffer slot (at most ``N_SLOTS``) or sit in the
-  buffer's output stage (at most three rows, one codeword each when discarded), so the counts
-  are at most ``N_SLOTS + 3`` apart, far within the wrap; a first beat never leaves before its
-  decision is taken, so the release count does not run ahead.
+  the decision falls among the errata rows; an earlier decision only shortens the span. The
+  bound holds whichever source decides, since it rests on the buffer slots; the solver-side
+  rings hold a subset of those codewords (no rebuilt one), and a syndrome entry is read
+  through the position kept in its solver-side entry, so it too is read before the ring
+  wraps onto it. ``SNAP_MATCH`` reports a violation.
+* The release gate compares 8-bit wrapping counts of decisions and releases, per buffer slot.
+  Decided codewords whose first beat has not left either hold a buffer slot (at most
+  ``N_SLOTS``) or sit in the buffer's output stage (at most three rows, one codeword each when
+  discarded), so the counts, summed over the slots or within one, are at most ``N_SLOTS + 3``
+  apart, far within the wrap; a first beat never leaves before its decision is taken, so the
+  release count does not run ahead. The decision's slot comes from its context and the
+  release's from the first beat's context, both the packer's ``buf_slot``.
 
 Area
 ----
@@ -440,8 +491,9 @@ Area
 Counter banks. The 32-bit counters of the table are built in two ``ers_dbg_cnt`` banks: the
 one-event counters (one increment bit: the decision, error, beat, stall and halt counters and
 the histogram bins) and the multi-event counters (``CW_DISCARDED``, ``SYM_CORRECTED``,
-``ERASURES``, ``TRACE_DROPS``, increments of ``CNT_W`` bits); the unlisted indices 15 and 25 to
-31 have no counter and read zero. The cycle count and the occupancy sums keep their 48-bit
+``ERASURES``, ``TRACE_DROPS``, increments of ``CNT_W`` bits); the unlisted indices 15 and 28 to
+31 have no counter and read zero. The rebuild path's three counters (25 to 27) are in the
+one-event bank. The cycle count and the occupancy sums keep their 48-bit
 banks. The window read of a snapshot is an AND-OR select in ``ers_dbg`` of the counter whose
 index is in address bits 11:3 (``0x80 + i``), over the counters that exist, so the indices
 without a counter and the upper words of the 32-bit counters drop out; the register answer
@@ -541,6 +593,21 @@ Built as described: every counter of the table, the trace with its seven event t
 injection stage, the halt gate and snapshot, the profile constants in the window, both register
 ranges; for RAM parity, ``PAR_INJ`` and its broadcast, the ``PAR_ERR`` counters and the trace
 RAM's check (section "RAM parity"). ``EVENT_MASK`` bit 16 (type 0, no event) is writable and has no effect.
+
+Rebuild path (a next-release feature, architecture chapter, "Rebuild path"): built are the
+counters ``CW_REBUILT``, ``CW_FALLBACK`` and ``CW_UNCHECKED``, the three flags of the
+``CW_DECISION`` entry, the capture rings that take no skip token and pop only on Chien search
+decisions (with the syndrome position kept in the solver-side entry), the rule that a rebuilt
+decision never halts, and the release gate's counts per buffer slot. Cost: ``N_SLOTS + 2``
+three-bit positions in the capture, ``N_SLOTS`` pairs of 8-bit gate counts instead of one
+pair, a 3-bit slot register, and three one-event counters with their snapshots; not
+synthesized since. Run: ``top_boot_dbg``, ``top_enterprise_dbg``, ``top_boot_regs`` and
+``top_static``, every test passing, on streams that carry no skip token and no rebuilt
+decision (the monitor sees the rebuild unit's streams only once the unit is in the engine);
+the ring pairing with skip tokens and interleaved rebuilt decisions, the held first beat of
+the halting slot and a rebuilt decision that does not halt were checked on the halt block
+alone by a check that is not part of the test suite. Not run: a rebuild job through the
+monitor.
 
 Measured with ``top_enterprise_perf`` (``DecPerfTest``, ``DbgPerfTest``): RS(255,239) decode of
 64 codewords at 16.0 input bytes per cycle with AXI read busy 100%, the same with every counter,

@@ -8,6 +8,7 @@ manager port, and the cycles at which the test issued its register writes. From 
 predicts:
   * every event counter: codewords by opcode, the corrected-symbol histogram (one bin per
     count 0..T_MAX, one for uncorrectable codewords), erasures used, uncorrectables by reason,
+    rebuilt, fallen-back and unchecked decisions of rebuild jobs (the status record's flags),
     AXI read and write beats and error responses;
   * the sum over snapshot-and-clear periods (every event counts in exactly one period);
   * the trace: the entries of every job in the orders the specification fixes;
@@ -36,20 +37,36 @@ REGC = read_sv_constants(REG_PKG)
 # ------------------------------------------------------------------------------------------
 EVENT_COUNTERS = ("CW_DECODED", "CW_ENCODED", "CW_DISCARDED", "SYM_CORRECTED", "ERASURES",
                   "UNC_ERASURE_OVF", "UNC_DEGREE_FAIL", "UNC_ROOT_COUNT", "CW_INJECTED",
-                  "RD_BEATS", "WR_BEATS", "RD_ERR", "WR_ERR", "HALT_CYCLES")
+                  "RD_BEATS", "WR_BEATS", "RD_ERR", "WR_ERR", "HALT_CYCLES", "CW_REBUILT",
+                  "CW_FALLBACK", "CW_UNCHECKED")
 UNC_COUNTER = {UNC_ERASURE_OVF: "UNC_ERASURE_OVF", UNC_DEGREE_FAIL: "UNC_DEGREE_FAIL",
                UNC_ROOT_COUNT: "UNC_ROOT_COUNT"}
+REBUILD_FLAGS = ("rebuilt", "fallback", "unchecked")  # status record byte 4 bits 4, 5, 6
+REBUILD_COUNTER = {"rebuilt": "CW_REBUILT", "fallback": "CW_FALLBACK",
+                   "unchecked": "CW_UNCHECKED"}
 STALL_COUNTERS = ("STALL_PACK", "STALL_SYN", "STALL_ERA", "STALL_KES", "STALL_CSEE",
                   "STALL_CBUF", "STALL_WRITE", "STALL_ENC")
+
+
+def record_flags(rec):
+    """(rebuilt, fallback, unchecked) of a status record: the record's named flags when it has
+    them, else bits 36, 37 and 38 of the record (the lowest bits of its field above the
+    reason)."""
+    if all(hasattr(rec, f) for f in REBUILD_FLAGS):
+        return tuple(int(getattr(rec, f)) for f in REBUILD_FLAGS)
+    rest = getattr(rec, "reserved", 0)
+    return tuple(rest >> b & 1 for b in range(3))
 
 
 class CounterModel:
     """Expected totals of the event counters over a run, from the jobs that ran (with the top
     model's decisions) and the AXI monitor's handshakes. A decision counts once: in
     CW_DECODED, in HIST[n_err] when correctable (with n_err in SYM_CORRECTED and n_era in
-    ERASURES) or in HIST_UNC and the counter of its reason when uncorrectable; encode
-    codewords count in CW_ENCODED. A decision of a discarded codeword (a failed or aborted
-    job's, taken after the failure) counts in CW_DISCARDED and nowhere else."""
+    ERASURES) or in HIST_UNC and the counter of its reason when uncorrectable, and in
+    CW_REBUILT, CW_FALLBACK and CW_UNCHECKED as its record's flags say (a rebuilt decision is
+    a correctable one with n_err 0); encode codewords count in CW_ENCODED. A decision of a
+    discarded codeword (a failed or aborted job's, taken after the failure) counts in
+    CW_DISCARDED and nowhere else."""
 
     def __init__(self, t_max):
         self.t_max = t_max
@@ -87,6 +104,8 @@ class CounterModel:
         """One decision as its status record carries it."""
         t = self.totals
         t["CW_DECODED"] += 1
+        for name, flag in zip(REBUILD_FLAGS, record_flags(rec)):
+            t[REBUILD_COUNTER[name]] += flag
         if rec.uncorrectable:
             t["HIST_UNC"] += 1
             t[UNC_COUNTER[rec.reason]] += 1
@@ -188,14 +207,17 @@ class TraceEvent:
 
 
 def decision_detail(rec):
-    """Words 2 and 3 of the CW_DECISION entry of a codeword decided as its record says."""
+    """Words 2 and 3 of the CW_DECISION entry of a codeword decided as its record says: word 3
+    bit 0 uncorrectable, 3:1 reason, 6:4 the record's flags rebuilt, fallback, unchecked."""
+    rebuilt, fallback, unchecked = record_flags(rec)
     return (rec.cw_idx | rec.n_errors << 16 | rec.n_erasures << 24,
-            rec.uncorrectable | rec.reason << 1)
+            rec.uncorrectable | rec.reason << 1 | rebuilt << 4 | fallback << 5 |
+            unchecked << 6)
 
 
 def discarded_detail(c):
     """Words 2 and 3 of the CW_DECISION entry of discarded codeword c: uncorrectable, reason
-    UNC_DISCARDED, n_err = n_era = 0."""
+    UNC_DISCARDED, n_err = n_era = 0, no rebuild flag."""
     return c, 1 | UNC_DISCARDED << 1
 
 

@@ -8,7 +8,8 @@
 // codewords (context discard, or job slot failed in the decision handshake cycle or at the
 // encoder's last beat): such a decision counts in CW_DISCARDED and in no other decision
 // counter, never halts, and is traced as uncorrectable with reason UNC_DISCARDED and no counts;
-// an encoder codeword counts in exactly one of CW_ENCODED and CW_DISCARDED. Parity: the
+// an encoder codeword counts in exactly one of CW_ENCODED and CW_DISCARDED. A rebuilt decision
+// never halts and counts in CW_REBUILT. Parity: the
 // injection broadcast loads exactly in the cycle after a PAR_INJ write with ARM, with the fields
 // written; the trace reports only with a window read's answer that carries the PERR flag; each
 // PAR_ERR counter increments once per report of its RAM.
@@ -30,6 +31,8 @@ module ers_dbg_chk
     input logic dec_ready,
     input logic dec_ctx_discard,
     input logic [JOB_W-1:0] dec_ctx_slot,
+    input logic dec_rbd,
+    input logic dec_ctx_rebuild,
     input logic enc_valid,
     input logic enc_ready,
     input logic enc_eof,
@@ -39,6 +42,7 @@ module ers_dbg_chk
     // tapped events and what the monitor does with them
     input logic tap_dec_v,
     input logic tap_dec_discard,
+    input logic tap_dec_rbd,
     input logic tap_enc_done,
     input logic tap_enc_disc,
     input logic [N_INC-1:0][CNT_W-1:0] cnt_inc,
@@ -51,11 +55,13 @@ module ers_dbg_chk
     input logic rel_in_valid,
     input logic rel_in_ready,
     input logic rel_in_sof,
+    input logic [BUF_SLOT_W-1:0] rel_in_buf_slot,
     input logic rel_out_valid,
     input logic rel_out_ready,
-    input logic [DBG_SEQ_W-1:0] dec_seq,
-    input logic [DBG_SEQ_W-1:0] rel_seq,
+    input logic [N_SLOTS-1:0][DBG_SEQ_W-1:0] dec_seq,  // per buffer slot
+    input logic [N_SLOTS-1:0][DBG_SEQ_W-1:0] rel_seq,
     input logic [DBG_SEQ_W-1:0] halt_seq,
+    input logic [BUF_SLOT_W-1:0] halt_buf,
     // injection stage
     input logic inj_arm,
     input logic inj_sel,
@@ -84,9 +90,31 @@ module ers_dbg_chk
   initial rst_seen = 1'b0;
   always @(posedge clk) if (rst) rst_seen <= 1'b1;
   assign chk_off = rst || !rst_seen;
+  // Decisions seen and first beats released, over all buffer slots, counted here from the
+  // handshakes; and the gate's counts of the slot whose first beat is presented.
+  logic [DBG_SEQ_W-1:0] all_dec;
+  logic [DBG_SEQ_W-1:0] all_rel;
   logic [DBG_SEQ_W-1:0] seq_diff;
+  logic [DBG_SEQ_W-1:0] rel_slot_seq;
 
-  assign seq_diff = dec_seq - rel_seq;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      all_dec <= '0;
+      all_rel <= '0;
+    end else begin
+      if (tap_dec_v) all_dec <= all_dec + DBG_SEQ_W'(1);
+      if (rel_in_valid && rel_in_ready && rel_in_sof) all_rel <= all_rel + DBG_SEQ_W'(1);
+    end
+  end
+
+  assign seq_diff = all_dec - all_rel;
+
+  always_comb begin
+    rel_slot_seq = '0;
+    for (int b = 0; b < N_SLOTS; b++) begin
+      if (rel_in_buf_slot == BUF_SLOT_W'(b)) rel_slot_seq = rel_seq[b];
+    end
+  end
 
   // ---------------------------------------------------------------- discarded codewords
   logic dec_fire;
@@ -152,7 +180,8 @@ module ers_dbg_chk
 
   a_halted_held :
   assert property (@(posedge clk) disable iff (chk_off)
-      (halted && rel_in_sof && rel_seq == halt_seq) |-> !rel_out_valid)
+      (halted && rel_in_sof && rel_in_buf_slot == halt_buf && rel_slot_seq == halt_seq)
+      |-> !rel_out_valid)
   else $error("ers_dbg: the halted codeword left while halted");
 
   a_seq_bounded :
@@ -162,6 +191,48 @@ module ers_dbg_chk
       seq_diff
   ) <= N_SLOTS + 3))
   else $error("ers_dbg: decision and release counts apart by %0d", $signed(seq_diff));
+
+  for (genvar b = 0; b < N_SLOTS; b++) begin : g_slot_seq
+    logic [DBG_SEQ_W-1:0] slot_diff;
+    assign slot_diff = dec_seq[b] - rel_seq[b];
+    a_slot_seq_bounded :
+    assert property (@(posedge clk) disable iff (chk_off) ($signed(
+        slot_diff
+    ) >= -3) && ($signed(
+        slot_diff
+    ) <= N_SLOTS + 3))
+    else
+      $error("ers_dbg: slot %0d decision and release counts apart by %0d", b, $signed(slot_diff));
+  end
+
+  // ---------------------------------------------------------------- rebuilt decisions
+  logic dec_rbd_q;
+  logic dec_fallback_q;
+  always_ff @(posedge clk) begin
+    dec_rbd_q <= dec_rbd;
+    dec_fallback_q <= dec_ctx_rebuild && !dec_rbd;
+  end
+
+  a_rbd_tap :
+  assert property (@(posedge clk) disable iff (chk_off) dec_fire |=> (tap_dec_rbd == dec_rbd_q))
+  else $error("ers_dbg: decision tap lost the rebuild flag");
+
+  a_rbd_no_halt :
+  assert property (@(posedge clk) disable iff (chk_off) (tap_dec_v && tap_dec_rbd) |->
+      !halt_trigger)
+  else $error("ers_dbg: halt triggered by a rebuilt decision");
+
+  a_rbd_counts :
+  assert property (@(posedge clk) disable iff (chk_off) tap_dec_v |->
+      ((cnt_inc[CNT_CW_REBUILT-1] != '0) == (tap_dec_rbd && !tap_dec_discard)) &&
+      ((cnt_inc[CNT_CW_FALLBACK-1] != '0) == (dec_fallback_q && !tap_dec_discard)))
+  else $error("ers_dbg: rebuilt or fallback decision counted wrongly");
+
+  a_rbd_quiet :
+  assert property (@(posedge clk) disable iff (chk_off) !tap_dec_v |->
+      ((cnt_inc[CNT_CW_REBUILT-1] == '0) && (cnt_inc[CNT_CW_FALLBACK-1] == '0) &&
+      (cnt_inc[CNT_CW_UNCHECKED-1] == '0)))
+  else $error("ers_dbg: rebuild counter moved without a decision");
 
   a_inj_quiet :
   assert property (@(posedge clk) disable iff (chk_off) (!inj_sel) |-> !inj_changed)

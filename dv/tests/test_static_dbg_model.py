@@ -10,7 +10,8 @@ refuses a coefficient off or a second factor; the snapshot judge of the halt tes
 correct window at any scale and refuses each single defect (the errata locator in the sigma
 block among them). Then the injection lane map at the pad lanes,
 the first and last symbols, punctured lanes and past the last beat; the coalescing model on
-hand-worked sequences; the counter model's identities; trace events and matching."""
+hand-worked sequences; the counter model's identities and rebuild flags; trace events and
+matching."""
 
 import random
 from collections import Counter
@@ -18,7 +19,7 @@ from collections import Counter
 import cocotb
 
 from model.dbg_model import (CoalesceModel, CounterModel, TEV, TraceEntry, check_counter_identities,
-                             check_halt_snapshot, halt_expect, inject_codeword,
+                             check_halt_snapshot, decision_detail, halt_expect, inject_codeword,
                              job_trace_events, match_trace, same_common_scale,
                              same_up_to_scale)
 from model.top_model import (GF, SHIPPED_PROFILES, Descriptor, OP_DECODE, UNC_DEGREE_FAIL,
@@ -332,6 +333,28 @@ async def static_dbg_model(dut):
                           w3=e.w3) for i, e in enumerate(evs[:-1])]
     pairs, extra, missing = match_trace(entries, evs)
     assert len(pairs) == 6 and not extra and len(missing) == 1
+    # Rebuild flags (record byte 4 bits 4..6): a rebuilt decision counts in CW_REBUILT and, as
+    # a correctable one with n_err 0, in CW_DECODED, HIST0 and ERASURES; e = n-k also in
+    # CW_UNCHECKED; a fallback counts in CW_FALLBACK with its Chien verdict; the trace entry
+    # carries the three flags in word 3 bits 6:4.
+    cm = CounterModel(16)
+    rebuilt = StatusRecord(cw_idx=0, n_errors=0, n_erasures=5, uncorrectable=0, reason=0,
+                           reserved=0b001)
+    full = StatusRecord(cw_idx=1, n_errors=0, n_erasures=16, uncorrectable=0, reason=0,
+                        reserved=0b101)
+    fell = StatusRecord(cw_idx=2, n_errors=0, n_erasures=0, uncorrectable=1,
+                        reason=UNC_DEGREE_FAIL, reserved=0b010)
+    for rec in (rebuilt, full, fell):
+        cm.add_decision(rec)
+    vals = cm.expected(["CW_DECODED", "CW_REBUILT", "CW_FALLBACK", "CW_UNCHECKED", "HIST0",
+                        "HIST_UNC", "ERASURES", "SYM_CORRECTED", "UNC_DEGREE_FAIL"])
+    assert vals == {"CW_DECODED": 3, "CW_REBUILT": 2, "CW_FALLBACK": 1, "CW_UNCHECKED": 1,
+                    "HIST0": 2, "HIST_UNC": 1, "ERASURES": 21, "SYM_CORRECTED": 0,
+                    "UNC_DEGREE_FAIL": 1}, vals
+    assert decision_detail(rebuilt) == (0 | 5 << 24, 1 << 4)
+    assert decision_detail(full) == (1 | 16 << 24, 1 << 4 | 1 << 6)
+    assert decision_detail(fell) == (2, 1 | UNC_DEGREE_FAIL << 1 | 1 << 5)
+    assert decision_detail(job.records[0])[1] & 0x70 == 0
     words = [7, 4 | 3 << 4 | 2 << 8 | 0xBEEF << 16, 9, 1]
     en = TraceEntry.unpack(words)
     assert (en.ts, en.type, en.queue, en.slot, en.tag, en.w2, en.w3) == (7, 4, 3, 2, 0xBEEF, 9, 1)

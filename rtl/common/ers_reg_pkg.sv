@@ -181,6 +181,9 @@ package ers_reg_pkg;
   localparam int CNT_STALL_WRITE = 22;
   localparam int CNT_STALL_ENC = 23;
   localparam int CNT_HALT_CYCLES = 24;
+  localparam int CNT_CW_REBUILT = 25;  // decisions of the rebuild unit (dec.rbd)
+  localparam int CNT_CW_FALLBACK = 26;  // rebuild codewords decided by the Chien search
+  localparam int CNT_CW_UNCHECKED = 27;  // rebuilt with e = n-k (dec.unchecked)
   localparam int CNT_HIST = 32;  // HIST[b] at 32+b, b = 0..T_MAX; HIST_UNC at 33+T_MAX
   localparam int CNT_OCC = 64;  // queue q: 64+4q SQ sum, +1 SQ max, +2 CQ sum, +3 CQ max
   localparam int CNT_OCC_STRIDE = 4;

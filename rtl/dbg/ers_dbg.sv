@@ -7,7 +7,8 @@
 // A decision is discarded when its context carries discard or its job slot has failed
 // (jobstat) in its handshake cycle: it counts in CW_DISCARDED only, is traced with reason
 // UNC_DISCARDED, and never halts or triggers the trace; an encoder codeword likewise at its
-// last beat (CW_ENCODED or CW_DISCARDED).
+// last beat (CW_ENCODED or CW_DISCARDED). Decisions and errata rows are those into the codeword
+// buffer, the Chien search's and the rebuild unit's merged (dec.rbd marks the latter).
 // Nothing here drives a ready of the datapath except the release gate, which holds only while
 // a halt is armed or in effect; the injection stage passes valid and ready through.
 // Latency: injection stage and release gate none; events counted one cycle after the
@@ -72,7 +73,7 @@ module ers_dbg
   localparam int B_HIST = N_LOW;  // histogram bins in the increment vector
   // The 32-bit counters are built in two banks: one-event increments (histogram bins after the
   // listed counters) and multi-event increments; unlisted indices have no counter.
-  localparam int N_EV1 = 19;
+  localparam int N_EV1 = 22;
   localparam int EV1_IDX[N_EV1] = '{
       CNT_CW_DECODED,
       CNT_CW_ENCODED,
@@ -92,7 +93,10 @@ module ers_dbg
       CNT_STALL_CBUF,
       CNT_STALL_WRITE,
       CNT_STALL_ENC,
-      CNT_HALT_CYCLES
+      CNT_HALT_CYCLES,
+      CNT_CW_REBUILT,
+      CNT_CW_FALLBACK,
+      CNT_CW_UNCHECKED
   };
   localparam int N_ONE = N_EV1 + N_HIST;  // one-event bank
   localparam int N_MULTI = 4;  // multi-event bank
@@ -188,6 +192,8 @@ module ers_dbg
   unc_reason_e                                  dec_reason;
   logic        [      CNT_W-1:0]                dec_nerr;
   logic        [      CNT_W-1:0]                dec_nera;
+  logic                                         dec_rbd;  // decided by the rebuild unit
+  logic                                         dec_unchecked;
   cw_ctx_t                                      dec_ctx;  // discard: discarded decision
   logic                                         enc_done;
   logic                                         enc_disc;
@@ -337,6 +343,8 @@ module ers_dbg
       .dec_reason   (dec_reason),
       .dec_nerr     (dec_nerr),
       .dec_nera     (dec_nera),
+      .dec_rbd      (dec_rbd),
+      .dec_unchecked(dec_unchecked),
       .dec_ctx      (dec_ctx),
       .enc_done     (enc_done),
       .enc_disc     (enc_disc),
@@ -433,7 +441,10 @@ module ers_dbg
     for (int i = 0; i < 8; i++) begin
       inc32[CNT_STALL_PACK-1+i] = CNT_W'(stall[i]);
     end
-    inc32[CNT_HALT_CYCLES-1] = CNT_W'(halted);
+    inc32[CNT_HALT_CYCLES-1]  = CNT_W'(halted);
+    inc32[CNT_CW_REBUILT-1]   = CNT_W'(cw_v && dec_rbd);
+    inc32[CNT_CW_FALLBACK-1]  = CNT_W'(cw_v && dec_ctx.rebuild && !dec_rbd);
+    inc32[CNT_CW_UNCHECKED-1] = CNT_W'(cw_v && dec_unchecked);
     for (int b = 0; b <= T_MAX; b++) begin
       inc32[B_HIST+b] = CNT_W'(cw_ok && dec_nerr == CNT_W'(b));
     end
@@ -624,6 +635,9 @@ module ers_dbg
       .dec_nerr     (dec_nerr),
       .dec_nera     (dec_nera),
       .dec_discard  (dec_ctx.discard),
+      .dec_rbd      (dec_rbd),
+      .dec_rebuild  (dec_ctx.rebuild),
+      .dec_unchecked(dec_unchecked),
       .dec_slot     (dec_ctx.slot),
       .dec_cw_idx   (dec_ctx.cw_idx),
       .cpl_v        (cpl_v),
@@ -688,46 +702,48 @@ module ers_dbg
       .T_MAX  (T_MAX),
       .N_SLOTS(N_SLOTS)
   ) u_halt (
-      .clk        (clk),
-      .rst        (rst),
-      .syn        (syn),
-      .era        (era),
-      .kes        (kes),
-      .dec_v      (dec_v),
-      .dec_ok     (dec_ok),
-      .dec_reason (dec_reason),
-      .dec_nerr   (dec_nerr),
-      .dec_nera   (dec_nera),
-      .dec_discard(dec_ctx.discard),
-      .dec_slot   (dec_ctx.slot),
-      .dec_cw_idx (dec_ctx.cw_idx),
-      .dec_prof   (dec_ctx.prof),
-      .rel_in     (rel_in),
-      .rel_out    (rel_out),
-      .arm        (halt_arm),
-      .any        (halt_any),
-      .resume     (halt_resume),
-      .trigger    (halt_trigger),
-      .halted     (halted),
-      .snap_valid (snap_valid),
-      .snap_match (snap_match),
-      .s_synd     (s_synd),
-      .s_tsyn     (s_tsyn),
-      .s_gamma    (s_gamma),
-      .s_sigma    (s_sigma),
-      .s_omega    (s_omega),
-      .s_slot     (s_slot),
-      .s_cw_idx   (s_cw_idx),
-      .s_prof     (s_prof),
-      .s_ok       (s_ok),
-      .s_reason   (s_reason),
-      .s_nerr     (s_nerr),
-      .s_nera     (s_nera),
-      .s_sig_deg  (s_sig_deg),
-      .s_fail     (s_fail),
-      .s_overflow (s_overflow),
-      .s_era_n    (s_era_n),
-      .s_era_ovf  (s_era_ovf)
+      .clk         (clk),
+      .rst         (rst),
+      .syn         (syn),
+      .era         (era),
+      .kes         (kes),
+      .dec_v       (dec_v),
+      .dec_ok      (dec_ok),
+      .dec_reason  (dec_reason),
+      .dec_nerr    (dec_nerr),
+      .dec_nera    (dec_nera),
+      .dec_discard (dec_ctx.discard),
+      .dec_slot    (dec_ctx.slot),
+      .dec_cw_idx  (dec_ctx.cw_idx),
+      .dec_prof    (dec_ctx.prof),
+      .dec_buf_slot(dec_ctx.buf_slot),
+      .dec_rbd     (dec_rbd),
+      .rel_in      (rel_in),
+      .rel_out     (rel_out),
+      .arm         (halt_arm),
+      .any         (halt_any),
+      .resume      (halt_resume),
+      .trigger     (halt_trigger),
+      .halted      (halted),
+      .snap_valid  (snap_valid),
+      .snap_match  (snap_match),
+      .s_synd      (s_synd),
+      .s_tsyn      (s_tsyn),
+      .s_gamma     (s_gamma),
+      .s_sigma     (s_sigma),
+      .s_omega     (s_omega),
+      .s_slot      (s_slot),
+      .s_cw_idx    (s_cw_idx),
+      .s_prof      (s_prof),
+      .s_ok        (s_ok),
+      .s_reason    (s_reason),
+      .s_nerr      (s_nerr),
+      .s_nera      (s_nera),
+      .s_sig_deg   (s_sig_deg),
+      .s_fail      (s_fail),
+      .s_overflow  (s_overflow),
+      .s_era_n     (s_era_n),
+      .s_era_ovf   (s_era_ovf)
   );
 
   assign halt_event = halt_trigger;

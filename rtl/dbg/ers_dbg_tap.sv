@@ -1,6 +1,7 @@
 // ers_dbg_tap: event taps of the debug and performance monitor.
 // Registers, in the cycle after it happens, every event the counters and the trace use: stalled
-// cycles per unit boundary, codeword decisions with their fields, encoder codewords, AXI beats
+// cycles per unit boundary, codeword decisions with their fields (the merged decision stream
+// into the codeword buffer: Chien search and rebuild unit), encoder codewords, AXI beats
 // and error responses, the first data read command of a job, read and write commands that ended
 // with an error, and the queue manager's dispatch, completion, abort and SQ head events.
 // A decision or an encoder codeword is discarded when its context carries discard or its job
@@ -23,8 +24,8 @@ module ers_dbg_tap
            ers_synd_if.mon                         syn,            // syndrome output
            ers_kes_if.mon                          era,            // erasure unit output
            ers_loc_if.mon                          kes,            // solver bank output
-           ers_errata_if.mon                       errata,         // Chien search rows
-           ers_dec_if.mon                          dec,            // Chien search decisions
+           ers_errata_if.mon                       errata,         // errata rows to buffer
+           ers_dec_if.mon                          dec,            // decisions to buffer
     input  logic                                   cbuf_stall,     // buffer output held
            ers_rdcmd_if.mon                        rdcmd,          // read commands
            ers_rddone_if.dst                       rddone,         // read completions
@@ -47,6 +48,8 @@ module ers_dbg_tap
     output unc_reason_e                            dec_reason,
     output logic              [   CNT_W-1:0]       dec_nerr,
     output logic              [   CNT_W-1:0]       dec_nera,
+    output logic                                   dec_rbd,        // rebuild unit's decision
+    output logic                                   dec_unchecked,  // rebuilt with e = n-k
     output cw_ctx_t                                dec_ctx,        // discard: see above
     output logic                                   enc_done,       // not discarded
     output logic                                   enc_disc,       // discarded
@@ -170,6 +173,8 @@ module ers_dbg_tap
       dec_reason <= dec.reason;
       dec_nerr <= dec.n_err;
       dec_nera <= dec.n_era;
+      dec_rbd <= dec.rbd;
+      dec_unchecked <= dec.unchecked;
       dec_ctx <= dec_ctx_d;
     end
     if (rdcmd.valid && rdcmd.ready) first_rd_slot <= rdcmd.slot;

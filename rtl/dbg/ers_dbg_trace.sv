@@ -57,6 +57,9 @@ module ers_dbg_trace
     input logic [CNT_W-1:0] dec_nerr,
     input logic [CNT_W-1:0] dec_nera,
     input logic dec_discard,  // discarded decision
+    input logic dec_rbd,  // decided by the rebuild unit
+    input logic dec_rebuild,  // codeword of a rebuild job (ctx.rebuild)
+    input logic dec_unchecked,  // rebuilt with e = n-k
     input logic [JOB_W-1:0] dec_slot,
     input logic [CW_IDX_W-1:0] dec_cw_idx,
     input logic cpl_v,
@@ -95,7 +98,8 @@ module ers_dbg_trace
   localparam int T_CPL = 5;
   localparam int T_ERR = 6;
   localparam int T_ABORT = 7;
-  // Decision entry: word 3 (entry bits 64 and up of words 1..3) bit 0 uncorrectable, 3:1 reason.
+  // Decision entry: word 3 (entry bits 64 and up of words 1..3) bit 0 uncorrectable, 3:1 reason,
+  // 6:4 the status record's rebuild flags (rebuilt, fallback, unchecked).
   localparam int DEC_UNC_BIT = 64;
   localparam int DEC_REASON_LSB = 65;
   localparam int REASON_W = $bits(unc_reason_e);
@@ -137,6 +141,7 @@ module ers_dbg_trace
   logic        [    CNT_W-1:0]               dec_nerr_tr;
   logic        [    CNT_W-1:0]               dec_nera_tr;
   unc_reason_e                               held_reason;  // reason of the held decision entry
+  logic        [          2:0]               dec_flags_tr;  // {unchecked, fallback, rebuilt}
 
   assign recording = enable && !stopped;
 
@@ -184,7 +189,8 @@ module ers_dbg_trace
     // codeword decision, discarded ones included
     ev_v[T_DEC] = dec_v;
     ev_data[T_DEC] = {
-      28'd0,
+      25'd0,
+      dec_flags_tr,
       dec_reason_tr,
       dec_unc,
       8'(dec_nera_tr),
@@ -233,6 +239,8 @@ module ers_dbg_trace
   assign dec_reason_tr = dec_discard ? UNC_DISCARDED : dec_reason;
   assign dec_nerr_tr = dec_discard ? '0 : dec_nerr;
   assign dec_nera_tr = dec_discard ? '0 : dec_nera;
+  // The record's flags: rebuilt by the rebuild unit, fallen back to the Chien search, unchecked.
+  assign dec_flags_tr = dec_discard ? '0 : {dec_unchecked, dec_rebuild && !dec_rbd, dec_rbd};
 
   // A job's first read command: the flag of the slot is cleared when a job takes it.
   always_ff @(posedge clk) begin
