@@ -169,7 +169,7 @@ test_regs_parity             both   RAM parity registers: PAR_CAPTURE, PAR_INJ, 
                                     counters 0; the clear of ERR_CAUSE.PARITY clears
                                     PAR_CAPTURE.VALID; a one-shot ALL fails the next entry,
                                     captured with its index
-test_desc_checks             both   bad opcode (0, 4, 15), count 0, combine with 0 or 1 copies,
+test_desc_checks             both   bad opcode (0, 5, 15), count 0, combine with 0 or 1 copies,
                                     profile past the table (boot) or INVALID (enterprise):
                                     error status, zero counts, no AXI error detail, no data
                                     moved (no AR or AW on the job's buffers); interleaved
@@ -677,6 +677,105 @@ an injection with COUNT above 1 in one job, the capture's address except for the
 (the other RAMs' word addresses are not visible at the ports), and the rank of errors of two
 RAMs reported in one cycle beyond the codeword buffer / errata store pair.
 
+Rebuild path tests
+------------------
+
+The next release's erasure-only rebuild (Architecture, "Rebuild path"; the memory formats
+chapter: opcode 4, descriptor bits 53:48 ``n_list``, the erasure position list at the bitmap
+address, record flags bits 36 ``rebuilt``, 37 ``fallback``, 38 ``unchecked``, completion status
+9 ``BAD_LIST``), in ``top_<cfg>_rebuild`` (both configurations, on the configuration's build;
+``REBUILD_TESTS`` in ``dv/top/bench.py``) and, for the targets, ``top_enterprise_perf``.
+
+Model. ``RsCode.rebuild`` in ``dv/model/top_model.py`` decides a rebuild codeword from the
+received symbols (the lost ones hold whatever memory held) and the job's list, with
+``e = n_list + p`` erasures (the punctured positions added): the erasure-only solution (the
+values at the e positions from the first e syndromes by Gaussian elimination, independent of
+the locator forms of the design) is a codeword exactly when the spare errata syndromes
+``Q_0..Q_(n-k-e-1)`` (coefficients e..n-k-1 of ``S(x) Gamma(x)``) are zero, both computed and
+compared; then the codeword is rebuilt (that codeword, ``n_errors`` 0, ``n_erasures`` e,
+``unchecked`` when e = n-k), cross-checked against reedsolo's erasure-only decoder and
+galois' errors-and-erasures decoder; otherwise the errors-and-erasures decision with the same
+erasures (``decode``, with its reasons and cross-checks) and flag ``fallback``.
+``expect_rebuild_job`` applies the list checks (``list_dispatch_error``: ``n_list + p > n-k``
+or an odd address; ``list_entry_errors``: bits 15:10 set, below p, at or above n, repeated):
+a bad list gives ``BAD_LIST`` with zero counts and no output (no codeword or record of the job
+is written: the rebuild unit reports the bad list before any decision). The unit benches'
+model (``dv/model/rs_model.py``) has the specification's reconstruction: per position
+``X_j^-1``, ``c_j = X_j^(-(fcr+n-k)) / D_j``, ``D_j = prod_(k != j) (1 + X_k X_j^-1)``, row and
+lane, and ``e_j = c_j omega(X_j^-1)`` with the high-order evaluator of the Q's
+(``rebuild_constants``, ``rebuild_values``). The monitor model counts ``CW_REBUILT``,
+``CW_FALLBACK``, ``CW_UNCHECKED`` (snapshot indices 25 to 27; the register header's indices
+when it names them) and puts the record's three flags in ``CW_DECISION`` word 3 bits 6:4.
+``test_static_model`` (``top_static``) checks on every shipped and extra profile, e from p to
+n-k with no, one and several further errors: rebuilt codewords equal to the transmitted one,
+``unchecked`` exactly at e = n-k, fallbacks corrected within 2v+e <= n-k; the specification's
+reconstruction against the model's values and spare-syndrome test (P = 16 and 4); ``D_j`` zero
+exactly for a repeated position; the list checks, the record flags, the ``n_list`` field and
+the trace word.
+
+Environment: ``rebuild_job`` and ``rebuild_positions`` (``dv/env/stimulus.py``) build a job
+from the listed positions (random content at the lost symbols, 10% of them right by chance),
+the extra errors per codeword and the list as written (a bad one for the invalid-list cases),
+the list at a random even offset unless given; ``read_areas`` (``dv/env/err_tools.py``) names
+the list as the job's bitmap-stream area; ``rebuild_perf`` (``dv/env/perf.py``) measures the
+targets. Every test checks every job's destination, records and completion against the model
+and the whole memory at the end. On a build without the rebuild unit in ``rtl/ers.f`` each test
+builds its jobs and then fails with "cannot run: unit(s) rbd not in rtl/ers.f yet".
+
+=========================  ====  ==============================================================
+test                       cfg   what it covers
+=========================  ====  ==============================================================
+test_rbd_positions         b e   shipped profiles: one job per e = 1..n-k, positions in the
+                                 message, the parity or both, three codewords each; positions
+                                 n-1 and 0; e = n-k (unchecked) on three region mixes
+test_rbd_puncture          b e   punctured, shortened, fcr != 0 profiles through the registers
+                                 (as test_dec_puncture): n_list = 0..n-k-p (e = n_list + p; the
+                                 punctured positions alone with no list read), positions p and
+                                 n-1, e = n-k unchecked; a fallback job
+test_rbd_fallback          b e   e = 1, middle, n-k-2 with codewords clean, with one extra
+                                 error, 2v+e at the radius, one and three past it (fallback
+                                 corrected or uncorrectable, the decode reasons); e = n-k-1
+                                 with one error (uncorrectable)
+test_rbd_full              b e   e = n-k: random, the n-k highest and lowest positions, an
+                                 error outside the list (rebuilt to the codeword the model
+                                 solves, unchecked); e = 0 (no list read): clean codewords
+                                 rebuilt, errors decoded errors-only up to t, t+1 uncorrectable
+test_rbd_bad_list          b e   dispatch: n_list > n-k, 63, n_list + p > n-k with n_list <=
+                                 n-k, odd address (no R of the list or source, no W of the
+                                 destination); after the read: entry n, 1023, bit 10 and bit
+                                 15 over a valid position, punctured positions p-1 and 0, a
+                                 repeat apart and adjacent, first, middle, last, GF(2^8) and
+                                 GF(2^10), one and several codewords; each BAD_LIST with zero
+                                 counts, nothing written, good rebuild and decode jobs between
+                                 them exact
+test_rbd_mix               b e   rebuild jobs on queue 0 (and 1 in enterprise), decode (with
+                                 and without bitmap), encode and combine-and-decode (two and
+                                 three copies) on the last queue, AXI backpressure on every
+                                 channel (25%, runs of 6)
+test_rbd_abort             b e   abort of queue 0 with a rebuild job writing and the next
+                                 reading: one completion each, aborted or OK, output as before
+                                 or the model's, one job cut short, ERR_CAUSE.JOB; rebuild jobs
+                                 with new lists after the re-enable; the other queue exact
+test_rbd_read_errors       b e   SLVERR and DECERR on the list read (READ_ERROR, stream 1),
+                                 SLVERR on the second and on the last codeword burst (stream
+                                 2); the other jobs exact; ERR_CAUSE.JOB
+test_rbd_counters          b e   CW_REBUILT, CW_FALLBACK, CW_UNCHECKED, CW_DECODED, HIST,
+                                 ERASURES, the reasons and the AXI beats against the monitor
+                                 model over rebuilt, unchecked, fallback-corrected and
+                                 fallback-uncorrectable codewords with a decode and an encode
+                                 job; the CW_DECISION trace entries with their flags
+test_rbd_perf              e     RS(255,239), 16 positions, 64 codewords, read latency 2:
+                                 >= 14 input B/cycle; last R to first W <= 32 cycles, worst of
+                                 64 and isolated
+test_rbd_perf_223          e     RS(255,223) (profile 2 through the registers), 32 positions:
+                                 >= 14 input B/cycle
+test_rbd_perf_gf10         e     RS(528,514), 14 positions: >= 12 input B/cycle
+=========================  ====  ==============================================================
+
+Not covered by these tests: the reconstruction engine's own timing budget (constants ready,
+initiation interval, in-handshake to first errata row), which the rebuild unit's bench
+measures; a rebuild job meeting a profile rewrite; parity errors in a rebuild job.
+
 Cover points
 ------------
 
@@ -807,6 +906,22 @@ Performance
 * job rate of one-codeword jobs on eight queues (measured, no target): test_dec_job_rate
 * three-read combine rate: test_combine_perf
 * decode rate with the monitor running: test_dbg_perf
+
+Rebuild path (next release)
+
+* e = 1..n-k at random positions in the message, parity and punctured regions:
+  test_rbd_positions, test_rbd_puncture
+* e = n-k, unchecked (and an error no check can see): test_rbd_full, test_rbd_positions
+* e = 0, no list read: test_rbd_full, test_rbd_puncture
+* fallback corrected (2v+e <= n-k) and uncorrectable: test_rbd_fallback, test_rbd_puncture
+* bad list at dispatch (too many entries, odd address) with no data traffic, and after the
+  read (out of range, repeated) with nothing written: test_rbd_bad_list
+* rebuild beside decode, encode and combine-and-decode on other queues, backpressure:
+  test_rbd_mix
+* abort during a rebuild job: test_rbd_abort
+* read error on the list and on a codeword burst: test_rbd_read_errors
+* rebuild counters and the trace flags: test_rbd_counters
+* rebuild rate and latency targets: test_rbd_perf, test_rbd_perf_223, test_rbd_perf_gf10
 
 RAM parity (next release)
 

@@ -45,6 +45,8 @@ def units_in_build():
 
 DECODE_UNITS = ("regs", "qm", "dm", "rc", "prof", "syn", "era", "kes", "csee", "cbuf")
 ENCODE_UNITS = ("regs", "qm", "dm", "rc", "prof", "enc")
+# The rebuild path adds the rebuild unit between the erasure unit and the solver bank.
+REBUILD_UNITS = DECODE_UNITS + ("rbd",)
 
 
 def require_units(*units):

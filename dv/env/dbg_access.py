@@ -6,7 +6,8 @@ injection, halt arming, status, snapshot readout and resume. Each register write
 AXI monitor's core cycles at its issue and at its response: the write took effect between
 the two."""
 
-from env.regmap import M, cnt_addr, cnt_index, is_wide, mbit, trace_addr, window_addr
+from env.regmap import (M, cnt_addr, cnt_index, is_wide, mbit, rebuild_counter_index,
+                        trace_addr, window_addr)
 from model.dbg_model import TEV, TraceEntry
 
 
@@ -16,6 +17,7 @@ class MonitorAccess:
         self.regs = env.regs
         self.params = env.params
         self.idx = cnt_index(env.params)
+        self.idx.update(rebuild_counter_index())  # CW_REBUILT, CW_FALLBACK, CW_UNCHECKED
         self.depth = env.params["TRACE_DEPTH"]
 
     def now(self):

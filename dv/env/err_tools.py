@@ -4,8 +4,8 @@ specification's error table allows for it, queue abort as software runs it, and 
 shared by these tests (one completion per accepted descriptor in order, error cause bits)."""
 
 from env.regmap import R, q_reg
-from model.top_model import (CPL_ABORTED, CPL_OK, PKGC, Outcome, allowed_outcomes,
-                             error_outcome)
+from model.top_model import (CPL_ABORTED, CPL_OK, OP_REBUILD, PKGC, Outcome,
+                             allowed_outcomes, error_outcome)
 
 RS_DESC = PKGC["RS_DESC"]
 RS_BITMAP = PKGC["RS_BITMAP"]
@@ -26,6 +26,9 @@ def read_areas(job):
         out.append((RS_COPY[i], a, a + length))
     if getattr(job, "bmp", 0):
         out.append((RS_BITMAP, job.bmp, job.bmp + d.count * p.bmp_bytes))
+    if d.opcode == OP_REBUILD and d.n_list:
+        # The position list of a rebuild job, read on the bitmap stream (2 bytes an entry).
+        out.append((RS_BITMAP, job.plist, job.plist + 2 * d.n_list))
     return out
 
 

@@ -1,5 +1,9 @@
 """Measurement windows of the performance tests on the AXI monitor's handshake record."""
 
+import json
+
+from env.config import REBUILD_UNITS, require_units, results_dir
+from env.stimulus import rebuild_job, rebuild_positions
 from model.top_model import PKGC
 
 
@@ -22,3 +26,77 @@ def write_window(env, job):
     if not beats:
         raise AssertionError(f"job 0x{job.tag:04x}: no data W beats seen")
     return beats[0].cycle, beats[-1].cycle
+
+
+def codeword_latencies(env, job):
+    """Per codeword: last data R handshake of its source bytes to the W handshake carrying its
+    first destination byte (the targets table's latency)."""
+    mon = env.monitor
+    cwb = job.prof.cw_bytes
+    out = []
+    for c in range(job.desc.count):
+        rb = mon.r_beat_with(job.src + (c + 1) * cwb - 1, PKGC["RS_COPY0"])
+        wb = mon.w_beat_with(job.dst + c * cwb, PKGC["WC_DATA"])
+        if rb is None or wb is None:
+            raise AssertionError(f"job 0x{job.tag:04x} codeword {c}: no R or W beat seen")
+        out.append(wb.cycle - rb.cycle)
+    return out
+
+
+async def rebuild_perf(test, prof_idx, prof, n_list, target_bpc, target_lat=None,
+                       json_name="perf_rbd.json", read_latency=2):
+    """The rebuild targets (Architecture, "Rebuild path"): one rebuild job of 64 contiguous
+    codewords of `prof` (written to profile prof_idx unless it is the shipped one there) with
+    n_list random positions lost, no other error, at the test memory's fixed read latency and
+    no backpressure: input bytes per cycle = 64 x cw_bytes / cycles from the job's first to
+    last data R handshake; with target_lat, the last R to first W latency of every codeword
+    (worst of 64) and of an isolated one-codeword job. Figures logged and written to json_name
+    in the simulation's build folder; a missed target fails the test after they are written;
+    wrong data always fails (the scoreboard)."""
+    env = test.env
+    rng = env.rng
+    env.mem.set_read_latency(read_latency)
+    await test.bring_up()
+    if env.profiles.get(prof_idx) != prof:
+        if not await env.drv.set_profile(prof_idx, prof):
+            raise AssertionError(f"{prof.name()} refused by the commit check")
+        env.profiles[prof_idx] = prof
+    listed = rebuild_positions(rng, prof, n_list)
+    big = rebuild_job(env, 0, 0x5D00, prof_idx, listed, [0] * 64, src_misalign=0,
+                      dst_misalign=0)
+    if not all(r.rebuilt for r in big.results):
+        raise AssertionError("the model does not rebuild every codeword of the perf job")
+    require_units(*REBUILD_UNITS)
+    await env.drv.submit(0, [big])
+    await env.drv.run_until_done([0], interval=100)
+    first, last = read_window(env, big, (PKGC["RS_COPY0"],))
+    cycles = last - first + 1
+    res = {"profile": prof.name(), "erased": n_list + prof.punct, "read_latency": read_latency,
+           "input_bytes_per_cycle": round(big.desc.count * prof.cw_bytes / cycles, 3),
+           "window_cycles": cycles}
+    misses = []
+    if res["input_bytes_per_cycle"] < target_bpc:
+        misses.append(f"input {res['input_bytes_per_cycle']} B/cycle < {target_bpc}")
+    if target_lat is not None:
+        lat = codeword_latencies(env, big)
+        await env.clk.core_cycles(500)
+        one = rebuild_job(env, 0, 0x5D01, prof_idx, listed, [0], src_misalign=0,
+                          dst_misalign=0)
+        await env.drv.submit(0, [one])
+        await env.drv.run_until_done([0], interval=50)
+        res.update({"latency_max_64": max(lat), "latency_min_64": min(lat),
+                    "latency_isolated": codeword_latencies(env, one)[0],
+                    "latency_all_64": lat})
+        worst = max(res["latency_max_64"], res["latency_isolated"])
+        if worst > target_lat:
+            misses.append(f"latency {res['latency_max_64']} (64-codeword job worst), "
+                          f"{res['latency_isolated']} (isolated) > {target_lat} cycles")
+    await test.finish()
+    res["targets_missed"] = misses
+    for key, val in res.items():
+        env.logger.info(f"PERF {key}: {val}")
+    with open(results_dir() / json_name, "w") as fh:
+        json.dump(res, fh, indent=1)
+    if misses:
+        raise AssertionError(f"PERF TARGET MISSED ({prof.name()}, {n_list + prof.punct} "
+                             f"erased): " + "; ".join(misses))

@@ -229,6 +229,13 @@ def cnt_index(params):
     return idx
 
 
+def rebuild_counter_index():
+    """Indices of the rebuild counters: the register header's when it names them, else the
+    specification's (architecture chapter, "Rebuild path": 25, 26, 27)."""
+    from model.dbg_model import REBUILD_COUNTER_INDEX
+    return {n: M.get(f"CNT_{n}", i) for n, i in REBUILD_COUNTER_INDEX.items()}
+
+
 WIDE_COUNTERS = ("CYCLES", "SQ_OCC_SUM", "CQ_OCC_SUM")  # 48-bit counters (name prefixes)
 
 

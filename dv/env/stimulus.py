@@ -315,3 +315,86 @@ def two_copies(rng, prof, differ, both_wrong):
         x = rng.randrange(1, 1 << m)
         cps[0][s] = cps[1][s] = x
     return cps
+
+
+# ------------------------------------------------------------------------------------------
+# rebuild jobs (erasure position lists)
+# ------------------------------------------------------------------------------------------
+from model.top_model import OP_REBUILD, expect_rebuild_job, pack_position_list  # noqa: E402
+
+
+def rebuild_positions(rng, prof, count, regions=("message", "parity")):
+    """`count` distinct listable positions (p <= i <= n-1) drawn from the named regions:
+    "message" (n-k..n-1) and "parity" (the transmitted parity, p..n-k-1); the punctured
+    positions p-1..0 are added by the engine and never listed."""
+    pool = []
+    if "message" in regions:
+        pool += range(prof.nk, prof.n)
+    if "parity" in regions:
+        pool += range(prof.punct, prof.nk)
+    return rng.sample(pool, count)
+
+
+def rebuild_job(env, q, tag, prof_idx, listed, extra, entries=None, list_misalign=None,
+                src_misalign=None, dst_misalign=None):
+    """A rebuild job of len(extra) codewords whose lost symbols are the positions `listed`:
+    each codeword is encoded, the symbols at the listed positions are replaced by random
+    values (what memory holds for a lost symbol; sometimes the right one), and extra[c] adds
+    errors outside the listed positions: an int (that many at random stored positions) or a
+    dict {stored position: XOR value}. `entries` is the list written to memory (default: the
+    listed positions; a bad list for the invalid-list cases; n_list is its length);
+    list_misalign the list buffer's byte offset (default a random even
+    one; odd for the dispatch check). The expectation comes from expect_rebuild_job."""
+    rng = env.rng
+    prof = env.profiles[prof_idx]
+    code = RsCode(prof)
+    entries = list(listed) if entries is None else list(entries)
+    n_list = len(entries)
+    lost = {prof.n - 1 - i for i in listed}
+    received, injected = [], []
+    for spec in extra:
+        msg = [rng.randrange(1 << prof.m) for _ in range(prof.k)]
+        tx = code.transmitted(code.encode(msg))
+        rx = list(tx)
+        for s in lost:
+            if rng.random() < 0.9:
+                rx[s] = rng.randrange(1 << prof.m)
+        if isinstance(spec, dict):
+            changes = spec
+        else:
+            free = [s for s in range(prof.stored) if s not in lost]
+            changes = {s: rng.randrange(1, 1 << prof.m) for s in rng.sample(free, spec)}
+        for s, x in changes.items():
+            rx[s] ^= x
+        received.append(rx)
+        injected.append(sorted(lost | set(changes)))
+    count = len(extra)
+    cwb = prof.cw_bytes
+    ext = env.addr_ext.get(q, 0) << 40
+    src = env.memmap.data(count * cwb, f"job 0x{tag:04x} src", src_misalign)
+    env.sb.host_write(src, b"".join(pack_symbols(rx, prof.m) for rx in received))
+    if list_misalign is None:
+        list_misalign = 2 * rng.randrange(32)
+    plist = env.memmap.data(max(2, 2 * len(entries)), f"job 0x{tag:04x} position list",
+                            list_misalign)
+    if entries:
+        env.sb.host_write(plist, pack_position_list(entries))
+    dst = env.memmap.data(roundup16(count * cwb) + 8 * count, f"job 0x{tag:04x} dst+records",
+                          dst_misalign)
+    desc = Descriptor(OP_REBUILD, prof_idx, count, tag, src0=src | ext, bmp=plist | ext,
+                      dst=dst | ext, n_list=n_list)
+    job = expect_rebuild_job(q, tag, desc, prof, received, entries)
+    job.injected = injected
+    job.src, job.dst = src, dst
+    job.plist = plist
+    job.listed = sorted(listed)
+    return job
+
+
+def describe_rebuild(job):
+    """One log line of a rebuild job: its list and each codeword's decision."""
+    path = {(True, False): "R", (False, True): "F"}
+    dec = [f"{path.get((r.rebuilt, r.fallback), '?')}{'u' if r.unchecked else ''} "
+           f"v{r.n_err} e{r.n_era}{'' if r.ok else ' unc%d' % r.reason}" for r in job.results]
+    return (f"job 0x{job.tag:04x} {job.prof.name()}: {job.desc.count} codewords, list "
+            f"{getattr(job, 'entries', [])}, status {job.status}, decisions {dec}")

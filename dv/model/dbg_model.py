@@ -39,6 +39,10 @@ EVENT_COUNTERS = ("CW_DECODED", "CW_ENCODED", "CW_DISCARDED", "SYM_CORRECTED", "
                   "RD_BEATS", "WR_BEATS", "RD_ERR", "WR_ERR", "HALT_CYCLES")
 UNC_COUNTER = {UNC_ERASURE_OVF: "UNC_ERASURE_OVF", UNC_DEGREE_FAIL: "UNC_DEGREE_FAIL",
                UNC_ROOT_COUNT: "UNC_ROOT_COUNT"}
+# Rebuild decisions (the architecture chapter, "Rebuild path"): rebuilt, fallen back to the
+# errors-and-erasures path, rebuilt with e = n-k; indices 25, 26 and 27 of the snapshot area.
+REBUILD_COUNTERS = ("CW_REBUILT", "CW_FALLBACK", "CW_UNCHECKED")
+REBUILD_COUNTER_INDEX = {"CW_REBUILT": 25, "CW_FALLBACK": 26, "CW_UNCHECKED": 27}
 STALL_COUNTERS = ("STALL_PACK", "STALL_SYN", "STALL_ERA", "STALL_KES", "STALL_CSEE",
                   "STALL_CBUF", "STALL_WRITE", "STALL_ENC")
 
@@ -87,6 +91,9 @@ class CounterModel:
         """One decision as its status record carries it."""
         t = self.totals
         t["CW_DECODED"] += 1
+        t["CW_REBUILT"] += rec.rebuilt
+        t["CW_FALLBACK"] += rec.fallback
+        t["CW_UNCHECKED"] += rec.unchecked
         if rec.uncorrectable:
             t["HIST_UNC"] += 1
             t[UNC_COUNTER[rec.reason]] += 1
@@ -190,7 +197,7 @@ class TraceEvent:
 def decision_detail(rec):
     """Words 2 and 3 of the CW_DECISION entry of a codeword decided as its record says."""
     return (rec.cw_idx | rec.n_errors << 16 | rec.n_erasures << 24,
-            rec.uncorrectable | rec.reason << 1)
+            rec.uncorrectable | rec.reason << 1 | rec.flags() << 4)
 
 
 def discarded_detail(c):

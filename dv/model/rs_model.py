@@ -697,6 +697,61 @@ def chien_decision(prof, p_lanes, sigma, gamma, omega, sig_deg, n_era, fail, ove
                        roots=roots, era_roots=era_roots, values=values, rows=rows)
 
 
+# ------------------------------------------------------------------ rebuild path
+@dataclass
+class RebuildConstant:
+    """The reconstruction constants of one erased position i of a rebuild job (the
+    architecture chapter, "Rebuild path"): X^-1 = alpha^-i, c = X^(-(fcr+n-k)) / D with
+    D = prod over the job's other positions k of (1 + X_k X^-1), and the position's row
+    (n+z-1-i) / P and lane (n+z-1-i) mod P in the codeword buffer."""
+
+    pos: int
+    xinv: int
+    d: int
+    c: int
+    row: int
+    lane: int
+
+
+def rebuild_constants(prof, positions, p_lanes):
+    """Constants of the job's erased positions (the listed ones and the punctured p-1..0), in
+    the given order. D is zero exactly when a position is listed twice: c is then None."""
+    gf = prof.gf
+    top = prof.top(p_lanes)
+    out = []
+    for j, i in enumerate(positions):
+        xinv = gf.apow(-i)
+        d = 1
+        for k, other in enumerate(positions):
+            if k != j:
+                d = gf.mul(d, 1 ^ gf.mul(gf.apow(other), xinv))
+        c = gf.div(gf.apow(-(prof.fcr + prof.nk) * i), d) if d else None
+        out.append(RebuildConstant(pos=i, xinv=xinv, d=d, c=c, row=(top - i) // p_lanes,
+                                   lane=(top - i) % p_lanes))
+    return out
+
+
+def rebuild_q(prof, synd, positions):
+    """Q_i = coefficient e+i of S(x) Gamma(x), i < n-k (Q_0..Q_(n-k-e-1) are the spare errata
+    syndromes)."""
+    e = len(positions)
+    prod = pad_list(prof.gf.poly_mul(list(synd), erasure_locator(prof, positions)),
+                    prof.nk + e)
+    return prod[e:e + prof.nk]
+
+
+def rebuild_values(prof, synd, consts):
+    """The specification's reconstruction: omega(x) = sum_{m<e} Q_(n-k-e+m) x^m and, per
+    position, e_j = c_j * omega(X_j^-1). Returns (spare syndromes zero, {position: value})."""
+    gf = prof.gf
+    positions = [k.pos for k in consts]
+    e = len(positions)
+    q = rebuild_q(prof, synd, positions)
+    omega = q[prof.nk - e:prof.nk]
+    vals = {k.pos: gf.mul(k.c, gf.poly_eval(omega, k.xinv)) for k in consts}
+    return not any(q[:prof.nk - e]), vals
+
+
 # ------------------------------------------------------------------ solver result model
 @dataclass
 class SolverResult:

@@ -7,6 +7,8 @@ What it models:
     rules of the specification's "Decode pipeline" section (erasure overflow, degree failure,
     root count in the valid positions); every result is cross-checked against reedsolo and
     galois.ReedSolomon, so an error in this model stops the test instead of passing a design;
+  * rebuild jobs: the position list checks and each codeword's rebuilt or fallback decision
+    (the architecture chapter, "Rebuild path"), cross-checked the same way;
   * the queues: submission and completion rings, phase bits, per-queue completion order,
     completion entry contents, and the weighted round-robin share among backlogged queues.
 
@@ -95,6 +97,7 @@ GF_POLY = {8: PKGC["GF8_POLY"], 10: PKGC["GF10_POLY"]}
 OP_ENCODE = PKGC["OP_ENCODE"]
 OP_DECODE = PKGC["OP_DECODE"]
 OP_COMBINE = PKGC["OP_COMBINE"]
+OP_REBUILD = PKGC["OP_REBUILD"]
 CPL_OK = PKGC["CPL_OK"]
 UNC_NONE = PKGC["UNC_NONE"]
 UNC_ERASURE_OVF = PKGC["UNC_ERASURE_OVF"]
@@ -139,6 +142,8 @@ class Descriptor:
     bitmap: bool = False
     irq: bool = False
     strict: bool = False  # combine-and-decode: strict vote (ignored for the other opcodes)
+    n_list: int = 0  # rebuild: entries of the erasure position list at `bmp`
+
 
     def pack(self):
         a = PKGC
@@ -151,6 +156,7 @@ class Descriptor:
         v = put_bits(v, a["DESC_FLAG_STRICT"], 1, int(self.strict))
         v = put_bits(v, a["DESC_COUNT_LSB"], 16, self.count)
         v = put_bits(v, a["DESC_TAG_LSB"], 16, self.tag)
+        v = put_bits(v, a["DESC_NLIST_LSB"], a["DESC_NLIST_W"], self.n_list)
         mask = (1 << a["DESC_ADDR_W"]) - 1
         for name, addr in (("SRC0", self.src0), ("SRC1", self.src1), ("SRC2", self.src2),
                            ("BMP", self.bmp), ("DST", self.dst)):
@@ -206,19 +212,30 @@ class StatusRecord:
     n_erasures: int
     uncorrectable: int
     reason: int
-    reserved: int = 0
+    rebuilt: int = 0  # rebuild job: decided by the rebuild unit
+    fallback: int = 0  # rebuild job: decided by the errors-and-erasures path
+    unchecked: int = 0  # rebuilt with e = n-k
+    reserved: int = 0  # bits 63:39
 
     @classmethod
     def unpack(cls, raw):
         v = int.from_bytes(bytes(raw), "little")
         return cls(cw_idx=get_bits(v, 0, 16), n_errors=get_bits(v, 16, 8),
                    n_erasures=get_bits(v, 24, 8), uncorrectable=get_bits(v, 32, 1),
-                   reason=get_bits(v, 33, 3), reserved=get_bits(v, 36, 28))
+                   reason=get_bits(v, 33, 3), rebuilt=get_bits(v, 36, 1),
+                   fallback=get_bits(v, 37, 1), unchecked=get_bits(v, 38, 1),
+                   reserved=get_bits(v, 39, 25))
 
     def pack(self):
         v = self.cw_idx | (self.n_errors << 16) | (self.n_erasures << 24)
-        v |= (self.uncorrectable << 32) | (self.reason << 33) | (self.reserved << 36)
+        v |= (self.uncorrectable << 32) | (self.reason << 33) | (self.rebuilt << 36)
+        v |= (self.fallback << 37) | (self.unchecked << 38) | (self.reserved << 39)
         return v.to_bytes(PKGC["REC_BYTES"], "little")
+
+    def flags(self):
+        """Byte 4 bits 6:4 (rebuilt, fallback, unchecked), as the CW_DECISION trace event
+        carries them in word 3 bits 6:4."""
+        return self.rebuilt | self.fallback << 1 | self.unchecked << 2
 
 
 # ------------------------------------------------------------------------------------------
@@ -385,6 +402,9 @@ class DecodeResult:
     n_err: int
     n_era: int
     changed: int = 0  # stored symbols that differ from the received ones
+    rebuilt: bool = False  # rebuild job: values from the syndromes (record flag rebuilt)
+    fallback: bool = False  # rebuild job: errors-and-erasures decision (record flag fallback)
+    unchecked: bool = False  # rebuilt with e = n-k (record flag unchecked)
 
 
 class RsCode:
@@ -593,6 +613,116 @@ class RsCode:
         v = sum(1 for s in range(p.n) if s not in era and full[s] != cw[s])
         return 2 * v + len(era) <= p.nk
 
+    # -------------------------------------------------------------- rebuild
+    def erasure_solution(self, r, era_pos):
+        """The values y_j at the e erasure positions i_j (e <= n-k, distinct) that the first e
+        syndromes of r ask for: S_l = sum_j y_j X_j^(fcr+l), l < e, X_j = alpha^(i_j), solved
+        by Gaussian elimination (independent of the locator forms the design uses). Returns
+        {position: value}."""
+        gf = self.gf
+        p = self.prof
+        e = len(era_pos)
+        if e == 0:
+            return {}
+        synd = [gf.poly_eval(r, gf.apow(p.fcr + j)) for j in range(e)]
+        rows = [[gf.apow((p.fcr + l) * i) for i in era_pos] + [synd[l]] for l in range(e)]
+        for col in range(e):
+            piv = next((rr for rr in range(col, e) if rows[rr][col]), None)
+            if piv is None:
+                raise ModelError("erasure system singular: a position listed twice")
+            rows[col], rows[piv] = rows[piv], rows[col]
+            inv = gf.inv(rows[col][col])
+            rows[col] = [gf.mul(x, inv) for x in rows[col]]
+            for rr in range(e):
+                if rr != col and rows[rr][col]:
+                    f = rows[rr][col]
+                    rows[rr] = [a ^ gf.mul(f, b) for a, b in zip(rows[rr], rows[col])]
+        return {i: rows[j][e] for j, i in enumerate(era_pos)}
+
+    def rebuild(self, stored, listed, check=True):
+        """The rebuild decision (the architecture chapter, "Rebuild path") for n-p received
+        symbols (transmission order; the symbols at erased positions are whatever memory held)
+        and the job's listed positions (valid and distinct). The erasures are the listed and
+        the p punctured positions, e = n_list + p <= n-k. When a codeword agrees with the
+        received word on every position that is not erased (the erasure-only solution is a
+        codeword: the spare errata syndromes are zero; always so with e = n-k) the codeword
+        is rebuilt: output that codeword, n_err 0, n_era e, unchecked when e = n-k.
+        Otherwise the errors-and-erasures decision with the same erasures decides it (a
+        fallback): decode() with its reasons and its cross-checks against reedsolo and
+        galois. A rebuilt codeword is cross-checked against reedsolo's erasure-only decoder
+        and galois' errors-and-erasures decoder."""
+        p = self.prof
+        gf = self.gf
+        listed = list(listed)
+        if len(set(listed)) != len(listed) or any(not p.punct <= i < p.n for i in listed):
+            raise ValueError("rebuild positions must be valid and distinct")
+        if len(stored) != p.stored:
+            raise ValueError("received length")
+        era_pos = sorted(listed) + list(range(p.punct))
+        e = len(era_pos)
+        if e > p.nk:
+            raise ValueError("more rebuild erasures than n-k: a dispatch error")
+        r = [0] * p.n
+        for s, x in enumerate(stored):
+            r[p.n - 1 - s] = x
+        sol = self.erasure_solution(r, era_pos)
+        corrected = list(r)
+        for i, y in sol.items():
+            corrected[i] ^= y
+        is_cw = not any(gf.poly_eval(corrected, gf.apow(p.fcr + j)) for j in range(p.nk))
+        # The specification's test: the spare errata syndromes, coefficients e..n-k-1 of
+        # S(x) Gamma(x), are zero.
+        synd = [gf.poly_eval(r, gf.apow(p.fcr + j)) for j in range(p.nk)]
+        gamma = [1]
+        for i in era_pos:
+            gamma = gf.poly_mul(gamma, [1, gf.apow(i)])
+        prod = gf.poly_mul(synd, gamma) + [0] * p.nk
+        spare_zero = not any(prod[e:p.nk])
+        if spare_zero != is_cw:
+            state = "zero" if spare_zero else "not zero"
+            raise ModelError(f"{p.name()}: spare errata syndromes {state}, but the "
+                             f"erasure-only solution {'is' if is_cw else 'is not'} a codeword")
+        if not is_cw:
+            flags = [(p.n - 1 - s) in listed for s in range(p.stored)]
+            res = self.decode(stored, flags, check=check)
+            res.fallback = True
+            return res
+        out = [corrected[p.n - 1 - s] for s in range(p.stored)]
+        res = DecodeResult(out, True, UNC_NONE, 0, e,
+                           sum(1 for a, b in zip(out, stored) if a != b), rebuilt=True,
+                           unchecked=(e == p.nk))
+        if check:
+            self._cross_check_rebuild(stored, era_pos, corrected)
+        return res
+
+    def _cross_check_rebuild(self, stored, era_pos, corrected):
+        """reedsolo's erasure-only decoder and galois' errors-and-erasures decoder give the
+        rebuilt codeword (e <= n-k erasures and no error: the only codeword in the radius)."""
+        reedsolo = _reedsolo()
+        p = self.prof
+        full = list(stored) + [0] * p.punct
+        era_idx = sorted(p.n - 1 - i for i in era_pos)
+        want = [corrected[p.n - 1 - s] for s in range(p.n)]
+        try:
+            _, rs_cw, _ = self.reedsolo().decode(list(full), erase_pos=era_idx or None,
+                                                 only_erasures=True)
+            rs_cw = list(rs_cw)
+        except (reedsolo.ReedSolomonError, ValueError, IndexError, ZeroDivisionError):
+            rs_cw = None
+        field, gl = self.galois()
+        era = np.zeros(p.n, dtype=bool)
+        era[era_idx] = True
+        try:
+            gl_cw, nerr = gl.decode(field(full), erasures=era if era_idx else None,
+                                    output="codeword", errors=True)
+            gl_cw = [int(x) for x in gl_cw] if nerr >= 0 else None
+        except (ValueError, np.linalg.LinAlgError):
+            gl_cw = None
+        for name, cw in (("reedsolo", rs_cw), ("galois", gl_cw)):
+            if cw != want:
+                raise ModelError(f"{p.name()}: {name} rebuilds differently "
+                                 f"({len(era_pos)} erasures)")
+
 
 # ------------------------------------------------------------------------------------------
 # jobs and queues
@@ -647,6 +777,81 @@ def expect_decode_job(queue, tag, desc, prof, received, erasures=None):
                            uncorrectable=int(not res.ok),
                            reason=res.reason)
         job.records.append(rec)
+        if res.ok:
+            job.n_sym += res.n_err + res.n_era
+        else:
+            job.n_unc += 1
+    job.dst_bytes = bytes(out)
+    return job
+
+
+CPL_BAD_LIST = PKGC["CPL_BAD_LIST"]
+LIST_ENTRY_POS_BITS = 10  # an entry's bits 15:10 must be zero
+
+
+def pack_position_list(entries):
+    """The erasure position list in memory: 16-bit little-endian entries."""
+    return b"".join((x & 0xFFFF).to_bytes(2, "little") for x in entries)
+
+
+def list_dispatch_error(prof, n_list, list_addr):
+    """The dispatch check of a rebuild descriptor: n_list + p > n-k or an odd list address
+    (completion BAD_LIST with no data traffic)."""
+    return n_list + prof.punct > prof.nk or list_addr & 1 == 1
+
+
+def list_entry_errors(prof, entries):
+    """Why a position list read from memory is bad (empty: it is good): an entry out of range
+    (bits 15:10 set, below p or at or above n) or a position listed twice."""
+    errs = []
+    seen = set()
+    for q, x in enumerate(entries):
+        if x >> LIST_ENTRY_POS_BITS or not prof.punct <= x < prof.n:
+            errs.append(f"entry {q} = {x} out of range")
+        elif x in seen:
+            errs.append(f"entry {q} = {x} repeated")
+        seen.add(x)
+    return errs
+
+
+def rebuild_record(c, res):
+    """The status record of rebuild codeword c decided as `res` says."""
+    return StatusRecord(cw_idx=c, n_errors=res.n_err if res.ok else 0,
+                        n_erasures=min(res.n_era, ERA_COUNT_MAX), uncorrectable=int(not res.ok),
+                        reason=res.reason, rebuilt=int(res.rebuilt),
+                        fallback=int(res.fallback), unchecked=int(res.unchecked))
+
+
+def expect_rebuild_job(queue, tag, desc, prof, received, entries):
+    """A rebuild job (opcode 4): received[c] the n-p stored symbols of codeword c as memory
+    holds them, entries the position list as written at desc.bmp (desc.n_list of them). A list
+    that fails the dispatch check or the entry check gives status BAD_LIST, zero counts and no
+    output: the rebuild unit reports a bad list before any decision of the job, so no
+    codeword or record of it is written (the architecture chapter, "Rebuild path"). Otherwise
+    every codeword is decided by RsCode.rebuild and the job's counts are those of a decode
+    job."""
+    if desc.opcode != OP_REBUILD:
+        raise ValueError("expect_rebuild_job takes rebuild descriptors")
+    if len(entries) != desc.n_list:
+        raise ValueError("the list holds n_list entries")
+    job = JobExpect(queue=queue, tag=tag, desc=desc, prof=prof)
+    job.entries = list(entries)
+    if list_dispatch_error(prof, desc.n_list, desc.bmp):
+        job.status = CPL_BAD_LIST
+        job.list_error = "dispatch"
+        return job
+    if list_entry_errors(prof, entries):
+        job.status = CPL_BAD_LIST
+        job.list_error = "entries"
+        return job
+    job.list_error = None
+    code = RsCode(prof)
+    out = bytearray()
+    for c, rx in enumerate(received):
+        res = code.rebuild(rx, entries)
+        job.results.append(res)
+        out += pack_symbols(res.out, prof.m)
+        job.records.append(rebuild_record(c, res))
         if res.ok:
             job.n_sym += res.n_err + res.n_era
         else:

@@ -200,6 +200,27 @@ PERF_TESTS += [
     "tests.test_dec_job_rate",
 ]
 
+# Rebuild path (Architecture, "Rebuild path"): erasure-only rebuild jobs from a position list,
+# their fallback to the errors-and-erasures path, bad lists, errors and abort, counters and
+# trace; the <cfg>_rebuild bench on each build; its targets in <cfg>_perf.
+REBUILD_TESTS = [
+    "tests.test_rbd_positions",
+    "tests.test_rbd_puncture",
+    "tests.test_rbd_fallback",
+    "tests.test_rbd_full",
+    "tests.test_rbd_bad_list",
+    "tests.test_rbd_mix",
+    "tests.test_rbd_abort",
+    "tests.test_rbd_read_errors",
+    "tests.test_rbd_counters",
+]
+RBD_PERF_TESTS = [
+    "tests.test_rbd_perf",
+    "tests.test_rbd_perf_223",
+    "tests.test_rbd_perf_gf10",
+]
+PERF_TESTS += RBD_PERF_TESTS
+
 # RAM parity (Architecture, "RAM parity"): an injected parity error in each RAM, in two RAMs of
 # one job, in the last codeword, during an abort, and the injection's cancel; small jobs (a few
 # seconds of simulation each in either configuration), so every case runs in both.
@@ -233,9 +254,10 @@ def _benches(cfg, seed, perf):
            dict(base, name=f"top_{cfg}_traffic", module=TRAFFIC_TESTS + PAR_TESTS[cfg],
                 timeout_s=2400)]
     # The performance bench alone (--only top_enterprise_perf) is the first bench of its build:
-    # its simulation takes about 3 minutes on a loaded machine, the build 6 to 18 minutes.
+    # its simulation takes about 3 minutes on a loaded machine, the build 6 to 18 minutes; the
+    # rebuild targets add three 64-codeword jobs.
     if perf:
-        out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=1500))
+        out.append(dict(base, name=f"top_{cfg}_perf", module=PERF_TESTS, timeout_s=2100))
     # About 2,500 s for the error tests at today's enterprise simulation speed.
     out.append(dict(base, name=f"top_{cfg}_errors", module=ERROR_TESTS, timeout_s=4800))
     return out
@@ -260,6 +282,10 @@ BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + [
 BENCHES += [dict(b, name=b["name"].replace("_traffic", "_decode"), module=DECODE_TESTS,
                  timeout_s=3000)
             for b in list(BENCHES) if b["name"].endswith("_traffic")]
+
+# The rebuild bench of each configuration, on the configuration's build.
+BENCHES += [dict(b, name=b["name"].replace("_traffic", "_rebuild"), module=REBUILD_TESTS,
+                 timeout_s=3000) for b in BENCHES if b["name"].endswith("_traffic")]
 
 # The monitor bench of each configuration, on the configuration's build, after its others.
 BENCHES += [dict(b, name=b["name"].replace("_traffic", "_dbg"), module=DBG_TESTS,
