@@ -44,6 +44,10 @@ UNC_COUNTER = {UNC_ERASURE_OVF: "UNC_ERASURE_OVF", UNC_DEGREE_FAIL: "UNC_DEGREE_
 REBUILD_FLAGS = ("rebuilt", "fallback", "unchecked")  # status record byte 4 bits 4, 5, 6
 REBUILD_COUNTER = {"rebuilt": "CW_REBUILT", "fallback": "CW_FALLBACK",
                    "unchecked": "CW_UNCHECKED"}
+# Rebuild decisions (the architecture chapter, "Rebuild path"): rebuilt, fallen back to the
+# errors-and-erasures path, rebuilt with e = n-k; indices 25, 26 and 27 of the snapshot area.
+REBUILD_COUNTERS = ("CW_REBUILT", "CW_FALLBACK", "CW_UNCHECKED")
+REBUILD_COUNTER_INDEX = {"CW_REBUILT": 25, "CW_FALLBACK": 26, "CW_UNCHECKED": 27}
 STALL_COUNTERS = ("STALL_PACK", "STALL_SYN", "STALL_ERA", "STALL_KES", "STALL_CSEE",
                   "STALL_CBUF", "STALL_WRITE", "STALL_ENC")
 
