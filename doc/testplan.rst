@@ -169,7 +169,7 @@ test_regs_parity             both   RAM parity registers: PAR_CAPTURE, PAR_INJ, 
                                     counters 0; the clear of ERR_CAUSE.PARITY clears
                                     PAR_CAPTURE.VALID; a one-shot ALL fails the next entry,
                                     captured with its index
-test_desc_checks             both   bad opcode (0, 4, 15), count 0, combine with 0 or 1 copies,
+test_desc_checks             both   bad opcode (0, 5, 15), count 0, combine with 0 or 1 copies,
                                     profile past the table (boot) or INVALID (enterprise):
                                     error status, zero counts, no AXI error detail, no data
                                     moved (no AR or AW on the job's buffers); interleaved
@@ -364,6 +364,14 @@ test_reads_ahead_fixed       both   the same at the shipped profile (RS(255,239)
                                     cap: AXI_MAX_RD read bursts outstanding, never more, and
                                     PACE_STATUS.ALLOW = the cap with R stopped
 test_desc_check_order        both   descriptor-check failures completing in their queue's order
+test_rbd_desc_checks         both   rebuild descriptors refused at dispatch (next release):
+                                    n_list + p > n-k (unpunctured, n-k+1 and 63; punctured
+                                    profile, n-k-p+1 and n-k), odd list address (n_list 0, 1,
+                                    n-k; n-k-p punctured), bitmap flag and copies ignored:
+                                    BAD_LIST, zero counts and error detail, no data moved;
+                                    count 0 and a bad profile rank first; opcode 5 still bad;
+                                    JOB_DISPATCHED in the trace with encode 0 and status 9;
+                                    interleaved decode jobs complete in order; ERR_CAUSE.JOB
 test_regs_byte_lanes         both   each single-byte strobe on every read/write register of the
                                     global range, the first and last queue and a profile: only
                                     the strobed byte taken, refused merged values (doorbell not

@@ -458,6 +458,15 @@ module ers_top #(
   // ---------------------------------------------------------------- queue manager
   logic qm_err_job;
 
+  // Job failures of the datapath (the rebuild unit's bad position lists): none yet.
+  ers_jobfail_if rbd_jobfail (
+      .clk(clk),
+      .rst(rst)
+  );
+  assign rbd_jobfail.valid  = 1'b0;
+  assign rbd_jobfail.slot   = '0;
+  assign rbd_jobfail.status = CPL_OK;
+
   ers_qm #(
       .N_QUEUES  (N_QUEUES),
       .AXI_DW    (AXI_DW),
@@ -470,6 +479,7 @@ module ers_top #(
       .par_inj    (par_inj),
       .perr_out   (qm_perr),
       .perr       (perr),
+      .jobfail    (rbd_jobfail),
       .bus        (qm_bus),
       .eng_enable (eng_enable),
       .eng_idle   (eng_idle),

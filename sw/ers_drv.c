@@ -152,6 +152,7 @@ void ers_desc_pack(const struct ers_desc *d, uint8_t out[ERS_DESC_BYTES]) {
                                       (d->strict ? ERS_DESC_FLAG_STRICT : 0u));
   put_le(out + ERS_DESC_COUNT_BYTE, d->count, 2);
   put_le(out + ERS_DESC_TAG_BYTE, d->tag, 2);
+  out[ERS_DESC_NLIST_BYTE] = (uint8_t)(d->n_list & ERS_DESC_NLIST_MASK);
   put_le(out + ERS_DESC_SRC0_BYTE, d->src[0], ERS_DESC_ADDR_BYTES);
   put_le(out + ERS_DESC_SRC1_BYTE, d->src[1], ERS_DESC_ADDR_BYTES);
   put_le(out + ERS_DESC_SRC2_BYTE, d->src[2], ERS_DESC_ADDR_BYTES);
@@ -181,6 +182,9 @@ void ers_rec_unpack(const uint8_t in[ERS_REC_BYTES], struct ers_rec *r) {
   r->n_erasures = in[ERS_REC_NERA_BYTE];
   r->uncorrectable = (uint8_t)((flags & ERS_REC_UNC) != 0);
   r->reason = (uint8_t)((flags >> ERS_REC_REASON_SHIFT) & ERS_REC_REASON_MASK);
+  r->rebuilt = (uint8_t)((flags & ERS_REC_REBUILT) != 0);
+  r->fallback = (uint8_t)((flags & ERS_REC_FALLBACK) != 0);
+  r->unchecked = (uint8_t)((flags & ERS_REC_UNCHECKED) != 0);
 }
 
 size_t ers_rec_offset(const struct ers_profile *prof, unsigned count) {

@@ -55,11 +55,12 @@ struct ers_desc {
   uint8_t bitmap; /* erasure bitmap present */
   uint8_t irq;    /* interrupt on completion */
   uint8_t strict; /* combine-and-decode: strict vote */
+  uint8_t n_list; /* rebuild: entries of the position list at bmp (0..63) */
   uint8_t prof;
   uint16_t count;
   uint16_t tag;
   uint64_t src[3]; /* bits 39:0 used */
-  uint64_t bmp;
+  uint64_t bmp; /* erasure bitmap, or rebuild: position list (even) */
   uint64_t dst;
 };
 
@@ -83,6 +84,9 @@ struct ers_rec {
   uint8_t n_erasures;
   uint8_t uncorrectable;
   uint8_t reason; /* ERS_UNC_* */
+  uint8_t rebuilt;   /* rebuild job: values from the syndromes */
+  uint8_t fallback;  /* rebuild job: decided by the errors-and-erasures path */
+  uint8_t unchecked; /* rebuilt with e = n-k */
 };
 
 struct ers_profile {

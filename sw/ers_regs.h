@@ -180,16 +180,19 @@
 #define ERS_DESC_FLAG_STRICT (1u << 3) /* byte 1: strict vote of combine-and-decode */
 #define ERS_DESC_COUNT_BYTE 2u /* 16 bits */
 #define ERS_DESC_TAG_BYTE 4u   /* 16 bits */
+#define ERS_DESC_NLIST_BYTE 6u /* bits 5:0: rebuild, entries of the position list */
+#define ERS_DESC_NLIST_MASK 0x3Fu
 #define ERS_DESC_SRC0_BYTE 7u  /* 40-bit addresses */
 #define ERS_DESC_SRC1_BYTE 12u
 #define ERS_DESC_SRC2_BYTE 17u
-#define ERS_DESC_BMP_BYTE 22u
+#define ERS_DESC_BMP_BYTE 22u /* bitmap, or rebuild: position list (even address) */
 #define ERS_DESC_DST_BYTE 27u
 #define ERS_DESC_ADDR_BYTES 5u
 
 #define ERS_OP_ENCODE 1u
 #define ERS_OP_DECODE 2u
 #define ERS_OP_COMBINE 3u
+#define ERS_OP_REBUILD 4u /* erasure-only rebuild of a job-wide position list */
 
 /* ------------------------------------------------------------------ completion entry (16 B) */
 #define ERS_CPL_BYTES 16u
@@ -219,6 +222,7 @@
 #define ERS_CPL_WRITE_ERROR 6u
 #define ERS_CPL_ABORTED 7u
 #define ERS_CPL_PARITY 8u /* an internal RAM word of the job failed its parity check */
+#define ERS_CPL_BAD_LIST 9u /* rebuild: position list too long, odd, out of range or repeated */
 /* Parity error status: the RAM in bits 3:0 of the error byte (in place of resp and stream). */
 #define ERS_CPL_PAR_RAM_SHIFT 0
 #define ERS_CPL_PAR_RAM_MASK 0xFu
@@ -228,10 +232,13 @@
 #define ERS_REC_CW_IDX_BYTE 0u /* 16 bits */
 #define ERS_REC_NERR_BYTE 2u
 #define ERS_REC_NERA_BYTE 3u
-#define ERS_REC_FLAGS_BYTE 4u /* bit 0 uncorrectable, bits 3:1 reason */
+#define ERS_REC_FLAGS_BYTE 4u /* bit 0 uncorrectable, bits 3:1 reason, 6:4 rebuild flags */
 #define ERS_REC_UNC (1u << 0)
 #define ERS_REC_REASON_SHIFT 1
 #define ERS_REC_REASON_MASK 0x7u
+#define ERS_REC_REBUILT (1u << 4)   /* rebuild job: decided by the rebuild unit */
+#define ERS_REC_FALLBACK (1u << 5)  /* rebuild job: decided by the errors-and-erasures path */
+#define ERS_REC_UNCHECKED (1u << 6) /* rebuilt with e = n-k: no redundancy left to check */
 
 #define ERS_UNC_NONE 0u
 #define ERS_UNC_ERASURE_OVF 1u
@@ -241,7 +248,7 @@
 
 /* ------------------------------------------------------------------ AXI identifiers */
 #define ERS_RS_DESC 0u
-#define ERS_RS_BITMAP 1u
+#define ERS_RS_BITMAP 1u /* erasure bitmap, or the position list of a rebuild job */
 #define ERS_RS_COPY0 2u
 #define ERS_RS_COPY1 3u
 #define ERS_RS_COPY2 4u

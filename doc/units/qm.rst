@@ -67,8 +67,9 @@ Descriptor prefetch
 -------------------
 
 Each queue has ``PF_DEPTH`` = 4 prefetch entries in 1R1W RAM (``N_QUEUES x 4`` entries of
-263 bits: the descriptor without its reserved bits 15:12 and 55:48, which the memory format
-sets to zero and nothing reads, the SQ head after it, failed-fetch flag and response). When the
+269 bits: the descriptor without its reserved bits 15:12 and 55:54, which the memory format
+sets to zero and nothing reads, the SQ head after it, failed-fetch flag and response; bits
+53:48 are the rebuild list length ``n_list`` and are kept). When the
 array is larger than 4,096 bits (enterprise) it is one RAM of register-file macros, written
 whole with the descriptor's last beat from an assembly register. When it is smaller (boot) it
 is flip-flops, arranged as one array per beat position and one for the entry's state: each
@@ -154,15 +155,20 @@ Checks, in priority order: parity error of the prefetch entry (``CPL_PARITY``, R
 parity"), failed fetch (``CPL_READ_ERROR``, stream ``RS_DESC``, the fetch's response, tag 0; or
 ``CPL_PARITY``, RAM 0, tag 0 when a beat failed the reorder buffer's parity check), queue aborting
 or slot marked aborted (``CPL_ABORTED``), opcode not encode,
-decode or combine (``CPL_BAD_OPCODE``), count 0 (``CPL_BAD_COUNT``), combine with copies not 2
-or 3 (``CPL_BAD_COPIES``), profile index ``>= N_PROFILES``, state not ``PS_VALID`` or
-``n-k > 2*T_MAX`` (``CPL_BAD_PROFILE``). A failed check gives a job without traffic: it keeps
+decode, combine or rebuild (``CPL_BAD_OPCODE``), count 0 (``CPL_BAD_COUNT``), combine with
+copies not 2 or 3 (``CPL_BAD_COPIES``), profile index ``>= N_PROFILES``, state not
+``PS_VALID`` or ``n-k > 2*T_MAX`` (``CPL_BAD_PROFILE``), and for rebuild ``n_list + p > n-k``
+(``p`` the profile's punctured count) or an odd list address, bit 0 of the bitmap address
+field (``CPL_BAD_LIST``). A failed check gives a job without traffic: it keeps
 its slot and CQ reservation, issues nothing, and completes with its status when its turn in the
-queue comes. The copies field is ignored for encode and decode jobs (``copies = 1`` in
-``job_t``); the bitmap flag is ignored for encode jobs, the strict flag for encode and decode
-jobs (``strict = 0`` in ``job_t``). The lock is raised in the cycle the profile is seen valid,
-so no profile write can slip between the check and the lock; it is released one cycle after the
-slot is freed.
+queue comes. The copies field is ignored for encode, decode and rebuild jobs (``copies = 1`` in
+``job_t``); the bitmap flag is ignored for encode and rebuild jobs, the strict flag for all but
+combine jobs (``strict = 0`` in ``job_t``), ``n_list`` for all but rebuild jobs (``n_list = 0``
+in ``job_t``). The list length is compared for every profile in parallel (a 7-bit sum of
+``n_list`` and the profile's ``punct`` against its ``nk``, all from flops) and the result is
+selected with the other profile fields, so the check adds one select to the D2 path. The lock
+is raised in the cycle the profile is seen valid, so no profile write can slip between the check
+and the lock; it is released one cycle after the slot is freed.
 
 Command issue
 -------------
@@ -175,9 +181,12 @@ loaded) and four slot FIFOs of depth ``N_JOBS`` (one entry per slot at most, so 
 never overflow), one per output, each with its own output register, so a stalled output never
 holds the others:
 
-* ``rdcmd``: per job, in order, copy 0 (``src0``, ``count x cw_bytes``, or ``count x
-  msg_bytes`` for encode), copy 1 and copy 2 (``count x cw_bytes``, combine with two or three
-  copies), bitmap (``count x bmp_bytes``, when flagged); one command per cycle. Descriptor
+* ``rdcmd``: per job, in order, the position list of a rebuild job (stream ``RS_BITMAP``,
+  the list address, ``2 x n_list`` bytes; none when ``n_list = 0``), copy 0 (``src0``,
+  ``count x cw_bytes``, or ``count x msg_bytes`` for encode), copy 1 and copy 2 (``count x
+  cw_bytes``, combine with two or three copies), bitmap (``count x bmp_bytes``, when flagged);
+  one command per cycle. The list goes first because the packer takes it before the job's
+  first codeword; the read engine's pacing applies to the copy-0 reads as for decode. Descriptor
   fetch commands share ``rdcmd`` and take precedence (at most one every five cycles);
 * ``data_wcmd``: ``dst``, ``count x cw_bytes``;
 * ``status_wcmd`` (decode and combine): ``dst + roundup16(count x cw_bytes)``, ``count x 8``;
@@ -251,8 +260,9 @@ Errors and abort
 * ``rddone`` with SLVERR or DECERR marks the slot failed (``jobstat.failed``) and, if its
   status is still OK, records ``CPL_READ_ERROR`` with the response and the stream; ``wrdone``
   likewise records ``CPL_WRITE_ERROR`` with the channel and the write flag; a parity error
-  report records ``CPL_PARITY`` with the RAM ("RAM parity"). The first error or abort of a job
-  wins; read before write before parity before abort in one cycle. The read engine does not
+  report records ``CPL_PARITY`` with the RAM ("RAM parity"); a job fail of the datapath
+  records its status (below). The first error or abort of a job wins; read before write
+  before parity before job fail before abort in one cycle. The read engine does not
   wait for ``rddone``: it stops the job's bursts from the cycle after the first data beat with
   an error response, and the write engine from the cycle after a data or status burst's B
   response with an error (data mover chapter), so an error in mid-command cuts the job at once.
@@ -311,6 +321,34 @@ slot of their job, but neither belongs to a job's traffic: the read engine must 
 queue manager clears a slot's failed state when it frees the slot, before the completion write
 of the failed job is issued).
 
+Rebuild jobs
+------------
+
+Opcode 4 (Architecture, "Rebuild path"). At dispatch the job passes the checks of a decode job
+and then the list checks above; a job that fails them completes with ``CPL_BAD_LIST``, zero
+counts and zero response, stream and write bits, with no data traffic. A passing job's
+``job_t``: opcode ``OP_REBUILD``, copies 1, bitmap 0, strict 0, ``n_list`` from descriptor
+bits 53:48, ``bmp`` the list address with the queue's ``ADDR_EXT`` (as for a bitmap),
+``src0``, ``dst``, profile and count as for decode. It raises the profile lock as a decode job
+does and expects ``1 + (n_list > 0)`` read commands, the data and status writes, ``out_done``
+and the last status record; its completion counts codewords, symbols corrected and
+uncorrectable codewords from the records as for decode (a rebuilt codeword's record has
+``n_errors`` 0 and ``n_erasures`` = e). The trace's ``JOB_DISPATCHED`` event carries encode 0
+and the check status (9 for a refused list) from the same dispatch result as for the other
+opcodes.
+
+Job fail of the datapath. ``jobfail`` (``ers_jobfail_if.dst``) is an input of the job table
+next to ``perr``: a cycle with ``valid`` fails the job in ``slot`` with ``status`` (the rebuild
+unit: ``CPL_BAD_LIST``, a position out of range or repeated) exactly as a read error does:
+``jobstat.failed`` from the next cycle (no new reads, issued reads drained, the job's codewords
+discarded), completion after the drain, in order. The status is taken only while the job is
+still ``CPL_OK`` (an earlier read, write or parity error or abort keeps its status; in one
+cycle it ranks after parity and before abort); response, stream, write bits and counts are
+zero. As for parity reports, a pulse for a free slot or a slot without traffic is dropped;
+the rebuild unit reports before any decision of the job leaves it, so the job has not
+finished when the pulse comes (``ers_qm_chk`` checks it). It acts in its own cycle, like a
+parity report.
+
 RAM parity
 ----------
 
@@ -329,7 +367,7 @@ for every RAM's reports (Architecture, "RAM parity"). Three paths:
   ``job = 0`` do nothing here (the register block and the monitor take them); the addresses
   are not used.
 * Descriptor prefetch. The popped entry's byte checks (``rd_perr``: in enterprise one wrapper
-  for the whole 263-bit entry, 33 bytes; at boot one wrapper per beat position, four bytes
+  for the whole 269-bit entry, 34 bytes; at boot one wrapper per beat position, four bytes
   each, and one for the entry's state, three bytes) are ORed in the fetch block and
   registered in D1 in both configurations, so that the D2 checks start from flops (at boot
   the beat words of an entry whose state, passing its check, says failed fetch are not used
@@ -341,9 +379,9 @@ for every RAM's reports (Architecture, "RAM parity"). Three paths:
   and the flag is clear, else 0. The byte indices follow from the stored layout
   ``pf_entry_t`` (named positions ``PF_BAD_BIT``, ``PF_HEAD_LSB``, ``PF_META_*`` and
   ``pfd_bit(DESC_TAG_LSB)``, checked against the structures at elaboration): enterprise, tag
-  at entry bits 43:28, bytes 3 to 5, the flag at bit 244, byte 30; boot, the tag at bits 15:0
+  at entry bits 43:28, bytes 3 to 5, the flag at bit 250, byte 31; boot, the tag at bits 15:0
   of beat 1 (32-bit beats), its bytes 0 and 1, the flag at bit 0 of the state word, byte 0.
-  When a byte holding the SQ head failed (enterprise bytes 30 to 32, boot the state's bytes 0
+  When a byte holding the SQ head failed (enterprise bytes 31 to 33, boot the state's bytes 0
   to 2), the completion's ``sq_head`` is the queue's SQ head at D2 instead, which is at or
   past the descriptor (it was accepted): software never reuses a ring entry not yet fetched.
   The descriptor counts as asking for an interrupt, as a failed fetch does. The report goes
@@ -362,9 +400,11 @@ for every RAM's reports (Architecture, "RAM parity"). Three paths:
   first). The read engine reports the beat; the queue manager does not.
 
 Status precedence. The dispatch checks set the first status (prefetch parity; failed fetch,
-as read error or reorder-buffer parity; abort; opcode; count; copies; profile). After that,
-the first read error, write error, parity report or abort of a job still ``CPL_OK`` names it;
-in one cycle they rank read error, write error, parity, abort. ``ERR_CAUSE.JOB`` follows from
+as read error or reorder-buffer parity; abort; opcode; count; copies; profile; rebuild list).
+After that, the first read error, write error, parity report, job fail of the datapath or abort
+of a job still ``CPL_OK`` names it; in one cycle they rank read error, write error, parity, job
+fail (``CPL_BAD_LIST``), abort. The specification ranks the first four of these (memory
+formats, completion entry); the job fail is put after parity here. ``ERR_CAUSE.JOB`` follows from
 the entry's error status as for any error completion.
 
 Latency. A job report acts in the cycle it arrives (the reports come from registers of their
@@ -396,8 +436,8 @@ report that is not for a busy slot with traffic whose job has not finished (``a_
 so that a late report fails a simulation instead of a later job.
 
 Cost. The prefetch RAM stores 33 parity bits per entry in enterprise (296 bits, seven 32 x 46
-macros instead of six) and 35 at boot (8 x 4 for the beats and 3 for the state: 280 flops
-more; the check now reads the reserved descriptor bits of the per-beat arrays, so synthesis
+macros instead of six; 34 bits and 303 since the entry keeps ``n_list``, still seven) and 35
+at boot (8 x 4 for the beats and 3 for the state: 280 flops more; the check now reads the reserved descriptor bits of the per-beat arrays, so synthesis
 keeps them); the XOR trees are in the wrappers. The unit adds the ORs of the byte flags (33
 or 35 inputs), three D2 flag registers, the popped entry's address register and the report
 register, a 16-bit SQ head select, one bit of descriptor arrival state, and in the job table
@@ -432,7 +472,7 @@ job slot (per slot)             free, allocated, characterised, finished; taken 
 =============================================  ===============  ===============
 buffer                                         enterprise       boot
 =============================================  ===============  ===============
-prefetch RAM (1R1W), data and parity          32 x (263 + 33)  8 x (8 x (32 + 4)
+prefetch RAM (1R1W), data and parity          32 x (269 + 34)  8 x (8 x (32 + 4)
                                                bits             + 19 + 3) bits, flops
 descriptor assembly register                   128 bits         none
 fetch commands outstanding (FIFO)              8                8
@@ -441,7 +481,7 @@ slot FIFOs (rdcmd, data, status, job)          4 x 4            4 x 4
 completion entries awaiting wrdone (FIFO)      8                8
 =============================================  ===============  ===============
 
-In synthesis the enterprise prefetch RAM (9,472 bits with parity; 8,416 without) is seven 32 x
+In synthesis the enterprise prefetch RAM (9,696 bits with parity; 8,608 without) is seven 32 x
 46 register-file macros side by side (six without parity; Architecture, RAMs and macros); at
 boot it is flops. Without parity the reserved bits of the boot per-beat arrays are not read
 and synthesis removes them; with parity the byte checks read them. The area and timing
@@ -552,6 +592,11 @@ writer does not use them at all (it starts an entry only when both output valids
 Area
 ----
 
+The figures of this section and of "RAM parity" were measured on the design before the
+rebuild opcode (263-bit prefetch entries, 33 parity bits in enterprise); the rebuild changes
+(``n_list`` kept in the entry, the list length check, the list read, the job fail input) were
+not synthesized.
+
 Boot configuration, the unit synthesized alone by the stock flow (``make synth CONFIG=boot
 UNIT=ers_qm SYN_JOBS=2``; ASAP7 cells before placement, from the Yosys statistics in the
 synthesis reports). The flow keeps only modules of more than 5,000 cells; the other blocks are
@@ -640,6 +685,10 @@ completion landings only with an outstanding command; the lock raised only for a
 only the slot allocated for it (busy, not characterised, not taken, no allocation in the same
 cycle), the credit count takes the return back, and a queue waiting for a computing profile is
 never granted unless it is aborting.
+Job fails (``ers_qm_chk``): every ``jobfail`` pulse names a busy slot with traffic whose job
+has not finished (``a_jf_live``) with a status other than OK (``a_jf_status``), and the slot is
+failed with an error status in the next cycle (``a_jf_fails``); an entry taken with
+``CPL_BAD_LIST`` has zero bits 117:112 and zero counts (``a_cpl_bad_list``).
 Parity (``ers_qm_chk``): every report with ``job = 1`` names a busy slot with traffic whose
 job has not finished (``a_par_live``, the rule of "RAM parity"), and the slot is failed with
 an error status in the next cycle; the prefetch report comes exactly one cycle after each
@@ -649,6 +698,18 @@ taken with ``CPL_PARITY`` has a RAM number below ``N_PAR_RAMS`` in bits 115:112,
 
 Tests run
 ---------
+
+Rebuild opcode (dispatch checks, list read, job fail input, with ``jobfail`` tied idle at the
+top until the rebuild unit drives it), with every bound checker on (the job-fail assertions of
+``ers_qm_chk`` among them): Verilator ``-Wall`` and slang lint clean for the queue manager in
+both configurations; ``top_static`` 5 of 5; ``top_boot_traffic`` 26 of 26 and
+``top_boot_errors`` 27 of 28 (``AbortSolverTest``, the known failure), ``test_rbd_desc_checks``
+among them; enterprise, ``DescChecksTest``, ``ParPrefetchTest`` and ``ParPrefetchAllTest`` of
+the traffic bench and ``ReadErrorTest``, ``DescErrorTest``, ``DescCheckOrderTest``,
+``RbdDescChecksTest`` and ``DiscardReadErrorTest`` of the error bench, 8 of 8. Not exercised
+yet: the list read and the job fail (they need the packer's list path and the rebuild unit),
+and a rebuild job that passes its checks. ``test_desc_checks`` now uses opcode 5 as its
+second invalid opcode, 4 being rebuild.
 
 RAM parity (the design of "RAM parity" above, on the shared parity definitions, before the
 other units' parity logic): ``make lint`` and ``make elab`` pass in both configurations. With

@@ -317,7 +317,7 @@ class ParityCase:
         inverts its next write, all J's). J completes with status PARITY and no data traffic;
         the queue goes on (J2). The tag is J's when the bytes holding it (and the failed-fetch
         flag's byte) passed (queue manager chapter, "RAM parity": enterprise tag bytes 3 to 5
-        and flag byte 30 of the one entry word; boot tag bytes 0 and 1 of the beat-1 array,
+        and flag byte 31 of the one entry word; boot tag bytes 0 and 1 of the beat-1 array,
         flag byte 0 of the state array): with ALL every byte fails, so tag 0; without ALL only
         byte 0 of each wrapper's word fails, so the tag is kept in enterprise and lost in
         boot."""

@@ -1,7 +1,7 @@
 // ers_qm_bind: checkers bound into the queue manager. Valid/ready protocol of every handshake
 // of ers_qm (its command, data and job outputs and the descriptor data input), one-hot grants
 // of its three arbiters, and the job table, order, credit, prefetch, lock and parity
-// invariants of ers_qm_chk.
+// invariants of ers_qm_chk (job fails of the datapath among them).
 
 bind ers_qm ers_chk_vr #(
     .W   (ers_pkg::STREAM_W + ers_pkg::JOB_W + ers_pkg::ADDR_W + ers_pkg::LEN_W),
@@ -131,6 +131,9 @@ bind ers_qm ers_qm_chk #(
     .perr_valid  (perr.valid),
     .perr_job    (perr.job),
     .perr_slot   (perr.slot),
+    .jf_valid    (jobfail.valid),
+    .jf_slot     (jobfail.slot),
+    .jf_status   (jobfail.status),
     .pf_rep_valid(perr_out.valid[0]),
     .pf_rep_job  (perr_out.job[0]),
     .info_valid  (info_valid),

@@ -15,7 +15,10 @@
 // is not yet finished (the report precedes the job's retire), and the slot is failed with an
 // error status in the next cycle; the prefetch report follows, once, each dispatch result
 // CPL_PARITY of RAM PAR_PREFETCH and nothing else, with job = 0; an entry taken with status
-// CPL_PARITY carries a RAM number in bits 115:112, zero write flag, zero counts.
+// CPL_PARITY carries a RAM number in bits 115:112, zero write flag, zero counts. Job fails of
+// the datapath: like a parity report, for a busy slot with traffic not yet finished, with an
+// error status, failing the slot in the next cycle; an entry taken with CPL_BAD_LIST has zero
+// bits 117:112 and zero counts.
 module ers_qm_chk
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -42,6 +45,9 @@ module ers_qm_chk
     input logic        [N_PAR_RAMS-1:0]               perr_valid,
     input logic        [N_PAR_RAMS-1:0]               perr_job,
     input logic        [N_PAR_RAMS-1:0][   JOB_W-1:0] perr_slot,
+    input logic                                       jf_valid,
+    input logic        [     JOB_W-1:0]               jf_slot,
+    input cpl_status_e                                jf_status,
     input logic                                       pf_rep_valid,
     input logic                                       pf_rep_job,
     input logic                                       info_valid,
@@ -119,6 +125,12 @@ module ers_qm_chk
   logic [N_JOBS-1:0] par_hit;  // a job report names the slot
   logic [N_JOBS-1:0] par_hit_q;
   logic pf_expect_q;  // a dispatch result of CPL_PARITY, RAM PAR_PREFETCH, last cycle
+  logic [N_JOBS-1:0] jf_hit;  // a job fail names the slot
+  logic [N_JOBS-1:0] jf_hit_q;
+
+  always_comb begin
+    for (int s = 0; s < N_JOBS; s++) jf_hit[s] = jf_valid && jf_slot == JOB_W'(s);
+  end
 
   always_comb begin
     for (int s = 0; s < N_JOBS; s++) begin
@@ -132,9 +144,11 @@ module ers_qm_chk
   always_ff @(posedge clk) begin
     if (rst) begin
       par_hit_q   <= '0;
+      jf_hit_q    <= '0;
       pf_expect_q <= 1'b0;
     end else begin
       par_hit_q   <= par_hit;
+      jf_hit_q    <= jf_hit;
       pf_expect_q <= info_valid && info_status == CPL_PARITY && info_ram == PAR_PREFETCH;
     end
   end
@@ -345,6 +359,29 @@ module ers_qm_chk
       cpl_entry[CPL_PAR_RAM_LSB+:PAR_RAM_W] < PAR_RAM_W'(N_PAR_RAMS) &&
       cpl_entry[CPL_PAR_RAM_LSB+PAR_RAM_W+:2] == '0 && cpl_entry[CPL_NCW_LSB+:64] == '0)
   else $error("ers_qm: CPL_PARITY entry with a bad RAM field, write bits or counts");
+
+  // ---------------------------------------------------------------- job fails of the datapath
+  for (genvar s = 0; s < N_JOBS; s++) begin : g_jf_slot
+    a_jf_live :
+    assert property (@(posedge clk) disable iff (chk_off)
+        jf_hit[s] |-> busy[s] && acquired[s] && !finished[s])
+    else $error("ers_qm: job fail for slot %0d after its job's last event, or no job", s);
+
+    a_jf_fails :
+    assert property (@(posedge clk) disable iff (chk_off)
+        jf_hit_q[s] |-> failed[s] && status[s] != CPL_OK)
+    else $error("ers_qm: job fail did not fail the job of slot %0d", s);
+  end
+
+  a_jf_status :
+  assert property (@(posedge clk) disable iff (chk_off) jf_valid |-> jf_status != CPL_OK)
+  else $error("ers_qm: job fail with status OK");
+
+  a_cpl_bad_list :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cpl_take && cpl_entry[CPL_STATUS_LSB+:8] == CPL_BAD_LIST |->
+      cpl_entry[CPL_RESP_LSB+:6] == '0 && cpl_entry[CPL_NCW_LSB+:64] == '0)
+  else $error("ers_qm: CPL_BAD_LIST entry with response, stream, write bits or counts");
 
   // ---------------------------------------------------------------- lock and idle
   a_acq_valid :

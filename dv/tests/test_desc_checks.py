@@ -1,4 +1,4 @@
-"""Descriptor checks at dispatch: bad opcode (0, 4, 15), codeword count 0, combine with a copy
+"""Descriptor checks at dispatch: bad opcode (0, 5, 15), codeword count 0, combine with a copy
 count other than 2 or 3, a profile index past the table or of an INVALID profile each complete
 with their error status (codewords, symbols and uncorrectable counts zero, no AXI error detail)
 and move no data: the only AXI traffic is descriptor reads and completion writes. The jobs are
@@ -26,7 +26,7 @@ class DescChecksTest(ErsBaseTest):
         npf = env.params["N_PROFILES"]
         prof0 = env.profiles[0]
         dst = env.memmap.data(64, "bad-descriptor destination")
-        bad = [(0, 0, 1, 0, PKGC["CPL_BAD_OPCODE"]), (4, 0, 1, 0, PKGC["CPL_BAD_OPCODE"]),
+        bad = [(0, 0, 1, 0, PKGC["CPL_BAD_OPCODE"]), (5, 0, 1, 0, PKGC["CPL_BAD_OPCODE"]),
                (15, 0, 1, 0, PKGC["CPL_BAD_OPCODE"]), (OP_DECODE, 0, 0, 0, PKGC["CPL_BAD_COUNT"]),
                (OP_COMBINE, 0, 1, 1, PKGC["CPL_BAD_COPIES"]),
                (OP_COMBINE, 0, 1, 0, PKGC["CPL_BAD_COPIES"])]

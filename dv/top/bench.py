@@ -121,6 +121,10 @@ ERROR_TESTS = [
     "tests.test_abort_solver_halt",
     "tests.test_abort_cq_full",
 ]
+# Rebuild descriptors refused at dispatch: list too long, odd list address.
+ERROR_TESTS += [
+    "tests.test_rbd_desc_checks",
+]
 # Errors late in multi-codeword jobs: the write engine cut in every state of its channels.
 ERROR_TESTS += [
     "tests.test_err_late",

@@ -10,7 +10,8 @@
 // and cq_event two cycles. Throughput: one dispatch every three cycles, one completion entry
 // every two cycles, one read command per cycle.
 // Handshakes: valid/ready on rdcmd, desc_rd, data_wcmd, status_wcmd, cpl_wcmd, cpl_wdata and
-// job, all outputs from registers; rddone, wrdone, out_done and rec are monitored pulses.
+// job, all outputs from registers; rddone, wrdone, out_done and rec are monitored pulses, and
+// so are the job failures on perr and jobfail.
 module ers_qm
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -26,6 +27,7 @@ module ers_qm
     input ers_pkg::par_inj_t par_inj,  // parity injection (monitor)
     ers_perr_if.src perr_out,  // 0 descriptor prefetch
     ers_perr_if.dst perr,  // every RAM (ers_pkg::par_ram_e): job failures
+    ers_jobfail_if.dst jobfail,  // job failures of the datapath (rebuild: bad position list)
     // register bus (queue range)
     ers_regbus_if.unit bus,
     // engine control and status
@@ -340,6 +342,9 @@ module ers_qm
       .perr_valid  (perr.valid),
       .perr_job    (perr.job),
       .perr_slot   (perr.slot),
+      .jf_valid    (jobfail.valid),
+      .jf_slot     (jobfail.slot),
+      .jf_status   (jobfail.status),
       .abort_start (abort_start),
       .slot_busy   (slot_busy),
       .slot_aborted(slot_aborted),

@@ -6,8 +6,8 @@
 //     cycles, and no path from the checks back into the grant.
 // D1: the popped descriptor is registered (macro RAM), so the checks start from a flop; a RAM
 //     of flops is read directly (its read register holds the word through D2).
-// D2: descriptor checks (prefetch parity, registered in D1; fetch error, abort, opcode,
-//     count, copies, profile). A job whose profile is being computed is returned: the
+// D2: descriptor checks (prefetch parity, registered in D1; fetch error, abort, opcode, count,
+//     copies, profile, rebuild list). A job whose profile is being computed is returned: the
 //     descriptor goes back to the head of its queue, the slot and the CQ reservation are
 //     released, and the queue is not eligible until the profile leaves PS_COMPUTING.
 //     Otherwise the result goes to the job table; a passing job raises its profile lock in
@@ -139,8 +139,11 @@ module ers_qm_disp
   logic                                       dsc_irq;
   logic        [      PROF_W-1:0]             dsc_prof;
   logic        [    CW_IDX_W-1:0]             dsc_count;
+  logic        [DESC_NLIST_W-1:0]             dsc_nlist;
+  logic                                       dsc_lodd;  // bit 0 of the position list address
   logic                                       is_enc;
   logic                                       is_cmb;
+  logic                                       is_rbd;
   logic                                       aborted;
   logic                                       op_ok;
   logic                                       copies_ok;
@@ -152,6 +155,11 @@ module ers_qm_disp
   logic        [             7:0]             p_bmp_bytes;
   logic                                       prof_ok;
   logic                                       prof_busy;
+  logic        [  N_PROFILES-1:0]             long_p;  // n_list + punct > n-k, per profile
+  logic                                       list_long;
+  logic                                       list_ok;
+  logic                                       list_rd;  // the job reads a position list
+  logic        [       RDP_W-1:0]             n_rd_all;  // read commands of a passing job
   cpl_status_e                                d2_status;
   logic        [             1:0]             copies_eff;
   logic                                       bmp_eff;
@@ -335,8 +343,11 @@ module ers_qm_disp
   assign dsc_irq = d2_desc[DESC_FLAG_IRQ];
   assign dsc_prof = d2_desc[DESC_PROF_LSB+:PROF_W];
   assign dsc_count = d2_desc[DESC_COUNT_LSB+:CW_IDX_W];
+  assign dsc_nlist = d2_desc[DESC_NLIST_LSB+:DESC_NLIST_W];
+  assign dsc_lodd = d2_desc[DESC_BMP_LSB];
   assign is_enc = (dsc_op == OP_ENCODE);
   assign is_cmb = (dsc_op == OP_COMBINE);
+  assign is_rbd = (dsc_op == OP_REBUILD);
 
   // Profile of the descriptor; an index past N_PROFILES reads as invalid.
   always_comb begin
@@ -356,16 +367,35 @@ module ers_qm_disp
     end
   end
 
+  // Rebuild list length against the profile: e = n_list + p erasures must not exceed n-k. The
+  // sum and compare are made for every profile in parallel with the profile select (all from
+  // flops), so the check adds only the select after them to the D2 path.
+  always_comb begin
+    for (int p = 0; p < N_PROFILES; p++) begin
+      long_p[p] = ({1'b0, dsc_nlist} + {1'b0, prof.cfg[p].punct}) > {1'b0, prof.nk[p]};
+    end
+  end
+
+  always_comb begin
+    list_long = 1'b0;
+    for (int p = 0; p < N_PROFILES; p++) begin
+      if (dsc_prof == PROF_W'(p)) list_long = long_p[p];
+    end
+  end
+
   // ---------------------------------------------------------------- D2: checks
   // A job of an aborting queue completes as aborted: the queue's abort flag covers an abort
   // that began before the grant (it cannot end while the job holds its CQ reservation), the
   // slot's flag one that began between the grant and this check.
   assign aborted = q_bit(8'(q_aborting), d2_q) || slot_aborted[d2_slot];
-  assign op_ok = (dsc_op == OP_ENCODE) || (dsc_op == OP_DECODE) || (dsc_op == OP_COMBINE);
+  assign op_ok = (dsc_op == OP_ENCODE) || (dsc_op == OP_DECODE) || (dsc_op == OP_COMBINE) ||
+      (dsc_op == OP_REBUILD);
   assign copies_ok = !is_cmb || (dsc_copies == 2'd2) || (dsc_copies == 2'd3);
   assign prof_in = ({1'b0, dsc_prof} < (PROF_W + 1)'(N_PROFILES));
   assign prof_ok = prof_in && (p_state == PS_VALID) && (p_nk <= CNT_W'(2 * T_MAX));
   assign prof_busy = prof_in && (p_state == PS_COMPUTING);
+  // A rebuild list is an array of 16-bit entries: its address is even.
+  assign list_ok = !is_rbd || (!list_long && !dsc_lodd);
 
   // A failed fetch whose beats answered OKAY failed the reorder buffer's parity check.
   assign d2_rob_perr = d2_entry.bad && !d2_entry.resp[1];
@@ -382,6 +412,7 @@ module ers_qm_disp
     else if (!copies_ok) d2_status = CPL_BAD_COPIES;
     else if (prof_busy) d2_wait = 1'b1;
     else if (!prof_ok) d2_status = CPL_BAD_PROFILE;
+    else if (!list_ok) d2_status = CPL_BAD_LIST;
   end
 
   assign d2_fire = d2_v && !d2_wait;
@@ -426,7 +457,11 @@ module ers_qm_disp
   end
   assign d2_pass = d2_fire && (d2_status == CPL_OK);
   assign copies_eff = is_cmb ? dsc_copies : 2'd1;
-  assign bmp_eff = dsc_bmp && !is_enc;
+  // The bitmap flag is ignored for encode and rebuild jobs; a rebuild job reads its position
+  // list on the bitmap stream instead (none when the list is empty).
+  assign bmp_eff = dsc_bmp && !is_enc && !is_rbd;
+  assign list_rd = is_rbd && (dsc_nlist != '0);
+  assign n_rd_all = RDP_W'(copies_eff) + RDP_W'(bmp_eff) + RDP_W'(list_rd);
 
   // The lock is raised in the cycle the profile is seen valid, so no commit can slip between.
   assign acq_valid = d2_pass;
@@ -450,7 +485,7 @@ module ers_qm_disp
     info.resp = d2_entry.resp;
     info.ram = d2_perr ? PAR_PREFETCH : PAR_ROB;
     info.traffic = (d2_status == CPL_OK);
-    info.n_rd = (d2_status == CPL_OK) ? RDP_W'(copies_eff) + RDP_W'(bmp_eff) : '0;
+    info.n_rd = (d2_status == CPL_OK) ? n_rd_all : '0;
     info.n_wr = (d2_status == CPL_OK) ? (is_enc ? WRP_W'(1) : WRP_W'(2)) : '0;
     info.recs = (d2_status == CPL_OK) && !is_enc;
   end
@@ -479,6 +514,7 @@ module ers_qm_disp
     hdr.copies = copies_eff;
     hdr.bitmap = bmp_eff;
     hdr.strict = is_cmb && d2_desc[DESC_FLAG_STRICT];
+    hdr.n_list = is_rbd ? dsc_nlist : '0;
     hdr.prof = dsc_prof;
     hdr.count = dsc_count;
     hdr.ext = d2_ext;

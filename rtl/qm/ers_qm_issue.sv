@@ -5,8 +5,9 @@
 // with the descriptor fetch, which has priority), data write commands, status write commands
 // (decode and combine jobs) and jobs to the packer. Each output runs on its own, so a stalled
 // output never holds the others; each FIFO holds at most one entry per slot and cannot
-// overflow. A job's read commands go out one per cycle in the order copy 0, copy 1, copy 2,
-// bitmap.
+// overflow. A job's read commands go out one per cycle in the order position list (rebuild
+// jobs with a list: 2 x n_list bytes on the bitmap stream, taken by the packer before the first
+// codeword), copy 0, copy 1, copy 2, bitmap.
 // Latency: lengths written to write command and job valid two cycles, to the first read
 // command three; status fields written to status command valid two. Handshakes: valid/ready
 // on rdcmd, data_wcmd, status_wcmd and job, all driven from registers.
@@ -41,7 +42,8 @@ module ers_qm_issue
            ers_job_if.src                     job,
     output logic                              issue_busy
 );
-  localparam int N_SRC = 4;  // copy 0, copy 1, copy 2, bitmap
+  localparam int N_SRC = 5;  // position list, copy 0, copy 1, copy 2, bitmap
+  localparam int N_FIFO = 4;  // slot FIFOs: read commands, data write, status write, job
   localparam int CNT_FW = $clog2(N_JOBS + 1);
 
   // ---------------------------------------------------------------- command records
@@ -56,6 +58,7 @@ module ers_qm_issue
   logic       [N_JOBS-1:0][      LEN_W-1:0] r_len_cw;
   logic       [N_JOBS-1:0][      LEN_W-1:0] r_len_src;
   logic       [N_JOBS-1:0][      LEN_W-1:0] r_len_bmp;
+  logic       [N_JOBS-1:0][      LEN_W-1:0] r_len_list;
   logic       [N_JOBS-1:0][      LEN_W-1:0] r_len_st;
 
   // ---------------------------------------------------------------- slot FIFOs
@@ -72,8 +75,8 @@ module ers_qm_issue
   logic                                     jbq_valid;
   logic                                     jbq_pop;
   logic       [ JOB_W-1:0]                  jbq_slot;
-  logic       [ N_SRC-1:0]                  unused_ready;  // the FIFOs hold one entry per slot
-  logic       [ N_SRC-1:0][     CNT_FW-1:0] unused_count;
+  logic       [N_FIFO-1:0]                  unused_ready;  // the FIFOs hold one entry per slot
+  logic       [N_FIFO-1:0][     CNT_FW-1:0] unused_count;
 
   // ---------------------------------------------------------------- read command sequencer
   logic                                     cur_v;
@@ -105,7 +108,8 @@ module ers_qm_issue
   end
 
   // Full commands of each slot: addresses with the extension, the encode source length is
-  // count x message bytes, the bitmap length count x bitmap bytes, 8 bytes per status record.
+  // count x message bytes, the bitmap length count x bitmap bytes, the position list 2 bytes
+  // per entry, 8 bytes per status record.
   always_comb begin
     for (int s = 0; s < N_JOBS; s++) begin
       r_job[s].slot = JOB_W'(s);
@@ -113,6 +117,7 @@ module ers_qm_issue
       r_job[s].copies = r_hdr[s].copies;
       r_job[s].bitmap = r_hdr[s].bitmap;
       r_job[s].strict = r_hdr[s].strict;
+      r_job[s].n_list = r_hdr[s].n_list;
       r_job[s].prof = r_hdr[s].prof;
       r_job[s].count = r_hdr[s].count;
       r_job[s].src0 = {r_hdr[s].ext, r_hdr[s].src0};
@@ -123,6 +128,7 @@ module ers_qm_issue
       r_len_cw[s] = LEN_W'(r_cw[s]);
       r_len_src[s] = (r_hdr[s].opcode == OP_ENCODE) ? LEN_W'(r_aux[s]) : LEN_W'(r_cw[s]);
       r_len_bmp[s] = LEN_W'(r_aux[s]);
+      r_len_list[s] = LEN_W'(r_hdr[s].n_list) << 1;
       r_len_st[s] = LEN_W'(r_cnt[s]) << 3;
     end
   end
@@ -198,28 +204,36 @@ module ers_qm_issue
   assign cur_last  = (cur_mask == cur_pick);
   assign rdq_pop   = rdq_valid && (!cur_v || (job_load && cur_last));
 
+  // The position list goes first: the packer takes it before the job's first codeword. n_list
+  // is 0 for every opcode but rebuild.
   always_comb begin
-    head_mask[0] = 1'b1;
-    head_mask[1] = (r_job[rdq_slot].copies >= 2'd2);
-    head_mask[2] = (r_job[rdq_slot].copies == 2'd3);
-    head_mask[3] = r_job[rdq_slot].bitmap;
+    head_mask[0] = (r_job[rdq_slot].n_list != '0);
+    head_mask[1] = 1'b1;
+    head_mask[2] = (r_job[rdq_slot].copies >= 2'd2);
+    head_mask[3] = (r_job[rdq_slot].copies == 2'd3);
+    head_mask[4] = r_job[rdq_slot].bitmap;
   end
 
   always_comb begin
     pick_stream = RS_COPY0;
     pick_addr = r_job[cur_slot].src0;
     pick_len = r_len_src[cur_slot];
-    if (cur_pick[1]) begin
+    if (cur_pick[0]) begin
+      pick_stream = RS_BITMAP;
+      pick_addr = r_job[cur_slot].bmp;
+      pick_len = r_len_list[cur_slot];
+    end
+    if (cur_pick[2]) begin
       pick_stream = RS_COPY1;
       pick_addr = r_job[cur_slot].src1;
       pick_len = r_len_cw[cur_slot];
     end
-    if (cur_pick[2]) begin
+    if (cur_pick[3]) begin
       pick_stream = RS_COPY2;
       pick_addr = r_job[cur_slot].src2;
       pick_len = r_len_cw[cur_slot];
     end
-    if (cur_pick[3]) begin
+    if (cur_pick[4]) begin
       pick_stream = RS_BITMAP;
       pick_addr = r_job[cur_slot].bmp;
       pick_len = r_len_bmp[cur_slot];

@@ -9,9 +9,11 @@
 // jobs have all had their completion entries issued is ready for the completion writer; the
 // take frees the slot and releases its profile lock (registered pulse). A parity error report
 // (perr_*, registered by the reporting unit) fails its slot's job like a read error, with
-// CPL_PARITY and the RAM number.
+// CPL_PARITY and the RAM number; a job fail of the datapath (jf_*, the rebuild unit's bad
+// position list) likewise, with the status it gives.
 // Latency: completion inputs are registered once before they update the table, so cpl_ready
-// follows the last completion event by two cycles; parity reports act in their own cycle.
+// follows the last completion event by two cycles; parity reports and job fails act in their
+// own cycle.
 // Handshakes: none (pulses, monitor).
 module ers_qm_jobtab
   import ers_pkg::*;
@@ -44,6 +46,10 @@ module ers_qm_jobtab
     input  logic              [N_PAR_RAMS-1:0]            perr_valid,
     input  logic              [N_PAR_RAMS-1:0]            perr_job,
     input  logic              [N_PAR_RAMS-1:0][JOB_W-1:0] perr_slot,
+    // job fail of the datapath (registered by the reporting unit)
+    input  logic                                          jf_valid,
+    input  logic              [     JOB_W-1:0]            jf_slot,
+    input  cpl_status_e                                   jf_status,
     // queue abort (first cycle of each abort)
     input  logic              [  N_QUEUES-1:0]            abort_start,
     // slot state
@@ -140,6 +146,7 @@ module ers_qm_jobtab
   logic [N_JOBS-1:0] s_abort;
   logic [N_JOBS-1:0] s_par;  // a parity error report fails the slot's job
   par_ram_e [N_JOBS-1:0] s_par_ram;  // the lowest RAM reporting for the slot
+  logic [N_JOBS-1:0] s_jf;  // a job fail of the datapath names the slot's job
   logic [N_JOBS-1:0] finished;
   logic [N_JOBS-1:0] same_q;  // busy slots of the allocated job's queue
   logic c_err;  // the entry of cpl_slot has an error status
@@ -221,6 +228,15 @@ module ers_qm_jobtab
     end
   end
 
+  // Job fails of the datapath: the same guard as for parity reports (a busy slot with traffic).
+  // The rebuild unit reports a bad list before any decision of the job leaves it, so the job
+  // has not finished: its last record is still to come.
+  always_comb begin
+    for (int s = 0; s < N_JOBS; s++) begin
+      s_jf[s] = jf_valid && (jf_slot == JOB_W'(s)) && busy[s] && acquired[s];
+    end
+  end
+
   // ---------------------------------------------------------------- occupancy and order
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -295,7 +311,9 @@ module ers_qm_jobtab
           failed[s]  <= 1'b0;
           aborted[s] <= 1'b0;
         end else begin
-          if (s_rd_err[s] || s_wr_err[s] || s_par[s] || s_abort[s]) failed[s] <= 1'b1;
+          if (s_rd_err[s] || s_wr_err[s] || s_par[s] || s_jf[s] || s_abort[s]) begin
+            failed[s] <= 1'b1;
+          end
           if (s_abort[s]) aborted[s] <= 1'b1;
         end
       end
@@ -303,8 +321,9 @@ module ers_qm_jobtab
   end
 
   // ---------------------------------------------------------------- status
-  // The dispatch check sets the status; the first read error, write error, parity error or
-  // abort of a job that is still CPL_OK replaces it (in that order in one cycle).
+  // The dispatch check sets the status; the first read error, write error, parity error, job
+  // fail of the datapath or abort of a job that is still CPL_OK replaces it (in that order in
+  // one cycle). A job fail has no response, stream, write side or RAM.
   always_comb begin
     for (int s = 0; s < N_JOBS; s++) begin
       status_n[s] = s_info[s] ? info.status : status[s];
@@ -325,6 +344,10 @@ module ers_qm_jobtab
       end else if (status_n[s] == CPL_OK && s_par[s]) begin
         status_n[s]  = CPL_PARITY;
         err_ram_n[s] = s_par_ram[s];
+      end else if (status_n[s] == CPL_OK && s_jf[s]) begin
+        status_n[s] = jf_status;
+        err_resp_n[s] = '0;
+        err_stream_n[s] = '0;
       end else if (status_n[s] == CPL_OK && s_abort[s]) begin
         status_n[s] = CPL_ABORTED;
       end else if (!s_info[s]) begin

@@ -20,12 +20,12 @@ package ers_qm_pkg;
   localparam int DESC_SHIFT = 5;  // log2 of the descriptor size
   localparam int CPL_SHIFT = 4;  // log2 of the completion entry size
   localparam int EXT_W = ADDR_W - DESC_ADDR_W;  // address extension (ADDR_EXT) bits
-  // Descriptor bits kept in the prefetch buffer: the reserved fields (bits 15:12 and 55:48,
-  // zero by the memory format, never checked) are dropped.
+  // Descriptor bits kept in the prefetch buffer: the reserved fields (bits 15:12 and 55:54,
+  // zero by the memory format, never checked) are dropped; n_list (53:48) is kept.
   localparam int RSV0_LSB = 12;
   localparam int RSV0_W = 4;
-  localparam int RSV1_LSB = 48;
-  localparam int RSV1_W = 8;
+  localparam int RSV1_LSB = DESC_NLIST_LSB + DESC_NLIST_W;
+  localparam int RSV1_W = 2;
   localparam int PFD_W = DESC_W - RSV0_W - RSV1_W;
 
   // Position of descriptor bit d in the prefetch buffer's form (reserved fields dropped).
@@ -65,18 +65,19 @@ package ers_qm_pkg;
   // A passing job's command fields as the issuer keeps them per slot: the five descriptor
   // addresses of DESC_ADDR_W bits and their common extension (ADDR_EXT at the grant).
   typedef struct packed {
-    opcode_e                opcode;
-    logic [1:0]             copies;
-    logic                   bitmap;
-    logic                   strict;
-    logic [PROF_W-1:0]      prof;
-    logic [CW_IDX_W-1:0]    count;
-    logic [EXT_W-1:0]       ext;
-    logic [DESC_ADDR_W-1:0] src0;
-    logic [DESC_ADDR_W-1:0] src1;
-    logic [DESC_ADDR_W-1:0] src2;
-    logic [DESC_ADDR_W-1:0] bmp;
-    logic [DESC_ADDR_W-1:0] dst;
+    opcode_e                 opcode;
+    logic [1:0]              copies;
+    logic                    bitmap;
+    logic                    strict;
+    logic [DESC_NLIST_W-1:0] n_list;  // rebuild: list entries (0 for the other opcodes)
+    logic [PROF_W-1:0]       prof;
+    logic [CW_IDX_W-1:0]     count;
+    logic [EXT_W-1:0]        ext;
+    logic [DESC_ADDR_W-1:0]  src0;
+    logic [DESC_ADDR_W-1:0]  src1;
+    logic [DESC_ADDR_W-1:0]  src2;
+    logic [DESC_ADDR_W-1:0]  bmp;     // bitmap, or rebuild: position list
+    logic [DESC_ADDR_W-1:0]  dst;
   } cmd_hdr_t;
 
   // ---------------------------------------------------------------- job facts at dispatch
