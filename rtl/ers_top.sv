@@ -422,7 +422,23 @@ module ers_top #(
   );
   ers_kes_if #(
       .T_MAX(T_MAX)
+  ) era_out (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_kes_if #(
+      .T_MAX(T_MAX)
   ) kes_in (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_errata_if #(
+      .P(P)
+  ) rbd_errata (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_dec_if rbd_dec (
       .clk(clk),
       .rst(rst)
   );
@@ -454,7 +470,6 @@ module ers_top #(
       .clk(clk),
       .rst(rst)
   );
-  assign rc_plist.ready = 1'b1;
 
   // Queue manager state and events observed by the monitor.
   ers_qmmon_if #(
@@ -472,9 +487,6 @@ module ers_top #(
       .clk(clk),
       .rst(rst)
   );
-  assign rbd_jobfail.valid  = 1'b0;
-  assign rbd_jobfail.slot   = '0;
-  assign rbd_jobfail.status = CPL_OK;
 
   ers_qm #(
       .N_QUEUES  (N_QUEUES),
@@ -723,7 +735,28 @@ module ers_top #(
       .in  (era_in),
       .synd(syn_out),
       .prof(prof_tab),
-      .out (kes_in)
+      .out (era_out)
+  );
+
+  // ---------------------------------------------------------------- rebuild unit
+  // Every decode-path codeword passes it in stream order: rebuilt codewords leave as errata rows
+  // and a decision into the buffer and as a skip token to the solver bank; all others go on to
+  // the solver bank unchanged.
+  ers_rbd #(
+      .P         (P),
+      .T_MAX     (T_MAX),
+      .N_PROFILES(N_PROFILES),
+      .NL        (AXI_DW / 16)
+  ) u_rbd (
+      .clk    (clk),
+      .rst    (rst),
+      .prof   (prof_tab),
+      .plist  (rc_plist),
+      .in     (era_out),
+      .kes    (kes_in),
+      .errata (rbd_errata),
+      .dec    (rbd_dec),
+      .jobfail(rbd_jobfail)
   );
 
   // ---------------------------------------------------------------- key-equation solver bank
