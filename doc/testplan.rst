@@ -596,6 +596,42 @@ any other word the decision the same rule takes on the model's solver result; an
 ``UNC_ERASURE_OVF``; a miscorrection (a word beyond capacity decided ok) corrected by the
 result's errata values must be a codeword. Decisions per outcome are a figure of every test.
 
+Rebuild unit (``dv/unit/rbd``, harness ``tb_rbd``, next release), enterprise ``P`` = 16,
+``T_MAX`` = 16, ``NL`` = 8 and boot ``P`` = 4, ``T_MAX`` = 4, ``NL`` = 2, on the profile tables
+of ``dv/tests/cases/unit_rbd_profiles.json`` (the specification's rebuild targets, punctured,
+shortened, both fields, ``fcr`` other than 0). The reference (``rbd_ref.py``) takes a reedsolo
+codeword, erases the listed and punctured positions, adds errors where the test asks, and forms
+with galois what the erasure unit sends (syndromes, ``Gamma``, errata syndromes ``Q``); the
+expected values are the codeword's own errata (received XOR transmitted; for ``e = n-k`` with
+errors, XOR the codeword that reedsolo's erasure decoding finds), the specification's
+reconstruction formula being checked against them. Checks in every test: one ``kes`` transfer
+per ``in`` transfer in order (a skip token for a rebuilt codeword, else the payload
+unchanged); the rebuilt codeword's rows ascending, exactly those holding a listed or punctured
+position (one zero row 0 for ``e = 0``), ``last``, context, values (punctured lanes ignored,
+other lanes zero); one decision (``ok``, ``n_err`` 0, ``n_era`` e, ``rbd``, ``unchecked`` at
+``e = n-k``, context); one ``jobfail`` pulse (``BAD_LIST``, slot) per bad list before any of the
+job's codewords leaves, none otherwise; registered outputs and the valid/ready protocol.
+
+=========================  ==================================================================
+test                       what it covers
+=========================  ==================================================================
+test_rbd_every_e           every e from 1 (or p) to n-k on every profile, positions in the
+                           message, parity and punctured regions and at the edges
+test_rbd_fallback          e < n-k with one and with several errors: fallback (unchanged, no
+                           row, no decision) beside rebuilt codewords of the same job
+test_rbd_unchecked         e = n-k, clean and with errors: rebuilt, unchecked
+test_rbd_empty             e = 0 (empty list, no puncture): one zero row; errors: fallback
+test_rbd_bad_list          entry at or above n, below p, bits 15:10 set, repeated
+test_rbd_interleave        decode codewords between rebuild codewords and between jobs
+test_rbd_discard           ``ctx.discard`` rebuild codewords pass unchanged
+test_rbd_jobs              many jobs back to back, random slots, profiles, lists and outcomes
+test_rbd_reset             reset in the middle of traffic, three times
+test_rbd_full_rate         decode codewords one per cycle, one register stage
+test_rbd_perf              the unit's cycle budget: constants (e+20), in to first row
+                           (ceil(e/2)+4), initiation interval (max(ceil(e/2), rows)+1), rows
+                           one per cycle, bad list to ``jobfail`` (e+20); reported and checked
+=========================  ==================================================================
+
 RAM parity tests
 ----------------
 
@@ -822,6 +858,19 @@ RAM parity (next release)
 * detection in the trace RAM (PERR, no job affected): test_par_trace
 * parity error meeting a queue abort: test_par_abort
 * injection readback and cancel: test_par_inj_cancel
+
+Rebuild path (next release; unit benches unit_rbd_enterprise and unit_rbd_boot)
+
+* every e from 1 to n-k, punctured profiles, positions in message, parity and punctured
+  regions: test_rbd_every_e
+* e = n-k, unchecked flag: test_rbd_unchecked, test_rbd_every_e
+* fallback with one and with several extra errors: test_rbd_fallback
+* e = 0, empty list without puncturing: test_rbd_empty
+* bad list: entry at or above n, below p, bits 15:10 set, repeated: test_rbd_bad_list
+* decode codewords and discarded rebuild codewords passing unchanged, in order, at full rate:
+  test_rbd_interleave, test_rbd_discard, test_rbd_full_rate
+* jobs back to back, reset under traffic: test_rbd_jobs, test_rbd_reset
+* the rebuild unit's cycle budget: test_rbd_perf
 
 Status
 ------
