@@ -59,7 +59,8 @@ class RbdPerfTest(RbdBaseTest):
         c_total = first.row_fv[0] - job.list_done
         self.figure(f"rbd P={p} {label}: list -> first row of the first codeword {c_total} "
                     f"cycles (in handshake {first.h_in - job.list_done} after the list); "
-                    f"over the constants budget {c_lat} (budget {lat_budget})")
+                    f"first row {c_lat} cycles after max(in handshake, list + e+20) (budget "
+                    f"{lat_budget})")
         if c_lat > lat_budget:
             self.over(f"{label}: first codeword's first row {c_total} cycles after the list, "
                       f"budget e+20 + ceil(e/2)+4 = {e + 20 + lat_budget}")
