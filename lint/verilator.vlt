@@ -31,3 +31,7 @@ lint_off -rule UNUSEDSIGNAL -file "*common/ers_dec_if.sv" -match "*'ctx'*"
 // codeword index from the record itself, so the context's index and profile are not read.
 lint_off -rule UNUSEDSIGNAL -file "*common/ers_rec_if.sv" -match "*'rec'*"
 lint_off -rule UNUSEDSIGNAL -file "*common/ers_rec_if.sv" -match "*'ctx'*"
+
+// The rebuild unit takes n-k from the profile table's nk entry; the k field of the profile
+// configuration is not needed there.
+lint_off -rule UNUSEDSIGNAL -file "*ers_rbd_const.sv" -match "*'pl_cfg'*"

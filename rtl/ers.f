@@ -2,6 +2,7 @@
 common/ers_pkg.sv
 common/ers_reg_pkg.sv
 era/ers_era_pkg.sv
+rbd/ers_rbd_pkg.sv
 qm/ers_qm_pkg.sv
 common/ers_sym_if.sv
 common/ers_synd_if.sv
@@ -84,6 +85,11 @@ era/ers_era_cap.sv
 era/ers_era_mod.sv
 era/ers_era_rb.sv
 era/ers_era.sv
+rbd/ers_rbd_pos.sv
+rbd/ers_rbd_const.sv
+rbd/ers_rbd_mac.sv
+rbd/ers_rbd_rows.sv
+rbd/ers_rbd.sv
 kes/ers_kes_bank.sv
 kes/ers_kes_pe.sv
 kes/ers_kes.sv

@@ -1,0 +1,518 @@
+// ers_rbd_const: reconstruction-constants engine of the rebuild unit, once per rebuild job.
+// Adds the punctured positions 0..p-1 of the job's profile, takes the job's position list
+// (plist), converts every position to X_j and X_j^-1 (ers_rbd_pos) into lane j (punctured
+// positions first, then the list in its order), and then, in the 2*T_MAX lanes of the value
+// array (its three multipliers per lane, shared):
+//   chain  D_j = prod_{k != j} (1 + X_k X_j^-1), one factor a cycle (X_k broadcast);
+//   power  (X_j^-1)^(fcr+n-k), square-and-multiply over the 11 exponent bits, alongside;
+//   Fermat D_j^-1 = D_j^(2^m-2), m-1 square/multiply steps; final c_j = power * D_j^-1;
+//   rows   the distinct rows of the positions in ascending order (lowest set bit of the row
+//          mask a cycle, alongside) and each position's rank in that list.
+// The list is bad (jobfail, CPL_BAD_LIST) with an entry out of range, more than n-k positions,
+// or a repeated position (D_j = 0). Constants stay until release (the job's last codeword has
+// passed the value array); only then is the next job's list taken (plist.ready).
+// Latency: the first transfer is taken 1+ceil(p/NL) cycles after it is offered. From the last
+// transfer in cycle c: lanes written by c+5; constants ready (cst_ready, jobfail) at
+// c+max(e+m+8, 8+L), L the bit length of fcr+n-k (at most 11); e = 0: c+7. At most e+18.
+module ers_rbd_const
+  import ers_pkg::*;
+  import ers_rbd_pkg::*;
+#(
+    parameter  int P          = 16,
+    parameter  int T_MAX      = 16,
+    parameter  int N_PROFILES = 8,
+    parameter  int NL         = 8,
+    localparam int NE         = 2 * T_MAX,
+    localparam int LANE_W     = $clog2(P),
+    localparam int NROWS      = 1024 / P,
+    localparam int ROW_W      = $clog2(NROWS),
+    localparam int RK_W       = (NE > 1) ? $clog2(NE) : 1,
+    localparam int NR_W       = $clog2(NE + 1)
+) (
+    input  logic                                      clk,
+    input  logic                                      rst,
+    // profile table
+           ers_prof_if.user                           prof,
+    // position lists
+           ers_plist_if.dst                           plist,
+    // bad list report
+           ers_jobfail_if.src                         jobfail,
+    // shared multipliers of the value array (used while cst_busy)
+    output sym_t              [   NE-1:0]             ma_a,
+    output sym_t              [   NE-1:0]             ma_b,
+    output sym_t              [   NE-1:0]             mb_a,
+    output sym_t              [   NE-1:0]             mb_b,
+    output sym_t              [   NE-1:0]             mc_a,
+    output sym_t              [   NE-1:0]             mc_b,
+    input  sym_t              [   NE-1:0]             ma_p,
+    input  sym_t              [   NE-1:0]             mb_p,
+    input  sym_t              [   NE-1:0]             mc_p,
+    // job constants, stable while cst_ready
+    output logic                                      cst_busy,
+    output logic                                      cst_ready,
+    input  logic                                      cst_release,
+    output logic              [JOB_W-1:0]             cst_slot,
+    output logic                                      cst_bad,
+    output field_e                                    cst_fld,
+    output logic              [CNT_W-1:0]             cst_e,
+    output logic                                      cst_unchecked,
+    output logic              [   NE-1:0]             cst_spare,      // Q_i of the spare check
+    output logic              [CNT_W-1:0]             cst_hsh,        // Horner alignment of Q
+    output logic              [CNT_W-1:0]             cst_hcnt,       // Horner steps, >= 1
+    output logic              [   NE-1:0]             cst_lmask,      // lanes holding a position
+    output sym_t              [   NE-1:0]             cst_xi,
+    output sym_t              [   NE-1:0]             cst_xi2,
+    output sym_t              [   NE-1:0]             cst_c,
+    output logic              [   NE-1:0][  RK_W-1:0] cst_rank,
+    output logic              [   NE-1:0][LANE_W-1:0] cst_lane,
+    output logic              [   NE-1:0][ ROW_W-1:0] cst_rl,         // rows in ascending order
+    output logic              [ NR_W-1:0]             cst_nrows,
+    output logic              [CNT_W-1:0]             cst_ii          // max(hcnt, nrows+1)
+);
+  localparam int PRE_W = $clog2(NL + 1);
+  localparam int E_W = 7;  // entry count, up to 63 listed plus 63 punctured
+  localparam int PW_W = N_W + 1;  // exponent fcr+n-k
+  localparam int FC_W = 4;  // Fermat step count
+  localparam int PIDX_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
+
+  if (NL < 1) begin : g_bad_nl
+    $fatal(1, "ers_rbd_const: NL must be at least 1");
+  end
+  if (P < 2 || (1 << LANE_W) != P || P > 512) begin : g_bad_p
+    $fatal(1, "ers_rbd_const: P must be a power of two in 2..512");
+  end
+  if (T_MAX < 1 || NE > (1 << CNT_W) - 4) begin : g_bad_t
+    $fatal(1, "ers_rbd_const: T_MAX must lie in 1..%0d", ((1 << CNT_W) - 4) / 2);
+  end
+
+  typedef enum logic [2:0] {
+    C_IDLE  = 3'd0,  // waiting for a job's first list transfer
+    C_LIST  = 3'd1,  // taking the list
+    C_PUNCT = 3'd2,  // adding the punctured positions (before the list)
+    C_DRAIN = 3'd3,  // last conversions in flight
+    C_CHAIN = 3'd4,  // D_j product chain (power and row list alongside)
+    C_FERM  = 3'd5,  // D_j^-1
+    C_FIN   = 3'd6,  // c_j once the power and the row list are done
+    C_READY = 3'd7   // constants held for the job's codewords
+  } cst_state_e;
+
+  cst_state_e st;
+  cst_state_e st_nx;
+
+  // ---------------------------------------------------------------- job parameters
+  logic pl_fire;
+  logic first_fire;  // a job's first list transfer offered: its parameters are latched
+  logic [PIDX_W-1:0] pl_pidx;
+  prof_cfg_t pl_cfg;
+  logic [JOB_W-1:0] jb_slot;
+  field_e jb_fld;
+  logic [N_W-1:0] jb_n;
+  logic [CNT_W-1:0] jb_p;
+  logic [N_W-1:0] jb_nz1;
+  logic [CNT_W-1:0] jb_nk;
+  logic [PW_W-1:0] jb_pexp;
+
+  // The punctured positions go first (lanes 0..p-1), before the list is taken, so that only
+  // the converter latency lies between the last list transfer and the product chain.
+  assign plist.ready = (st == C_LIST);
+  assign pl_fire     = plist.valid && plist.ready;
+  assign first_fire  = plist.valid && (st == C_IDLE);
+  assign pl_pidx     = (N_PROFILES > 1) ? plist.prof[PIDX_W-1:0] : '0;
+  assign pl_cfg      = prof.cfg[pl_pidx];
+
+  always_ff @(posedge clk) begin
+    if (first_fire) begin
+      jb_slot <= plist.slot;
+      jb_fld  <= pl_cfg.field;
+      jb_n    <= pl_cfg.n;
+      jb_p    <= pl_cfg.punct;
+      jb_nz1  <= N_W'(pl_cfg.n + N_W'(prof.pad[pl_pidx]) - N_W'(1));
+      jb_nk   <= prof.nk[pl_pidx];
+      jb_pexp <= PW_W'(pl_cfg.fcr) + PW_W'(prof.nk[pl_pidx]);
+    end
+  end
+
+  // ---------------------------------------------------------------- punctured positions
+  logic [CNT_W-1:0] pc;  // next punctured position to add
+  logic punct_last;
+  logic [NL-1:0][LIST_W-1:0] pu_pos;
+  logic [NL-1:0] pu_en;
+
+  assign punct_last = (int'(pc) + NL >= int'(jb_p));
+  always_comb begin
+    for (int q = 0; q < NL; q++) begin
+      pu_pos[q] = LIST_W'(pc) + LIST_W'(q);
+      pu_en[q]  = (int'(pc) + q < int'(jb_p));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pc <= '0;
+    end else if (first_fire) begin
+      pc <= '0;
+    end else if (st == C_PUNCT) begin
+      pc <= CNT_W'(int'(pc) + NL);
+    end
+  end
+
+  // ---------------------------------------------------------------- conversion
+  logic cv_in_v;
+  logic [NL-1:0][LIST_W-1:0] cv_in_pos;
+  logic [NL-1:0] cv_in_en;
+  field_e cv_in_fld;
+  logic cv_v;
+  logic [NL-1:0] cv_en;
+  logic [NL-1:0] cv_inr;
+  sym_t [NL-1:0] cv_x;
+  sym_t [NL-1:0] cv_xi;
+  logic [NL-1:0][N_W-1:0] cv_off;
+  logic [NL-1:0][PRE_W-1:0] cv_pre;
+  logic [PRE_W-1:0] cv_cnt;
+  logic cv_busy;
+
+  assign cv_in_v   = pl_fire || (st == C_PUNCT);
+  assign cv_in_pos = (st == C_PUNCT) ? pu_pos : plist.pos;
+  assign cv_in_en  = (st == C_PUNCT) ? pu_en : (plist.en & {NL{pl_fire}});
+  assign cv_in_fld = jb_fld;
+
+  ers_rbd_pos #(
+      .NL(NL)
+  ) u_pos (
+      .clk     (clk),
+      .rst     (rst),
+      .in_v    (cv_in_v),
+      .in_pos  (cv_in_pos),
+      .in_en   (cv_in_en),
+      .in_punct(st == C_PUNCT),
+      .in_fld  (cv_in_fld),
+      .job_n   (jb_n),
+      .job_p   (jb_p),
+      .job_nz1 (jb_nz1),
+      .out_v   (cv_v),
+      .out_en  (cv_en),
+      .out_inr (cv_inr),
+      .out_x   (cv_x),
+      .out_xi  (cv_xi),
+      .out_off (cv_off),
+      .out_pre (cv_pre),
+      .out_cnt (cv_cnt),
+      .busy    (cv_busy)
+  );
+
+  // ---------------------------------------------------------------- lane write (compaction)
+  logic [E_W-1:0] cnt;  // positions written so far, saturating
+  logic [NE-1:0] wr;
+  sym_t [NE-1:0] wr_x;
+  sym_t [NE-1:0] wr_xi;
+  logic [NE-1:0][N_W-1:0] wr_off;
+  logic [NROWS-1:0] rmask;  // rows that hold a position
+  logic bad_rng;  // an entry out of range
+  logic [E_W-1:0] ec;  // positions held in lanes
+
+  always_comb begin
+    for (int j = 0; j < NE; j++) begin
+      wr[j]     = 1'b0;
+      wr_x[j]   = '0;
+      wr_xi[j]  = '0;
+      wr_off[j] = '0;
+      for (int q = 0; q < NL; q++) begin
+        if (cv_v && cv_en[q] && (cnt + E_W'(cv_pre[q]) == E_W'(j))) begin
+          wr[j]     = 1'b1;
+          wr_x[j]   = wr_x[j] | cv_x[q];
+          wr_xi[j]  = wr_xi[j] | cv_xi[q];
+          wr_off[j] = wr_off[j] | cv_off[q];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cnt     <= '0;
+      rmask   <= '0;
+      bad_rng <= 1'b0;
+    end else if (first_fire) begin
+      cnt     <= '0;
+      rmask   <= '0;
+      bad_rng <= 1'b0;
+    end else if (cv_v) begin
+      cnt <= (int'(cnt) + int'(cv_cnt) > (1 << E_W) - 1) ? '1 : cnt + E_W'(cv_cnt);
+      for (int q = 0; q < NL; q++) begin
+        if (cv_en[q] && cv_inr[q]) rmask[cv_off[q][N_W-1:LANE_W]] <= 1'b1;
+        if (cv_en[q] && !cv_inr[q]) bad_rng <= 1'b1;
+      end
+    end
+  end
+
+  assign ec = (int'(cnt) > NE) ? E_W'(NE) : cnt;
+
+  // ---------------------------------------------------------------- lane registers
+  sym_t [NE-1:0] xr;  // X_j
+  sym_t [NE-1:0] xi;  // X_j^-1
+  sym_t [NE-1:0] xi2;  // X_j^-2
+  logic [NE-1:0][ROW_W-1:0] row;
+  logic [NE-1:0][LANE_W-1:0] lane;
+  logic [NE-1:0][RK_W-1:0] rank;
+  sym_t [NE-1:0] dd;  // D_j, then its inverse
+  sym_t [NE-1:0] fm;  // chain factor, then the Fermat square
+  sym_t [NE-1:0] pw;  // power accumulator
+  sym_t [NE-1:0] pb;  // power base
+  sym_t [NE-1:0] cc;  // c_j
+  logic [NE-1:0] lmask;
+
+  for (genvar j = 0; j < NE; j++) begin : g_lmask
+    assign lmask[j] = (E_W'(j) < ec);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NE; j++) begin
+      if (wr[j]) begin
+        xr[j]   <= wr_x[j];
+        xi[j]   <= wr_xi[j];
+        row[j]  <= wr_off[j][N_W-1:LANE_W];
+        lane[j] <= wr_off[j][LANE_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- chain, power, Fermat, final
+  logic chain_go;  // DRAIN -> CHAIN: all lanes written
+  logic [E_W-1:0] ct;  // next factor index to broadcast
+  sym_t xb;  // broadcast X_k
+  logic [E_W-1:0] tb;  // its index
+  logic xv;
+  logic fv;
+  logic issue;  // broadcast factor ct this cycle
+  logic chain_done;  // last product of the chain this cycle
+  logic [PW_W-1:0] pe;  // power exponent bits still to apply
+  logic [FC_W-1:0] fc;
+  logic ferm_last;
+  logic fin_go;
+  logic rl_busy;
+  logic bad_dup;
+  logic go_ready;
+
+  assign chain_go = (st == C_DRAIN) && !cv_busy && (cnt != '0);
+  assign issue = (chain_go || st == C_CHAIN) && (ct != ec);
+  assign chain_done = (st == C_CHAIN) && (ct == ec) && !xv && fv;
+  assign ferm_last  = (st == C_FERM) && (fc == ((jb_fld == FIELD_GF10) ? FC_W'(GF10_M - 2) :
+                                                                          FC_W'(GF8_M - 2)));
+  assign fin_go = (st == C_FIN) && (pe == '0) && !rl_busy;
+  assign go_ready = fin_go || ((st == C_DRAIN) && !cv_busy && (cnt == '0));
+
+  always_comb begin
+    bad_dup = 1'b0;
+    for (int j = 0; j < NE; j++) begin
+      if (lmask[j] && dd[j] == '0) bad_dup = 1'b1;
+    end
+  end
+
+  // Multiplier operands: A = X_k * X_j^-1 (chain factor); B = D_j * factor, then the Fermat
+  // product; C = the power step, then c_j = power * D_j^-1.
+  always_comb begin
+    for (int j = 0; j < NE; j++) begin
+      ma_a[j] = xb;
+      ma_b[j] = xi[j];
+      mb_a[j] = dd[j];
+      mb_b[j] = (st == C_FERM) ? gf_sq(fm[j], jb_fld) : fm[j];
+      mc_a[j] = pw[j];
+      mc_b[j] = (st == C_FIN && pe == '0) ? dd[j] : pb[j];
+    end
+  end
+
+  // Chain control: broadcast index and pipeline valid bits.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ct <= '0;
+      xv <= 1'b0;
+      fv <= 1'b0;
+      fc <= '0;
+      pe <= '0;
+    end else begin
+      fv <= xv;
+      xv <= issue;
+      if (first_fire) ct <= '0;
+      else if (issue) ct <= ct + E_W'(1);
+      if (chain_go) pe <= jb_pexp;
+      else pe <= pe >> 1;
+      if (st == C_FERM) fc <= fc + FC_W'(1);
+      else fc <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      xb <= xr[ct[RK_W-1:0]];
+      tb <= ct;
+    end
+  end
+
+  // Lane datapath registers.
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NE; j++) begin
+      if (chain_go) begin
+        dd[j] <= sym_t'(1);
+        pw[j] <= sym_t'(1);
+        pb[j] <= xi[j];
+      end else begin
+        if (xv) fm[j] <= (tb == E_W'(j)) ? sym_t'(1) : (ma_p[j] ^ sym_t'(1));
+        if (fv) dd[j] <= mb_p[j];
+        if (st == C_FERM) begin
+          if (fc == '0) begin
+            dd[j] <= gf_sq(dd[j], jb_fld);
+            fm[j] <= gf_sq(dd[j], jb_fld);
+          end else begin
+            dd[j] <= mb_p[j];
+            fm[j] <= gf_sq(fm[j], jb_fld);
+          end
+        end
+        if (pe != '0) begin
+          if (pe[0]) pw[j] <= mc_p[j];
+          pb[j] <= gf_sq(pb[j], jb_fld);
+        end
+      end
+      if (fin_go) begin
+        cc[j]  <= mc_p[j];
+        xi2[j] <= gf_sq(xi[j], jb_fld);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- row list
+  logic rl_run;
+  logic [NROWS-1:0] rm;  // rows still to list
+  logic [NROWS-1:0] rm_low;  // lowest set bit of rm
+  logic [NROWS-1:0] rm_below;  // some bit of rm below this one
+  logic [NROWS-1:0] oh;
+  logic ohv;
+  logic [ROW_W-1:0] oh_row;
+  logic [NR_W-1:0] kk;  // rows listed
+  logic [NE-1:0][ROW_W-1:0] rl;
+
+  // Lowest set bit by a log-depth prefix OR (the loop rm -> rm holds only this and a mask).
+  always_comb begin
+    rm_below = rm << 1;
+    for (int s = 1; s < NROWS; s = s * 2) begin
+      rm_below = rm_below | (rm_below << s);
+    end
+    rm_low = rm & ~rm_below;
+  end
+
+  always_comb begin
+    oh_row = '0;
+    for (int b = 0; b < NROWS; b++) begin
+      if (oh[b]) oh_row = oh_row | ROW_W'(b);
+    end
+  end
+
+  assign rl_busy = rl_run || ohv;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rl_run <= 1'b0;
+      ohv    <= 1'b0;
+      kk     <= '0;
+    end else if (chain_go) begin
+      rl_run <= (rmask != '0);
+      ohv    <= 1'b0;
+      kk     <= '0;
+    end else begin
+      rl_run <= rl_run && ((rm & ~rm_low) != '0);
+      ohv    <= rl_run;
+      if (ohv) kk <= kk + NR_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain_go) rm <= rmask;
+    else if (rl_run) rm <= rm & ~rm_low;
+    if (rl_run) oh <= rm_low;
+    if (st == C_DRAIN) rl[0] <= '0;
+    if (ohv) begin
+      if (int'(kk) < NE) rl[kk[RK_W-1:0]] <= oh_row;
+      for (int j = 0; j < NE; j++) begin
+        if (oh[row[j]]) rank[j] <= kk[RK_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- state
+  always_comb begin
+    st_nx = st;
+    unique case (st)
+      C_IDLE:  if (first_fire) st_nx = (pl_cfg.punct != '0) ? C_PUNCT : C_LIST;
+      C_PUNCT: if (punct_last) st_nx = C_LIST;
+      C_LIST:  if (pl_fire && plist.last) st_nx = C_DRAIN;
+      C_DRAIN: begin
+        if (chain_go) st_nx = C_CHAIN;
+        else if (go_ready) st_nx = C_READY;
+      end
+      C_CHAIN: if (chain_done) st_nx = C_FERM;
+      C_FERM:  if (ferm_last) st_nx = C_FIN;
+      C_FIN:   if (fin_go) st_nx = C_READY;
+      C_READY: if (cst_release) st_nx = C_IDLE;
+      default: st_nx = C_IDLE;
+    endcase
+  end
+
+
+  always_ff @(posedge clk) begin
+    if (rst) st <= C_IDLE;
+    else st <= st_nx;
+  end
+
+  // ---------------------------------------------------------------- outputs
+  logic bad_r;
+  logic [CNT_W-1:0] ii_nx;  // codeword spacing: Horner steps or rows plus one
+
+  always_comb begin
+    ii_nx = CNT_W'(kk) + CNT_W'(1);
+    if (int'(cnt) > 2 * int'(ii_nx) - 1) ii_nx = CNT_W'((cnt + E_W'(1)) >> 1);
+  end
+  logic jf_v;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bad_r <= 1'b0;
+      jf_v  <= 1'b0;
+    end else begin
+      jf_v <= 1'b0;
+      if (go_ready) begin
+        bad_r <= bad_rng || (int'(cnt) > int'(jb_nk)) || (fin_go && bad_dup);
+        jf_v  <= bad_rng || (int'(cnt) > int'(jb_nk)) || (fin_go && bad_dup);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (go_ready) begin
+      cst_e         <= CNT_W'(cnt);
+      cst_unchecked <= (CNT_W'(cnt) == jb_nk);
+      cst_hsh       <= CNT_W'(NE + 2) - jb_nk - CNT_W'(cnt[0]);
+      cst_hcnt      <= (cnt < E_W'(3)) ? CNT_W'(1) : CNT_W'((cnt + E_W'(1)) >> 1);
+      cst_nrows     <= (cnt == '0) ? NR_W'(1) : kk;
+      cst_ii        <= (cnt == '0) ? CNT_W'(2) : ii_nx;
+      for (int i = 0; i < NE; i++) begin
+        cst_spare[i] <= (int'(i) + int'(cnt) < int'(jb_nk));
+      end
+    end
+  end
+
+  assign cst_busy       = (st != C_READY);
+  assign cst_ready      = (st == C_READY);
+  assign cst_slot       = jb_slot;
+  assign cst_bad        = bad_r;
+  assign cst_fld        = jb_fld;
+  assign cst_lmask      = lmask;
+  assign cst_xi         = xi;
+  assign cst_xi2        = xi2;
+  assign cst_c          = cc;
+  assign cst_rank       = rank;
+  assign cst_lane       = lane;
+  assign cst_rl         = rl;
+
+  assign jobfail.valid  = jf_v;
+  assign jobfail.slot   = jb_slot;
+  assign jobfail.status = CPL_BAD_LIST;
+endmodule
