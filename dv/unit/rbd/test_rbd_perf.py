@@ -44,8 +44,9 @@ class RbdPerfTest(RbdBaseTest):
         prof = self.rows[pi]
         p = self.params.p
         entries = random_positions(prof, rng, e - prof.punct, ["message", "parity", "edge"])
-        job = self.add_job(pi, entries, specs=[None])
-        first = job.cws[0]
+        # one job for the three phases: only its final codeword carries last_cw
+        job = self.new_job(pi, entries)
+        first = self.add_cw(job)
         await self.drain()
         if not first.row_fv or first.h_in is None:
             self.over(f"{prof.name} e={e}: no errata row for the first codeword")
