@@ -94,6 +94,8 @@ csee/ers_gf_inv_rom.sv
 csee/ers_csee_dscan.sv
 csee/ers_csee_efifo.sv
 csee/ers_csee.sv
+cbuf/ers_cbuf_arb_ch.sv
+cbuf/ers_cbuf_arb.sv
 cbuf/ers_cbuf_ewr.sv
 cbuf/ers_cbuf_fill.sv
 cbuf/ers_cbuf_out.sv

@@ -1,120 +1,124 @@
 // ers_cbuf_chk: checker bound into ers_cbuf.
 // Protocol of the five interfaces (ers_chk_vr) and the registered readies against their rules.
-// Buffer hazards: a fill write into the slot being released, or an errata write for a later
-// codeword into the area being released, is behind the release's read row; no fill write
-// enters a slot whose codeword has not started its release; every RAM read returns a word
-// written in an earlier cycle for the codeword being released (a write generation is kept per
-// word); neither RAM is read and written at one address in one cycle. Order: decisions, errata
-// rows, records and output codewords are paired with the fill order by count; each record
-// belongs to its codeword and carries its decision, or reason UNC_DISCARDED with no counts for
-// a codeword discarded at its decision (ctx.discard, or its job slot failed in the handshake
-// cycle); a codeword leaves as one empty beat exactly when it was discarded at its fill or
-// decision or its job slot had failed at its release start. Latency: an owed decision releases
-// the waiting first row into the output FIFO in its handshake cycle. The output FIFO is never
-// written without room; the output stream is framed (sof first, eof last). Parity: a row
-// written into the output FIFO with output (not an empty beat) read its codeword word, and its
-// errata word when corrected; perr entry 0 (1) reports exactly the failed codeword (errata) words
-// of such rows (errata: corrected rows only), in the next cycle, with the row's word address and
-// the codeword's job slot.
+// Slot addressing: each errata row and decision is paired with its codeword by slot and identity
+// (job slot, index) among the codewords filled or being filled; its ctx.buf_slot is the slot the
+// fill gave the codeword (with ERS_CHK_BUF_SLOT defined, in.ctx.buf_slot equals the fill slot at
+// each first beat). Rows of a codeword ascend, one decision each. Ordering: an errata row
+// written into the area of a slot whose release is on an earlier codeword lies behind the read
+// row; no decision is stored into an occupied entry. Hazards: no fill write enters a slot before
+// its codeword's release, fill writes stay behind the read row; every RAM read returns a word
+// written in an earlier cycle for the codeword being released (write generation per word); an
+// errata row is read exactly when the released codeword's source sent it (and errata are
+// needed), and issued only once sent or the errata are complete; no read and write of one
+// address in one cycle. Records, in fill order, carry their decision (rebuild flags included) or
+// UNC_DISCARDED with no counts; one empty beat exactly for a codeword discarded at its fill or
+// decision or whose job slot had failed at its release start; an owed decision releases the
+// waiting first row in its handshake cycle; output FIFO room and framing. Parity: used words
+// read, perr reports exactly the failed used words, in the next cycle, with address and slot.
 module ers_cbuf_chk
   import ers_pkg::*;
 #(
     parameter int P = 16,
     parameter int N_SLOTS = 4,
-    parameter int E_SLOTS = 2,
     parameter int ROWS = 64,
     parameter int SLOT_W = 2,
-    parameter int AREA_W = 1,
     parameter int RAM_AW = 8,
-    parameter int ERAM_AW = 7,
-    parameter int LEAD_W = 5,
-    localparam int OCC_W = $clog2(N_SLOTS + 2)
+    localparam int OCC_W = $clog2(N_SLOTS + 2),
+    localparam int ID_W = JOB_W + CW_IDX_W
 ) (
-    input logic                           clk,
-    input logic                           rst,
+    input logic                                        clk,
+    input logic                                        rst,
     // in
-    input logic                           in_valid,
-    input logic                           in_ready,
-    input logic        [ P*SYM_W+2*P-1:0] in_beat,
-    input logic                           in_sof,
-    input logic                           in_eof,
-    input cw_ctx_t                        in_ctx,
+    input logic                                        in_valid,
+    input logic                                        in_ready,
+    input logic        [ P*SYM_W+2*P-1:0]              in_beat,
+    input logic                                        in_sof,
+    input logic                                        in_eof,
+    input cw_ctx_t                                     in_ctx,
     // errata
-    input logic                           e_valid,
-    input logic                           e_ready,
-    input logic        [      BEAT_W-1:0] e_row,
-    input logic        [     P*SYM_W-1:0] e_val,
-    input logic                           e_last,
-    input cw_ctx_t                        e_ctx,
+    input logic                                        e_valid,
+    input logic                                        e_ready,
+    input logic        [      BEAT_W-1:0]              e_row,
+    input logic        [     P*SYM_W-1:0]              e_val,
+    input logic                                        e_last,
+    input cw_ctx_t                                     e_ctx,
     // dec
-    input logic                           d_valid,
-    input logic                           d_ready,
-    input logic                           d_ok,
-    input unc_reason_e                    d_reason,
-    input logic        [       CNT_W-1:0] d_n_err,
-    input logic        [       CNT_W-1:0] d_n_era,
-    input cw_ctx_t                        d_ctx,
+    input logic                                        d_valid,
+    input logic                                        d_ready,
+    input logic                                        d_ok,
+    input unc_reason_e                                 d_reason,
+    input logic        [       CNT_W-1:0]              d_n_err,
+    input logic        [       CNT_W-1:0]              d_n_era,
+    input logic                                        d_rbd,
+    input logic                                        d_unchecked,
+    input cw_ctx_t                                     d_ctx,
     // jobstat
-    input logic        [      N_JOBS-1:0] failed,
+    input logic        [      N_JOBS-1:0]              failed,
     // out
-    input logic                           o_valid,
-    input logic                           o_ready,
-    input logic        [ P*SYM_W+2*P-1:0] o_data,
-    input logic        [           P-1:0] o_lane_vld,
-    input logic                           o_sof,
-    input logic                           o_eof,
-    input cw_ctx_t                        o_ctx,
+    input logic                                        o_valid,
+    input logic                                        o_ready,
+    input logic        [ P*SYM_W+2*P-1:0]              o_data,
+    input logic        [           P-1:0]              o_lane_vld,
+    input logic                                        o_sof,
+    input logic                                        o_eof,
+    input cw_ctx_t                                     o_ctx,
     // rec
-    input logic                           r_valid,
-    input logic                           r_ready,
-    input status_rec_t                    r_rec,
-    input cw_ctx_t                        r_ctx,
+    input logic                                        r_valid,
+    input logic                                        r_ready,
+    input status_rec_t                                 r_rec,
+    input cw_ctx_t                                     r_ctx,
     // internals
-    input logic                           cw_wr_en,
-    input logic        [       OCC_W-1:0] fill_occ,
-    input logic signed [      LEAD_W-1:0] err_lead,
-    input logic        [      SLOT_W-1:0] fill_slot,
-    input logic        [      BEAT_W-1:0] fill_row,
-    input logic                           err_wr_en,
-    input logic        [      AREA_W-1:0] err_area,
-    input logic        [      BEAT_W-1:0] err_row,
-    input logic                           rel_start,
-    input logic                           rel_done,
-    input logic                           rel_active,
-    input logic        [      SLOT_W-1:0] rel_slot,
-    input logic        [      AREA_W-1:0] rel_area,
-    input logic        [      BEAT_W-1:0] rel_row,
-    input logic                           filled,
-    input logic                           dec_owed,
-    input cw_ctx_t                        slot_ctx,
-    input logic                           cor_valid,
-    input logic                           cor_fire,
-    input logic                           out_fifo_wr_ready,
-    input logic                           rec_wr,
-    input status_rec_t                    rec_data,
-    input cw_ctx_t                        rec_ctx,
+    input logic                                        cw_wr_en,
+    input logic        [       OCC_W-1:0]              fill_occ,
+    input logic        [      SLOT_W-1:0]              fill_slot,
+    input logic        [      BEAT_W-1:0]              fill_row,
+    input logic                                        err_wr_en,
+    input logic                                        early_wr,
+    input logic                                        early_v,
+    input logic                                        early_take,
+    input logic                                        st_store,
+    input logic                                        st_bank_w,
+    input logic        [             1:0][N_SLOTS-1:0] st_vld,
+    input logic                                        rel_start,
+    input logic                                        rel_done,
+    input logic                                        rel_active,
+    input logic        [      SLOT_W-1:0]              rel_slot,
+    input logic        [      BEAT_W-1:0]              rel_row,
+    input logic        [      BEAT_W-1:0]              cur_row,
+    input logic                                        filled,
+    input logic                                        dec_owed,
+    input logic                                        iss_known,
+    input logic                                        iss_ok,
+    input cw_ctx_t                                     slot_ctx,
+    input logic                                        cor_valid,
+    input logic                                        cor_fire,
+    input logic                                        out_fifo_wr_ready,
+    input logic                                        rec_wr,
+    input status_rec_t                                 rec_data,
+    input cw_ctx_t                                     rec_ctx,
     // RAM ports
-    input logic                           cw_rd_en,
-    input logic        [      RAM_AW-1:0] cw_rd_addr,
-    input logic        [      RAM_AW-1:0] cw_wr_addr,
-    input logic                           err_rd_en,
-    input logic        [     ERAM_AW-1:0] err_rd_addr,
-    input logic        [     ERAM_AW-1:0] err_wr_addr,
+    input logic                                        cw_rd_en,
+    input logic        [      RAM_AW-1:0]              cw_rd_addr,
+    input logic        [      RAM_AW-1:0]              cw_wr_addr,
+    input logic                                        err_rd_en,
+    input logic        [      RAM_AW-1:0]              err_rd_addr,
+    input logic        [      RAM_AW-1:0]              err_wr_addr,
     // parity: the issue, the correction stage's effective decision and context, the RAMs' checks
-    input logic                           issue,
-    input logic                           cor_eff_ok,
-    input cw_ctx_t                        cor_eff_ctx,
-    input logic                           cw_rd_perr,
-    input logic                           err_rd_perr,
-    input logic        [             1:0] perr_valid,
-    input logic        [2*PAR_ADDR_W-1:0] perr_addr,
-    input logic        [             1:0] perr_job,
-    input logic        [     2*JOB_W-1:0] perr_slot
+    input logic                                        issue,
+    input logic                                        cor_eff_ok,
+    input cw_ctx_t                                     cor_eff_ctx,
+    input logic                                        cw_rd_perr,
+    input logic                                        err_rd_perr,
+    input logic        [             1:0]              perr_valid,
+    input logic        [2*PAR_ADDR_W-1:0]              perr_addr,
+    input logic        [             1:0]              perr_job,
+    input logic        [     2*JOB_W-1:0]              perr_slot
 );
   // Codeword counts (mod 2^CNT_B) and the per-codeword rings of the order checks.
   localparam int CNT_B = 5;
   localparam int RING = 2 ** CNT_B;
-  localparam int GEN_B = 4;
+  localparam int GEN_B = CNT_B;
+  localparam int ROW_AW = $clog2(ROWS);
 
   // The checks start once the synchronized reset has been seen asserted: before it every
   // register holds a random initial value.
@@ -145,14 +149,14 @@ module ers_cbuf_chk
       .payload({e_row, e_val, e_last, e_ctx})
   );
   ers_chk_vr #(
-      .W   (1 + $bits(unc_reason_e) + 2 * CNT_W + $bits(cw_ctx_t)),
+      .W   (1 + $bits(unc_reason_e) + 2 * CNT_W + 2 + $bits(cw_ctx_t)),
       .NAME("ers_cbuf.dec")
   ) u_vr_dec (
       .clk    (clk),
       .rst    (rst),
       .valid  (d_valid),
       .ready  (d_ready),
-      .payload({d_ok, d_reason, d_n_err, d_n_era, d_ctx})
+      .payload({d_ok, d_reason, d_n_err, d_n_era, d_rbd, d_unchecked, d_ctx})
   );
   ers_chk_vr #(
       .W   ($bits(o_data) + 2 + $bits(cw_ctx_t)),
@@ -186,12 +190,9 @@ module ers_cbuf_chk
   assign o_hs = o_valid && o_ready;
 
   // ---------------------------------------------------------------- codeword counts
-  // fills (eof beats), errata codewords (last rows), decisions, release starts, releases done,
-  // records written, output codewords (sof beats); codeword number c of each is the same
-  // codeword, as everything keeps the fill order.
+  // fills (eof beats), release starts, releases done, records written, output codewords (sof
+  // beats): codeword number c of each is the same codeword (release in fill order).
   logic [CNT_B-1:0] n_fill;
-  logic [CNT_B-1:0] n_err;
-  logic [CNT_B-1:0] n_dec;
   logic [CNT_B-1:0] n_start;
   logic [CNT_B-1:0] n_done;
   logic [CNT_B-1:0] n_rec;
@@ -200,16 +201,12 @@ module ers_cbuf_chk
   always_ff @(posedge clk) begin
     if (rst) begin
       n_fill  <= '0;
-      n_err   <= '0;
-      n_dec   <= '0;
       n_start <= '0;
       n_done  <= '0;
       n_rec   <= '0;
       n_out   <= '0;
     end else begin
       if (fill_hs && in_eof) n_fill <= n_fill + CNT_B'(1);
-      if (e_hs && e_last) n_err <= n_err + CNT_B'(1);
-      if (d_hs) n_dec <= n_dec + CNT_B'(1);
       if (rel_start) n_start <= n_start + CNT_B'(1);
       if (rel_done) n_done <= n_done + CNT_B'(1);
       if (rec_wr) n_rec <= n_rec + CNT_B'(1);
@@ -217,115 +214,213 @@ module ers_cbuf_chk
     end
   end
 
-  // Rings: the fill context (from the eof beat: discard may rise within a codeword), the
-  // decision with its discard flag, the failed flag of the job slot at the release start.
-  cw_ctx_t     [RING-1:0]            fill_ctx_r;
-  logic        [RING-1:0]            dec_ok_r;
-  unc_reason_e [RING-1:0]            dec_reason_r;
-  logic        [RING-1:0][CNT_W-1:0] dec_n_err_r;
-  logic        [RING-1:0][CNT_W-1:0] dec_n_era_r;
-  logic        [RING-1:0]            dec_disc_r;
-  cw_ctx_t     [RING-1:0]            dec_ctx_r;
-  logic        [RING-1:0]            start_failed_r;
-  logic                              d_disc;
+  // Rings per codeword number: the fill context (from the eof beat: discard may rise within a
+  // codeword) and slot, the decision, the errata rows sent, the failed flag at the release start.
+  cw_ctx_t     [RING-1:0]             fill_ctx_r;
+  logic        [RING-1:0][SLOT_W-1:0] fill_slot_r;
+  logic        [RING-1:0]             dec_got;
+  logic        [RING-1:0]             dec_ok_r;
+  unc_reason_e [RING-1:0]             dec_reason_r;
+  logic        [RING-1:0][ CNT_W-1:0] dec_n_err_r;
+  logic        [RING-1:0][ CNT_W-1:0] dec_n_era_r;
+  logic        [RING-1:0]             dec_rbd_r;
+  logic        [RING-1:0]             dec_unchecked_r;
+  logic        [RING-1:0]             dec_disc_r;
+  logic        [RING-1:0][  ROWS-1:0] sent_r;
+  logic        [RING-1:0]             sent_last_r;
+  logic        [RING-1:0][BEAT_W-1:0] sent_top_r;
+  logic        [RING-1:0]             start_failed_r;
+  logic                               d_disc;
 
   assign d_disc = d_ctx.discard || failed[d_ctx.slot];
 
+  function automatic logic [ID_W-1:0] id_of(input cw_ctx_t c);
+    return {c.slot, c.cw_idx};
+  endfunction
+
+  // The codeword of an errata row or a decision: the newest filled codeword of that identity
+  // among the last RING/2, or the codeword being filled (its beat offered on in): the eager fork
+  // lets the syndrome branch take a codeword's last beat before the fill does.
+  typedef struct packed {
+    logic found;
+    logic [CNT_B-1:0] c;
+  } cw_ref_t;
+
+  function automatic cw_ref_t find_cw(input cw_ctx_t x);
+    cw_ref_t r;
+    r.found = 1'b0;
+    r.c = n_fill;
+    if (in_valid && (id_of(in_ctx) == id_of(x))) begin
+      r.found = 1'b1;
+    end else begin
+      for (int k = 1; k <= RING / 2; k++) begin
+        if (!r.found && (id_of(fill_ctx_r[CNT_B'(n_fill-CNT_B'(k))]) == id_of(x))) begin
+          r.found = 1'b1;
+          r.c = CNT_B'(n_fill - CNT_B'(k));
+        end
+      end
+    end
+    return r;
+  endfunction
+
+  cw_ref_t e_cw;
+  cw_ref_t d_cw;
+  logic [SLOT_W-1:0] e_cw_slot;
+  logic [SLOT_W-1:0] d_cw_slot;
+
+  assign e_cw = find_cw(e_ctx);
+  assign d_cw = find_cw(d_ctx);
+  assign e_cw_slot = (e_cw.c == n_fill) ? fill_slot : fill_slot_r[e_cw.c];
+  assign d_cw_slot = (d_cw.c == n_fill) ? fill_slot : fill_slot_r[d_cw.c];
+
   always_ff @(posedge clk) begin
-    if (fill_hs && in_eof) fill_ctx_r[n_fill] <= in_ctx;
-    if (d_hs) begin
-      dec_ok_r[n_dec]     <= d_ok;
-      dec_reason_r[n_dec] <= d_reason;
-      dec_n_err_r[n_dec]  <= d_n_err;
-      dec_n_era_r[n_dec]  <= d_n_era;
-      dec_disc_r[n_dec]   <= d_disc;
-      dec_ctx_r[n_dec]    <= d_ctx;
+    if (fill_hs && in_eof) begin
+      fill_ctx_r[n_fill]  <= in_ctx;
+      fill_slot_r[n_fill] <= fill_slot;
     end
     if (rel_start) start_failed_r[n_start] <= failed[slot_ctx.slot];
   end
 
-  function automatic logic same_cw(input cw_ctx_t a, input cw_ctx_t b);
-    return (a.slot == b.slot) && (a.cw_idx == b.cw_idx) && (a.prof == b.prof);
-  endfunction
+  // Decisions and sent rows per codeword; the entries RING/2 ahead of the fill are cleared.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dec_got     <= '0;
+      sent_r      <= '0;
+      sent_last_r <= '0;
+    end else begin
+      if (fill_hs && in_eof) begin
+        dec_got[CNT_B'(n_fill+CNT_B'(RING/2))]     <= 1'b0;
+        sent_r[CNT_B'(n_fill+CNT_B'(RING/2))]      <= '0;
+        sent_last_r[CNT_B'(n_fill+CNT_B'(RING/2))] <= 1'b0;
+      end
+      if (d_hs && d_cw.found) dec_got[d_cw.c] <= 1'b1;
+      if (e_hs && e_cw.found) begin
+        sent_r[e_cw.c][e_row[ROW_AW-1:0]] <= 1'b1;
+        if (e_last) sent_last_r[e_cw.c] <= 1'b1;
+      end
+    end
+  end
 
-  // Each count stays within the ring of the one it is paired with.
+  always_ff @(posedge clk) begin
+    if (d_hs && d_cw.found) begin
+      dec_ok_r[d_cw.c]        <= d_ok;
+      dec_reason_r[d_cw.c]    <= d_reason;
+      dec_n_err_r[d_cw.c]     <= d_n_err;
+      dec_n_era_r[d_cw.c]     <= d_n_era;
+      dec_rbd_r[d_cw.c]       <= d_rbd;
+      dec_unchecked_r[d_cw.c] <= d_unchecked;
+      dec_disc_r[d_cw.c]      <= d_disc;
+    end
+    if (e_hs && e_cw.found) sent_top_r[e_cw.c] <= e_row;
+  end
+
+  // Each count stays within the ring.
   logic [CNT_B-1:0] fill_ahead_rec;
-  logic [CNT_B-1:0] dec_ahead_start;
-  logic [CNT_B-1:0] start_ahead_dec;
-  logic [CNT_B-1:0] err_ahead_done;
+  logic [CNT_B-1:0] start_ahead_done;
 
-  assign fill_ahead_rec  = n_fill - n_rec;
-  assign dec_ahead_start = n_dec - n_start;
-  assign start_ahead_dec = n_start - n_dec;
-  assign err_ahead_done  = n_err - n_done;
+  assign fill_ahead_rec   = n_fill - n_rec;
+  assign start_ahead_done = n_start - n_done;
 
   a_ring_depth :
   assert property (@(posedge clk) disable iff (chk_off) fill_ahead_rec <= CNT_B'(N_SLOTS + 1))
   else $error("ers_cbuf: %0d codewords filled ahead of their records", fill_ahead_rec);
 
-  // The decision store holds one decision per slot: decision c is taken only once codeword
-  // c - N_SLOTS has started its release; a release starts at most one decision ahead (owed).
-  a_dec_ready_rule :
-  assert property (@(posedge clk) disable iff (chk_off) d_ready == ($signed(
-      dec_ahead_start
-  ) < $signed(
-      CNT_B'(N_SLOTS)
-  )))
-  else $error("ers_cbuf: dec.ready differs from the decision store rule");
+  a_one_release :
+  assert property (@(posedge clk) disable iff (chk_off) start_ahead_done <= CNT_B'(1))
+  else $error("ers_cbuf: more than one release in progress");
 
-  a_dec_owed_one :
-  assert property (@(posedge clk) disable iff (chk_off) $signed(
-      start_ahead_dec
-  ) <= $signed(
-      CNT_B'(1)
-  ))
-  else $error("ers_cbuf: a release started more than one decision ahead");
+  // ---------------------------------------------------------------- slot addressing
+  a_dec_codeword :
+  assert property (@(posedge clk) disable iff (chk_off)
+      d_hs |-> d_cw.found && !dec_got[d_cw.c] &&
+      (d_ctx.buf_slot == BUF_SLOT_W'(d_cw_slot)))
+  else
+    $error(
+        "ers_cbuf: decision of codeword %0d: no such codeword in slot %0d, or decided twice",
+        d_ctx.cw_idx,
+        d_ctx.buf_slot
+    );
 
-  // A decision or errata row may come before its codeword's last fill beat (the eager fork lets
-  // the syndrome branch run a beat ahead): compared once the fill context is there.
-  a_dec_order :
-  assert property (@(posedge clk) disable iff (chk_off) d_hs && ($signed(
-      n_fill - n_dec
-  ) > 0) |-> same_cw(
-      d_ctx, fill_ctx_r[n_dec]
-  ))
-  else $error("ers_cbuf: decision of codeword %0d out of fill order", d_ctx.cw_idx);
+  a_errata_codeword :
+  assert property (@(posedge clk) disable iff (chk_off)
+      e_hs |-> e_cw.found && (e_ctx.buf_slot == BUF_SLOT_W'(e_cw_slot)))
+  else
+    $error(
+        "ers_cbuf: errata row of codeword %0d: no such codeword in slot %0d",
+        e_ctx.cw_idx,
+        e_ctx.buf_slot
+    );
 
-  a_errata_order :
-  assert property (@(posedge clk) disable iff (chk_off) e_hs && ($signed(
-      n_fill - n_err
-  ) > 0) |-> same_cw(
-      e_ctx, fill_ctx_r[n_err]
-  ))
-  else $error("ers_cbuf: errata row of codeword %0d out of fill order", e_ctx.cw_idx);
+  // Rows of a codeword ascend; none follows its last row.
+  a_errata_ascending :
+  assert property (@(posedge clk) disable iff (chk_off)
+      e_hs && e_cw.found && (sent_r[e_cw.c] != '0) |->
+      !sent_last_r[e_cw.c] && (e_row > sent_top_r[e_cw.c]))
+  else $error("ers_cbuf: errata row %0d of codeword %0d not ascending", e_row, e_ctx.cw_idx);
+
+  a_errata_in_slot :
+  assert property (@(posedge clk) disable iff (chk_off) e_hs |-> e_row < BEAT_W'(ROWS))
+  else $error("ers_cbuf: errata row %0d outside a slot", e_row);
+
+`ifdef ERS_CHK_BUF_SLOT
+  // The packer's slot count and the fill's are the same count.
+  a_in_buf_slot :
+  assert property (@(posedge clk) disable iff (chk_off)
+      in_valid && in_sof |-> in_ctx.buf_slot == BUF_SLOT_W'(fill_slot))
+  else
+    $error(
+        "ers_cbuf: codeword %0d with buffer slot %0d filled into slot %0d",
+        in_ctx.cw_idx,
+        in_ctx.buf_slot,
+        fill_slot
+    );
+`endif
+
+  // A decision is never stored into an occupied entry (one per slot and bank: the slot's oldest
+  // unstarted codeword and the next one).
+  a_dec_entry_free :
+  assert property (@(posedge clk) disable iff (chk_off)
+      st_store |-> !st_vld[st_bank_w][d_ctx.buf_slot[SLOT_W-1:0]])
+  else $error("ers_cbuf: decision of codeword %0d into an occupied entry", d_ctx.cw_idx);
+
+  // The early row: row 0 of a one-beat codeword, one at a time.
+  a_early_row :
+  assert property (@(posedge clk) disable iff (chk_off)
+      early_take |-> (e_row == '0) && (!early_v || early_wr))
+  else $error("ers_cbuf: early errata row %0d of codeword %0d", e_row, e_ctx.cw_idx);
 
   // ---------------------------------------------------------------- records
   status_rec_t exp_rec;
+  logic        exp_disc;
+
+  assign exp_disc = dec_disc_r[n_rec] || fill_ctx_r[n_rec].discard;
 
   always_comb begin
     exp_rec = '0;
     exp_rec.cw_idx = fill_ctx_r[n_rec].cw_idx;
-    exp_rec.uncorrectable = dec_disc_r[n_rec] || fill_ctx_r[n_rec].discard || !dec_ok_r[n_rec];
-    exp_rec.reason        = (dec_disc_r[n_rec] || fill_ctx_r[n_rec].discard) ? UNC_DISCARDED :
-        dec_reason_r[n_rec];
-    exp_rec.n_errors      = (dec_disc_r[n_rec] || fill_ctx_r[n_rec].discard) ? '0 :
-        8'(dec_n_err_r[n_rec]);
-    exp_rec.n_erasures    = (dec_disc_r[n_rec] || fill_ctx_r[n_rec].discard) ? '0 :
-        8'(dec_n_era_r[n_rec]);
+    exp_rec.uncorrectable = exp_disc || !dec_ok_r[n_rec];
+    exp_rec.reason = exp_disc ? UNC_DISCARDED : dec_reason_r[n_rec];
+    exp_rec.n_errors = exp_disc ? '0 : 8'(dec_n_err_r[n_rec]);
+    exp_rec.n_erasures = exp_disc ? '0 : 8'(dec_n_era_r[n_rec]);
+    exp_rec.rebuilt = !exp_disc && dec_rbd_r[n_rec];
+    exp_rec.fallback = !exp_disc && fill_ctx_r[n_rec].rebuild && !dec_rbd_r[n_rec];
+    exp_rec.unchecked = !exp_disc && dec_unchecked_r[n_rec];
   end
 
   // A record is written at its release start (decision taken before or in that cycle) or when
   // its owed decision is taken: both after the fill; the decision ring entry is written at the
   // end of the handshake cycle, so a decision taken in the record's cycle is compared directly.
   a_rec_codeword :
-  assert property (@(posedge clk) disable iff (chk_off) rec_wr |-> same_cw(
-      rec_ctx, fill_ctx_r[n_rec]
-  ) && (n_fill != n_rec))
+  assert property (@(posedge clk) disable iff (chk_off) rec_wr |-> (id_of(
+      rec_ctx
+  ) == id_of(
+      fill_ctx_r[n_rec]
+  )) && (rec_ctx.prof == fill_ctx_r[n_rec].prof) && (n_fill != n_rec))
   else $error("ers_cbuf: record of codeword %0d out of order", rec_ctx.cw_idx);
 
   a_rec_fields :
   assert property (@(posedge clk) disable iff (chk_off)
-      rec_wr && (n_dec != n_rec) |-> rec_data == exp_rec)
+      rec_wr && dec_got[n_rec] |-> rec_data == exp_rec)
   else $error("ers_cbuf: record of codeword %0d differs from its decision", rec_ctx.cw_idx);
 
   // The gatherer and the queue manager see a discarded codeword's record by its ctx.discard too.
@@ -336,9 +431,10 @@ module ers_cbuf_chk
 
   a_rec_decision_now :
   assert property (@(posedge clk) disable iff (chk_off)
-      rec_wr && (n_dec == n_rec) |-> d_hs && (rec_data.reason ==
+      rec_wr && !dec_got[n_rec] |-> d_hs && (d_cw.c == n_rec) && (rec_data.reason ==
       ((d_disc || fill_ctx_r[n_rec].discard) ? UNC_DISCARDED : d_reason)) &&
-      (rec_data.uncorrectable == (d_disc || fill_ctx_r[n_rec].discard || !d_ok)))
+      (rec_data.uncorrectable == (d_disc || fill_ctx_r[n_rec].discard || !d_ok)) &&
+      (rec_data.rebuilt == (!d_disc && !fill_ctx_r[n_rec].discard && d_rbd)))
   else $error("ers_cbuf: record of codeword %0d written before its decision", rec_ctx.cw_idx);
 
   // ---------------------------------------------------------------- output codewords
@@ -348,10 +444,12 @@ module ers_cbuf_chk
 
   a_out_codeword :
   assert property (@(posedge clk) disable iff (chk_off)
-      o_valid && o_sof |-> (n_dec != n_out) && (n_start != n_out) &&
-      same_cw(
-      o_ctx, fill_ctx_r[n_out]
-  ) && (o_ctx.last_cw == fill_ctx_r[n_out].last_cw))
+      o_valid && o_sof |-> dec_got[n_out] && (n_start != n_out) &&
+      (id_of(
+      o_ctx
+  ) == id_of(
+      fill_ctx_r[n_out]
+  )) && (o_ctx.last_cw == fill_ctx_r[n_out].last_cw))
   else $error("ers_cbuf: output codeword %0d out of order or before its decision", o_ctx.cw_idx);
 
   a_out_empty :
@@ -387,7 +485,8 @@ module ers_cbuf_chk
 
   // An owed decision finds its first row waiting and releases it in its handshake cycle.
   a_owed_release :
-  assert property (@(posedge clk) disable iff (chk_off) d_hs && dec_owed |-> cor_valid && cor_fire)
+  assert property (@(posedge clk) disable iff (chk_off)
+      d_hs && dec_owed && (d_cw.c == CNT_B'(n_start - CNT_B'(1))) |-> cor_valid && cor_fire)
   else $error("ers_cbuf: owed decision taken without releasing its first row");
 
   // ---------------------------------------------------------------- registered readies
@@ -395,32 +494,27 @@ module ers_cbuf_chk
 
   assign slots_held = fill_occ + OCC_W'(rel_active);
 
+  // The fill stays two rows behind the read row of the slot being released.
   a_in_ready_rule :
   assert property (@(posedge clk) disable iff (chk_off)
       in_ready == ((slots_held < OCC_W'(N_SLOTS)) ||
-                   ((slots_held == OCC_W'(N_SLOTS)) && rel_active && (rel_row > fill_row))))
+                   ((slots_held == OCC_W'(N_SLOTS)) && rel_active &&
+                    (rel_row > fill_row + BEAT_W'(1)))))
   else $error("ers_cbuf: in.ready differs from the slot occupancy rule");
 
+  // errata.ready is low only in the early row's write cycle; dec.ready never out of reset.
   a_e_ready_rule :
-  assert property (@(posedge clk) disable iff (chk_off)
-      e_ready == ((err_lead < LEAD_W'(E_SLOTS)) ||
-                  ((err_lead == LEAD_W'(E_SLOTS)) && rel_active && (rel_row > err_row))))
-  else $error("ers_cbuf: errata.ready differs from the area occupancy rule");
+  assert property (@(posedge clk) disable iff (chk_off) e_ready == !early_wr)
+  else $error("ers_cbuf: errata.ready low outside an early row's write");
 
-  // The errata lead is the count difference of complete errata codewords and releases done.
-  a_lead_count :
-  assert property (@(posedge clk) disable iff (chk_off) CNT_B'(err_lead) == err_ahead_done)
-  else $error("ers_cbuf: errata lead %0d differs from the counts", err_lead);
-
-  a_lead_range :
-  assert property (@(posedge clk) disable iff (chk_off)
-      (err_lead >= -LEAD_W'(N_SLOTS)) && (err_lead <= LEAD_W'(E_SLOTS + 1)))
-  else $error("ers_cbuf: errata lead %0d out of its range", err_lead);
+  a_d_ready_rule :
+  assert property (@(posedge clk) disable iff (chk_off) $past(!rst) |-> d_ready)
+  else $error("ers_cbuf: dec.ready low");
 
   // ---------------------------------------------------------------- buffer hazards
   a_fill_behind_read :
   assert property (@(posedge clk) disable iff (chk_off)
-      cw_wr_en && rel_active && (fill_slot == rel_slot) |-> fill_row < rel_row)
+      cw_wr_en && rel_active && (fill_slot == rel_slot) |-> fill_row + BEAT_W'(1) < rel_row)
   else
     $error("ers_cbuf: fill write of row %0d not behind the release (row %0d)", fill_row, rel_row);
 
@@ -448,19 +542,6 @@ module ers_cbuf_chk
   assert property (@(posedge clk) disable iff (chk_off) cw_wr_en |-> (in_sof == (fill_row == '0)))
   else $error("ers_cbuf: sof does not mark row 0 of the fill");
 
-  a_errata_row :
-  assert property (@(posedge clk) disable iff (chk_off) e_hs |-> e_row == err_row)
-  else $error("ers_cbuf: errata row %0d, expected %0d", e_row, err_row);
-
-  // A later codeword's errata rows go into the area being released only behind its read row.
-  a_errata_behind_read :
-  assert property (@(posedge clk) disable iff (chk_off)
-      err_wr_en && rel_active && (err_area == rel_area) && ($signed(
-      err_ahead_done
-  ) > 0) |-> err_row < rel_row)
-  else
-    $error("ers_cbuf: errata write of row %0d not behind the release (row %0d)", err_row, rel_row);
-
   a_release_start :
   assert property (@(posedge clk) disable iff (chk_off) rel_start |-> filled && !rel_active)
   else $error("ers_cbuf: release started without its data");
@@ -469,8 +550,12 @@ module ers_cbuf_chk
   // the codeword being released, written in an earlier cycle.
   logic [(2**RAM_AW)-1:0][GEN_B-1:0] cw_gen;
   logic [(2**RAM_AW)-1:0] cw_written;
-  logic [(2**ERAM_AW)-1:0][GEN_B-1:0] err_gen;
-  logic [(2**ERAM_AW)-1:0] err_written;
+  logic [(2**RAM_AW)-1:0][GEN_B-1:0] err_gen;
+  logic [(2**RAM_AW)-1:0] err_written;
+  logic [GEN_B-1:0] early_gen;
+  logic [GEN_B-1:0] err_wr_gen;
+
+  assign err_wr_gen = early_wr ? early_gen : GEN_B'(e_cw.c);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -484,7 +569,8 @@ module ers_cbuf_chk
 
   always_ff @(posedge clk) begin
     if (cw_wr_en) cw_gen[cw_wr_addr] <= GEN_B'(n_fill);
-    if (err_wr_en) err_gen[err_wr_addr] <= GEN_B'(n_err);
+    if (err_wr_en) err_gen[err_wr_addr] <= err_wr_gen;
+    if (early_take) early_gen <= GEN_B'(e_cw.c);
   end
 
   a_cw_read_gen :
@@ -496,6 +582,36 @@ module ers_cbuf_chk
   assert property (@(posedge clk) disable iff (chk_off)
       err_rd_en |-> err_written[err_rd_addr] && (err_gen[err_rd_addr] == GEN_B'(n_done)))
   else $error("ers_cbuf: errata RAM read of row %0d not of the codeword released", err_rd_addr);
+
+  // An errata row of a later codeword written into the slot being released lies behind the read
+  // row (the fill's margin and the syndromes' latency order it so; the early row waits for the
+  // start).
+  a_errata_behind_read :
+  assert property (@(posedge clk) disable iff (chk_off)
+      err_wr_en && (err_wr_gen != GEN_B'(n_done)) && (err_wr_addr / RAM_AW'(ROWS) ==
+      RAM_AW'(rel_slot)) && (n_start != n_done) |-> err_wr_addr % RAM_AW'(ROWS) < RAM_AW'(rel_row))
+  else
+    $error(
+        "ers_cbuf: errata write of word %0d not behind the release (row %0d)", err_wr_addr, rel_row
+    );
+
+  // An errata row is issued only once sent in an earlier cycle or its codeword's errata are
+  // complete (or not needed), and read exactly when sent and needed.
+  logic iss_need;
+  logic iss_sent;
+
+  assign iss_need = issue && cw_rd_en && !(iss_known && !iss_ok);
+  assign iss_sent = sent_r[n_done][cur_row[ROW_AW-1:0]];
+
+  a_errata_issue :
+  assert property (@(posedge clk) disable iff (chk_off)
+      iss_need |-> iss_sent || sent_last_r[n_done])
+  else $error("ers_cbuf: row %0d issued before its errata row", cur_row);
+
+  a_errata_read_sent :
+  assert property (@(posedge clk) disable iff (chk_off)
+      issue |-> err_rd_en == (iss_need && iss_sent))
+  else $error("ers_cbuf: errata row %0d read %0b, sent %0b", cur_row, err_rd_en, iss_sent);
 
   // A read of the word written in the same cycle would return the old word: never wanted.
   a_cw_ram_collision :
@@ -512,7 +628,7 @@ module ers_cbuf_chk
   logic pc_rd_q;  // the row in the correction stage read its codeword word
   logic pc_erd_q;  // and its errata word
   logic [RAM_AW-1:0] pc_addr_q;
-  logic [ERAM_AW-1:0] pc_eaddr_q;
+  logic [RAM_AW-1:0] pc_eaddr_q;
   logic pc_out;  // a row with output is written into the output FIFO
   logic [1:0] pc_exp;
   logic [1:0] pc_exp_q;
@@ -520,7 +636,7 @@ module ers_cbuf_chk
   logic [JOB_W-1:0] pc_slot_q;
 
   assign pc_out = cor_fire && !cor_eff_ctx.discard;
-  assign pc_exp = {pc_out && cor_eff_ok && err_rd_perr, pc_out && cw_rd_perr};
+  assign pc_exp = {pc_out && cor_eff_ok && pc_erd_q && err_rd_perr, pc_out && cw_rd_perr};
 
   always_ff @(posedge clk) begin
     if (issue) begin
@@ -536,8 +652,7 @@ module ers_cbuf_chk
   end
 
   a_out_row_read :
-  assert property (@(posedge clk) disable iff (chk_off)
-      pc_out |-> pc_rd_q && (!cor_eff_ok || pc_erd_q))
+  assert property (@(posedge clk) disable iff (chk_off) pc_out |-> pc_rd_q)
   else $error("ers_cbuf: a row with output without its RAM words read");
 
   a_perr_report :
@@ -562,5 +677,5 @@ module ers_cbuf_chk
 
   // The data and ready fields not compared above.
   logic unused_chk;
-  assign unused_chk = ^{r_valid, r_ready, r_rec, r_ctx, dec_ctx_r, slot_ctx};
+  assign unused_chk = ^{r_valid, r_ready, r_rec, r_ctx, e_val, slot_ctx};
 endmodule

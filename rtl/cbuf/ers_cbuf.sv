@@ -1,23 +1,22 @@
-// ers_cbuf: codeword buffer and corrector: delay RAM of N_SLOTS codeword slots, errata store,
-// decision store, correction and in-order release with one status record per codeword.
+// ers_cbuf: codeword buffer and corrector: delay RAM of N_SLOTS codeword slots, errata store of
+// one area per slot, decision store, correction and in-order release with one record each.
 // Fill: the decode stream (an eager-fork branch shared with the syndrome and erasure units)
-// writes beat b of a codeword to row b of its slot; a slot is refilled behind its own release.
-// Errata: the rows of the Chien search go to an errata store of E_SLOTS codeword areas, row b to
-// row b. Decisions come in codeword order, before, between or after the rows, into one entry
-// per slot. Release, in codeword order: the first row once the slot is filled and its errata
-// row is in, corrected when the decision (waited for in the correction stage if not yet taken)
-// says ok; each later row once its errata row is in; rows in ascending order (the reversal
-// (n+z-1-i)/P of the Chien position), pad lanes and punctured positions marked not valid; a
-// codeword discarded at its decision (ctx.discard, or its job slot failed then) or whose job
-// slot has failed at its release start leaves as one beat with no valid lane; one record each.
-// Latency: an idle buffer whose first errata row is in releases the first row in the cycle of
-// the decision handshake d into the output FIFO, valid on out in d+1; a decision stored earlier
-// and an errata row 0 written in cycle w give out valid in w+3. Rows leave one per cycle with no
-// bubble between codewords.
-// Handshakes: in.ready, errata.ready and dec.ready are registers; out and rec are valid/ready
-// from FIFOs. RAMs: codeword buffer N_SLOTS*ceil(1023/P) x P*10, errata store
-// 2*ceil(1023/P) x P*10, both 1R1W; a used row failing its parity check is reported on perr
-// (entry 0 or 1) in the cycle after its correction, with its job slot (the job to fail).
+// writes beat b of a codeword to row b of its slot (slot ring: the fill counter is the slot
+// authority); a slot is refilled behind its own release. Errata and decisions come from two
+// sources merged in front (ers_cbuf_arb), slot-addressed (ctx.buf_slot): row r of a codeword to
+// row r of its slot's area, rows sparse (a row not sent reads as zero), last marks the final one;
+// one decision entry per slot. Ordering: a codeword's errata and decision follow its syndromes,
+// so its fill is behind its slot's previous release; the next occupant's rows land in rows that
+// release has read, its decision in the slot's second entry (ers_cbuf_ewr, ers_cbuf_rel).
+// Release, in slot order: the first row once the slot is filled and errata row 0 is in (or the
+// errata complete), corrected when the decision (waited for in the correction stage if not yet
+// taken) says ok; each later row once its errata row is in; pad and punctured lanes not valid; a
+// codeword discarded at its decision or whose job slot has failed at its start leaves as one
+// empty beat. Latency: decision handshake d with errata row 0 in: out valid in d+1; a decision
+// stored earlier and errata row 0 written in cycle w: out valid in w+3; rows one per cycle with
+// no bubble between codewords. Handshakes: in.ready, errata.ready, dec.ready are registers; out
+// and rec from FIFOs. RAMs (1R1W): codeword buffer and errata store, each N_SLOTS*ceil(1023/P) x
+// P*10; a used row failing its parity check is reported on perr (entry 0 or 1).
 module ers_cbuf
   import ers_pkg::*;
 #(
@@ -38,10 +37,10 @@ module ers_cbuf
           ers_rec_if.src     rec       // status records, in release order
 );
   localparam int ROWS = (1023 + P - 1) / P;  // rows of one slot: the longest codeword
-  localparam int E_SLOTS = 2;  // errata store: one codeword in release, one being written
   localparam int SLOT_W = (N_SLOTS > 1) ? $clog2(N_SLOTS) : 1;
   localparam int RAM_AW = $clog2(N_SLOTS * ROWS);
-  localparam int ERAM_AW = $clog2(E_SLOTS * ROWS);
+  localparam int ERAM_AW = RAM_AW;  // errata store: one area per slot
+  localparam int ID_W = JOB_W + CW_IDX_W;  // codeword identity: job slot and index
   localparam int ROW_W = P * SYM_W;
   localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
   localparam int REC_DEPTH = 2;
@@ -63,53 +62,62 @@ module ers_cbuf
   if (RAM_AW > PAR_ADDR_W) begin : g_bad_param4
     $fatal(1, "ers_cbuf: RAM word addresses exceed the parity report's address width");
   end
+  if (SLOT_W > BUF_SLOT_W) begin : g_bad_param5
+    $fatal(1, "ers_cbuf: N_SLOTS exceeds the context's buffer slot field");
+  end
 
   // fill side
-  logic                      cw_wr_en;
-  logic        [ RAM_AW-1:0] cw_wr_addr;
-  logic                      filled;
-  cw_ctx_t                   tbl_ctx;
-  logic        [ BEAT_W-1:0] tbl_last_row;
+  logic                                cw_wr_en;
+  logic        [ RAM_AW-1:0]           cw_wr_addr;
+  logic                                filled;
+  cw_ctx_t                             tbl_ctx;
+  logic        [ BEAT_W-1:0]           tbl_last_row;
   // errata store write side
-  logic                      err_wr_en;
-  logic        [ERAM_AW-1:0] err_wr_addr;
-  logic                      row_avail;
-  logic                      may_pass;
+  logic                                err_wr_en;
+  logic        [ERAM_AW-1:0]           err_wr_addr;
+  logic                                row_avail;
+  logic                                row_written;
+  logic                                may_start;
+  logic        [N_SLOTS-1:0]           held;
+  logic        [N_SLOTS-1:0][ID_W-1:0] held_id;
+  logic                                rel_active;
+  logic        [   ID_W-1:0]           rel_id;
+  sym_t        [      P-1:0]           err_wr_data;
   // release
-  logic        [ SLOT_W-1:0] rel_slot;
-  logic                      rel_start;
-  logic                      rel_done;
-  logic                      rel_active_nx;
-  logic        [ BEAT_W-1:0] rel_row_nx;
-  logic        [ BEAT_W-1:0] cur_row;
-  logic                      owed_take;
-  logic                      take_ok;
-  logic                      owed_disc;
-  logic                      cor_hold;
-  logic                      iss_known;
-  logic                      cw_rd_en;
-  logic        [ RAM_AW-1:0] cw_rd_addr;
-  logic                      err_rd_en;
-  logic        [ERAM_AW-1:0] err_rd_addr;
-  logic                      issue;
-  logic                      iss_sof;
-  logic                      iss_eof;
-  logic        [      P-1:0] iss_lane_vld;
-  logic                      iss_ok;
-  cw_ctx_t                   iss_ctx;
-  logic                      out_credit;
-  logic                      rec_wr;
-  logic                      rec_room;
-  status_rec_t               rec_data;
-  cw_ctx_t                   rec_ctx;
-  logic        [   PI_W-1:0] tbl_pidx;
+  logic        [ SLOT_W-1:0]           rel_slot;
+  logic                                rel_start;
+  logic                                rel_done;
+  logic                                rel_active_nx;
+  logic        [ BEAT_W-1:0]           rel_row_nx;
+  logic        [ BEAT_W-1:0]           cur_row;
+  logic                                owed_take;
+  logic                                take_ok;
+  logic                                owed_disc;
+  logic                                cor_hold;
+  logic                                iss_known;
+  logic                                cw_rd_en;
+  logic        [ RAM_AW-1:0]           cw_rd_addr;
+  logic                                err_rd_en;
+  logic        [ERAM_AW-1:0]           err_rd_addr;
+  logic                                issue;
+  logic                                iss_sof;
+  logic                                iss_eof;
+  logic        [      P-1:0]           iss_lane_vld;
+  logic                                iss_ok;
+  cw_ctx_t                             iss_ctx;
+  logic                                out_credit;
+  logic                                rec_wr;
+  logic                                rec_room;
+  status_rec_t                         rec_data;
+  cw_ctx_t                             rec_ctx;
+  logic        [   PI_W-1:0]           tbl_pidx;
   // RAM read data
-  logic        [  ROW_W-1:0] cw_rd_data;
-  logic        [  ROW_W-1:0] err_rd_data;
-  logic        [RFIFO_W-1:0] rfifo_rd_data;
-  logic        [        1:0] rfifo_count;
-  logic                      unused_rfifo_count;
-  logic        [  JOB_W-1:0] perr_slot;
+  logic        [  ROW_W-1:0]           cw_rd_data;
+  logic        [  ROW_W-1:0]           err_rd_data;
+  logic        [RFIFO_W-1:0]           rfifo_rd_data;
+  logic        [        1:0]           rfifo_count;
+  logic                                unused_rfifo_count;
+  logic        [  JOB_W-1:0]           perr_slot;
 
   assign tbl_pidx = tbl_ctx.prof[PI_W-1:0];
 
@@ -131,7 +139,9 @@ module ers_cbuf
       .filled       (filled),
       .tbl_slot     (rel_slot),
       .tbl_ctx      (tbl_ctx),
-      .tbl_last_row (tbl_last_row)
+      .tbl_last_row (tbl_last_row),
+      .held         (held),
+      .held_id      (held_id)
   );
 
   // failing bytes of the word read, and whether any failed (the check's XOR tree behind it)
@@ -156,23 +166,33 @@ module ers_cbuf
   );
 
   ers_cbuf_ewr #(
-      .E_SLOTS(E_SLOTS),
+      .P      (P),
       .N_SLOTS(N_SLOTS),
       .ROWS   (ROWS)
   ) u_ewr (
-      .clk          (clk),
-      .rst          (rst),
-      .e_valid      (errata.valid),
-      .e_ready      (errata.ready),
-      .e_last       (errata.last),
-      .rel_done     (rel_done),
-      .rel_active_nx(rel_active_nx),
-      .rel_row_nx   (rel_row_nx),
-      .wr_en        (err_wr_en),
-      .wr_addr      (err_wr_addr),
-      .rd_row       (cur_row),
-      .row_avail    (row_avail),
-      .may_pass     (may_pass)
+      .clk        (clk),
+      .rst        (rst),
+      .e_valid    (errata.valid),
+      .e_ready    (errata.ready),
+      .e_row      (errata.row),
+      .e_val      (errata.val),
+      .e_last     (errata.last),
+      .e_slot     (errata.ctx.buf_slot[SLOT_W-1:0]),
+      .e_id       ({errata.ctx.slot, errata.ctx.cw_idx}),
+      .held       (held),
+      .held_id    (held_id),
+      .rel_slot   (rel_slot),
+      .rel_start  (rel_start),
+      .rel_active (rel_active),
+      .rel_done   (rel_done),
+      .rel_id     (rel_id),
+      .wr_en      (err_wr_en),
+      .wr_addr    (err_wr_addr),
+      .wr_data    (err_wr_data),
+      .rd_row     (cur_row),
+      .row_written(row_written),
+      .row_avail  (row_avail),
+      .may_start  (may_start)
   );
 
   logic [NG-1:0] perr_err_ram;
@@ -180,7 +200,7 @@ module ers_cbuf
   assign err_rd_perr = |perr_err_ram;
   ers_ram_1r1w #(
       .W     (ROW_W),
-      .DEPTH (E_SLOTS * ROWS),
+      .DEPTH (N_SLOTS * ROWS),
       .PAR_ID(PAR_ERRATA)
   ) u_err_ram (
       .clk    (clk),
@@ -188,7 +208,7 @@ module ers_cbuf
       .inj    (par_inj),
       .wr_en  (err_wr_en),
       .wr_addr(err_wr_addr),
-      .wr_data(errata.val),
+      .wr_data(err_wr_data),
       .rd_en  (err_rd_en),
       .rd_addr(err_rd_addr),
       .rd_data(err_rd_data),
@@ -198,7 +218,6 @@ module ers_cbuf
   ers_cbuf_rel #(
       .P      (P),
       .N_SLOTS(N_SLOTS),
-      .E_SLOTS(E_SLOTS),
       .ROWS   (ROWS)
   ) u_rel (
       .clk          (clk),
@@ -209,15 +228,22 @@ module ers_cbuf
       .dec_reason   (dec.reason),
       .dec_n_err    (dec.n_err),
       .dec_n_era    (dec.n_era),
+      .dec_rbd      (dec.rbd),
+      .dec_unchecked(dec.unchecked),
       .dec_job      (dec.ctx.slot),
       .dec_discard  (dec.ctx.discard),
+      .dec_slot     (dec.ctx.buf_slot[SLOT_W-1:0]),
+      .dec_id       ({dec.ctx.slot, dec.ctx.cw_idx}),
       .failed       (jobstat.failed),
       .owed_take    (owed_take),
       .take_ok      (take_ok),
       .owed_disc    (owed_disc),
       .filled       (filled),
+      .held         (held),
+      .held_id      (held_id),
+      .row_written  (row_written),
       .row_avail    (row_avail),
-      .may_pass     (may_pass),
+      .may_start    (may_start),
       .out_credit   (out_credit),
       .cor_hold     (cor_hold),
       .rec_room     (rec_room),
@@ -229,6 +255,8 @@ module ers_cbuf
       .cw_punct     (prof.cfg[tbl_pidx].punct),
       .rel_start    (rel_start),
       .rel_done     (rel_done),
+      .rel_active   (rel_active),
+      .rel_id       (rel_id),
       .rel_active_nx(rel_active_nx),
       .rel_row_nx   (rel_row_nx),
       .cur_row      (cur_row),

@@ -2,7 +2,11 @@
 // Codewords take the N_SLOTS slots in ring order; beat b of a codeword is written to row b of
 // its slot (arrival order). A slot is refilled behind its own release: while the previous
 // occupant of the fill slot is being released, row w may be written only once the release has
-// read it (rel_row > w); a fill never enters a slot whose occupant has not started its release.
+// read rows w and w+1 (rel_row > w+1); a fill never enters a slot whose occupant has not started
+// its release. The margin of one row keeps the errata of the new occupant behind the read row:
+// the syndrome branch of the fork takes a codeword's last beat only after the fill took the one
+// before it, so by then the release has read every row of the new codeword (ers_cbuf_ewr).
+// This fill counter is the buffer's slot authority (ctx.buf_slot of the packer must equal it).
 // The slot table keeps each codeword's context and last row index, both from its last beat: the
 // discard and last-codeword flags may rise within a codeword and hold from its eof beat.
 // Latency: the RAM write is issued in the cycle of the in handshake.
@@ -15,27 +19,31 @@ module ers_cbuf_fill
     parameter int N_SLOTS = 4,
     parameter int ROWS = 64,
     localparam int SLOT_W = (N_SLOTS > 1) ? $clog2(N_SLOTS) : 1,
-    localparam int RAM_AW = $clog2(N_SLOTS * ROWS)
+    localparam int RAM_AW = $clog2(N_SLOTS * ROWS),
+    localparam int ID_W = JOB_W + CW_IDX_W
 ) (
-    input  logic                 clk,
-    input  logic                 rst,
+    input logic clk,
+    input logic rst,
     // fill stream (control fields of ers_sym_if; the symbols go to the RAM directly)
-    input  logic                 in_valid,
-    output logic                 in_ready,
-    input  logic                 in_eof,
-    input  cw_ctx_t              in_ctx,
+    input logic in_valid,
+    output logic in_ready,
+    input logic in_eof,
+    input cw_ctx_t in_ctx,
     // release progress
-    input  logic                 rel_start,      // release of the oldest filled codeword starts
-    input  logic                 rel_active_nx,  // next-state value of rel_active
-    input  logic    [BEAT_W-1:0] rel_row_nx,     // next-state value of rel_row
+    input logic rel_start,  // release of the oldest filled codeword starts
+    input logic rel_active_nx,  // next-state value of rel_active
+    input logic [BEAT_W-1:0] rel_row_nx,  // next-state value of rel_row
     // codeword RAM write port
-    output logic                 wr_en,
-    output logic    [RAM_AW-1:0] wr_addr,
+    output logic wr_en,
+    output logic [RAM_AW-1:0] wr_addr,
     // filled codewords and the slot table
-    output logic                 filled,         // the oldest unreleased codeword is filled
-    input  logic    [SLOT_W-1:0] tbl_slot,
-    output cw_ctx_t              tbl_ctx,
-    output logic    [BEAT_W-1:0] tbl_last_row
+    output logic filled,  // the oldest unreleased codeword is filled
+    input logic [SLOT_W-1:0] tbl_slot,
+    output cw_ctx_t tbl_ctx,
+    output logic [BEAT_W-1:0] tbl_last_row,
+    // per slot: filled and its release not started; the codeword's identity (job slot, index)
+    output logic [N_SLOTS-1:0] held,
+    output logic [N_SLOTS-1:0][ID_W-1:0] held_id
 );
   localparam int OCC_W = $clog2(N_SLOTS + 2);
 
@@ -80,7 +88,8 @@ module ers_cbuf_fill
   always_comb begin : p_ready_next
     held_nx = occ_nx + OCC_W'(rel_active_nx);
     in_ready_nx = (held_nx < OCC_W'(N_SLOTS)) ||
-        ((held_nx == OCC_W'(N_SLOTS)) && rel_active_nx && (rel_row_nx > fill_row_nx));
+        ((held_nx == OCC_W'(N_SLOTS)) && rel_active_nx &&
+         (rel_row_nx > fill_row_nx + BEAT_W'(1)));
   end
 
   always_ff @(posedge clk) begin
@@ -95,6 +104,20 @@ module ers_cbuf_fill
       occ       <= occ_nx;
       in_ready  <= in_ready_nx;
     end
+  end
+
+  // Held slots: set by the last beat, cleared by the release start.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held <= '0;
+    end else begin
+      if (rel_start) held[tbl_slot] <= 1'b0;
+      if (fill_hs && in_eof) held[fill_slot] <= 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < N_SLOTS; s++) begin : g_id
+    assign held_id[s] = {ctx_tbl[s].slot, ctx_tbl[s].cw_idx};
   end
 
   // Slot table: context and last row index from the last beat.

@@ -1,14 +1,13 @@
 // ers_cbuf_out: correction stage, output buffer and parity reports of the codeword buffer.
 // The row issued in cycle t has its RAM words (codeword row and errata row) in t+1; the corrected
-// row is codeword XOR errata (errata only for a correctable codeword), with the symbols of lanes
-// that are not valid set to zero, and is written into the output FIFO at the end of t+1, so out
-// is valid in t+2 at the earliest. A row whose codeword decision was not known at its issue (the
+// row is codeword XOR errata (errata of a correctable codeword's rows that their source sent),
+// lanes not valid set to zero, written into the output FIFO at the end of t+1: out valid in t+2. A row whose codeword decision was not known at its issue (the
 // first row of a release) takes ok from the decision taken in this cycle, or holds (cor_hold,
 // the RAM outputs keep their words while nothing is read) until the decision is taken; a
 // decision that discards the codeword turns the row into its one empty beat (eof, no valid
 // lane, ctx.discard).
 // Parity: a row written into the FIFO uses its codeword word when it was read and is not the
-// empty beat, its errata word when the errata are applied (ok); a used word whose parity check
+// empty beat, its errata word when the errata are applied (ok, row read); a used word whose parity check
 // failed is reported on perr_valid[0] (codeword buffer) or [1] (errata store) in the cycle after
 // the FIFO write, with the word address and the codeword's job slot.
 // Credits: a row is issued only while the correction register and the FIFO together hold fewer
@@ -72,6 +71,7 @@ module ers_cbuf_out
   cw_ctx_t                  cor_ctx;
   logic                     cor_fire;
   logic                     eff_ok;
+  logic                     err_apply;
   logic                     to_empty;  // the waiting row becomes an empty beat
   logic    [         P-1:0] eff_lane_vld;
   cw_ctx_t                  eff_ctx;
@@ -92,6 +92,8 @@ module ers_cbuf_out
   assign cor_fire = cor_valid && (cor_known || owed_take);
   assign cor_hold = cor_valid && !cor_fire;
   assign eff_ok = cor_known ? cor_ok : take_ok;
+  // A row that its source did not send was not read: its errata values are zero.
+  assign err_apply = eff_ok && cor_erd;
   assign to_empty = !cor_known && owed_disc;
   assign eff_lane_vld = to_empty ? '0 : cor_lane_vld;
 
@@ -123,7 +125,7 @@ module ers_cbuf_out
 
   always_comb begin : p_correct
     for (int l = 0; l < P; l++) begin
-      cor_sym[l] = eff_lane_vld[l] ? (cw_rd_data[l] ^ (eff_ok ? err_rd_data[l] : '0)) : '0;
+      cor_sym[l] = eff_lane_vld[l] ? (cw_rd_data[l] ^ (err_apply ? err_rd_data[l] : '0)) : '0;
     end
   end
 
@@ -152,7 +154,7 @@ module ers_cbuf_out
   // ---------------------------------------------------------------- parity error reports
   // Words read and not used (a discarded row, errata of a codeword not corrected) never report.
   assign cw_used = cor_fire && cor_rd && !to_empty;
-  assign err_used = cor_fire && cor_erd && eff_ok && !to_empty;
+  assign err_used = cor_fire && err_apply && !to_empty;
 
   always_ff @(posedge clk) begin
     if (rst) perr_valid <= '0;
