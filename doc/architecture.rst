@@ -292,7 +292,7 @@ a write of one address in one cycle is undefined at the macros; no user does it.
 RAM                     enterprise         macros (enterprise)          boot
 ======================  =================  ===========================  ==================
 codeword buffer         256 x 160          6 x regfile 128x64 (2 x 3)   4 x regfile 128x64
-errata store            128 x 160          3 x regfile 128x64           4 x regfile 128x64
+errata store            256 x 160          6 x regfile 128x64 (2 x 3)   4 x regfile 128x64
 read reorder buffer     256 x 130          6 x regfile 128x64 (2 x 3)   64 x 34, flops
 write burst buffer      32 x 144           4 x regfile 32x46            32 x 36, flops
 descriptor prefetch     32 x 263           6 x regfile 32x46            8 x 275, flops
@@ -314,7 +314,7 @@ timing and is kept with it. The check is an XOR tree of nine inputs behind the r
 unit hand-codes parity. Parameter ``PARITY`` enables it; both shipped configurations ship with
 it on. The macro tiling takes the wider word, and flip-flop arrays carry the same bits. Stored
 widths and macros in the enterprise configuration: codeword buffer 256 x 180 (6 register-file
-macros, as without parity), errata store 128 x 180 (3), reorder buffer 256 x 147 (6), data
+macros, as without parity), errata store 256 x 180 (6), reorder buffer 256 x 147 (6), data
 write burst buffer 32 x 162 (4), descriptor prefetch 32 x 296 (7 instead of 6), Chien erasure
 flags 128 x 38 (1), trace 1024 x 144 (20 single-port macros instead of 16).
 

@@ -138,7 +138,7 @@ Known weaknesses
   parameters, which the data mover's parameter checks refuse in boot; its boot figures come
   from the whole-top synthesis.
 * Codeword buffer: one-row codewords are released at one every two cycles; the errata store is
-  a second RAM of twice the longest codeword.
+  a second RAM of one longest codeword per slot (slot-addressed errata).
 * Test environment: the memory model writes one burst at a time; AxiRam's own read process
   serves one read burst at a time and queues two ARs unless a test raises it, so the combine and
   monitor performance figures are measured with two (the decode, encode and RS(528,514)

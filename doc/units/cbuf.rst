@@ -5,25 +5,31 @@ Function
 --------
 
 The buffer holds each decode codeword from its arrival until its release, and releases the
-codewords in arrival order, corrected with the errata values of the Chien search when the
-decision is ok and unmodified otherwise, with one status record per codeword. Decisions and
-errata rows come independently: each in codeword order, a codeword's decision before, between or
-after its errata rows (Architecture, Decode pipeline and latency budget, Decision scan). A
-codeword's first row leaves once its decision and that row's errata values are in, each later
-row once its values are in. Codewords of a failed job (Architecture, Decode pipeline and latency
-budget, Codewords of a failed job) are discarded at their decision or released without output at
-their release start. It is the delay RAM and correction block of "Design and Implementation of
-100 Gbps Reed-Solomon Decoders" (section 3.2.4, the Delay_RAM and its output-address generator;
-section 4.1.2.2, the Correction_Block), with ``N_SLOTS`` codeword slots in one 1R1W RAM and an
-errata store. As in the thesis's output-address generator, the read row of Chien position ``i``
-is the reversal ``(n+z-1-i)/P``, which is the arrival row, so the rows leave in ascending order
-and no second reversal is needed for the ascending AXI writes.
+codewords in arrival (slot) order, corrected with the errata values of the Chien search or of
+the rebuild unit when the decision is ok and unmodified otherwise, with one status record per
+codeword. Errata rows and decisions come from the two sources through a merge in front of the
+buffer (``ers_cbuf_arb``, below), slot-addressed: each row and decision carries the codeword's
+buffer slot (``ctx.buf_slot``) and is stored in that slot's area and entry (Architecture,
+Rebuild path, Codeword buffer). Each source keeps its own codeword order; the two interleave in
+any order, and a codeword's decision comes before, between or after its rows (Architecture,
+Decode pipeline and latency budget, Decision scan). The rows of a codeword may be sparse (the
+rebuild unit sends only the rows that hold an erased position): a row not sent reads as zero.
+A codeword's first row leaves once its decision and that row's errata values are in (or its
+errata are complete), each later row likewise. Codewords of a failed job (Architecture, Decode
+pipeline and latency budget, Codewords of a failed job) are discarded at their decision or
+released without output at their release start. It is the delay RAM and correction block of
+"Design and Implementation of 100 Gbps Reed-Solomon Decoders" (section 3.2.4, the Delay_RAM and
+its output-address generator; section 4.1.2.2, the Correction_Block), with ``N_SLOTS`` codeword
+slots in one 1R1W RAM and an errata store. As in the thesis's output-address generator, the read
+row of Chien position ``i`` is the reversal ``(n+z-1-i)/P``, which is the arrival row, so the
+rows leave in ascending order and no second reversal is needed for the ascending AXI writes.
 
 Files: ``rtl/cbuf/ers_cbuf.sv`` (RAMs, record FIFO, wiring), ``ers_cbuf_fill.sv`` (fill side:
-slot ring, write address, slot table), ``ers_cbuf_ewr.sv`` (errata store write side, row
-availability), ``ers_cbuf_rel.sv`` (decision store, release sequencer, lane valid flags,
-records), ``ers_cbuf_out.sv`` (correction stage, output FIFO and parity reports). Checkers:
-``dv/sva/ers_cbuf_chk.sv``, bound by ``dv/sva/ers_cbuf_bind.sv``.
+slot ring, write address, slot table), ``ers_cbuf_ewr.sv`` (errata store write side: row masks,
+complete flags, row availability), ``ers_cbuf_rel.sv`` (decision store, release sequencer, lane
+valid flags, records), ``ers_cbuf_out.sv`` (correction stage, output FIFO and parity reports);
+``ers_cbuf_arb.sv`` and ``ers_cbuf_arb_ch.sv`` (the two-source merge in front of the buffer).
+Checkers: ``dv/sva/ers_cbuf_chk.sv``, bound by ``dv/sva/ers_cbuf_bind.sv``.
 
 Interfaces
 ----------
@@ -34,8 +40,10 @@ port        interface           use
 in          ers_sym_if.dst      decode stream (branch of the eager fork shared with the syndrome
                                 computer and the erasure unit): ``sym`` and ``eof``; ``ctx`` of
                                 the ``eof`` beat
-errata      ers_errata_if.dst   errata rows of the Chien search, in codeword and row order
-dec         ers_dec_if.dst      decisions, in codeword order, at any time relative to the rows
+errata      ers_errata_if.dst   errata rows of both sources (merged), slot-addressed, each
+                                source's rows ascending per codeword, ``last`` on the final one
+dec         ers_dec_if.dst      decisions of both sources (merged), slot-addressed, one per
+                                codeword, at any time relative to the rows
 prof        ers_prof_if.user    ``cfg.n``, ``cfg.punct`` and ``pad`` of the released codeword
 jobstat     ers_jobstat_if.mon  ``failed`` per job slot, at the decision handshake and at the
                                 release start
@@ -49,12 +57,17 @@ perr        ers_perr_if.src     entry 0: failed codeword buffer rows, entry 1: f
 
 ``in.ready``, ``errata.ready`` and ``dec.ready`` are registers; ``out`` and ``rec`` come from
 FIFOs. Because the decode stream reaches the buffer through an eager fork, the fill may run a
-beat ahead of or behind the syndrome computer; the buffer depends only on the order of
-codewords, never on that alignment. Errata rows and decisions are paired with buffered
-codewords by order (the Chien search keeps the arrival order): decision number ``j`` and the
-``j``-th codeword with errata rows are the ``j``-th codeword filled. The row index and context on
-those interfaces are compared with the buffer's own order by the bound checker only.
-``dec.ready`` is low only while ``N_SLOTS`` decided codewords wait for their release.
+beat ahead of or behind the syndrome computer (the syndrome branch may take a codeword's last
+beat before the fill). Errata rows and decisions are paired with buffered codewords by slot:
+``ctx.buf_slot`` (the decode codeword count modulo ``N_SLOTS``, set by the packer) addresses the
+area and the decision entry. The fill keeps its own slot counter, which is the authority for
+the release order; the bound checker asserts that ``in.ctx.buf_slot`` equals it at every first
+beat when ``ERS_CHK_BUF_SLOT`` is defined, and that every row and decision carries the slot of
+its codeword. Within a slot the buffer tells the codeword in release from the next occupant by
+the codeword identity (``ctx.slot``, ``ctx.cw_idx``): the next occupant may send rows and its
+decision before the previous one's release is done (below). ``errata.ready`` is low only in the
+one cycle of an early row's write (below); ``dec.ready`` is never low out of reset (every
+decision finds its entry free, below).
 
 Structure
 ---------
@@ -64,62 +77,95 @@ the cycle of its handshake (arrival order). The slot table keeps each codeword's
 last row index from its ``eof`` beat (``discard`` and ``last_cw`` may rise within a codeword).
 A slot is refilled behind its own release: the fill enters a slot only once its previous
 occupant's release has started, and while that release runs the fill writes row ``w`` only
-after the release has read it (read row ``> w``). ``in.ready`` is computed from the next fill
-position, the next slot occupancy and the release's next-state values and registered.
+after the release has read rows ``w`` and ``w+1`` (read row ``> w+1``); the row of margin orders
+the errata (below). ``in.ready`` is computed from the next fill position, the next slot
+occupancy and the release's next-state values and registered.
 
-Errata store. ``E_SLOTS = 2`` codeword areas of ``ceil(1023/P)`` rows, filled like the slots:
-row ``b`` of a codeword's errata to row ``b`` of its area, an area refilled behind its own
-release, ``errata.ready`` registered the same way. The writer keeps a signed lead: codewords
-whose rows are all written minus codewords whose release is done. A lead of ``E_SLOTS`` means
-the codeword being released holds the write area, and the writer stays behind its read row; a
-negative lead means the release has passed codewords whose rows it did not need (a discarded
-codeword reads no errata row) and which have not all come yet; their rows are still written,
-into their own areas. Row ``b`` of the codeword being released is readable when it was written
-in an earlier cycle: the lead is positive, or it is zero (the writer is on that codeword) and
-the writer's row is past ``b``. Two areas suffice for full rate: one codeword is released while
-the next one's rows arrive.
+Errata store. One area of ``ceil(1023/P)`` rows per slot: row ``r`` of a codeword's errata is
+written to row ``r`` of the area of ``ctx.buf_slot`` in the cycle of its handshake. Per area a
+written-row mask (``ceil(1023/P)`` bits) and a complete flag (set by ``last``), each in two banks:
+the bank of the area's owner (the oldest codeword of the slot whose release is not done) and
+the bank of the next occupant. Row ``r`` of the codeword being released is readable when its
+mask bit was set in an earlier cycle, or when its errata are complete; a row not sent then
+reads as zero (it is not read from the RAM, and the correction XORs zero). When the owner's
+release is done its bank is cleared and the next occupant's bank becomes the owner's. The next
+occupant of a slot is filled only after the release of the slot's previous occupant has
+started, so an area serves at most these two codewords at a time.
 
-Decision store. One entry per slot (decision, reason, counts): decision ``j`` belongs to the
-codeword of slot ``j mod N_SLOTS`` (the fill takes the slots in ring order from reset, and
-decisions come in codeword order). A decision is stored at its handshake unless the release
-uses it in that cycle (its first row waits for it, or its release starts in that cycle); the
-entry is freed when the release of its codeword starts. ``dec.ready`` is the registered
-"next decision's entry is free". At the handshake a codeword is discarded at its decision when
+Which codeword a row belongs to: its identity (``ctx.slot``, ``ctx.cw_idx``) is compared with
+the owner's (the release's codeword once it starts, else the slot table entry of a filled
+codeword; a row for an owner not yet filled is the owner's, as nothing else can send then):
+
+* the owner's row: written, into the owner's bank;
+* a row of the next occupant while the owner's release runs: written, into the next bank. It
+  lands in a row the owner has already read: the next occupant's rows follow its syndromes,
+  which follow the fork's hand-over of its last beat, which needs the fill to have taken the
+  beat before it, so the release has read every row up to the new codeword's last (the row of
+  margin in the fill rule);
+* the one exception is a one-beat codeword whose only beat the syndrome branch took while the
+  owner had not started (the fill was waiting for the slot): its row 0 is held in the early
+  register and written in the cycle after the owner's start, with ``errata.ready`` low for that
+  one cycle. There is one such row at a time (the next needs the fill to have taken this
+  codeword's beat, which follows the owner's start);
+* a row of a codeword whose release is done (its errata were not needed: discarded, known not
+  ok, or an owed decision that discarded it) is dropped. If that codeword's last row had not
+  come at its release done, the slot keeps its identity (late) and drops its rows up to the
+  last one; the slot's next release waits for that.
+
+Decision store. One entry per slot in two banks (decision, reason, counts, ``rbd``,
+``unchecked``, discard flag): the bank of the slot's oldest unstarted codeword and the next
+one's (a one-beat codeword can be decided, through the syndrome branch, before its slot's
+previous occupant starts). A decision is the owed one when its slot and identity are those of
+the started codeword waiting for it; one taken at a release start with the starting codeword's
+slot and identity, none being stored, is used at once; any other is stored, in the next bank
+when the slot holds a filled, unstarted codeword of another identity, else in the slot's bank.
+The start consumes its slot's entry and passes the slot's bank on. No decision ever finds its
+entry occupied: a slot's next decision is its unstarted codeword's (the previous one's entry
+was freed at that codeword's start) or the following occupant's (other bank), and a third
+codeword of the slot cannot be filled before the first one's release is done. ``dec.ready`` is
+therefore a register that is high out of reset, and the checker asserts the entry is free at
+every store. At the handshake a codeword is discarded at its decision when
 ``dec.ctx.discard`` is set or ``jobstat.failed[dec.ctx.slot]`` is high in that cycle; the
 store keeps that flag with the decision.
 
 Release. A release starts when no release is active and no decision is owed (below), the
-oldest unreleased codeword is filled, its errata row 0 is readable, and the output and record
-FIFOs have room; row 0 is not needed for a discarded codeword or one whose stored decision is
-not ok. The release reads rows ``0..B-1`` of the slot and of the errata area, one a cycle; row
-``b > 0`` is issued once its errata row is readable (not needed once the decision is known not
+oldest unreleased codeword is filled, its slot has no late codeword, its errata row 0 is
+readable (or its errata are complete), and the output and record FIFOs have room; row 0 is not
+needed for a discarded codeword or one whose stored decision is not ok. The release reads rows
+``0..B-1`` of the slot and of the errata area, one a cycle; row ``b > 0`` is issued once its
+errata row is readable or its errata are complete (not needed once the decision is known not
 ok). Each row carries its lane valid flags: lane ``l`` with position ``i = n+z-1-b*P-l`` is
 valid when ``p <= i < n`` (the front pad and the punctured parity are dropped).
 
 The decision of the starting codeword is known when it is in the store or taken in the start
-cycle. Otherwise it is owed: the first row is issued before it and waits for it in the
-correction stage, no later row is issued and no next release starts before it; in the cycle of
-its handshake the first row is corrected into the output FIFO and the second row is issued.
+cycle (with its slot and identity). Otherwise it is owed: the first row is issued before it and
+waits for it in the correction stage, no later row is issued and no next release starts before
+it; in the cycle of its handshake the first row is corrected into the output FIFO and the second
+row is issued.
 
 A codeword is released without output, as one beat with ``sof`` and ``eof``, no valid lane,
 ``ctx.discard`` set and no RAM read, when it was discarded at its decision (``ctx.discard`` of
 its fill, or a decision discarded at the handshake, stored or taken in the start cycle) or when
-``jobstat.failed`` of its job slot is high in its start cycle. Its decision is still consumed
-(the beat waits for it when it is owed) and its errata rows are still written. When an owed
-decision discards the codeword whose first row waits, that row becomes the one empty beat
-(``eof``, no valid lane, ``ctx.discard``) and the release ends there: no later row is issued,
-and the slot and errata area are free. A job slot that fails after the start leaves the
+``jobstat.failed`` of its job slot is high in its start cycle. Its decision is still consumed (the
+beat waits for it when it is owed); its errata rows still to come are dropped. When an owed decision
+discards the codeword whose first row waits, that row becomes the one empty beat (``eof``, no valid
+lane, ``ctx.discard``) and the release ends there: no later row is issued, and the slot and errata
+area are free (rows still to come are dropped). A job slot that fails after the start leaves the
 codeword's release as it is (the write engine clears the strobes of a failed job).
 
 The status record is written into the record FIFO at a start whose decision is known, else
 when the owed decision is taken: ``cw_idx``, ``n_errors``, ``n_erasures``, ``uncorrectable``
-and ``reason`` from the decision, or, for a codeword discarded at its decision,
-``uncorrectable`` with ``UNC_DISCARDED``, zero counts and ``ctx.discard`` set. A codeword
+and ``reason`` from the decision, and the rebuild flags ``rebuilt`` = ``dec.rbd``,
+``fallback`` = ``ctx.rebuild`` and not ``dec.rbd`` (a rebuild codeword decided by the Chien
+search), ``unchecked`` = ``dec.unchecked``; or, for a codeword discarded at its decision,
+``uncorrectable`` with ``UNC_DISCARDED``, zero counts, the three flags zero and ``ctx.discard``
+set. A codeword
 released without output only because its job slot had failed at its start keeps the record of
 its decision (and its context); the record gatherer drops the records of failed job slots.
 
 Correction. The row issued in cycle ``t`` has its codeword and errata words in ``t+1``; the
-corrected row is codeword XOR errata when the decision is ok, the codeword alone otherwise, with
+corrected row is codeword XOR errata when the decision is ok (zero errata for a row its source
+did not send), the codeword alone otherwise, with
 the symbols of lanes that are not valid set to zero, and is written into the output FIFO at the
 end of ``t+1``, or, for a first row waiting for its decision, at the end of the handshake cycle.
 A row is issued only while the correction register and the output FIFO together hold fewer than
@@ -133,10 +179,13 @@ quantity                                               value
 =====================================================  ========================================
 fill                                                   one beat a cycle; RAM write in the cycle
                                                        of the handshake
-errata row written (cycle ``w``) to readable           ``w+1``
+errata row written (cycle ``w``) to readable           ``w+1`` (its mask bit is a register)
 decision handshake ``d`` to the first row on ``out``,  ``d+1`` (the first row waited for it
 idle buffer, errata row 0 written before ``d``         in the correction stage)
 the same, errata row 0 written in cycle ``w``, w >= d  ``w+3``
+merge in front of the buffer (``ers_cbuf_arb``)        one cycle, source handshake to the
+                                                       buffer's input; one row and one decision
+                                                       a cycle through
 release rate                                           one row a cycle while the errata rows
                                                        are in; the next codeword's first row is
                                                        issued in the cycle after the previous
@@ -158,44 +207,58 @@ load the release of the next codeword starts in the cycle after the previous one
 decision either stored or owed, so the rows leave without a bubble between codewords in both
 orders (measured, see Verification). A release that reaches an errata row not yet written (rows
 slower than one a cycle) holds at that row until it is readable. The fifth codeword is filled
-into the released slot behind the read row, so the fill never waits; the errata store alternates
-its two areas. The boot configuration (two slots, RS(255,247) at ``P = 4``, 64 beats a codeword)
-waits in the fill for the release of the codeword two ahead; it has no throughput target.
+into the released slot behind the read row (two rows behind, which it is by far), so the fill
+never waits; each codeword's errata go to its own slot's area. The boot configuration (two
+slots, RS(255,247) at ``P = 4``, 64 beats a codeword) waits in the fill for the release of the
+codeword two ahead, one row longer than before the row of margin; it has no throughput target.
+These figures are the buffer's, from its own ``errata`` and ``dec`` ports (measured again with
+the slot addressing, Verification). The merge in front of it adds one register stage to both
+paths, so the top-level latency from the last input beat to the first corrected write gains at
+most one cycle once the merge is in the top level (``DecPerfTest`` without the merge: 38 cycles
+for the isolated codeword, 37 to 39 over the 64; target 48).
 
 Hazards and ordering
 --------------------
 
-* Neither RAM is read and written at one address in one cycle: writes into the slot or area
-  being released stay behind its read row, and a release starting in the cycle of its last
-  errata row write needs that row to be after row 0.
+* Neither RAM is read and written at one address in one cycle: fill writes into the slot
+  being released stay two rows behind its read row; errata writes of the next occupant land in
+  rows the release has read (the early row waits for the start); the owner's own row being read
+  was written in an earlier cycle, and a release starting in the cycle of an errata row write
+  reads that row only if it was written before.
 * No errata row is read in the cycle it is written, nor before: a row is readable from the cycle
-  after its write, and the release of a codeword that passed the writer (negative lead) reads
-  no errata row. The release passes at most ``N_SLOTS`` codewords ahead of the writer, so the
-  lead stays in its range however far the decisions run ahead of the rows.
+  after its write (registered mask), or once the errata are complete, when a row not sent is not
+  read at all.
+* Slot ordering: a codeword's errata and decision follow its syndromes, so its fill, which the
+  syndrome branch leads by at most one beat, is behind its slot's previous release: the slot's
+  area and entry hold at most the codeword in release (or waiting) and the next occupant, told
+  apart by identity. Rows of a codeword whose release is done are dropped (late identity), so
+  they never reach the next occupant's mask; the slot's next release waits for them to end.
 * The failed flags are read in two places only: the decision handshake (discarded at the
   decision: record and output) and the release start (output only). A flag that rises between
   them removes the output and keeps the record; one that rises after the start changes nothing
   in the buffer.
 * The first row's RAM words are held in the RAM output registers while it waits for the
   decision: no read is issued meanwhile.
-* Decisions, records and output codewords keep the arrival order. A decision is paired with its
-  codeword by count: the store entry of decision ``j`` is the slot of codeword ``j``, and a
-  decision taken with no decision owed and none stored for the starting codeword is that
-  codeword's own. A release does not start while a decision is owed, so the record FIFO never
-  has more than one record in flight per release.
+* Records and output codewords keep the fill (slot) order; decisions and rows of the two
+  sources come in any interleaving. A release does not start while a decision is owed, so the
+  record FIFO never has more than one record in flight per release.
 * Deadlock: a release needs only older codewords' progress and room at the outputs; the errata
-  and decision of the oldest buffered codeword never depend on a later codeword's fill, and the
-  decision store takes decisions up to ``N_SLOTS`` codewords ahead of the release, so the fill,
-  errata and decision paths cannot wait on one another in a cycle.
+  and decision of the oldest buffered codeword never depend on a later codeword's fill;
+  ``errata.ready`` is low for one cycle only after the start that frees an early row, and
+  ``dec.ready`` never, so neither source waits on the other through the merge's shared output
+  register for more than a cycle or two; a late codeword's rows come from its source in that
+  source's order, independently of the buffer.
 
 State
 -----
 
-Control (reset): fill slot and row, slot occupancy, registered readies, errata area, row and
-lead, decision store flags and write slot, release slot, area, row and active flag, decision
-owed, correction valid, FIFO pointers and counts. Datapath (enabled, not reset): slot table,
-decision store entries, released codeword's row count, positions, context and decision,
-correction register, FIFO storage, both RAMs. No word is read before it is written.
+Control (reset): fill slot and row, slot occupancy and held flags, registered readies, errata
+row masks, complete flags, banks, late flags and early row flag, decision store flags and
+banks, release slot, row and active flag, decision owed and its slot, correction valid, FIFO
+pointers and counts; in the merge the hold and output valid flags and the last-served input.
+Datapath (enabled, not reset): slot table, late identities, early row, decision store entries,
+released codeword's row count, positions, context and decision, correction register, FIFO
+storage, the merge's hold and output registers, both RAMs. No word is read before it is written.
 
 RAM parity
 ----------
@@ -225,8 +288,9 @@ decision: the RAM outputs hold its words, no second read). Only those are report
 Report. ``perr`` entry 0 (codeword buffer) and entry 1 (errata store) pulse, registered, in the
 cycle after the row's output FIFO write: a row issued in cycle ``t`` reports in ``t+2``, a first
 row released by its owed decision in cycle ``d`` reports in ``d+1``. ``addr`` is the RAM word
-address (slot times ``ceil(1023/P)`` plus the row; errata area times ``ceil(1023/P)`` plus the
-row), ``job`` = 1 and ``slot`` the codeword's job slot from its context. Both words of one row
+address (in both RAMs the slot times ``ceil(1023/P)`` plus the row), ``job`` = 1 and ``slot`` the
+codeword's job slot from its context. A row its source did not send reads no errata word and
+reports nothing. Both words of one row
 may fail: one pulse on each entry in the same cycle. The queue manager fails the job (status
 ``PARITY``), and the downstream units treat it as any failed job: the write engine clears the
 strobes of its later bursts, the record gatherer drops its later records, and the buffer
@@ -251,13 +315,14 @@ correction register; 425.9 ps in the run before them, Verification), no report r
 among the endpoints of the 20 worst paths (up to 610.2 ps); worst hold slack 11.9 ps at the
 slow corner and -45.1 ps at the fast corner, at the write address input of the errata store's
 macro (a flip-flop straight into a macro, left to the layout's hold repair); 11,301 cells,
-3,965.7 um^2.
+3,965.7 um^2. These synthesis figures are those of the buffer before slot addressing (two
+errata areas); the slot-addressed buffer was not synthesized (Verification).
 
 Parameters
 ----------
 
-``P`` (1..32), ``N_SLOTS`` (at least 2) and ``N_PROFILES`` (1..8) are checked at elaboration;
-``ceil(1023/P)`` rows must fit the beat width.
+``P`` (1..32), ``N_SLOTS`` (at least 2, its slot index within ``ctx.buf_slot``) and
+``N_PROFILES`` (1..8) are checked at elaboration; ``ceil(1023/P)`` rows must fit the beat width.
 
 RAMs and resources
 ------------------
@@ -266,18 +331,48 @@ RAMs and resources
 RAM (``ers_ram_1r1w``)     size                                   enterprise    boot
 =========================  =====================================  ============  ============
 codeword buffer            ``N_SLOTS*ceil(1023/P)`` x ``10*P``    256 x 160     512 x 40
-errata store               ``2*ceil(1023/P)`` x ``10*P``          128 x 160     512 x 40
+errata store               ``N_SLOTS*ceil(1023/P)`` x ``10*P``    256 x 160     512 x 40
 =========================  =====================================  ============  ============
 
 With parity the stored words are 180 bits (enterprise) and 45 bits (boot): the macro tiling is
 unchanged (3 tiles of 64 bits, one tile in boot).
 
+The errata store has one area per slot (slot addressing, Architecture, Rebuild path): in the
+enterprise configuration that is 4 areas instead of the 2 of the release 1.0 buffer, twice the
+errata store (128 x 160 before); in boot (2 slots) its size is unchanged.
+
 In synthesis both RAMs are register-file macros (Architecture, RAMs and macros): enterprise
-2 banks x 3 tiles and 1 x 3 tiles of 128 x 64, boot 4 banks of one 128 x 64 each.
+2 banks x 3 tiles of 128 x 64 each (errata store: 3 tiles before), boot 4 banks of one
+128 x 64 each.
 
 Flops: output FIFO 3 rows (``10*P + P + 2`` bits and the context), record FIFO 2 entries, slot
-table ``N_SLOTS`` contexts and row counts, decision store ``N_SLOTS`` entries of 17 bits. No
-multiplier: the correction is an XOR per lane.
+table ``N_SLOTS`` contexts and row counts, decision store ``2*N_SLOTS`` entries of 19 bits,
+errata row masks ``2*N_SLOTS*ceil(1023/P)`` bits (enterprise 512, boot 1,024) and complete
+flags, late identities ``N_SLOTS`` x 18 bits, early row ``10*P + N_SLOTS`` bits and a few
+flags; the merge: per stream two hold registers and one output register (errata
+``10*P + 9 + 1 + 30`` bits, decisions 46 bits). No multiplier: the correction is an XOR per
+lane.
+
+Errata and decision merge
+-------------------------
+
+``ers_cbuf_arb`` takes the errata rows and the decisions of the Chien search (source 0) and of
+the rebuild unit (source 1) and gives the buffer one errata and one decision stream; the buffer
+needs no order between the sources, as both are slot-addressed, and the merge keeps each
+source's own order. Each stream (``ers_cbuf_arb_ch``) has a one-entry hold register per input and
+an output register: an input's ready is a register (its hold register empty), the output valid
+and payload are registers, so no combinational path runs from the buffer to a source. A
+transfer taken from an input goes straight into the output register when that is free and the
+input wins, else into its hold register. Arbitration is round robin per transfer (a row or a
+decision): with both inputs offering, the one not served last wins, so under contention they
+alternate one for one; an input alone passes at one transfer a cycle. Fairness: with the output
+draining, a waiting input is served within two cycles (measured one and two cycles, standalone,
+below); it never starves. Latency one cycle from the input handshake to the buffer's input.
+
+The top level does not instantiate the merge yet: ``ers_top`` feeds the buffer from the Chien
+search directly, and sets ``ctx.buf_slot`` on the decode stream from a count of its own until the
+packer sets the field. The merge's register stage adds one cycle to the path of the last
+decision into the buffer (see the pipeline table).
 
 Verification
 ------------
@@ -285,21 +380,66 @@ Verification
 The buffer has no unit bench; it is tested at the top level (decode jobs, back-to-back
 codewords, discarded codewords, job errors and aborts, halts, reset under traffic). The bound
 checker asserts the protocol of the five interfaces; the registered readies against their rules
-(slot occupancy, errata area lead, decision store: decision ``j`` is taken only once codeword
-``j - N_SLOTS`` has started its release); that no fill write enters a slot before its
-codeword's release, that fill writes into the slot being released and errata writes of a later
-codeword into the area being released stay behind the read row; that every read of either RAM
+(slot occupancy with the fill's row of margin, ``errata.ready`` low only in an early row's write
+cycle, ``dec.ready`` high out of reset); that every errata row and decision belongs to a codeword
+filled or being filled into the slot it names (identity and ``ctx.buf_slot``), one decision per
+codeword, rows ascending and none after ``last``; with ``ERS_CHK_BUF_SLOT`` defined, that
+``in.ctx.buf_slot`` equals the fill's slot at each first beat (to be defined once the packer sets
+the field); that no decision is stored into an occupied entry, and an early row is row 0, one at a
+time; that no fill write enters a slot before its codeword's release and fill writes into the
+slot being released stay two rows behind the read row; that an errata row of a later codeword
+written into the slot being released lies behind the read row; that every read of either RAM
 returns a word written in an earlier cycle for the codeword being released (a write generation
-per word); no read and write of one address in one cycle; the errata lead against the codeword
-counts and its range; decisions and errata rows in fill order; each record against its
-codeword and decision (``UNC_DISCARDED``, zero counts and ``ctx.discard`` exactly for a codeword
-discarded at its fill or decision, the failed flag sampled at the handshake); output codewords
-in order and after their decision; one empty beat exactly for a codeword discarded at its fill
-or decision or whose job slot had failed at its release start; an owed decision releasing its
-waiting first row in its handshake cycle; output FIFO room and output framing.
+per word); that a row needing errata is issued only once its row was sent or the codeword's
+errata are complete, and the errata word is read exactly when the row was sent and is needed;
+no read and write of one address in one cycle; each record against its codeword and decision in
+fill order (``UNC_DISCARDED``, zero counts, no rebuild flag and ``ctx.discard`` exactly for a
+codeword discarded at its fill or decision, the failed flag sampled at the handshake;
+``rebuilt``, ``fallback``, ``unchecked`` from the decision and the fill's ``ctx.rebuild``); output
+codewords in order and after their decision; one empty beat exactly for a codeword discarded at
+its fill or decision or whose job slot had failed at its release start; an owed decision
+releasing its waiting first row in its handshake cycle; output FIFO room and output framing.
+``dv/sva/ers_cbuf_arb_chk.sv`` (bound into each channel of the merge) asserts the registered
+readies, the output held while stalled, one grant at most and only to a candidate, no free output
+slot left empty, no input losing two free output slots in a row, and no transfer lost or
+duplicated.
 
-Run: top_boot_decode and top_boot_errors (quick builds, then coverage builds), top_boot_dbg
-(quick build), top_enterprise_decode and top_enterprise_perf (coverage builds): every test
+Run with the slot-addressed buffer (quick builds, ``ctx.buf_slot`` from the top level's count, the
+merge not in the top level): top_boot_decode 9 passed, top_boot_traffic 26 passed (the 15 RAM
+parity tests among them: ParCbufTest, ParErrataTest, ParTwoRamsTest, ParLastCodewordTest,
+ParAbortTest and the others), top_boot_errors 26 passed and the known failure
+``AbortSolverTest`` (Known issues), top_enterprise_decode 9 passed, top_enterprise_traffic 26
+passed (the same 15 parity tests), top_enterprise_perf 11 passed (``DecPerfTest``: 15.44 input
+bytes per cycle, read busy 96.5 %, latency 38 cycles isolated and 37 to 39 over the 64). These
+runs have the Chien search as the only source (every row of every codeword, in order). A unit-level
+harness of the buffer behind the merge (not part of the suite; SystemVerilog, with this checker
+and the merge's bound), in both configurations (``P = 16``, 4 slots, 2,000 codewords; ``P = 4``,
+2 slots, 1,000 codewords): four profiles (one row, three rows, 16 rows, nine rows with
+punctured parity) mixed at random, an eager fork in front of the fill (the syndrome branch a
+beat ahead at random), source 0 sending every row and source 1 random sparse rows (at least one),
+each source's rows and decisions at independent random delays after the codeword's syndromes
+(decisions before, between and after the rows, and ahead of earlier codewords of the other
+source), 8 % of codewords discarded at the fill, random output and record backpressure; the
+output compared with codeword XOR errata (zero for rows not sent, none when not ok), the records
+with the decisions. It passed, with every path reached: early rows (17 and 11), next-occupant
+rows (247, 197), dropped rows of released codewords (768, 692) and late codewords (107, 101),
+owed decisions (317, 150), decisions stored in the next bank (14, 9), rows not sent read as zero;
+three more seeds each gave no failure either. Directed in the same harness (64 RS-like codewords
+of 16 rows, source 0 only): decision handshake to the first row valid on ``out`` 1 cycle when the
+decision is last, errata row 0 write to it 3 cycles when the rows follow the decision, and no gap
+between codewords at ``P = 16`` (1,077 and 1,064 cycles, as the release 1.0 buffer in the same
+harness); at ``P = 4`` with two slots the fill waits for the slot as before, 1,728 cycles against
+1,697 for the release 1.0 buffer (the fill's row of margin).
+Two planted faults (next-occupant rows written without the early register; no late codeword
+kept) were each caught by this checker. The merge alone (random traffic on both inputs and on
+the output's ready, 8,000 cycles): each input's order kept, 1,998 transfers in 2,000 cycles
+with both inputs always offering, a waiting input served within two cycles with the output
+draining; an input always preferred was caught by its fairness assertion. Not run with the slot
+addressing: top_*_dbg, top_*_regs, the enterprise error bench, coverage builds, ``make synth``;
+the figures below are of the buffer before slot addressing.
+
+Release 1.0 buffer (two errata areas, errata and decisions paired by order): top_boot_decode
+and top_boot_errors (quick builds, then coverage builds), top_boot_dbg (quick build), top_enterprise_decode and top_enterprise_perf (coverage builds): every test
 passes but the known failure ``top_boot_errors.AbortSolverTest`` (Known issues). The Chien
 search still offers each decision after the codeword's last errata row, so these runs exercise
 that order only; ``DecPerfTest`` measured 14.66 input bytes per cycle, read busy 91.6 %, latency

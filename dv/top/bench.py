@@ -44,6 +44,8 @@ for _u in _units():
     for _f in (f"dv/sva/ers_{_u}_chk.sv", f"dv/sva/ers_{_u}_bind.sv"):
         if (ROOT / _f).exists():
             SVA.append(_f)
+# The errata and decision merge in front of the codeword buffer has a checker of its own.
+SVA += ["dv/sva/ers_cbuf_arb_chk.sv", "dv/sva/ers_cbuf_arb_bind.sv"]
 
 REG_TESTS = [
     "tests.test_regs_global",

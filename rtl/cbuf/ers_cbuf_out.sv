@@ -1,15 +1,15 @@
 // ers_cbuf_out: correction stage, output buffer and parity reports of the codeword buffer.
 // The row issued in cycle t has its RAM words (codeword row and errata row) in t+1; the corrected
 // row is codeword XOR errata (errata of a correctable codeword's rows that their source sent),
-// lanes not valid set to zero, written into the output FIFO at the end of t+1: out valid in t+2. A row whose codeword decision was not known at its issue (the
-// first row of a release) takes ok from the decision taken in this cycle, or holds (cor_hold,
-// the RAM outputs keep their words while nothing is read) until the decision is taken; a
-// decision that discards the codeword turns the row into its one empty beat (eof, no valid
-// lane, ctx.discard).
+// lanes not valid set to zero, written into the output FIFO at the end of t+1: out valid in t+2.
+// A row whose decision was not known at its issue (the first row of a release) takes ok from the
+// decision taken in this cycle, or holds (cor_hold, the RAM outputs keep their words while
+// nothing is read) until the decision is taken; a decision that discards the codeword turns the
+// row into its one empty beat (eof, no valid lane, ctx.discard).
 // Parity: a row written into the FIFO uses its codeword word when it was read and is not the
-// empty beat, its errata word when the errata are applied (ok, row read); a used word whose parity check
-// failed is reported on perr_valid[0] (codeword buffer) or [1] (errata store) in the cycle after
-// the FIFO write, with the word address and the codeword's job slot.
+// empty beat, its errata word when the errata are applied (ok, row read); a used word whose
+// parity check failed is reported on perr_valid[0] (codeword buffer) or [1] (errata store) in
+// the cycle after the FIFO write, with the word address and the codeword's job slot.
 // Credits: a row is issued only while the correction register and the FIFO together hold fewer
 // than OUT_DEPTH rows, so the FIFO never overflows; OUT_DEPTH = 3 covers the issue-to-pop loop
 // and gives one row per cycle with out_ready high. The erasure flags are not passed on (era 0).

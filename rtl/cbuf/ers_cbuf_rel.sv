@@ -16,9 +16,8 @@
 // start. The record is written at a start with the decision known, else at the take.
 // Latency: first row read in the start cycle s, in the correction stage in s+1; an owed decision
 // taken in cycle d writes it into the output FIFO in d; rows one per cycle with credits and rows.
-// Handshake: dec_ready is a register (never low out of reset: a decision always finds its entry
-// free, see the header of ers_cbuf); a row issue needs a correction-stage credit and no row
-// waiting there (cor_hold).
+// Handshake: dec_ready is a register, high out of reset (a decision always finds its entry
+// free); a row issue needs a correction-stage credit and no row waiting there (cor_hold).
 module ers_cbuf_rel
   import ers_pkg::*;
 #(
