@@ -439,8 +439,8 @@ addressing: top_*_dbg, top_*_regs, the enterprise error bench, coverage builds, 
 the figures below are of the buffer before slot addressing.
 
 Release 1.0 buffer (two errata areas, errata and decisions paired by order): top_boot_decode
-and top_boot_errors (quick builds, then coverage builds), top_boot_dbg (quick build), top_enterprise_decode and top_enterprise_perf (coverage builds): every test
-passes but the known failure ``top_boot_errors.AbortSolverTest`` (Known issues). The Chien
+and top_boot_errors (quick builds, then coverage builds), top_boot_dbg (quick build),
+top_enterprise_decode and top_enterprise_perf (coverage builds): every test passes but the known failure ``top_boot_errors.AbortSolverTest`` (Known issues). The Chien
 search still offers each decision after the codeword's last errata row, so these runs exercise
 that order only; ``DecPerfTest`` measured 14.66 input bytes per cycle, read busy 91.6 %, latency
 48 cycles for the isolated codeword and 48 to 51 over the 64 (the same figures as before the
