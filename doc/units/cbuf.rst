@@ -438,24 +438,25 @@ draining; an input always preferred was caught by its fairness assertion. Not ru
 addressing: top_*_dbg, top_*_regs, the enterprise error bench, coverage builds, ``make synth``;
 the figures below are of the buffer before slot addressing.
 
-Release 1.0 buffer (two errata areas, errata and decisions paired by order): top_boot_decode
-and top_boot_errors (quick builds, then coverage builds), top_boot_dbg (quick build),
-top_enterprise_decode and top_enterprise_perf (coverage builds): every test passes but the known failure ``top_boot_errors.AbortSolverTest`` (Known issues). The Chien
-search still offers each decision after the codeword's last errata row, so these runs exercise
-that order only; ``DecPerfTest`` measured 14.66 input bytes per cycle, read busy 91.6 %, latency
-48 cycles for the isolated codeword and 48 to 51 over the 64 (the same figures as before the
-decision store). The boot error tests reach the turn of a waiting first row into the empty beat
-by a decision taken after its job failed (line coverage). Decisions before and between the rows,
-decisions ahead of the previous codeword's rows and of the fill, errata rows slower than the
-release, random failed flags and random output and record backpressure were run in a unit-level
-harness of the buffer with this checker bound (not part of the suite), in both configurations,
-with no failure; with the decision scan's timing (errata row 0 before the decision) it measured
-1 cycle from the decision handshake to the first row on ``out`` for an idle buffer, 3 cycles
-when errata row 0 comes in the decision cycle, and rows at one a cycle with no gap between
-back-to-back RS(255,239) codewords (16 beats every 16 cycles), in both orders. ``make synth
-UNIT=ers_cbuf`` (enterprise, before placement): worst setup slack 425.9 ps at the slow corner
-(profile pad to the lane valid flags); from ``dec.valid`` and ``jobstat.failed`` the worst paths
-end at ``in.ready`` with 511.7 ps and 501.1 ps of slack (input delay of the SDC included).
+Release 1.0 buffer (two errata areas, errata and decisions paired by order): top_boot_decode and
+top_boot_errors (quick builds, then coverage builds), top_boot_dbg (quick build),
+top_enterprise_decode and top_enterprise_perf (coverage builds): every test passes but the known
+failure ``top_boot_errors.AbortSolverTest`` (Known issues). The Chien search still offers each
+decision after the codeword's last errata row, so these runs exercise that order only;
+``DecPerfTest`` measured 14.66 input bytes per cycle, read busy 91.6 %, latency 48 cycles for the
+isolated codeword and 48 to 51 over the 64 (the same figures as before the decision store). The
+boot error tests reach the turn of a waiting first row into the empty beat by a decision taken
+after its job failed (line coverage). Decisions before and between the rows, decisions ahead of
+the previous codeword's rows and of the fill, errata rows slower than the release, random failed
+flags and random output and record backpressure were run in a unit-level harness of the buffer
+with this checker bound (not part of the suite), in both configurations, with no failure; with the
+decision scan's timing (errata row 0 before the decision) it measured 1 cycle from the decision
+handshake to the first row on ``out`` for an idle buffer, 3 cycles when errata row 0 comes in the
+decision cycle, and rows at one a cycle with no gap between back-to-back RS(255,239) codewords (16
+beats every 16 cycles), in both orders. ``make synth UNIT=ers_cbuf`` (enterprise, before
+placement): worst setup slack 425.9 ps at the slow corner (profile pad to the lane valid flags);
+from ``dec.valid`` and ``jobstat.failed`` the worst paths end at ``in.ready`` with 511.7 ps and
+501.1 ps of slack (input delay of the SDC included).
 
 Parity (RAM parity above). The checker asserts that a row written into the output FIFO with
 output read its codeword word, and its errata word when corrected, and that perr entries 0 and
