@@ -458,6 +458,16 @@ module ers_top #(
       .clk(clk),
       .rst(rst)
   );
+  ers_errata_if #(
+      .P(P)
+  ) cbuf_errata (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_dec_if cbuf_dec (
+      .clk(clk),
+      .rst(rst)
+  );
   ers_rec_if cw_rec (
       .clk(clk),
       .rst(rst)
@@ -663,27 +673,6 @@ module ers_top #(
   logic [N_DEC_BRANCHES-1:0] dec_br_valid;
   logic [N_DEC_BRANCHES-1:0] dec_br_ready;
 
-  // Codeword buffer slot of each decode codeword (ctx.buf_slot: the decode codeword count
-  // modulo N_SLOTS), which the errata and decisions carry to the codeword buffer. Counted here
-  // on the decode stream until the packer sets the field; the buffer's fill counter is the same
-  // count.
-  localparam int BSLOT_W = (N_SLOTS > 1) ? $clog2(N_SLOTS) : 1;
-  logic    [BSLOT_W-1:0] dec_buf_slot;
-  cw_ctx_t               dec_ctx;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      dec_buf_slot <= '0;
-    end else if (dec_in.valid && dec_in.ready && dec_in.eof) begin
-      dec_buf_slot <= (dec_buf_slot == BSLOT_W'(N_SLOTS - 1)) ? '0 : dec_buf_slot + BSLOT_W'(1);
-    end
-  end
-
-  always_comb begin : p_dec_ctx
-    dec_ctx          = dec_in.ctx;
-    dec_ctx.buf_slot = BUF_SLOT_W'(dec_buf_slot);
-  end
-
   ers_fork #(
       .N(N_DEC_BRANCHES)
   ) u_dec_fork (
@@ -709,28 +698,28 @@ module ers_top #(
   assign syn_in.lane_vld = dec_in.lane_vld;
   assign syn_in.sof = dec_in.sof;
   assign syn_in.eof = dec_in.eof;
-  assign syn_in.ctx = dec_ctx;
+  assign syn_in.ctx = dec_in.ctx;
 
   assign era_in.sym = dec_in.sym;
   assign era_in.era = dec_in.era;
   assign era_in.lane_vld = dec_in.lane_vld;
   assign era_in.sof = dec_in.sof;
   assign era_in.eof = dec_in.eof;
-  assign era_in.ctx = dec_ctx;
+  assign era_in.ctx = dec_in.ctx;
 
   assign cbuf_in.sym = dec_in.sym;
   assign cbuf_in.era = dec_in.era;
   assign cbuf_in.lane_vld = dec_in.lane_vld;
   assign cbuf_in.sof = dec_in.sof;
   assign cbuf_in.eof = dec_in.eof;
-  assign cbuf_in.ctx = dec_ctx;
+  assign cbuf_in.ctx = dec_in.ctx;
 
   assign csee_era.sym = dec_in.sym;
   assign csee_era.era = dec_in.era;
   assign csee_era.lane_vld = dec_in.lane_vld;
   assign csee_era.sof = dec_in.sof;
   assign csee_era.eof = dec_in.eof;
-  assign csee_era.ctx = dec_ctx;
+  assign csee_era.ctx = dec_in.ctx;
 
   // ---------------------------------------------------------------- syndrome computer
   ers_syn #(
@@ -811,6 +800,22 @@ module ers_top #(
       .dec      (csee_dec)
   );
 
+  // ---------------------------------------------------------------- errata and decision merge
+  // Two sources of slot-addressed errata rows and decisions: the Chien search and the rebuild
+  // unit.
+  ers_cbuf_arb #(
+      .P(P)
+  ) u_cbuf_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .errata_csee(csee_errata),
+      .errata_rbd (rbd_errata),
+      .errata     (cbuf_errata),
+      .dec_csee   (csee_dec),
+      .dec_rbd    (rbd_dec),
+      .dec        (cbuf_dec)
+  );
+
   // ---------------------------------------------------------------- codeword buffer, corrector
   ers_cbuf #(
       .P         (P),
@@ -822,8 +827,8 @@ module ers_top #(
       .par_inj(par_inj),
       .perr   (cbuf_perr),
       .in     (cbuf_in),
-      .errata (csee_errata),
-      .dec    (csee_dec),
+      .errata (cbuf_errata),
+      .dec    (cbuf_dec),
       .prof   (prof_tab),
       .jobstat(job_state),
       .out    (cbuf_rel),
@@ -859,8 +864,8 @@ module ers_top #(
       .syn       (syn_out),
       .era       (kes_in),
       .kes       (kes_loc),
-      .errata    (csee_errata),
-      .dec       (csee_dec),
+      .errata    (cbuf_errata),
+      .dec       (cbuf_dec),
       .rdcmd     (rd_cmd),
       .rddone    (rd_done),
       .wrdone    (wr_done),

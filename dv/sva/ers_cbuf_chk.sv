@@ -2,8 +2,8 @@
 // Protocol of the five interfaces (ers_chk_vr) and the registered readies against their rules.
 // Slot addressing: each errata row and decision is paired with its codeword by slot and identity
 // (job slot, index) among the codewords filled or being filled; its ctx.buf_slot is the slot the
-// fill gave the codeword (with ERS_CHK_BUF_SLOT defined, in.ctx.buf_slot equals the fill slot at
-// each first beat). Rows of a codeword ascend, one decision each. Ordering: an errata row
+// fill gave the codeword (in.ctx.buf_slot, set by the packer, equals the fill slot at each
+// first beat). Rows of a codeword ascend, one decision each. Ordering: an errata row
 // written into the area of a slot whose release is on an earlier codeword lies behind the read
 // row; no decision is stored into an occupied entry. Hazards: no fill write enters a slot before
 // its codeword's release, fill writes stay behind the read row; every RAM read returns a word
@@ -362,7 +362,6 @@ module ers_cbuf_chk
   assert property (@(posedge clk) disable iff (chk_off) e_hs |-> e_row < BEAT_W'(ROWS))
   else $error("ers_cbuf: errata row %0d outside a slot", e_row);
 
-`ifdef ERS_CHK_BUF_SLOT
   // The packer's slot count and the fill's are the same count.
   a_in_buf_slot :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -374,7 +373,6 @@ module ers_cbuf_chk
         in_ctx.buf_slot,
         fill_slot
     );
-`endif
 
   // A decision is never stored into an occupied entry (one per slot and bank: the slot's oldest
   // unstarted codeword and the next one).

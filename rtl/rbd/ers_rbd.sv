@@ -6,11 +6,12 @@
 // The job constants (ers_rbd_const) are computed once per rebuild job from its position list;
 // a rebuild codeword waits until those of its job (ctx.slot) are ready; the next job's list is
 // taken once the job's last codeword (ctx.last_cw) has passed the value array.
-// Latency: kes.valid the cycle after the in handshake. Rebuilt codeword, R = max(1, ceil(e/2)):
+// Latency: kes.valid the cycle after the in handshake (later only while the codeword waits in
+// the input skid entry). Rebuilt codeword, R = max(1, ceil(e/2)):
 // first errata row valid R+3 cycles after the in handshake, decision R+2 cycles after.
 // Throughput: a codeword a cycle when not rebuilt; rebuilt codewords every max(R, nrows+1)
 // cycles at least (nrows = rows holding a position). Constants: see ers_rbd_const.
-// Handshakes: valid/ready; in.ready depends on kes.ready (one register stage) and registers.
+// Handshakes: valid/ready; in.ready is a register (the input skid entry is free).
 // jobfail (bad list) is pulsed when the constants become ready, before any codeword of the job
 // is taken.
 module ers_rbd
@@ -135,6 +136,21 @@ module ers_rbd
   logic    cst_match;  // constants of this codeword's job are ready
   logic    mac_ok;
   logic    in_fire;
+  logic    sk_valid;  // skid entry holds a codeword
+  sym_t    [NE-1:0] sk_tsyn;
+  sym_t    [NE:0] sk_gamma;
+  logic    [CNT_W-1:0] sk_n_era;
+  logic    sk_overflow;
+  logic    sk_skip;
+  cw_ctx_t sk_ctx;
+  logic    c_valid;  // candidate: the skid entry's codeword, else the one on in
+  logic    c_go;  // the candidate moves into the output register
+  sym_t    [NE-1:0] c_tsyn;
+  sym_t    [NE:0] c_gamma;
+  logic    [CNT_W-1:0] c_n_era;
+  logic    c_overflow;
+  logic    c_skip;
+  cw_ctx_t c_ctx;
   logic    spare_nz;  // a spare errata syndrome is not zero
   logic    rebuilt;
   logic    rel_pend;  // the job's last codeword taken, constants not yet released
@@ -152,27 +168,64 @@ module ers_rbd
   always_ff @(posedge clk) begin
     if (rst) begin
       space <= '0;
-    end else if (in_fire && rebuilt) begin
+    end else if (c_go && rebuilt) begin
       space <= cst_ii - CNT_W'(1);
     end else if (space != '0) begin
       space <= space - CNT_W'(1);
     end
   end
 
-  assign kes_free  = !kes.valid || kes.ready;
-  assign cst_match = cst_ready && !rel_pend && (cst_slot == in.ctx.slot);
-  assign in.ready  = kes_free && (!in.ctx.rebuild || (cst_match && mac_ok && space == '0));
-  assign in_fire   = in.valid && in.ready;
+  // Input skid entry: in.ready is a register (the entry is free), so the erasure unit never
+  // sees the solver bank's ready or this unit's constants state combinationally. A codeword
+  // taken while it cannot move on (output register held, or a rebuild codeword waiting for its
+  // job's constants, the value array or its spacing) waits in the entry, and the entry's
+  // codeword goes first. The candidate (the entry's codeword, else the one offered on in) moves
+  // into the output register in the cycle of c_go, so a codeword that need not wait still
+  // leaves one cycle after its in handshake.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sk_valid <= 1'b0;
+    end else if (sk_valid) begin
+      sk_valid <= !c_go;
+    end else begin
+      sk_valid <= in_fire && !c_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_fire && !c_go) begin
+      sk_tsyn     <= in.tsyn;
+      sk_gamma    <= in.gamma;
+      sk_n_era    <= in.n_era;
+      sk_overflow <= in.overflow;
+      sk_skip     <= in.skip;
+      sk_ctx      <= in.ctx;
+    end
+  end
+
+  assign in.ready = !sk_valid;
+  assign in_fire = in.valid && !sk_valid;
+  assign c_valid = sk_valid || in.valid;
+  assign c_tsyn = sk_valid ? sk_tsyn : in.tsyn;
+  assign c_gamma = sk_valid ? sk_gamma : in.gamma;
+  assign c_n_era = sk_valid ? sk_n_era : in.n_era;
+  assign c_overflow = sk_valid ? sk_overflow : in.overflow;
+  assign c_skip = sk_valid ? sk_skip : in.skip;
+  assign c_ctx = sk_valid ? sk_ctx : in.ctx;
+
+  assign kes_free = !kes.valid || kes.ready;
+  assign cst_match = cst_ready && !rel_pend && (cst_slot == c_ctx.slot);
+  assign c_go = c_valid && kes_free && (!c_ctx.rebuild || (cst_match && mac_ok && space == '0));
 
   always_comb begin
     spare_nz = 1'b0;
     for (int i = 0; i < NE; i++) begin
-      if (cst_spare[i] && in.tsyn[i] != '0) spare_nz = 1'b1;
+      if (cst_spare[i] && c_tsyn[i] != '0) spare_nz = 1'b1;
     end
   end
 
-  assign rebuilt = in.ctx.rebuild && !in.ctx.discard && !cst_bad && !in.overflow &&
-                   (in.n_era == cst_e) && !spare_nz;
+  assign rebuilt = c_ctx.rebuild && !c_ctx.discard && !cst_bad && !c_overflow &&
+                   (c_n_era == cst_e) && !spare_nz;
 
   // Release of the job constants: the last codeword taken and the value array empty.
   assign cst_release = rel_pend && mac_idle;
@@ -181,7 +234,7 @@ module ers_rbd
     if (rst) begin
       rel_pend <= 1'b0;
     end else begin
-      if (in_fire && in.ctx.rebuild && in.ctx.last_cw) rel_pend <= 1'b1;
+      if (c_go && c_ctx.rebuild && c_ctx.last_cw) rel_pend <= 1'b1;
       else if (cst_release) rel_pend <= 1'b0;
     end
   end
@@ -191,19 +244,19 @@ module ers_rbd
     if (rst) begin
       kes.valid <= 1'b0;
     end else begin
-      if (in_fire) kes.valid <= 1'b1;
+      if (c_go) kes.valid <= 1'b1;
       else if (kes.ready) kes.valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_fire) begin
-      kes.tsyn     <= in.tsyn;
-      kes.gamma    <= in.gamma;
-      kes.n_era    <= in.n_era;
-      kes.overflow <= in.overflow;
-      kes.skip     <= rebuilt || in.skip;
-      kes.ctx      <= in.ctx;
+    if (c_go) begin
+      kes.tsyn     <= c_tsyn;
+      kes.gamma    <= c_gamma;
+      kes.n_era    <= c_n_era;
+      kes.overflow <= c_overflow;
+      kes.skip     <= rebuilt || c_skip;
+      kes.ctx      <= c_ctx;
     end
   end
 
@@ -228,11 +281,11 @@ module ers_rbd
       .xi2     (cst_xi2),
       .cj      (cst_c),
       .load_ok (mac_ok),
-      .ld      (in_fire && rebuilt),
-      .ld_q    (in.tsyn),
+      .ld      (c_go && rebuilt),
+      .ld_q    (c_tsyn),
       .ld_hsh  (cst_hsh),
       .ld_hcnt (cst_hcnt),
-      .ld_ctx  (in.ctx),
+      .ld_ctx  (c_ctx),
       .fin_v   (fin_v),
       .fin_take(fin_take),
       .fin_ctx (fin_ctx),

@@ -118,7 +118,10 @@ module ers_rbd_const
   assign pl_fire     = plist.valid && plist.ready;
   assign first_fire  = plist.valid && (st == C_IDLE);
   assign pl_pidx     = (N_PROFILES > 1) ? plist.prof[PIDX_W-1:0] : '0;
-  assign pl_cfg      = prof.cfg[pl_pidx];
+  // Profile index bits above the table's size are zero (the queue manager checks the index).
+  logic unused_pl_prof;
+  assign unused_pl_prof = ^plist.prof;
+  assign pl_cfg         = prof.cfg[pl_pidx];
 
   always_ff @(posedge clk) begin
     if (first_fire) begin
