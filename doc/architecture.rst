@@ -429,19 +429,22 @@ Status records, the completion and the output are those of a decode job.
 Descriptor errors (completion status ``BAD_LIST``, 9, one completion in order):
 
 * at dispatch, with no data traffic: ``n_list + p > n-k``, or an odd list address (the list is
-  an array of 16-bit entries);
+  an array of 16-bit entries); these checks come after the opcode, count and profile checks;
 * after the list is read: an entry out of range, or a position listed twice. The job then
   fails like a job with a read error (no new reads, issued reads drained, its codewords
   discarded, completion after the drain); the rebuild unit reports it on ``ers_jobfail_if``
   before any decision of the job, so no codeword of a job with a bad list is written.
 
 An SLVERR or DECERR on the list read is a read error of the bitmap stream (status
-``READ_ERROR``, stream 1).
+``READ_ERROR``, stream 1); as the job's first error it names the job, whatever the rebuild unit
+then finds in the list. A bad list found in the same cycle as other errors of the job ranks
+after a parity error and before an abort.
 
 Flow. The queue manager reads the list on the bitmap stream (one read of ``2*n_list`` bytes,
 none when ``n_list = 0``) before the job's codeword reads. The packer takes the list before the
-job's first codeword, hands it to the rebuild unit on ``ers_plist_if`` (a job with an empty or
-failed list read sends one empty transfer, so the rebuild unit sees one list per rebuild job),
+job's first codeword, hands it to the rebuild unit on ``ers_plist_if`` (one transfer per list
+beat, the last marked; an empty list sends one empty transfer, and a beat of a failed list read
+carries no entry, so the rebuild unit sees exactly one list per rebuild job),
 and flags the listed positions (in range) and the punctured positions as erasures in every
 codeword of the job (``ctx.rebuild`` = 1). The syndrome computer and the erasure unit treat the
 codeword as a decode codeword with those erasures. The rebuild unit sits between the erasure

@@ -128,7 +128,7 @@ For every status other than OK the counts (``n_codewords``, ``n_symbols``, ``n_u
 are zero, and the job's destination holds undefined data. The first error of a job names it: a
 job whose read or write failed before its queue was aborted completes with the error, one
 aborted first completes as aborted (``resp``, ``stream`` and ``write`` zero). Errors of one
-cycle rank read error, write error, parity error, abort. A failed
+cycle rank read error, write error, parity error, bad position list, abort. A failed
 descriptor fetch completes with status 5, stream 0 and tag 0 (its tag could not be read). A
 completion entry's own write error cannot be reported in that entry: it puts the queue in its
 CQ error state (queue manager chapter, "Errors and abort").

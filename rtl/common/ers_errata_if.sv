@@ -4,9 +4,10 @@
 // slot. Row b covers positions n+z-1-b*P-l in lane l, the order in which the slot was filled.
 // val[l] is the value XORed into lane l at release. A source sends the rows of one codeword in
 // ascending order and may skip rows: a row not sent reads as zero. last marks the codeword's
-// final row (its errata are then complete); every codeword decided ok by a source gets at
-// least one row from it. The Chien search sends every row 0..B-1; the rebuild unit only the
-// rows that hold an erased position. The codeword's decision comes on ers_dec_if independently
+// final row (its errata are then complete); every codeword that a source decides gets its rows
+// through last from that source, the buffer waiting for them: the Chien search sends every row
+// 0..B-1 of every codeword it decides (ok or not, discarded included), the rebuild unit the
+// rows of each rebuilt codeword that hold an erased position (row 0 alone when none does). The codeword's decision comes on ers_dec_if independently
 // of the rows (before, between or after them), from the same source.
 // Handshake: valid/ready, payload stable while valid and not ready.
 interface ers_errata_if #(
