@@ -39,7 +39,10 @@ module ers_dm_gather #(
 
   assign rbytes = {
     24'd0,
-    4'd0,
+    1'b0,
+    rec.rec.unchecked,
+    rec.rec.fallback,
+    rec.rec.rebuilt,
     rec.rec.reason,
     rec.rec.uncorrectable,
     rec.rec.n_erasures,
