@@ -40,9 +40,9 @@ monitor running.
 Unbuilt features and checks
 ---------------------------
 
-* Next-release features not built yet: the erasure-only rebuild path, GMD soft-decision trials,
-  cross-die product-code decoding and the 32-symbol-per-cycle configuration (the
-  architecture's next-release section). RAM parity is built.
+* Next-release features not built yet: GMD soft-decision trials, cross-die product-code
+  decoding and the 32-symbol-per-cycle configuration (the architecture's next-release
+  section). RAM parity and the erasure-only rebuild path are built.
 * ``make pnr`` (boot, unit by unit) has not run end to end on the release 1.0 design (the RTL
   before RAM parity). Laid out and passing (every net routed, no DRC violation, setup and hold
   met at both corners): the syndrome computer, the encoder and the erasure unit (unchanged
