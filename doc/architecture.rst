@@ -491,7 +491,9 @@ errata store has one area per slot, and a row not sent reads as zero. Release st
 Counters and trace: ``CW_REBUILT`` (25), ``CW_FALLBACK`` (26) and ``CW_UNCHECKED`` (27) count
 rebuilt, fallen-back and unchecked decisions (not discarded); a rebuilt decision counts in
 ``CW_DECODED``, ``ERASURES`` and ``HIST[0]`` like a decode decision. The ``CW_DECISION`` trace
-event carries the record's three flags in word 3 bits 6:4.
+event carries the record's three flags in word 3 bits 6:4. A rebuilt decision never triggers
+halt-on-failure (it has no solver state to capture), whatever ``HALT_CTRL``; a fallback
+codeword is decided by the Chien search and halts like any decode codeword.
 
 Targets (enterprise, ``top_enterprise_perf``): RS(255,239) with 16 erased positions, 64
 contiguous codewords, at least 14 input bytes per cycle and last R to first W of a codeword at

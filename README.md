@@ -7,17 +7,19 @@ an AXI4 manager and an AXI4-Lite register port, three-read combining, a debug an
 monitor, 16 symbols per cycle.
 
 ```
- AXI4-Lite --[ers_regs + CDC]-- register buses ---------------------------------------+
-                                                                                      |
- AXI4 R --> [dm read engine + ROB] --> [rc packer] --+--> [enc] ----------------------+ |
-   ^  descriptors --> [qm]                          |                              | |
-   |                                                +--> [syn] --> [era] --> [kes bank] --> [csee]
- AXI4 AR <-- read commands (qm)                     +--> [cbuf fill]   [cbuf corrector] <--+
-                                                                         |        |
+ AXI4-Lite --[ers_regs + CDC]-- register buses -----------------------------------------------+
+                                                                                              |
+ AXI4 R --> [dm read engine + ROB] --> [rc packer] --+--> [enc] ------------------------------+ |
+   ^  descriptors --> [qm]                          |                                      | |
+   |                                                +--> [syn] --> [era] --> [rbd] --> [kes bank] --> [csee]
+ AXI4 AR <-- read commands (qm)                     +--> [cbuf fill]            |                      |
+                                                             [cbuf corrector] <-+-- errata, decisions --+
+                                                                 |
  AXI4 AW/W/B <-- [dm write engine] <-- [dm byte packer] <-- in-order merge of enc and cbuf
                    ^ status records, completion entries (qm)
  [dbg] monitor: taps every unit boundary, injection stage after the packer, release gate
        before the output merge, counters, trace, halt readout on the register bus
+ [rbd] rebuild unit (next release): erasure-only reconstruction of rebuild jobs
 ```
 
 ## Configurations
