@@ -339,11 +339,11 @@ async def static_dbg_model(dut):
     # carries the three flags in word 3 bits 6:4.
     cm = CounterModel(16)
     rebuilt = StatusRecord(cw_idx=0, n_errors=0, n_erasures=5, uncorrectable=0, reason=0,
-                           reserved=0b001)
+                           rebuilt=1)
     full = StatusRecord(cw_idx=1, n_errors=0, n_erasures=16, uncorrectable=0, reason=0,
-                        reserved=0b101)
+                        rebuilt=1, unchecked=1)
     fell = StatusRecord(cw_idx=2, n_errors=0, n_erasures=0, uncorrectable=1,
-                        reason=UNC_DEGREE_FAIL, reserved=0b010)
+                        reason=UNC_DEGREE_FAIL, fallback=1)
     for rec in (rebuilt, full, fell):
         cm.add_decision(rec)
     vals = cm.expected(["CW_DECODED", "CW_REBUILT", "CW_FALLBACK", "CW_UNCHECKED", "HIST0",
