@@ -593,17 +593,25 @@ module ers_cbuf_chk
         "ers_cbuf: errata write of word %0d not behind the release (row %0d)", err_wr_addr, rel_row
     );
 
-  // An errata row is issued only once sent in an earlier cycle or its codeword's errata are
+  // An errata row is issued only once it or a later row of its codeword was sent in an earlier
+  // cycle (a source's rows ascend, so a skipped row never comes) or its codeword's errata are
   // complete (or not needed), and read exactly when sent and needed.
   logic iss_need;
   logic iss_sent;
+  logic iss_later;
 
   assign iss_need = issue && cw_rd_en && !(iss_known && !iss_ok);
   assign iss_sent = sent_r[n_done][cur_row[ROW_AW-1:0]];
+  always_comb begin
+    iss_later = 1'b0;
+    for (int r = 0; r < ROWS; r++) begin
+      if (ROW_AW'(r) > cur_row[ROW_AW-1:0] && sent_r[n_done][r]) iss_later = 1'b1;
+    end
+  end
 
   a_errata_issue :
   assert property (@(posedge clk) disable iff (chk_off)
-      iss_need |-> iss_sent || sent_last_r[n_done])
+      iss_need |-> iss_sent || iss_later || sent_last_r[n_done])
   else $error("ers_cbuf: row %0d issued before its errata row", cur_row);
 
   a_errata_read_sent :

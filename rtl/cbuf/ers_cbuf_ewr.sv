@@ -12,8 +12,10 @@
 // and is written in the cycle after the owner's start (errata ready low for that cycle). A row
 // of a codeword whose release is done (it needed no errata, or not these) is dropped; if its
 // last row is still to come the slot keeps its identity (late) and drops its rows until then.
-// Row availability for the release: rd_row written in an earlier cycle, or the owner complete (a
-// row not sent reads as zero: row_written low, no errata read).
+// Row availability for the release: rd_row written in an earlier cycle, or a later row of the
+// owner written (a source sends a codeword's rows in ascending order, so a row it skipped is
+// never sent afterwards), or the owner complete; a row not sent reads as zero (row_written low,
+// no errata read).
 // Latency: the RAM write in the cycle of the handshake; the row readable from the next cycle.
 // Handshake: e_ready is a register, low only in the cycle of an early row's write.
 module ers_cbuf_ewr
@@ -91,6 +93,8 @@ module ers_cbuf_ewr
   logic c_next;  // next occupant's row, behind the read row
   logic c_early;  // next occupant's row, owner not started
   logic own_cmpl_now;  // the releasing owner's errata are complete
+  logic [ROWS-1:0] rows_above;  // rows at and above the release's read row
+  logic row_final;  // the read row or a later one of the owner was written
 
   assign e_hs = e_valid && e_ready;
   assign e_r = e_row[ROW_AW-1:0];
@@ -117,7 +121,14 @@ module ers_cbuf_ewr
   // Rows lie below ROWS (the source's row and the release row): the upper bits are zero.
   logic unused_row_msb;
   assign unused_row_msb = ^{e_row, rd_row};
-  assign row_avail = row_written || cmpl[bank[rel_slot]][rel_slot];
+  // Rows at and above rd_row: one of them written means rd_row is final.
+  always_comb begin : p_rows_above
+    for (int r = 0; r < ROWS; r++) begin
+      rows_above[r] = (ROW_AW'(r) >= rd_row[ROW_AW-1:0]);
+    end
+  end
+  assign row_final = |(mask[bank[rel_slot]][rel_slot] & rows_above);
+  assign row_avail = row_final || cmpl[bank[rel_slot]][rel_slot];
   assign may_start = !late[rel_slot];
 
   // The release's owner is complete at its done if its last row came before or comes now.
