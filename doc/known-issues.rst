@@ -22,9 +22,9 @@ Failing tests
   the budget 2 (max(ceil(e/2), rows) + 1). In the back-to-back case the bench offers codewords
   faster than the unit's initiation interval; the input skid entry (which makes ``in.ready`` a
   register) takes the next codeword while the previous one waits, so its latency counted from
-  its handshake includes that wait: in to first errata row 23 cycles for RS(255,239) with 16
-  positions (budget 12), 34 for RS(255,223) with 32 (budget 20), 23 for RS(528,514) with 14
-  (budget 11); an isolated codeword meets each budget (11, 19, 10). At the top level the erasure
+  its handshake includes that wait: in to first errata row 19 cycles for RS(255,239) with 16
+  positions (budget 12), 25 for RS(255,223) with 32 (budget 20), 19 for RS(528,514) with 14
+  (budget 11); an isolated codeword meets each budget (7, 11, 7). At the top level the erasure
   unit offers a codeword at most every B beats, more than the interval.
 
 Missed targets

@@ -21,7 +21,7 @@ exactly one transfer to the solver bank, through one register stage:
 
 Once per rebuild job the unit computes the reconstruction constants from the job's position
 list: for the positions ``i_j`` (the punctured positions ``0..p-1`` and the listed entries),
-``X_j = alpha^(i_j)``, ``X_j^-1``, ``X_j^-2``,
+``X_j = alpha^(i_j)``, ``X_j^-1`` to ``X_j^-4``,
 ``c_j = (X_j^-1)^(fcr+n-k) / D_j`` with ``D_j = prod_{k != j} (1 + X_k X_j^-1)``, and the row
 and lane of each position. Per codeword the value of position ``i_j`` is
 ``e_j = c_j * omega(X_j^-1)`` with ``omega(x) = sum_{m<e} Q_(n-k-e+m) x^m``.
@@ -72,7 +72,7 @@ Structure
   in --> [decision: constants of the job? spare check] --> kes register --> kes
              |  rebuilt
              v
-         [mac: Q aligned, Horner 2 coefficients/cycle, c_j * omega] --> [rows: row list,
+         [mac: Q aligned, Horner 4 coefficients/cycle, c_j * omega] --> [rows: row list,
               one row a cycle; decision] --> errata, dec
 
 Constants engine (``ers_rbd_const``, ``ers_rbd_pos``). When a job's first list transfer is
@@ -91,7 +91,9 @@ count. Then, with all lanes written:
   C, the base squared by the linear squaring network each step);
 * Fermat: ``D_j^(2^m-2)`` as a square (no multiply) then ``m-2`` steps
   ``r = r * s^2`` (multiplier B);
-* final: ``c_j = power * D_j^-1`` (multiplier C) and ``X_j^-2`` (squaring);
+* final: ``c_j = power * D_j^-1`` (multiplier C), ``X_j^-3 = (X_j^-1)^2 * X_j^-1``
+  (multiplier A, free once the chain is done), ``X_j^-2`` and ``X_j^-4 = (X_j^-2)^2``
+  (squaring networks), all in the same cycle, so the Horner constants add no latency;
 * row list: alongside the chain, the row mask is walked by lowest set bit (a log-depth prefix
   OR) one row a cycle; each row's rank is written into the positions of that row.
 
@@ -100,14 +102,17 @@ value array is empty (release); only then does the engine take the next job's li
 (``plist.ready``). Every rebuild job sends one list before its codewords, in dispatch order,
 so a rebuild codeword waiting for its job's constants never blocks the list it needs.
 
-Value array (``ers_rbd_mac``). ``2*T_MAX`` lanes of three variable multipliers
-(``ers_pkg::gf_mul``, dual field), shared with the constants engine by an operand
-multiplexer. A rebuilt codeword loads ``Q`` into a shift register of ``2*T_MAX+2`` entries,
-shifted by ``2*T_MAX+2-(n-k)-(e mod 2)`` so that the top coefficient pair of ``omega`` is at
-the top (a zero pads an odd e); each step lane j computes
-``acc = acc*X_j^-2 + w_odd*X_j^-1 + w_even`` (multipliers A and B, a three-input XOR) and the
-register shifts by two entries; ``R = max(1, ceil(e/2))`` steps. Then multiplier C gives
-``e_j = c_j * acc``.
+Value array (``ers_rbd_mac``). ``2*T_MAX`` lanes of five variable multipliers
+(``ers_pkg::gf_mul``, dual field); three of them (A, B, C) are shared with the constants
+engine by an operand multiplexer. A rebuilt codeword loads ``Q`` into a shift register of
+``2*T_MAX+4`` entries, shifted by ``2*T_MAX+4-(n-k)-pad``, ``pad = 4*ceil(e/4)-e``, so that
+the top coefficient quad of ``omega`` is at the top (``Q`` is zero at and above ``n-k``, so
+zeros pad ``e`` to a multiple of four); each step lane j computes
+``acc = acc*X_j^-4 + w_(4r+3)*X_j^-3 + w_(4r+2)*X_j^-2 + w_(4r+1)*X_j^-1 + w_(4r)``
+(multipliers A, B, D and E in parallel, a five-input XOR) and the register shifts by four
+entries; ``R = max(1, ceil(e/4))`` steps. Then multiplier C gives ``e_j = c_j * acc``; it is
+separate from the step multipliers, so the next codeword's steps start while the result is
+formed (initiation interval ``R``).
 
 Rows (``ers_rbd_rows``). Takes the values with a copy of the job's row list, ranks and lanes
 (the next job's constants may be computed meanwhile), and sends row ``rl[k]``,
@@ -125,10 +130,10 @@ Latency and throughput
 path                                     cycles
 =======================================  ===================================================
 in handshake to kes.valid                1 (every codeword)
-in handshake to first errata row valid   ``R+3``, ``R = max(1, ceil(e/2))``
+in handshake to first errata row valid   ``R+3``, ``R = max(1, ceil(e/4))``
 in handshake to decision valid           ``R+2``
 rebuilt codewords, initiation interval   ``max(R, nrows+1)``, nrows = rows holding a
-                                         position (``max(ceil(e/2), rows)+1`` at most)
+                                         position (``max(ceil(e/4), rows+1)``)
 other codewords                          one a cycle
 first list transfer taken                ``1+ceil(p/NL)`` cycles after it is offered
 last list transfer to constants ready    ``max(e+m+8, 8+L)``, L = bit length of fcr+n-k
@@ -136,16 +141,16 @@ last list transfer to constants ready    ``max(e+m+8, 8+L)``, L = bit length of 
                                          ``e+18``
 =======================================  ===================================================
 
-Measured in a self-check against values from ``galois`` (no stalls): RS(255,239), e = 16:
-constants 32 cycles after the last list transfer, first row 11 cycles after the in handshake
-(R = 8), initiation interval 11 with 10 rows; RS(255,223), e = 31: 47 cycles, first row 19
-cycles, interval 16; RS(528,514) in GF(2^10), e = 14: 32 cycles, first row 10 cycles,
-interval 11. At the enterprise rate (16 symbols a beat) a codeword of RS(255,239) arrives
-every 16 beats and one of RS(255,223) with 32 positions needs at most 17 cycles (16 rows of
-16), above 14 input bytes per cycle.
+Measured in the unit bench (no stalls, random positions): RS(255,239), e = 16: first row 7
+cycles after the in handshake of an isolated codeword (R = 4), initiation interval 13 with 12
+rows; RS(255,223), e = 32: first row 11 cycles (R = 8), interval 15 with 14 rows; RS(528,514)
+in GF(2^10), e = 14: first row 7 cycles (R = 4), interval 13 with 12 rows. The interval is set
+by the rows, not by the Horner steps. At the enterprise rate (16 symbols a beat) a codeword of
+RS(255,239) arrives every 16 beats and one of RS(255,223) with 32 positions needs at most 17
+cycles (16 rows of 16), above 14 input bytes per cycle.
 
-Multipliers: ``3 * 2*T_MAX`` variable GF multipliers (96 in the enterprise configuration, 24
-in boot), all in the value array and shared with the constants engine. Constant multipliers:
+Multipliers: ``5 * 2*T_MAX`` variable GF multipliers (160 in the enterprise configuration, 40
+in boot), all in the value array; three per lane are shared with the constants engine. Constant multipliers:
 ``2 * 10`` per list entry of the converter and field (``40*NL``: 320 enterprise, 80 boot),
 plus the squaring networks (linear XOR networks) of the lanes.
 
@@ -165,5 +170,6 @@ taken. ``errata``, ``dec`` and ``kes`` are output registers.
 
 Stage contents: the converter two constant multipliers per chain and stage; the chain one
 multiply per stage (the broadcast ``X_k`` is a register); Fermat a squaring network and a
-multiply; the Horner step an operand multiplexer, a multiply and a three-input XOR; the row
+multiply; the final cycle a squaring network and a multiply (``X_j^-3``); the Horner step an
+operand multiplexer, one multiply (four in parallel) and a five-input XOR; the row
 emitter a 5-bit rank compare and an OR over ``2*T_MAX`` values per lane.

@@ -7,7 +7,7 @@
 // a rebuild codeword waits until those of its job (ctx.slot) are ready; the next job's list is
 // taken once the job's last codeword (ctx.last_cw) has passed the value array.
 // Latency: kes.valid the cycle after the in handshake (later only while the codeword waits in
-// the input skid entry). Rebuilt codeword, R = max(1, ceil(e/2)):
+// the input skid entry). Rebuilt codeword, R = max(1, ceil(e/4)):
 // first errata row valid R+3 cycles after the in handshake, decision R+2 cycles after.
 // Throughput: a codeword a cycle when not rebuilt; rebuilt codewords every max(R, nrows+1)
 // cycles at least (nrows = rows holding a position). Constants: see ers_rbd_const.
@@ -82,6 +82,8 @@ module ers_rbd
   logic   [   NE-1:0]             cst_lmask;
   sym_t   [   NE-1:0]             cst_xi;
   sym_t   [   NE-1:0]             cst_xi2;
+  sym_t   [   NE-1:0]             cst_xi3;
+  sym_t   [   NE-1:0]             cst_xi4;
   sym_t   [   NE-1:0]             cst_c;
   logic   [   NE-1:0][  RK_W-1:0] cst_rank;
   logic   [   NE-1:0][LANE_W-1:0] cst_lane;
@@ -123,6 +125,8 @@ module ers_rbd
       .cst_lmask    (cst_lmask),
       .cst_xi       (cst_xi),
       .cst_xi2      (cst_xi2),
+      .cst_xi3      (cst_xi3),
+      .cst_xi4      (cst_xi4),
       .cst_c        (cst_c),
       .cst_rank     (cst_rank),
       .cst_lane     (cst_lane),
@@ -279,6 +283,8 @@ module ers_rbd
       .pc      (pc),
       .xi      (cst_xi),
       .xi2     (cst_xi2),
+      .xi3     (cst_xi3),
+      .xi4     (cst_xi4),
       .cj      (cst_c),
       .load_ok (mac_ok),
       .ld      (c_go && rebuilt),

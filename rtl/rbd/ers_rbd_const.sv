@@ -2,10 +2,11 @@
 // Adds the punctured positions 0..p-1 of the job's profile, takes the job's position list
 // (plist), converts every position to X_j and X_j^-1 (ers_rbd_pos) into lane j (punctured
 // positions first, then the list in its order), and then, in the 2*T_MAX lanes of the value
-// array (its three multipliers per lane, shared):
+// array (three of its multipliers per lane, shared):
 //   chain  D_j = prod_{k != j} (1 + X_k X_j^-1), one factor a cycle (X_k broadcast);
 //   power  (X_j^-1)^(fcr+n-k), square-and-multiply over the 11 exponent bits, alongside;
-//   Fermat D_j^-1 = D_j^(2^m-2), m-1 square/multiply steps; final c_j = power * D_j^-1;
+//   Fermat D_j^-1 = D_j^(2^m-2), m-1 square/multiply steps; final c_j = power * D_j^-1
+//          and X_j^-3 = (X_j^-1)^2 * X_j^-1 alongside, X_j^-2 and X_j^-4 by squaring;
 //   rows   the distinct rows of the positions in ascending order (lowest set bit of the row
 //          mask a cycle, alongside) and each position's rank in that list.
 // The list is bad (jobfail, CPL_BAD_LIST) with an entry out of range, more than n-k positions,
@@ -58,10 +59,12 @@ module ers_rbd_const
     output logic                                      cst_unchecked,
     output logic              [   NE-1:0]             cst_spare,      // Q_i of the spare check
     output logic              [CNT_W-1:0]             cst_hsh,        // Horner alignment of Q
-    output logic              [CNT_W-1:0]             cst_hcnt,       // Horner steps, >= 1
+    output logic              [CNT_W-1:0]             cst_hcnt,       // Horner steps R, >= 1
     output logic              [   NE-1:0]             cst_lmask,      // lanes holding a position
     output sym_t              [   NE-1:0]             cst_xi,
     output sym_t              [   NE-1:0]             cst_xi2,
+    output sym_t              [   NE-1:0]             cst_xi3,
+    output sym_t              [   NE-1:0]             cst_xi4,
     output sym_t              [   NE-1:0]             cst_c,
     output logic              [   NE-1:0][  RK_W-1:0] cst_rank,
     output logic              [   NE-1:0][LANE_W-1:0] cst_lane,
@@ -254,6 +257,9 @@ module ers_rbd_const
   sym_t [NE-1:0] xr;  // X_j
   sym_t [NE-1:0] xi;  // X_j^-1
   sym_t [NE-1:0] xi2;  // X_j^-2
+  sym_t [NE-1:0] xi3;  // X_j^-3
+  sym_t [NE-1:0] xi4;  // X_j^-4
+  sym_t [NE-1:0] xs;  // (X_j^-1)^2, combinational
   logic [NE-1:0][ROW_W-1:0] row;
   logic [NE-1:0][LANE_W-1:0] lane;
   logic [NE-1:0][RK_W-1:0] rank;
@@ -311,11 +317,13 @@ module ers_rbd_const
     end
   end
 
-  // Multiplier operands: A = X_k * X_j^-1 (chain factor); B = D_j * factor, then the Fermat
-  // product; C = the power step, then c_j = power * D_j^-1.
+  // Multiplier operands: A = X_k * X_j^-1 (chain factor), then X_j^-3 = (X_j^-1)^2 * X_j^-1
+  // in the final cycle (the chain is done); B = D_j * factor, then the Fermat product;
+  // C = the power step, then c_j = power * D_j^-1.
   always_comb begin
     for (int j = 0; j < NE; j++) begin
-      ma_a[j] = xb;
+      xs[j]   = gf_sq(xi[j], jb_fld);
+      ma_a[j] = (st == C_FIN) ? xs[j] : xb;
       ma_b[j] = xi[j];
       mb_a[j] = dd[j];
       mb_b[j] = (st == C_FERM) ? gf_sq(fm[j], jb_fld) : fm[j];
@@ -377,7 +385,9 @@ module ers_rbd_const
       end
       if (fin_go) begin
         cc[j]  <= mc_p[j];
-        xi2[j] <= gf_sq(xi[j], jb_fld);
+        xi2[j] <= xs[j];
+        xi3[j] <= ma_p[j];
+        xi4[j] <= gf_sq(xs[j], jb_fld);
       end
     end
   end
@@ -468,10 +478,15 @@ module ers_rbd_const
   // ---------------------------------------------------------------- outputs
   logic bad_r;
   logic [CNT_W-1:0] ii_nx;  // codeword spacing: Horner steps or rows plus one
+  logic [CNT_W-1:0] hcnt_nx;  // Horner steps R = max(1, ceil(e/4))
+  logic [1:0] hpad;  // zero coefficients above w_(e-1) in the top quad: 4R-e for e >= 1
+
+  assign hcnt_nx = (cnt < E_W'(5)) ? CNT_W'(1) : CNT_W'((cnt + E_W'(3)) >> 2);
+  assign hpad    = 2'd0 - cnt[1:0];
 
   always_comb begin
     ii_nx = CNT_W'(kk) + CNT_W'(1);
-    if (int'(cnt) > 2 * int'(ii_nx) - 1) ii_nx = CNT_W'((cnt + E_W'(1)) >> 1);
+    if (hcnt_nx > ii_nx) ii_nx = hcnt_nx;
   end
   logic jf_v;
 
@@ -492,8 +507,8 @@ module ers_rbd_const
     if (go_ready) begin
       cst_e         <= CNT_W'(cnt);
       cst_unchecked <= (CNT_W'(cnt) == jb_nk);
-      cst_hsh       <= CNT_W'(NE + 2) - jb_nk - CNT_W'(cnt[0]);
-      cst_hcnt      <= (cnt < E_W'(3)) ? CNT_W'(1) : CNT_W'((cnt + E_W'(1)) >> 1);
+      cst_hsh       <= CNT_W'(NE + 4) - jb_nk - CNT_W'(hpad);
+      cst_hcnt      <= hcnt_nx;
       cst_nrows     <= (cnt == '0) ? NR_W'(1) : kk;
       cst_ii        <= (cnt == '0) ? CNT_W'(2) : ii_nx;
       for (int i = 0; i < NE; i++) begin
@@ -510,6 +525,8 @@ module ers_rbd_const
   assign cst_lmask      = lmask;
   assign cst_xi         = xi;
   assign cst_xi2        = xi2;
+  assign cst_xi3        = xi3;
+  assign cst_xi4        = xi4;
   assign cst_c          = cc;
   assign cst_rank       = rank;
   assign cst_lane       = lane;
