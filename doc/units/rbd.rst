@@ -150,9 +150,9 @@ RS(255,239) arrives every 16 beats and one of RS(255,223) with 32 positions need
 cycles (16 rows of 16), above 14 input bytes per cycle.
 
 Multipliers: ``5 * 2*T_MAX`` variable GF multipliers (160 in the enterprise configuration, 40
-in boot), all in the value array; three per lane are shared with the constants engine. Constant multipliers:
-``2 * 10`` per list entry of the converter and field (``40*NL``: 320 enterprise, 80 boot),
-plus the squaring networks (linear XOR networks) of the lanes.
+in boot), all in the value array; three per lane are shared with the constants engine.
+Constant multipliers: ``2 * 10`` per list entry of the converter and field (``40*NL``: 320
+enterprise, 80 boot), plus the squaring networks (linear XOR networks) of the lanes.
 
 Handshakes and hazards
 ----------------------
