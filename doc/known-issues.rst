@@ -30,7 +30,22 @@ Failing tests
 Missed targets
 --------------
 
-None. Every target of the performance bench is met and every performance test fails on a
+* Rebuild path (next release), ``top_enterprise_perf.RbdPerfTest``: RS(255,239) with 16 erased
+  positions, last R to first W of a codeword 40 cycles, isolated and worst of 64 (the
+  specification's target: at most 32); its input rate, 15.48 B/cycle, meets the target of 14.
+  The rebuild values wait for the erasure unit's errata syndromes (ceil(e/2)+1 = 9 cycles after
+  the syndromes) and then the value array; the fixed write-side path (buffer, merge, byte
+  packer, write engine) is that of the decode path. Two attempts: release of sparse errata rows
+  from the first row on (47 to 40 cycles), then four Horner coefficients a step in the value
+  array (R = ceil(e/4)).
+* Rebuild path, ``top_enterprise_perf.RbdPerf223Test``: RS(255,223) with 32 erased positions,
+  12.49 input B/cycle (target 14): a codeword stays in its buffer slot through the erasure
+  unit's 17 cycles, the value array and its 14 to 16 errata rows, so the four slots hold too
+  few codewords for one every 16 cycles. Same two attempts as above (11.81 to 12.49 B/cycle
+  with the first). RS(528,514) in GF(2^10) with 14 positions meets its target (16.0 B/cycle,
+  ``RbdPerfGf10Test``).
+
+Apart from these, every target of the performance bench is met and every performance test fails on a
 miss (``make test``, bench ``top_enterprise_perf``): RS(255,239) decode at memory read latencies
 of 2, 64 and 128 cycles (15.44, 15.50 and 14.64 input B/cycle, read busy 96.5, 96.9 and 91.5%,
 worst latency of 64 codewords 39, 40 and 43 cycles, isolated 38, 39 and 39), encode and
