@@ -58,20 +58,19 @@ Unbuilt features and checks
 * Next-release features not built yet: GMD soft-decision trials, cross-die product-code
   decoding and the 32-symbol-per-cycle configuration (the architecture's next-release
   section). RAM parity and the erasure-only rebuild path are built.
-* ``make pnr`` (boot, unit by unit) has not run end to end on the release 1.0 design (the RTL
-  before RAM parity). Laid out and passing (every net routed, no DRC violation, setup and hold
-  met at both corners): the syndrome computer, the encoder and the erasure unit (unchanged
-  since their layout), the codeword buffer (with its 20 ps hold repair target,
-  ``syn/config.mk``; +16.1 ps of hold at the fast corner), the register block, the packer and
-  combiner and the profile unit (+3.4, +2.9 and +2.1 ps of hold at the fast corner). The data
-  mover's layout (about 57,000 cells) was stopped by the out-of-memory killer in its detailed
-  route after 3 h 17 min (the route at 12.4 GB while test builds and a second layout shared
-  the machine's 23 GB): not a result of the design, to be run again with the machine to
-  itself. The monitor (about 41,000 cells) was in detailed routing and the solver bank being
-  laid out when this was written; the Chien search was queued behind them and the queue
-  manager not started. The release needs all twelve; the units changed by RAM parity (data
-  mover, queue manager, codeword buffer, Chien search, monitor, register block) have not been
-  laid out with it.
+* ``make pnr`` (boot, unit by unit) has not run end to end. Laid out and passing (every net
+  routed, no DRC violation, setup and hold met at both corners): on the release 1.0 design
+  before RAM parity the syndrome computer, the encoder and the erasure unit (unchanged since),
+  the packer and combiner and the profile unit; on the design with RAM parity (before the
+  rebuild path) the solver bank, the codeword buffer (with its 20 ps hold repair target,
+  ``syn/config.mk``; +8.8 ps of hold at the fast corner) and the register block (+4.5, +8.8 and
+  +3.6 ps of hold at the fast corner for the three). The data mover and the monitor (about
+  57,000 and 41,000 cells) were in detailed routing, the queue manager in global routing and
+  the Chien search in placement when this was written (an earlier data mover layout was
+  stopped by the out-of-memory killer; none has failed on the design). The release needs all
+  twelve; the units that the rebuild path changed (packer, solver bank, Chien search, codeword
+  buffer, queue manager, monitor, data mover's record gatherer) and the new rebuild unit have
+  not been laid out with it.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).

@@ -112,30 +112,31 @@ before and after: data mover 59,307 to 56,936 cells, monitor 41,995 to 40,823, q
 43,068 to 38,398; the whole boot top 263,670 to 255,478 (255,391 after the profile engine's
 reset).
 
-`make pnr` (boot, unit by unit) has laid out seven of its twelve units on the release 1.0
-design (the RTL before RAM parity; the syndrome computer, the encoder and the erasure unit
-unchanged since their layout); each passes (every net routed, no router DRC violation, setup
-and hold met at both corners):
+`make pnr` (boot, unit by unit) has laid out nine of its twelve units; each passes (every net
+routed, no router DRC violation, setup and hold met at both corners). The syndrome computer,
+the encoder, the erasure unit, the packer and the profile unit were laid out on the release 1.0
+design (the RTL before RAM parity; the first three unchanged since); the solver bank, the
+codeword buffer and the register block on the release 1.0 design with RAM parity (the RTL
+before the rebuild path):
 
 | unit | setup, slow / fast corner, ps | hold, slow / fast corner, ps |
 |---|---|---|
 | syndrome computer (ers_syn) | +520.8 / +987.3 | +61.0 / +4.8 |
 | encoder (ers_enc) | +414.2 / +599.2 | +53.6 / +0.9 |
 | erasure unit (ers_era) | +570.2 / +1022.0 | +57.8 / +3.6 |
-| codeword buffer (ers_cbuf) | +625.4 / +1000.9 | +89.2 / +16.1 |
-| register block (ers_regs) | +992.8 / +1180.6 | +59.3 / +3.4 |
 | packer and combiner (ers_rc) | +538.4 / +983.2 | +57.4 / +2.9 |
 | profile unit (ers_prof) | +664.4 / +1047.2 | +55.1 / +2.1 |
+| solver bank (ers_kes_bank), with parity | +328.8 / +874.0 | +60.6 / +4.5 |
+| codeword buffer (ers_cbuf), with parity | +626.7 / +984.3 | +89.1 / +8.8 |
+| register block (ers_regs), with parity | +987.7 / +1187.1 | +58.8 / +3.6 |
 
 The codeword buffer's hold at its RAM macros' inputs is met with a 20 ps hold repair target
-for that unit (`syn/config.mk`, with its reason). The data mover's layout was stopped by the
-machine's out-of-memory killer in its detailed route (12.4 GB of the 23 GB, after 3 h 17 min,
-while test builds shared the memory); the monitor was in detailed routing and the solver bank
-being laid out when this was written, the Chien search queued behind them and the queue
-manager not started (known-issues list).
+for that unit (`syn/config.mk`, with its reason). The data mover, the monitor, the queue
+manager and the Chien search were being laid out (design with parity) when this was written
+(known-issues list); the units that the rebuild path changed have not been laid out with it.
 
-`make gate` passed on the present design's boot netlist (whole-top boot synthesis with the
-profile unit's step counters reset): from X in Icarus the netlist leaves reset with every
+`make gate` passed on the boot netlist of the design before the rebuild path (whole-top boot
+synthesis with the profile unit's step counters reset): from X in Icarus the netlist leaves reset with every
 control output known (14 outputs, 400 cycles), and the top-level tests `DecSingleTest` and
 `EncSingleTest` (every byte, record and completion checked) pass on it started from X (`make
 gate GATE_START=x`, now the default: 5,615 core cycles, 1,083 s on a loaded machine).
