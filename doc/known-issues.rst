@@ -31,24 +31,25 @@ Missed targets
 --------------
 
 * Rebuild path (next release), ``top_enterprise_perf.RbdPerfTest``: RS(255,239) with 16 erased
-  positions, last R to first W of a codeword 40 cycles, isolated and worst of 64 (the
-  specification's target: at most 32); its input rate, 15.48 B/cycle, meets the target of 14.
-  The rebuild values wait for the erasure unit's errata syndromes (ceil(e/2)+1 = 9 cycles after
-  the syndromes) and then the value array; the fixed write-side path (buffer, merge, byte
-  packer, write engine) is that of the decode path. Two attempts: release of sparse errata rows
-  from the first row on (47 to 40 cycles), then four Horner coefficients a step in the value
-  array (R = ceil(e/4)).
+  positions, last R to first W of a codeword 36 cycles isolated and 38 worst of 64 (the
+  specification's target: at most 32); its input rate, 15.56 B/cycle, meets the target of 14.
+  The values wait for the erasure unit's errata syndromes (ceil(e/2)+1 = 9 cycles after the
+  syndromes), then the value array (R+3 = 7 cycles to the first errata row); the write side
+  (merge, buffer, byte packer, write engine) is the decode path's. Two attempts: the release of
+  sparse errata rows from the first row on (47 to 40 cycles), then four Horner coefficients a
+  step in the value array (40 to 38). What is left: values from the plain syndromes (an e x e
+  matrix per job), so that the erasure unit's pass is no longer in the path.
 * Rebuild path, ``top_enterprise_perf.RbdPerf223Test``: RS(255,223) with 32 erased positions,
-  12.49 input B/cycle (target 14): a codeword stays in its buffer slot through the erasure
-  unit's 17 cycles, the value array and its 14 to 16 errata rows, so the four slots hold too
-  few codewords for one every 16 cycles. Same two attempts as above (11.81 to 12.49 B/cycle
-  with the first). RS(528,514) in GF(2^10) with 14 positions meets its target (16.0 B/cycle,
+  13.78 input B/cycle (target 14): a codeword holds its buffer slot through the erasure unit's
+  17 cycles, the value array and its 14 to 16 errata rows, so the four slots hold too few
+  codewords for one every 16 cycles. The same two attempts (11.81, 12.49, then 13.78 B/cycle).
+  RS(528,514) in GF(2^10) with 14 positions meets its target (16.0 B/cycle,
   ``RbdPerfGf10Test``).
 
-Apart from these, every target of the performance bench is met and every performance test fails on a
-miss (``make test``, bench ``top_enterprise_perf``): RS(255,239) decode at memory read latencies
-of 2, 64 and 128 cycles (15.44, 15.50 and 14.64 input B/cycle, read busy 96.5, 96.9 and 91.5%,
-worst latency of 64 codewords 39, 40 and 43 cycles, isolated 38, 39 and 39), encode and
+Apart from these, every target of the performance bench is met and every performance test fails
+on a miss (``make test``, bench ``top_enterprise_perf``): RS(255,239) decode at memory read
+latencies of 2, 64 and 128 cycles (15.06, 15.43 and 14.61 input B/cycle, read busy 94.1, 96.4
+and 91.3%, worst latency of 64 codewords 41, 42 and 45 cycles, isolated 40, 41 and 41), encode and
 RS(528,514) decode at 2 and 128 cycles, the three-read combine, and the decode rate with the
 monitor running.
 
@@ -77,6 +78,19 @@ Unbuilt features and checks
 
 Known weaknesses
 ----------------
+
+* Rebuild path (next release): one set of reconstruction constants, so a rebuild job's first
+  codeword waits for its constants (about e+20 cycles after its list, and only once the
+  previous rebuild job's last codeword has left the value array); back-to-back rebuild jobs
+  pay that at each job start. A rebuild codeword whose erasure count differs from its job's
+  (possible only after a failed list read) is passed to the solver bank unchanged. A list
+  read that fails part-way hands the rebuild unit the entries of its good beats, so the unit
+  may also find the list bad; the job's first error (the read error) names it. The codeword
+  buffer waits for every row of each codeword from the source that decides it (asserted); the
+  solver bank takes a skip token per rebuilt codeword, two cycles of a solver's turn each. The
+  rebuild unit adds a register stage (and the errata merge another) to every decode codeword's
+  latency (README, performance table). ``make synth CONFIG=enterprise UNIT=ers_rbd`` was run
+  with the earlier two-coefficient value array only; the boot unit was not synthesized alone.
 
 * RAM parity (next release): the status record of a codeword enters the record path when its
   release starts, so when a later row (row b > 0) of that codeword fails its check the record

@@ -56,19 +56,22 @@ answering every read burst a fixed number of cycles after its AR (the read laten
 
 | figure | read latency | measured | requirement |
 |---|---|---|---|
-| RS(255,239) decode input, 64 codewords, at most 8 errors each | 2 | 15.44 B/cycle, AXI read busy 96.5% | at least 14 B/cycle, 85% |
-| | 64 | 15.50 B/cycle, 96.9% | |
-| | 128 | 14.64 B/cycle, 91.5% | |
-| RS(255,239) last R to first W of a codeword, isolated / worst of 64 (median) | 2 | 38 / 39 cycles (37.5) | at most 48 |
-| | 64 | 39 / 40 cycles (39) | |
-| | 128 | 39 / 43 cycles (41) | |
+| RS(255,239) decode input, 64 codewords, at most 8 errors each | 2 | 15.06 B/cycle, AXI read busy 94.1% | at least 14 B/cycle, 85% |
+| | 64 | 15.43 B/cycle, 96.4% | |
+| | 128 | 14.61 B/cycle, 91.3% | |
+| RS(255,239) last R to first W of a codeword, isolated / worst of 64 (median) | 2 | 40 / 41 cycles (39) | at most 48 |
+| | 64 | 41 / 42 cycles (40) | |
+| | 128 | 41 / 45 cycles (41) | |
 | RS(255,239) encode, 64 codewords | 2 / 128 | 15.95 / 15.48 B/cycle | at least 15 B/cycle |
 | RS(528,514) decode input, 64 codewords, at most 7 errors each | 2 / 128 | 16.0 / 16.0 B/cycle, AXI read busy 100% | at least 12 B/cycle |
 | three-read combine-and-decode of RS(255,239), output | AxiRam's own | 5.18 B/cycle | at least 4.5 B/cycle |
-| RS(255,239) decode with every trace event and counter snapshots running | AxiRam's own | 15.47 B/cycle either way | unchanged |
-| 256 one-codeword RS(255,239) decode jobs on eight queues (first data R to last completion entry) | 2 | 10.67 input B/cycle, 41.8 completions per 1,000 cycles | none (measured) |
+| RS(255,239) decode with every trace event and counter snapshots running | AxiRam's own | 15.07 B/cycle either way | unchanged |
+| 256 one-codeword RS(255,239) decode jobs on eight queues (first data R to last completion entry) | 2 | 10.46 input B/cycle, 41.0 completions per 1,000 cycles | none (measured) |
 
-Every performance test fails on a missed target. The Chien search decides a codeword from a
+These figures are of the present design, whose decode path holds the rebuild unit and the
+errata merge of the next release (a register stage each; before them the decode latency was
+38 / 39 cycles at read latency 2 and the rate 15.44 B/cycle). Every performance test fails on
+a missed target. The Chien search decides a codeword from a
 scan of the error locator alone at 2P positions a cycle (8 pair rows for RS(255,239)), apart
 from the value scan that fills the errata store. The read pacing counts the bytes between the
 read scheduler and the write port per job slot, exactly, against a limit of three and a half
@@ -171,8 +174,8 @@ queues run, two RAMs of one job, the last codeword, an abort race) pass in both
 configurations with every other job's bytes, records and completions checked against the
 model; the register test `RegsParityTest`, the wrapper bench `unit_cells_ram`, and a bound
 checker that fails any test in which a parity report rises without an injection armed. Every
-figure of the performance table above is unchanged with parity in (bench
-`top_enterprise_perf`: decode 15.44 / 15.50 / 14.64 B/cycle at read latency 2 / 64 / 128,
+figure of the performance table was unchanged with parity in (bench `top_enterprise_perf`,
+before the rebuild path: decode 15.44 / 15.50 / 14.64 B/cycle at read latency 2 / 64 / 128,
 worst latency 39 / 40 / 43 cycles, encode 15.95 / 15.48, RS(528,514) 16.0, combine 5.18, job
 rate 10.67 B/cycle). Cost by `make synth CONFIG=<name> UNIT=<unit>` (before placement, without
 and with parity):
@@ -190,6 +193,42 @@ output to the decode fork, 56 ps less slack in this run with no parity logic on 
 path is among the 20 worst of any of these units. RAM macros with parity (enterprise): the descriptor prefetch takes seven register-file
 macros instead of six and the trace twenty single-port macros instead of sixteen; the others
 keep their count.
+
+**Erasure-only rebuild path** (specification, "Rebuild path"). Opcode 4 (rebuild) rebuilds up
+to n-k symbols lost at the same positions of every codeword of a job: a list of 16-bit
+positions at the bitmap address, its length in descriptor bits 53:48, the punctured positions
+added by the engine. The rebuild unit (`rtl/rbd`), between the erasure unit and the solver
+bank, computes the job's reconstruction constants once (per position X^-1 and
+X^-(fcr+n-k) / D, D being the product that is zero exactly for a repeated position) and, per
+codeword, the erased values from the erasure unit's errata syndromes by Horner evaluation in
+2*T_MAX lanes (four coefficients a step, five variable multipliers a lane). A codeword whose
+spare errata syndromes are not zero falls back to the solver bank and the Chien search with the
+same erasures. The status record says which path decided (flags rebuilt, fallback, and
+unchecked for e = n-k); the counters `CW_REBUILT`, `CW_FALLBACK`, `CW_UNCHECKED` and the
+`CW_DECISION` trace event carry the same. A bad list ends its job with status `BAD_LIST` (9):
+at dispatch for too many entries or an odd address, after the list read (like an AXI error, in
+order, nothing written) for an entry out of range or a repeated position. The codeword buffer
+takes errata rows and decisions from both sources by buffer slot (`ers_cbuf_arb` merges them;
+a row not sent reads as zero), with one errata area per slot: the enterprise errata store
+doubles to 256 x 160 (six register-file macros instead of three). Measured by `make test`: the
+nine rebuild tests (`dv/tests/test_rbd_*.py`: every e from 1 to n-k in message, parity and
+punctured positions, fallback with one and several errors, e = n-k, e = 0, each kind of bad
+list, rebuild jobs mixed with decode, encode and combine jobs on other queues, abort, SLVERR and
+DECERR on the list and on the codewords, counters and trace) pass in both configurations
+against the model (reedsolo and galois), as do the descriptor-check test, 10 of the 11 tests of
+the unit bench `unit_rbd_boot` / `unit_rbd_enterprise` and the skip-token tests of the solver
+bank and the Chien search. Targets (`top_enterprise_perf`, read latency 2):
+
+| figure | measured | requirement |
+|---|---|---|
+| RS(255,239), 16 erased positions, 64 codewords: input rate | 15.56 B/cycle | at least 14 B/cycle |
+| the same: last R to first W, isolated / worst of 64 | 36 / 38 cycles | at most 32 (missed) |
+| RS(255,223), 32 erased positions: input rate | 13.78 B/cycle | at least 14 B/cycle (missed) |
+| RS(528,514) in GF(2^10), 14 erased positions: input rate | 16.0 B/cycle | at least 12 B/cycle |
+
+The two misses are in the known-issues list with their causes. Cost by `make synth
+CONFIG=enterprise UNIT=ers_rbd` (before placement, measured with the earlier two-coefficient
+value array, three multipliers a lane): 98,984 cells, 12,626 um2, worst setup slack +521.5 ps.
 
 ## Build and test
 
