@@ -65,10 +65,12 @@ Unbuilt features and checks
   the packer and combiner and the profile unit; on the design with RAM parity (before the
   rebuild path) the solver bank, the codeword buffer (with its 20 ps hold repair target,
   ``syn/config.mk``; +8.8 ps of hold at the fast corner) and the register block (+4.5, +8.8 and
-  +3.6 ps of hold at the fast corner for the three). The data mover and the monitor (about
-  57,000 and 41,000 cells) were in detailed routing, the queue manager in global routing and
-  the Chien search in placement when this was written (an earlier data mover layout was
-  stopped by the out-of-memory killer; none has failed on the design). The release needs all
+  +3.6 ps of hold at the fast corner for the three). The monitor's detailed route (about 41,000
+  cells) was stopped by the out-of-memory killer at 11.6 GB, beside the data mover's route
+  (14.9 GB) and a CI run on the 23 GB machine; the data mover (about 57,000 cells) was in
+  detailed routing, the queue manager and the Chien search in routing when this was written
+  (an earlier data mover layout was stopped by the out-of-memory killer too; no layout has
+  failed on the design itself; the two large units need the machine to themselves). The release needs all
   twelve; the units that the rebuild path changed (packer, solver bank, Chien search, codeword
   buffer, queue manager, monitor, data mover's record gatherer) and the new rebuild unit have
   not been laid out with it.

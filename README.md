@@ -134,9 +134,11 @@ before the rebuild path):
 | register block (ers_regs), with parity | +987.7 / +1187.1 | +58.8 / +3.6 |
 
 The codeword buffer's hold at its RAM macros' inputs is met with a 20 ps hold repair target
-for that unit (`syn/config.mk`, with its reason). The data mover, the monitor, the queue
-manager and the Chien search were being laid out (design with parity) when this was written
-(known-issues list); the units that the rebuild path changed have not been laid out with it.
+for that unit (`syn/config.mk`, with its reason). The monitor's detailed route was stopped by
+the machine's out-of-memory killer (11.6 GB, beside the data mover's route and a CI run); the
+data mover was in detailed routing, the queue manager and the Chien search in routing, when
+this was written (known-issues list); the units that the rebuild path changed have not been
+laid out with it.
 
 `make gate` passed on the boot netlist of the design before the rebuild path (whole-top boot
 synthesis with the profile unit's step counters reset): from X in Icarus the netlist leaves reset with every
@@ -147,12 +149,14 @@ gate GATE_START=x`, now the default: 5,615 core cycles, 1,083 s on a loaded mach
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
 same properties hold in Verilator. Measured by `make
-coverage` after `make test` (283 passed, one known failure): RTL lines 99.2%, branches 99.2%
-(limit 90%), 74 cover points of the test plan met, the one of the known failing test not.
-Measured by `make mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy,
-two waived with a reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores,
-passed in 61 minutes before RAM parity (237 test cases; the 46 added with parity have not been
-timed on two cores; integration guide, "Continuous integration").
+coverage` after `make test` (333 test cases: 328 passed, five known failures, listed in the
+known-issues list): RTL lines 99.2% (4,785 of 4,826), branches 99.1% (limit 90%), 92 cover
+points of the test plan met, three not met through the known failing tests. Measured by `make
+mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
+reason. `.ci/run` on a clean clone with an empty HOME passed in 56 minutes on eight cores
+shared with two layouts; pinned to two cores it passed in 61 minutes before RAM parity (237
+test cases); the present suite has not been timed on two cores (integration guide,
+"Continuous integration").
 
 ## Next-release features landed
 
