@@ -155,7 +155,7 @@ formal test coverage mutants``). Measured on a clean clone with an empty HOME, t
 pinned to two cores (``taskset -c 0,1``) while other work ran on the machine's other cores:
 61 minutes of wall time (3,679 s: lint, elab and formal 3 minutes, ``make test`` 237 passed and 1
 known failure in 31 minutes, coverage 1 minute, mutants 27 minutes), within CI's limit of 120 minutes,
-on the design before RAM parity; the 46 test cases that parity added and the 50 of the rebuild
+on the design before RAM parity; the 46 test cases that parity added and the 49 of the rebuild
 path (two more top-level benches on the existing builds, the rebuild unit's bench in two
 configurations, and short tests) have not been timed on two cores. On eight cores shared with
 two layouts the present run took 56 minutes (``make test`` 328 passed and 5 known failures).
