@@ -4,7 +4,7 @@ BUILD ?= build
 VENV ?= $(BUILD)/venv
 PYTHON ?= $(VENV)/bin/python
 PYTHON_SYS ?= python3
-CONFIGS := enterprise boot
+CONFIGS := enterprise boot wide
 TOP := ers_top
 # Benches in parallel: the machine's cores, at most 8 (CI has two).
 JOBS ?= $(shell n=$$(nproc); echo $$((n > 8 ? 8 : n)))

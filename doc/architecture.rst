@@ -17,29 +17,38 @@ Architectures" (RiBM, Forney's formula, erasure decoding).
 Configurations
 --------------
 
-One design, scaled by the parameters of ``ers_top``; two shipped parameter sets, each a file
-list in ``rtl/cfg/``.
+One design, scaled by the parameters of ``ers_top``; three shipped parameter sets, each a file
+list in ``rtl/cfg/``: enterprise and boot (release 1.0) and wide (next release).
 
-====================================  ============  ============
-parameter                             enterprise    boot
-====================================  ============  ============
-``P`` symbols per cycle               16            4
-``T_MAX`` (n-k up to 2*T_MAX)         16            4
-fields                                GF(2^8), GF(2^10)  both
-``N_QUEUES``                          8             2
-jobs in flight                        4             4
-``N_SOLVERS`` key-equation solvers    2             1
-``N_SLOTS`` codeword buffer slots     4             2
-``AXI_DW`` AXI data width             128           32
-``AXI_MAX_RD`` / ``AXI_MAX_WR``       16 / 8        4 / 4
-``N_PROFILES``                        8             2
-``TRACE_DEPTH``                       1024          16
-====================================  ============  ============
+====================================  ============  ============  ============
+parameter                             enterprise    boot          wide
+====================================  ============  ============  ============
+``P`` symbols per cycle               16            4             32
+``T_MAX`` (n-k up to 2*T_MAX)         16            4             16
+fields                                both          both          both
+``N_QUEUES``                          8             2             8
+jobs in flight                        4             4             4
+``N_SOLVERS`` key-equation solvers    2             1             4
+``N_SLOTS`` codeword buffer slots     4             2             8
+``AXI_DW`` AXI data width             128           32            256
+``AXI_MAX_RD`` / ``AXI_MAX_WR``       16 / 8        4 / 4         16 / 8
+``N_PROFILES``                        8             2             8
+``TRACE_DEPTH``                       1024          16            1024
+====================================  ============  ============  ============
 
-Shipped profiles: enterprise profile 0 is RS(255,239) in GF(2^8), profile 1 RS(528,514) in
-GF(2^10); boot cannot hold t = 8 and ships RS(255,247) and RS(528,520). All have first
+Shipped profiles: enterprise and wide profile 0 is RS(255,239) in GF(2^8), profile 1 RS(528,514)
+in GF(2^10); boot cannot hold t = 8 and ships RS(255,247) and RS(528,520). All have first
 consecutive root 0 and no puncturing. The boot write-outstanding figure (4) and the job count
 (4) are the specification's choice. Parameters are checked at elaboration.
+
+Wide configuration (next release). Its figures are twice the enterprise ones (RS(255,239)
+decode at 28 input bytes a cycle and more, encode at 30, RS(528,514) at 24, the three-read
+combine at 9 output bytes a cycle, the same 48-cycle latency). RS(255,223) is 8 beats at
+P = 32 and a t = 16 solver run takes 32 cycles, so four solvers keep one codeword every 8
+cycles. Eight buffer slots cover a codeword's residence (its 8 fill beats, about 40 cycles of
+pipeline and its 8 release rows) at one codeword every 8 cycles. A read burst is 16 beats of
+32 bytes (512 bytes, split at 4 KB as in every configuration); 16 reads outstanding are
+8 KB, twice the 4 KB that the R port takes at full rate over a 128-cycle memory read latency.
 
 Fields
 ------

@@ -90,8 +90,8 @@ module ers_top #(
   import ers_reg_pkg::*;
 
   // ---------------------------------------------------------------- parameter checks
-  if (P != 4 && P != 8 && P != 16) begin : g_bad_p
-    $fatal(1, "ers_top: P must be 4, 8 or 16");
+  if (P != 4 && P != 8 && P != 16 && P != 32) begin : g_bad_p
+    $fatal(1, "ers_top: P must be 4, 8, 16 or 32");
   end
   if (T_MAX < 1 || T_MAX > 16) begin : g_bad_t
     $fatal(1, "ers_top: T_MAX must be 1..16");
@@ -102,8 +102,8 @@ module ers_top #(
   if (N_PROFILES < 1 || N_PROFILES > 8) begin : g_bad_profiles
     $fatal(1, "ers_top: N_PROFILES must be 1..8");
   end
-  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128) begin : g_bad_dw
-    $fatal(1, "ers_top: AXI_DW must be 32, 64 or 128");
+  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128 && AXI_DW != 256) begin : g_bad_dw
+    $fatal(1, "ers_top: AXI_DW must be 32, 64, 128 or 256");
   end
 
   // ---------------------------------------------------------------- clocks and resets

@@ -9,7 +9,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 CFG_DIR = ROOT / "rtl" / "cfg"
-CONFIGS = ("enterprise", "boot")
+CONFIGS = ("enterprise", "boot", "wide")
 
 
 def read_cfg(name):

@@ -269,7 +269,21 @@ def _benches(cfg, seed, perf):
     return out
 
 
-BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + [
+# The wide configuration (next release): the cases that cover what the width changes (test
+# plan, "Wide configuration"), on a build of its own.
+WIDE_TRAFFIC_TESTS = [
+    "tests.test_dec_single",
+    "tests.test_enc_single",
+]
+
+
+def _wide_benches(seed):
+    base = {"toplevel": "ers_top", "sources": ["rtl/cfg/wide.f"] + SVA, "seed": seed,
+            "build": "top_wide", "public": ["dv/top/ers_top_public.vlt"]}
+    return [dict(base, name="top_wide_main", module=WIDE_TRAFFIC_TESTS, timeout_s=3600)]
+
+
+BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + _wide_benches(14) + [
     {
         # Checks that need no simulation of the engine (register header against the packages,
         # the C driver's build and formats, the reference model against reedsolo and galois).
