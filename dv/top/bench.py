@@ -270,17 +270,46 @@ def _benches(cfg, seed, perf):
 
 
 # The wide configuration (next release): the cases that cover what the width changes (test
-# plan, "Wide configuration"), on a build of its own.
-WIDE_TRAFFIC_TESTS = [
+# plan, "Wide configuration": the gearbox, lane masks, burst cutting at 256 bits, the solver
+# bank at four), on a build of its own: top_wide_main (jobs through the engine), top_wide_errors
+# (AXI errors and abort) and top_wide_perf (the wide targets).
+WIDE_MAIN_TESTS = [
+    "tests.test_desc_checks",
     "tests.test_dec_single",
     "tests.test_enc_single",
+    "tests.test_dec_jobs",
+    "tests.test_enc_jobs",
+    "tests.test_enc_dec_mix",
+    "tests.test_multi_queue",
+    "tests.test_dec_erasures",
+    "tests.test_dec_puncture",
+    "tests.test_dec_short_codewords",
+    "tests.test_dec_combine",
+    "tests.test_gf10_jobs",
+    "tests.test_gf10_profiles",
+    "tests.test_dec_paired_solvers",
+    "tests.test_burst_4k",
+]
+WIDE_ERROR_TESTS = [
+    "tests.test_err_read",
+    "tests.test_err_write",
+    "tests.test_abort_inflight",
+]
+WIDE_PERF_TESTS = [
+    "tests.test_mem_read_latency",
+    "tests.test_dec_perf",
+    "tests.test_enc_perf",
+    "tests.test_dec_perf_gf10",
+    "tests.test_combine_perf",
 ]
 
 
 def _wide_benches(seed):
     base = {"toplevel": "ers_top", "sources": ["rtl/cfg/wide.f"] + SVA, "seed": seed,
             "build": "top_wide", "public": ["dv/top/ers_top_public.vlt"]}
-    return [dict(base, name="top_wide_main", module=WIDE_TRAFFIC_TESTS, timeout_s=3600)]
+    return [dict(base, name="top_wide_main", module=WIDE_MAIN_TESTS, timeout_s=3600),
+            dict(base, name="top_wide_perf", module=WIDE_PERF_TESTS, timeout_s=2400),
+            dict(base, name="top_wide_errors", module=WIDE_ERROR_TESTS, timeout_s=2400)]
 
 
 BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + _wide_benches(14) + [
