@@ -70,8 +70,10 @@ Each queue has ``PF_DEPTH`` = 4 prefetch entries in 1R1W RAM (``N_QUEUES x 4`` e
 269 bits: the descriptor without its reserved bits 15:12 and 55:54, which the memory format
 sets to zero and nothing reads, the SQ head after it, failed-fetch flag and response; bits
 53:48 are the rebuild list length ``n_list`` and are kept). When the
-array is larger than 4,096 bits (enterprise) it is one RAM of register-file macros, written
-whole with the descriptor's last beat from an assembly register. When it is smaller (boot) it
+array is larger than 4,096 bits (enterprise, wide) it is one RAM of register-file macros,
+written whole with the descriptor's last beat, from an assembly register of the earlier beats at
+128 bits; at 256 bits (wide) a descriptor is exactly one beat and is written as it arrives, with
+no assembly register (a generate branch). When it is smaller (boot) it
 is flip-flops, arranged as one array per beat position and one for the entry's state: each
 beat is written into its reserved entry as it arrives, so no assembly register is needed, and
 all arrays are read together. A running queue (not
@@ -87,8 +89,9 @@ reserved, the fetch pointer moves and the command is queued (up to ``FQ_DEPTH`` 
 outstanding). One command every five cycles; several are outstanding at once.
 
 Because entries are reserved at the command, the descriptor data are always accepted:
-``desc_rd.ready`` is high except while a command cut short is closed. The beats (2 per
-descriptor at 128 bits, 8 at 32 bits; bus-aligned, since descriptors are) are assembled in a
+``desc_rd.ready`` is high except while a command cut short is closed. The beats (1 per
+descriptor at 256 bits, 2 at 128 bits, 8 at 32 bits; bus-aligned, since descriptors are) are
+assembled in a
 register and the descriptor is written to the RAM with its last beat; then the SQ head
 advances: the descriptor is accepted. A beat with ``RRESP`` SLVERR or DECERR, or flagged
 ``perr`` by the read engine ("RAM parity"), marks the descriptor's fetch failed. If ``last`` comes
@@ -230,9 +233,14 @@ Completion entries and events
 
 C0 take, C1 low address word (``CQ base + index x 16``, with carry), C2 high word, C3 the write
 command on ``cpl_wcmd`` (16 bytes, channel ``WC_CPL``) and the entry's beats on ``cpl_wdata``
-(one at 128 bits, four at 32) together. C3 takes the next entry only when both handshakes of the
-previous one are done (registered valids, so the data mover's ready does not reach the take):
-one entry every two cycles at 128 bits, every five at 32 bits. Issued entries are remembered in
+(one at 128 bits, four at 32) together. At 256 bits the entry is half a beat: one beat with
+``nbytes`` = 16 carries it in its low 16 bytes (the stream is dense from byte 0, as the write
+data interface defines), and the write engine's channel rotates it to the entry address's byte
+offset in the bus word (0 or 16, as the CQ base is 16-byte aligned) with strobes on those 16
+lanes only, so the other entry sharing the word is not written. C3 takes the next entry only
+when both handshakes of the previous one are done (registered valids, so the data mover's ready
+does not reach the take): one entry every two cycles at 128 and 256 bits, every five at 32
+bits. Issued entries are remembered in
 order (up to ``CPL_OUTST`` = 8); the ``WC_CPL`` wrdones come in command order, so each one
 advances the CQ tail of the oldest entry's queue. Then, if the descriptor asked for an interrupt
 (descriptor bit 7; a failed fetch counts as asking), the entry counts toward the queue's
@@ -475,6 +483,7 @@ buffer                                         enterprise       boot
 prefetch RAM (1R1W), data and parity          32 x (269 + 34)  8 x (8 x (32 + 4)
                                                bits             + 19 + 3) bits, flops
 descriptor assembly register                   128 bits         none
+                                               (none at wide)
 fetch commands outstanding (FIFO)              8                8
 job table and command records                  4 slots          4 slots
 slot FIFOs (rdcmd, data, status, job)          4 x 4            4 x 4
@@ -495,9 +504,9 @@ Latency and throughput
   to the first read command: 8 cycles; to the status write command: 9 cycles.
 * Last completion event of a job to its entry's write command: 5 cycles.
 * Entry's ``wrdone`` to CQ tail and ``cq_event``: 2 cycles.
-* One dispatch every three cycles, one entry written every two cycles (128 bits), one read
-  command per cycle. A job returned for a computing profile costs the dispatcher three cycles;
-  its queue waits, the others do not.
+* One dispatch every three cycles, one entry written every two cycles (128 and 256 bits), one
+  read command per cycle. A job returned for a computing profile costs the dispatcher three
+  cycles; its queue waits, the others do not.
 
 The table limits the jobs in flight to four; a one-codeword job holds its slot from the grant
 to the take of its entry, so a short job's rate is four per slot lifetime.

@@ -60,8 +60,8 @@ module ers_qm
   if (N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param0
     $fatal(1, "ers_qm: N_QUEUES must be 1..8");
   end
-  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128) begin : g_bad_param1
-    $fatal(1, "ers_qm: AXI_DW must be 32, 64 or 128");
+  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128 && AXI_DW != 256) begin : g_bad_param1
+    $fatal(1, "ers_qm: AXI_DW must be 32, 64, 128 or 256");
   end
   if (P < 1 || T_MAX < 1 || N_PROFILES < 1 || N_PROFILES > 8) begin : g_bad_param2
     $fatal(1, "ers_qm: P and T_MAX must be positive, N_PROFILES 1..8");

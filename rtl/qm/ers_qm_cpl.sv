@@ -2,13 +2,14 @@
 // C0 takes a ready job from the job table (round robin over the slots; the take frees the
 // slot), C1 adds the low address word CQ base + index x 16, C2 the high word, C3 presents the
 // write command (16 bytes, channel WC_CPL) and the entry's beats (16 bytes, AXI_DW wide) at
-// once. An issued entry is remembered in order until its wrdone; then the CQ tail of its queue
+// once; at AXI_DW = 256 the entry is one beat of 16 bytes (nbytes 16) that the write engine
+// places at the entry address's byte offset with its strobes. An issued entry is remembered in order until its wrdone; then the CQ tail of its queue
 // advances and, if the descriptor asked for an interrupt, it counts toward the queue's
 // coalescing: cq_event pulses when COUNT entries (0 counts as 1) are pending or TIMEOUT cycles
 // after the first pending one (TIMEOUT 0: at once). err_job pulses for an entry with an error
 // status or whose own write failed; cq_wr_err pulses for the queue of an entry whose own write
 // failed.
-// Latency: take to command valid three cycles; one entry every two cycles at AXI_DW = 128.
+// Latency: take to command valid three cycles; one entry every two cycles at AXI_DW >= 128.
 // Handshakes: valid/ready on cpl_wcmd and cpl_wdata from registers; wrdone monitored.
 module ers_qm_cpl
   import ers_pkg::*;
@@ -41,14 +42,15 @@ module ers_qm_cpl
     output logic             [N_QUEUES-1:0]             cq_wr_err,     // entry's write failed
     output logic                                        cpl_busy
 );
-  localparam int CPL_BEATS = CPL_W / AXI_DW;
+  localparam int CPL_BEATS = (CPL_W > AXI_DW) ? CPL_W / AXI_DW : 1;
+  localparam int OUT_W = (CPL_W > AXI_DW) ? AXI_DW : CPL_W;  // entry bits of a beat
   localparam int BT_W = (CPL_BEATS > 1) ? $clog2(CPL_BEATS) : 1;
   localparam int NB_W = $clog2(AXI_DW / 8) + 1;
   localparam int IF_W = QUEUE_W + 2;  // in-flight record: queue, irq, err
   localparam int IF_CW = $clog2(CPL_OUTST + 1);
 
-  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128) begin : g_bad_param0
-    $fatal(1, "ers_qm_cpl: AXI_DW must be 32, 64 or 128");
+  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128 && AXI_DW != 256) begin : g_bad_param0
+    $fatal(1, "ers_qm_cpl: AXI_DW must be 32, 64, 128 or 256");
   end
 
   // ---------------------------------------------------------------- pipeline state
@@ -182,7 +184,7 @@ module ers_qm_cpl
   if (CPL_BEATS > 1) begin : g_shift
     always_ff @(posedge clk) begin
       if (c2_adv) o_shift <= c2_entry;
-      else if (beat) o_shift <= {{AXI_DW{1'b0}}, o_shift[CPL_W-1:AXI_DW]};
+      else if (beat) o_shift <= {{OUT_W{1'b0}}, o_shift[CPL_W-1:OUT_W]};
     end
   end else begin : g_hold
     always_ff @(posedge clk) begin
@@ -190,8 +192,9 @@ module ers_qm_cpl
     end
   end
 
-  assign cpl_wdata.data   = o_shift[AXI_DW-1:0];
-  assign cpl_wdata.nbytes = NB_W'(AXI_DW / 8);
+  // An entry narrower than a beat fills its low bytes (the stream is dense from byte 0).
+  assign cpl_wdata.data   = AXI_DW'(o_shift[OUT_W-1:0]);
+  assign cpl_wdata.nbytes = NB_W'(OUT_W / 8);
   assign cpl_wdata.last   = (o_beat == BT_W'(CPL_BEATS - 1));
 
   // ---------------------------------------------------------------- entries in flight

@@ -71,8 +71,8 @@ module ers_qm_fetch
   localparam int TAG_DSC_LO = DESC_TAG_LSB;
   localparam int TAG_DSC_HI = DESC_TAG_LSB + TAG_W - 1;
 
-  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128) begin : g_bad_param0
-    $fatal(1, "ers_qm_fetch: AXI_DW must be 32, 64 or 128");
+  if (AXI_DW != 32 && AXI_DW != 64 && AXI_DW != 128 && AXI_DW != 256) begin : g_bad_param0
+    $fatal(1, "ers_qm_fetch: AXI_DW must be 32, 64, 128 or 256");
   end
   if (N_QUEUES < 1 || N_QUEUES > 8) begin : g_bad_param1
     $fatal(1, "ers_qm_fetch: N_QUEUES must be 1..8");
@@ -338,19 +338,25 @@ module ers_qm_fetch
 
   if (PF_BITS > RAM_FLOP_BITS) begin : g_whole
     // Register-file macros: the beats are assembled and the whole entry is written with the
-    // descriptor's last beat.
-    logic      [DESC_W-AXI_DW-1:0] a_asm;  // earlier beats of the descriptor
-    logic      [       DESC_W-1:0] d_full;
-    pf_entry_t                     ent;
-    logic                          unused_rsv;
+    // descriptor's last beat. At AXI_DW = 256 a descriptor is one beat (the SQ base is 32-byte
+    // aligned), written as it arrives with no assembly register.
+    logic      [DESC_W-1:0] d_full;
+    pf_entry_t              ent;
+    logic                   unused_rsv;
 
-    always_ff @(posedge clk) begin
-      for (int b = 0; b < DESC_BEATS - 1; b++) begin
-        if (beat && a_beat == BT_W'(b)) a_asm[b*AXI_DW+:AXI_DW] <= desc_rd.data;
+    if (DESC_BEATS > 1) begin : g_asm
+      logic [DESC_W-AXI_DW-1:0] a_asm;  // earlier beats of the descriptor
+
+      always_ff @(posedge clk) begin
+        for (int b = 0; b < DESC_BEATS - 1; b++) begin
+          if (beat && a_beat == BT_W'(b)) a_asm[b*AXI_DW+:AXI_DW] <= desc_rd.data;
+        end
       end
-    end
 
-    assign d_full = {desc_rd.data, a_asm};
+      assign d_full = {desc_rd.data, a_asm};
+    end else begin : g_one
+      assign d_full = desc_rd.data;
+    end
     assign unused_rsv = ^{d_full[RSV1_LSB+:RSV1_W], d_full[RSV0_LSB+:RSV0_W]};
 
     always_comb begin
