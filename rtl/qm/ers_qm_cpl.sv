@@ -3,12 +3,12 @@
 // slot), C1 adds the low address word CQ base + index x 16, C2 the high word, C3 presents the
 // write command (16 bytes, channel WC_CPL) and the entry's beats (16 bytes, AXI_DW wide) at
 // once; at AXI_DW = 256 the entry is one beat of 16 bytes (nbytes 16) that the write engine
-// places at the entry address's byte offset with its strobes. An issued entry is remembered in order until its wrdone; then the CQ tail of its queue
-// advances and, if the descriptor asked for an interrupt, it counts toward the queue's
-// coalescing: cq_event pulses when COUNT entries (0 counts as 1) are pending or TIMEOUT cycles
-// after the first pending one (TIMEOUT 0: at once). err_job pulses for an entry with an error
-// status or whose own write failed; cq_wr_err pulses for the queue of an entry whose own write
-// failed.
+// places at the entry address's byte offset with its strobes. An issued entry is remembered in
+// order until its wrdone; then the CQ tail of its queue advances and, if the descriptor asked
+// for an interrupt, it counts toward the queue's coalescing: cq_event pulses when COUNT entries
+// (0 counts as 1) are pending or TIMEOUT cycles after the first pending one (TIMEOUT 0: at
+// once). err_job pulses for an entry with an error status or whose own write failed; cq_wr_err
+// pulses for the queue of an entry whose own write failed.
 // Latency: take to command valid three cycles; one entry every two cycles at AXI_DW >= 128.
 // Handshakes: valid/ready on cpl_wcmd and cpl_wdata from registers; wrdone monitored.
 module ers_qm_cpl
