@@ -68,6 +68,7 @@ dm/ers_dm_wr_chan.sv
 dm/ers_dm_wr_resp.sv
 dm/ers_dm_pace.sv
 dm/ers_dm.sv
+dm/ers_dm_flat.sv
 rc/ers_rc_bmsel.sv
 rc/ers_rc_ctrl.sv
 rc/ers_rc_list.sv

@@ -68,7 +68,7 @@ bind ers_dm ers_dm_chk #(
     .cpl_grant(u_wr.u_resp.cgrant),
     .outst_q(u_wr.u_outst.count),
     .buf_count_data(u_wr.u_data.count),
-    .buf_count_status(u_wr.u_status.count),
+    .buf_count_status(5'(u_wr.u_status.count)),
     .buf_count_cpl(u_wr.u_cpl.count),
     .buf_rd(u_wr.rd_beat),
     .buf_wr(u_wr.wr_now),

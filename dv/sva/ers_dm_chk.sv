@@ -31,7 +31,10 @@ module ers_dm_chk #(
     localparam int N_C = 3,
     localparam int N_J = ers_pkg::N_JOBS,
     localparam int CAP = AXI_MAX_RD * 16 * BW,  // cap of the read-ahead allowance, bytes
-    localparam int PC_W = $clog2((7 * 1279) / 2 + 1 + CAP + 16 * BW + 1),  // as the engine's
+    localparam int PACE_KX2 = (AXI_DW >= 256) ? 14 : 7,  // twice K, as the engine's
+    localparam int PC_W = $clog2((PACE_KX2 * 1279) / 2 + 1 + CAP + 16 * BW + 1),  // as the engine's
+    localparam int ST_WORD = AXI_DW + BW + (AXI_DW + BW + 7) / 8,  // status buffer word
+    localparam int ST_DEPTH = (16 * ST_WORD <= 4096) ? 16 : 8,  // its beats, as the engine's
     localparam int AL_W = ers_reg_pkg::PACE_BYTES_W,
     localparam int PB_W = $clog2(BW) + 5
 ) (
@@ -281,7 +284,7 @@ module ers_dm_chk #(
 
   a_buf_level :
   assert property (@(posedge clk) disable iff (chk_off)
-      buf_count_data <= 6'd32 && buf_count_status <= 5'd16 && buf_count_cpl <= 3'd4)
+      buf_count_data <= 6'd32 && buf_count_status <= 5'(ST_DEPTH) && buf_count_cpl <= 3'd4)
   else $error("ers_dm: write burst buffer over its depth");
 
   a_buf_read :
@@ -309,7 +312,7 @@ module ers_dm_chk #(
       lag_data
   ) <= 1040 && $signed(
       lag_status
-  ) >= -16 && $signed(
+  ) >= -ST_DEPTH && $signed(
       lag_status
   ) <= 1040 && $signed(
       lag_cpl

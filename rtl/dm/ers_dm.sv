@@ -10,8 +10,8 @@
 // channel; out_done per job.
 // Latency (cycles): R handshake to consumer beat 3; merge input beat to the W beat it completes
 // 3. Copy-0 reads are paced by the data not yet written out (read pacing below).
-// Throughput: R and W one beat per cycle each, one AR and one AW per cycle, 16 (GF(2^8))
-// output bytes per cycle.
+// Throughput: R and W one beat per cycle each, one AR and one AW per cycle, P (GF(2^8)) or
+// AXI_DW/8 (GF(2^10), P x 10 bits a beat) output bytes per cycle.
 // Handshakes: valid/ready on every stream, AXI4 on the manager port; CACHE 0011, PROT 000,
 // LOCK 0, SIZE = bus width, BURST INCR.
 // Parity: perr entry 0 reports a reorder-buffer beat read for its consumer that failed its

@@ -60,7 +60,11 @@ module ers_dm_pace #(
 );
   import ers_pkg::*;
 
-  localparam int PACE_KX2 = 7;  // twice the codewords' input bytes read ahead of the write port
+  // Twice the codewords' input bytes read ahead of the write port. The K part covers the bytes
+  // between a copy-0 grant and their W beats outside memory (reorder buffer, decode pipeline,
+  // write port), that is the target rate times a pipeline latency of some 60 cycles: twice the
+  // codewords at 256 bits, whose rate is twice that of 128 bits in about the same cycles.
+  localparam int PACE_KX2 = (AXI_DW >= 256) ? 14 : 7;
   localparam int CWB_MAX = 1279;  // largest stored codeword, bytes
   localparam int CAP_LAT = AXI_MAX_RD * 16;  // latency whose allowance is the cap, cycles
   localparam int CAP = CAP_LAT * (AXI_DW / 8);  // cap of the allowance, bytes

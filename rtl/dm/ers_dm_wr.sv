@@ -108,6 +108,11 @@ module ers_dm_wr #(
   localparam int DATA_CL_W = CW_IDX_W + CWB_W;
   localparam int CPL_CL_MIN = $clog2(CPL_BURST * BW + 1);
   localparam int CPL_CL_W = (CPL_CL_MIN > $clog2(BW) + 4) ? CPL_CL_MIN : $clog2(BW) + 4;
+  // Status channel: one burst of buffer, of 16 beats while its words (with their byte parity)
+  // fit the RAM wrapper's flip-flop arrays (4,096 bits), else of 8 (at 256 bits: 8 x 324 bits).
+  // Records arrive at one per codeword, far below W's rate, so the shorter bursts cost nothing.
+  localparam int ST_WORD = DW + BW + (DW + BW + 7) / 8;  // stored word of the status buffer
+  localparam int ST_BURST = (AXI_MAX_BURST * ST_WORD <= 4096) ? AXI_MAX_BURST : AXI_MAX_BURST / 2;
 
   if (N_C != 3) begin : g_bad_param0
     $fatal(1, "ers_dm_wr: the channel ports assume three write channels");
@@ -183,8 +188,8 @@ module ers_dm_wr #(
   // beats back for 16 cycles and add that much to the latency of the codewords behind it.
   ers_dm_wr_chan #(
       .DW       (DW),
-      .BUF_DEPTH(AXI_MAX_BURST),
-      .MAX_BURST(AXI_MAX_BURST),
+      .BUF_DEPTH(ST_BURST),
+      .MAX_BURST(ST_BURST),
       .MIN_BURST(1),
       .KILL     (KILL_MASK[WC_STATUS]),
       .PROMISE  (1'b0),
