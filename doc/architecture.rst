@@ -309,6 +309,16 @@ Chien erasure flags     128 x 33           1 x regfile 128x64           256 x 9,
 other buffers, FIFOs    up to 4,096 bits   flops                        flops
 ======================  =================  ===========================  ==================
 
+The wide configuration (next release), by RAM as its units have it:
+
+======================  ==========  ===========================  ==============================
+RAM                     wide        macros (wide)                stored word (byte parity)
+======================  ==========  ===========================  ==============================
+read reorder buffer     256 x 258   10 x regfile 128x64 (2 x 5)  256 x 291
+write burst buffer      32 x 288    8 x regfile 32x46            32 x 324 (data channel)
+status burst buffer     8 x 288     flops                        8 x 324, 2,592 bits
+======================  ==========  ===========================  ==============================
+
 The GF inverse tables of the Chien search and Forney unit are constant tables of logic, not
 RAMs. The trace buffer of the debug unit uses ``ers_ram_1p``.
 

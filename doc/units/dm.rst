@@ -87,7 +87,8 @@ streams besides any stream that waits. The caps of the streams that hold entries
 at most ``AXI_MAX_RD - 1``, so a slot is free for the waiting stream. The descriptor stream's
 consumer takes its data independently of the data streams, so descriptor slots always come back.
 Copy 0 has the large cap because encode and hard-decode jobs read copy 0 only: 11 slots of 16
-(176 beats) at the enterprise set. At boot every stream gets 1 slot of 4.
+(176 beats) at the enterprise and wide sets (2,816 and 5,632 bytes). At boot every stream gets 1
+slot of 4.
 
 Failed jobs. A job slot counts as failed in the read engine while ``jobstat.failed`` is high
 for it, and from the cycle after an R beat of one of its data streams answers SLVERR or DECERR
@@ -125,7 +126,7 @@ Packer, two stages:
    bit count, so ``in_ready`` is a register.
 2. Whole bytes into bus beats. The chunk is shifted past the 0 to 7 bits left from the
    codeword's previous beat, and its whole bytes are appended after the bytes held in a byte
-   accumulator (``DW/8 - 1 + ceil(P*10/8)+1`` bytes, 36 at the enterprise set; a
+   accumulator (``DW/8 - 1 + ceil(P*10/8)+1`` bytes, 36 at the enterprise set, 72 at the wide set; a
    ``log2(DW/8)``-level byte shift). At ``eof`` the last byte is completed with zero bits, so
    each codeword starts on a byte boundary. A chunk is taken while the accumulator holds less
    than a beat. The first ``DW/8`` bytes of the accumulator and the appended chunk are offered
@@ -161,8 +162,11 @@ beat. A beat is emitted when full or at the record of the job's last codeword, w
 job's stream with ``last``. That final beat holds the records gathered so far, and is empty when
 no record is held. At 32 bits a record takes two beats. The records form the array at
 ``dst + roundup16(count x cw_bytes)`` (the queue manager's status command), 16-byte aligned,
-so the beats are full bus beats. One record every two cycles at 64 bits and above, every three
-at 32 bits, is far above one per codeword.
+so up to 128 bits the beats are full bus beats. At 256 bits the array may start in the middle
+of a bus beat: the writer then realigns the beats like any other stream (Write engine, below),
+its first and last beats carry partial strobes and a closing beat may follow the last record.
+One record every two cycles at 64 bits and above, every three at 32 bits, is far above one per
+codeword.
 
 Write engine
 ------------
@@ -171,9 +175,12 @@ Write engine
 channel   AWID          buffer       burst from       promise    cut on failure   bursts
 ========  ============  ===========  ===============  =========  ===============  ==========
 data      0             32 beats     1 beat           packer     yes              many
-status    1             16 beats     1 beat           no         yes              many
+status    1             16 beats *   1 beat           no         yes              many
 cpl       2             4 beats      4 beats          no         no               one
 ========  ============  ===========  ===============  =========  ===============  ==========
+
+\* 8 beats, and bursts of at most 8, where 16 words of the status buffer with their byte parity
+exceed the RAM wrapper's 4,096 flip-flop bits (256 bits: 16 x 324); Wide configuration, below.
 
 The channels are one module (``ers_dm_wr_chan``) whose parameters choose, at elaboration, the
 logic each channel has: the promise count (``PROMISE``, data channel only), the failed-job cut
@@ -193,16 +200,16 @@ they did with the run-time switches (42 tests, and ``AbortSolverTest``, the know
 Writer (per channel). A command (slot, byte address, byte length) is taken from a two-entry FIFO,
 which keeps, like the channel's byte and beat counters, 27 length bits on the data and status
 channels (as the read queues) and on the completion channel the bits of one burst of four beats
-(``max(log2(4 x DW/8 + 1), log2(DW/8) + 4)``: 6 at boot, 8 at the enterprise set; the beat counters
-hold at least 16). Its output beats number ``ceil((off + len) / (DW/8))``, ``off`` being the
-destination's byte offset in the first beat. Each input beat (all full but the last) is rotated
-left by ``off`` bytes and written into the burst buffer (``ers_ram_1r1w``) together with the
-previous beat's bytes below ``off``. WSTRB covers exactly the bytes delivered, so the first and
-last beats of an unaligned command carry partial strobes. After the command's last byte, a closing
-beat holds the bytes past the last input beat. An empty beat that closes the stream after the
-command's bytes (the packer's, when no byte was left) is taken without a write. If the stream ends
-short (a failed job), the remaining beats are written with zero strobes. One beat is written a
-cycle, and there is one idle cycle between commands.
+(``max(log2(4 x DW/8 + 1), log2(DW/8) + 4)``: 6 at boot, 8 at the enterprise set, 9 at the wide set;
+the beat counters hold at least 16). Its output beats number ``ceil((off + len) / (DW/8))``, ``off``
+being the destination's byte offset in the first beat. Each input beat (all full but the last) is
+rotated left by ``off`` bytes and written into the burst buffer (``ers_ram_1r1w``) together with the
+previous beat's bytes below ``off``. WSTRB covers exactly the bytes delivered, so the first and last
+beats of an unaligned command carry partial strobes. After the command's last byte, a closing beat
+holds the bytes past the last input beat. An empty beat that closes the stream after the command's
+bytes (the packer's, when no byte was left) is taken without a write. If the stream ends short (a
+failed job), the remaining beats are written with zero strobes. One beat is written a cycle, and
+there is one idle cycle between commands.
 
 Issuer (per channel). The command's output beats are cut into bursts of at most ``MAX_BURST``
 beats that never cross 4 KB. A burst is queued for AW only when all its beats are guaranteed,
@@ -277,7 +284,8 @@ and the write port reach the limit of the job being read:
     limit = ``K`` x (input bytes of one codeword) + allowance
 
 with ``cw_bytes`` of its profile for decode and combine jobs, ``msg_bytes`` for encode jobs.
-``K`` is ``PACE_KX2 / 2``, 3.5, chosen by measurement (Choice of ``K``, below). The allowance
+``K`` is ``PACE_KX2 / 2``, 3.5, chosen by measurement (Choice of ``K``, below); 7 at 256 bits
+(Wide configuration, below). The allowance
 covers the bytes still in memory, which count against the limit: the bytes that the R port takes
 at full rate over the memory's read latency.
 
@@ -313,7 +321,7 @@ handshake reads ``L`` (the AR cycle is not counted, the R cycle is). AXI returns
 one ID in order, so a FIFO of ``AXI_MAX_RD`` entries in AR order pairs them: the AR handshake
 writes an entry, each entry counts the cycles since (reading 1 in the cycle after its AR) and
 saturates at the cap's latency, ``CAP_LAT`` = ``AXI_MAX_RD x 16`` cycles (256 at the enterprise
-set, 64 at boot); the copy-0 R beat that starts a burst (the first after reset or after a
+and wide sets, 64 at boot); the copy-0 R beat that starts a burst (the first after reset or after a
 copy-0 ``RLAST``) pops the head entry. It is a sample only if the R channel carried no beat (of
 any ID) in the cycle before: a first beat that follows another beat at once may have waited
 behind earlier bursts on R, and that wait is queueing at the R port, not memory latency (counted,
@@ -338,7 +346,7 @@ for 20 cycles, 13 for 64). One burst of ``CAP_LAT`` raises ``LAT`` by at most a 
 
 Allowance. In measured mode (``PACE_CTRL.FIXED`` = 0) it is ``LAT x AXI_DW/8`` bytes (a shift),
 which never exceeds the cap ``AXI_MAX_RD x 16 x AXI_DW/8`` (4096 bytes at the enterprise set,
-256 at boot) since ``LAT`` <= ``CAP_LAT``; with ``PACE_CTRL.FIXED`` = 1 it is
+8192 at the wide set, 256 at boot) since ``LAT`` <= ``CAP_LAT``; with ``PACE_CTRL.FIXED`` = 1 it is
 ``min(PACE_CTRL.BYTES, cap)``. ``PACE_STATUS.ALLOW`` reads the allowance in use, ``LAT`` the
 filtered latency (Registers, ``PACE_CTRL`` and ``PACE_STATUS``); both are registers. Until the
 first sample after reset the allowance is 0 in measured mode: the limit is ``K`` codewords.
@@ -515,8 +523,10 @@ this cycle straight from the writer (``wr_now``, ``wr_word``) into its bypass re
 copy written into the RAM is never read (the read pointer steps over it). Such a beat is not
 read from the RAM and is not checked. Only the data channel's beats take this path: its bursts
 are queued on the packer's promise, ahead of their beats. The status and completion channels
-queue a burst only once its beats are written (their commands are 16-byte aligned, so no
-closing beat follows), so their beats are always read from the RAM; the bound checker asserts
+queue a burst only once its beats are written (up to 128 bits their commands are 16-byte
+aligned, so no closing beat follows; at 256 bits a status command's closing beat is written
+once its bytes are in, before the burst that holds it is decided), so their beats are always
+read from the RAM; the bound checker asserts
 that no other channel bypasses. An injection into the data channel's buffer
 (``PAR_INJ``) therefore fails only the injected beats that are read from the RAM: a beat
 written into an empty buffer while the W engine waits for it is sent from the bypass, good, and
@@ -618,11 +628,14 @@ Resources
 ---------
 
 RAMs (all ``ers_ram_1r1w``): the reorder buffer (above); the data channel's burst buffer
-32 x (``AXI_DW + AXI_DW/8``), the status channel's 16 x, the completion channel's 4 x. The output
-FIFOs (five x three beats), the burst lists, the trackers and the command FIFOs are flops.
-In synthesis (Architecture, RAMs and macros) the enterprise reorder buffer is 2 banks x 3 tiles
-of 128 x 64 register-file macros and the data channel's burst buffer four 32 x 46 macros; the
-others, and every boot RAM, are flops.
+32 x (``AXI_DW + AXI_DW/8``), the status channel's 16 x (8 x at 256 bits), the completion
+channel's 4 x. The output FIFOs (five x three beats), the burst lists, the trackers and the
+command FIFOs are flops. In synthesis (Architecture, RAMs and macros) the enterprise reorder
+buffer is 2 banks x 3 tiles of 128 x 64 register-file macros and the data channel's burst buffer
+four 32 x 46 macros; the others, and every boot RAM, are flops. At the wide set (words with
+their byte parity) the reorder buffer is 256 x 291 bits, 2 banks x 5 tiles of 128 x 64 (10
+macros), the data channel's burst buffer 32 x 324, 8 tiles of 32 x 46 (8 macros); the status
+channel's buffer (8 x 324, 2,592 bits) and the completion channel's (4 x 324) are flops.
 
 Synthesis of the unit alone (``make synth UNIT=ers_dm``, enterprise, before placement, the SDC's
 input delays on the unit's ports), before the length cut of the next section: 81,882 cells, 12,971
@@ -633,6 +646,116 @@ that path before the W order list skip, +175.8 ps worst then, on the old pacing 
 pacing's paths are not among the 20 worst (above +366 ps). Hold at the fast corner before
 placement: -42.5 ps at the data burst buffer's macro write address, the same as before these
 changes (layout repairs hold).
+
+Wide configuration
+------------------
+
+The unit is the same RTL at ``AXI_DW`` = 256 and ``P`` = 32 (``rtl/cfg/wide.f``); every width,
+count and shift follows from the two parameters, and the two choices below that differ from the
+narrower sets are generate conditions on ``AXI_DW``, so enterprise and boot elaborate the logic
+they had. The figures at the wide set:
+
+* Read engine. 32-byte beats: a 4 KB page is 128 beats (a 7-bit page beat index in
+  ``ers_dm_burst``), a 16-beat burst 512 bytes, a burst's command bytes 10 bits, the descriptor
+  queue's lengths 9 bits (a fetch of four descriptors is four beats). The reorder buffer is 16
+  slots of 16 beats of 258 bits; the stream caps are those of 16 slots (copy 0 11, the others 2).
+* Byte packer. 32 lanes, a five-level lane shift; a beat's chunk is 256 bits in GF(2^8) and 320
+  in GF(2^10), 41 bytes with the bits left over; the accumulator holds 72 bytes, the byte shift
+  has five levels. A GF(2^10) beat carries 40 bytes, more than the bus's 32, so the packer takes
+  four beats in five cycles and W carries 32 bytes a cycle; each codeword still ends on a byte
+  boundary.
+* Status-record gatherer. Four records a beat. The record array starts 16-byte aligned, so at
+  byte 0 or 16 of a beat (Status-record gatherer, above).
+* Write engine. The data channel's burst buffer is 32 beats of 288 bits (two bursts). The status
+  channel's is 8 beats, and its bursts at most 8 beats: 16 words of 324 bits (with byte parity)
+  would exceed the RAM wrapper's 4,096 flip-flop bits and take 8 register-file macros for 16
+  words, while one record per codeword (a beat of records per four codewords) never needs more.
+  A completion entry (16 bytes, 16-byte aligned) is one beat. B tracking is unchanged.
+* Write port. An RS(255,239) codeword is 7.97 R beats and 8.22 W beats (7.97 of data, 0.25 of
+  its record), so W caps a decode job at 31.0 input bytes a cycle, against R's 32.
+* Read pacing. The allowance's cap is 8,192 bytes (``CAP_LAT`` 256 cycles, ``LAT x 32``), which
+  ``PACE_STATUS.ALLOW`` (16 bits) holds; counts, sum and limits are 15 bits (``K`` part up to 7 x
+  1,279 bytes, plus the cap and one burst).
+* Parameter checks: ``AXI_DW`` 32 to 256 and a power of two (``ers_dm``), the packer's ``P`` a
+  power of two of at least 4, ``MAX_RD`` 4 to 64, ``MAX_WR`` 1 to 16, every interface's width
+  equal to the unit's, and the pacing's count width; none refuses the wide set, and an
+  ``AXI_DW`` above 256 is refused.
+
+``K`` at 256 bits. The ``K`` part of the limit covers the bytes between a copy-0 grant and their
+W beats that are not in memory: those of the reorder buffer, the decode pipeline and the write
+port, about the rate times some 55 to 60 cycles. Counted per byte of a 512-byte burst of
+RS(255,239) (two codewords): grant to AR 1 cycle, memory ``L``, the R beats up to its codeword's
+last (8 or 16), about 38 cycles to the codeword's first W beat and 4 on average to its own, so
+``L + 55`` on average. The same reckoning gives ``L + 63`` at 128 bits (16 R beats, 8 W beats on
+average), where ``K`` = 3 measured 12.82 bytes a cycle at ``L`` = 2: 797 bytes over 62 cycles, so
+the reckoning errs on the long side. The rate is then about ``(K x 255 + 32 L) / (L + 55)``: with
+``K`` = 3.5, 16.8 bytes a cycle at ``L`` = 2, far below the target of 28; ``K`` = 6 gives 28.0;
+``K`` = 7 (``PACE_KX2`` = 14, twice the codewords at twice the rate in about the same cycles)
+gives 32.4, above the write port's 31. ``K`` = 7 keeps the target with ``T`` up to 66 cycles at
+``L`` = 2 (9 above the reckoning); the bytes above the write port's rate queue there (about 80
+bytes, 3 cycles of latency at ``L`` = 2). At 64 and 128 cycles the allowance carries the memory's
+share and the rate is higher. This is an estimate: the wide decode pipeline was not measured
+(Measured, below).
+
+Reads outstanding. A copy-0 slot is held from its grant to the read of its last beat for the
+consumer, about ``L + 18`` cycles (AR skid, ``L``, 16 R beats, one RAM read) while the consumer
+takes a beat a cycle. R at full rate needs ``(L + 18) / 16`` slots: 1.3 at ``L`` = 2, 5.1 at 64 and
+9.1 at 128; the target of 28 input bytes a cycle (R 87.5% busy) needs 1.1, 4.5 and 8.0. Copy 0's
+cap of 11 covers R at full rate up to ``L`` = 158 cycles and 28 bytes a cycle up to 183. At ``L``
+= 128 the pacing limit (1,785 + 4,096 bytes of RS(255,239), 11.5 bursts, of which about 40
+cycles' worth are past the reorder buffer) and the cap are of the same size. So 16 reads
+outstanding cover the decode target at 2, 64 and 128 cycles; beyond about 160 cycles the reads
+outstanding set the rate (11 x 512 bytes over ``L + 18`` cycles). A three-copy combine job uses
+copy 0 and copies 1 and 2 with 2 slots each (its rate is set by the reorder buffer's one read a
+cycle: 32 input bytes, 10.7 output bytes a cycle at most).
+
+Synthesis at the wide set: ``make synth CONFIG=wide UNIT=ers_dm_flat`` (stock OpenROAD flow,
+ASAP7, before placement, the SDC's input delays on the unit's ports). ``ers_dm_flat`` is the unit
+with the signals of its interfaces as plain ports, the interfaces instantiated inside it with the
+unit's parameters as in the top level; ``make synth CONFIG=wide UNIT=ers_dm`` stops at
+elaboration (its interface ports take the interfaces' enterprise defaults, which the unit's checks
+refuse at 256 bits). Worst setup slack at the slow corner +26.5 ps, on the path from
+``jobstat.failed`` (an input port with 600 ps of input delay) through the data channel's cut
+state and its buffer write (``go``) to the W engine's bypass choice and read (``rd_go``) and the
+channel's read pointer; the write and read enables each drive the eight macros of the data burst
+buffer and are not buffered before placement (305 ps and 184 ps of the path). The byte packer's
+worst paths have +240 ps and more. Hold at the fast corner: -30.7 ps at the data burst buffer's
+macro write address (-42.5 ps at the enterprise set), left to the layout's hold repair as there.
+129,155 cells and 20,345.8 um^2, RAM macros 10 x ``fakeregfile_128x64`` and 8 x
+``fakeregfile_32x46``. By kept module (the module's own cells, without its kept submodules;
+modules below 5,000 cells are flattened into their parents, the merge and the gatherer into the
+top):
+
+=========================================================  ========  ============
+module                                                     cells     area, um^2
+=========================================================  ========  ============
+read engine (``u_rd``: queues, generators, scheduler)      15,882    2,236.5
+reorder buffer (``u_rob``: lists, read-out, output FIFOs)  24,186    3,312.7
+reorder buffer RAM (10 macros)                             2,739     3,123.5
+write engine (``u_wr``: AW arbiter, W engine, B tracking)  10,851    1,485.6
+data channel (``u_data``)                                  8,119     931.2
+data channel burst buffer RAM (8 macros)                   2,318     994.3
+status channel (``u_status``), its buffer in flops         24,504    3,206.0
+completion channel (``u_cpl``), its buffer in flops        16,825    2,145.9
+byte packer                                                16,663    1,932.7
+read pacing                                                4,017     541.0
+``ers_dm`` itself, the merge and the gatherer              3,051     436.3
+=========================================================  ========  ============
+
+Measured at the wide set. The wide top level was not run: when this was written its queue
+manager did not elaborate at 256 bits, and the symbol packer, syndrome computer, Chien search and
+codeword buffer were being scaled, so ``K`` = 7, the reads outstanding above and the read-ahead
+figures at 256 bits rest on the reckoning above. The unit alone was run by a directed check
+outside the repository (``ers_dm_flat`` at the wide set in Verilator, cocotbext-axi ``AxiRam``,
+``ers_dm_chk`` and the common cells' checkers bound), once without and once with random pauses
+on AW, W, B, AR and R: a copy-0 command of 1,500 bytes and a bitmap command of 3,000 bytes at
+unaligned addresses across 4 KB (bursts of at most 16 beats cut at the page, every beat's data,
+``last`` and ``rddone``), then four jobs through the merge and the byte packer to unaligned
+destinations across 4 KB (one and seven RS(255,239) codewords, three RS(528,514) codewords in
+GF(2^10), an encode job of two codewords), seven records at byte 16 of a beat (a closing beat),
+a completion entry at byte 16: the memory image and the bytes around each range, the AW bursts
+inside their pages, one ``wrdone`` per command, ``PACE_STATUS`` reading ``LAT`` 33 and
+``ALLOW`` 1,056 (33 x 32). All passed.
 
 Area in both configurations
 ---------------------------
@@ -814,3 +937,10 @@ Known limitations
   that are read from the RAM, which depends on the W channel's timing.
 * Boot (4 slots) allows one burst per read stream, so a single stream's read rate depends on
   the memory latency.
+* At the wide set ``K`` = 7 is reckoned, not measured (Wide configuration): the decode rate at a
+  memory latency of 2 cycles depends on it, and a ``K`` above the one needed lets the data queue
+  at the write port (a few cycles of latency). The setup slack of the unit at the wide set,
+  +26.5 ps before placement, is thin; its worst path runs through the unbuffered enables of the
+  data burst buffer's eight macros.
+* ``make synth UNIT=ers_dm`` runs at the enterprise set only; the wide figures come from
+  ``UNIT=ers_dm_flat``.
