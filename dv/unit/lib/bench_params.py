@@ -18,4 +18,6 @@ class BenchParams:
 
     @property
     def config(self):
-        return "enterprise" if self.p == 16 else "boot"
+        """Profile tables of the unit benches: the boot tables (t = 4 codes) for T_MAX = 4,
+        else the enterprise tables (the wide set has the same T_MAX of 16 and both fields)."""
+        return "boot" if self.t_max == 4 else "enterprise"
