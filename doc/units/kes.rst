@@ -19,8 +19,10 @@ results for every erasure count (see "Algorithm"). The results come out of the a
 ``(n-k)-e`` iterations for every e; no other arithmetic follows.
 
 ``ers_kes_bank`` holds ``N_SOLVERS`` solvers (two in the enterprise configuration, one in
-boot), uses them in strict rotation, so results leave in arrival order, and owns the output
-register that all of them write.
+boot, four in wide), uses them in strict rotation, so results leave in arrival order, and owns
+the output register that all of them write. Nothing in the bank depends on the solver count
+beyond the width of its one-hot pointers and of the collect AND-OR (see "Hazards and
+ordering").
 
 Skip tokens (architecture, "Rebuild path"): a codeword that the rebuild unit has decided comes
 as a transfer with ``skip = 1``. The bank passes it through like an erasure overflow: it takes
@@ -235,7 +237,10 @@ whose output register is only freed in a cycle leaves one cycle later than it co
 Initiation interval: a solver takes its next codeword in the cycle its last iteration runs
 (``in.ready`` is high in that cycle when the promise was given), so its interval equals the
 latency minus one: N for e = 0 (the next codeword then loads without the first iteration in the
-load cycle, the multipliers being busy: N iterations after the load), R+1 for e > 0. With two
+load cycle, the multipliers being busy: N iterations after the load), R+1 for e > 0. The bank's
+interval for a stream of codewords of one n-k at e = 0 is then ``N / N_SOLVERS``: 16 cycles
+for RS(255,223) with two solvers, 8 with the wide set's four, one RS(255,223) codeword every
+``B = 8`` beats at P = 32 (architecture, "32-symbol configuration"). With two
 solvers in rotation a codeword every B = 16 cycles is taken without a bubble at n-k = 16 and at
 n-k = 2*T_MAX = 32 (measured for RS(255,239), RS(528,514), RS(255,223) and RS(1023,991):
 batches of t errors, e = n-k, random errata and the worst case e = 1 with the BM length
@@ -256,8 +261,8 @@ Stage contents (timing at 500 MHz): the iteration is one variable multiplier pai
 two-input XOR per cell; the nonzero flags add a 10-input OR behind it into flag registers. The
 last iteration's values go to the bank's output register through the readout selection (a
 one-hot AND-OR of at most five inputs for sigma, one AND for omega, both selected by
-registers), the one-hot collect AND-OR (two inputs in the enterprise bank) and the register
-enable. The degree and failure predictions are the same selection on registered flags, OR
+registers), the one-hot collect AND-OR (two inputs in the enterprise bank, four in wide) and the
+register enable. The degree and failure predictions are the same selection on registered flags, OR
 trees and one-hot tests, and the swap decision (a zero test of the registered ``delta_0`` and
 the sign of ``k``). The load cycle of an e = 0 codeword is the second multiplier of cells
 ``0..2t-1`` (``Q_0 Q_i``, operands selected by the idle state register), a three-input XOR
@@ -329,6 +334,15 @@ Hazards and ordering
   rotation); the collect pointer advances when a result moves in. The
   promise goes to the solver that is the collect solver in the next cycle, only when the output
   register is then empty, so at most one solver holds it.
+* None of this assumes two solvers. The pointers are one-hot rotations of ``N_SOLVERS`` bits;
+  ``in.ready`` is the OR of ``disp_next & in_ready_next`` over all solvers; the promise is the
+  next collect pointer gated by the output register's next occupancy, so whatever the count,
+  solvers other than the collect solver wait at their second-to-last state (a later codeword
+  with a short run cannot overtake an earlier long one); a hazard result keeps the output
+  register occupied for its correction cycle and so delays only the next promise; each
+  solver's erasure locator register leaves with its own result through the collect AND-OR. The
+  bank holds at most ``N_SOLVERS + 1`` codewords (one per solver, one in the output register):
+  with ``out.ready`` low, ``in.ready`` falls once every solver holds a finished codeword.
 * n-k and the field are sampled at the input transfer; the profile is locked while the
   codeword is in flight.
 
@@ -404,3 +418,36 @@ other result); isolated tokens within the overflow codeword's latency (2 cycles:
 the paced stream above. The solver's checker asserts that a token is loaded with no iteration
 to run. ``unit_kes_enterprise`` and ``unit_kes_boot``: 8 of 8 tests pass in each (16 passed,
 0 failed), the isolated-codeword latencies per e equal to the table above.
+
+Rotation at the rate limit (``dv/unit/kes/test_kes_bank.py``, ``KesBankTest``, written from the
+architecture's "Key-equation solver" and "32-symbol configuration"): on the table's
+``n-k = 2*T_MAX`` GF(2^8) code with t errors and no erasure in every codeword (the longest
+solver run), (1) one codeword every B cycles, result always taken: a codeword taken late fails
+where ``B * N_SOLVERS >= n-k``, and so does a bank that never holds ``N_SOLVERS`` codewords with
+no result shown (every solver busy); (2) the same codewords back to back: the bank's initiation
+interval over whole rotations is checked against ``ceil((n-k)/N_SOLVERS)`` and, where the
+solvers keep up, against B; (3) the paced stream with ``out.ready`` low for 120 cycles, then
+random: the bank must hold between ``N_SOLVERS`` and ``N_SOLVERS + 1`` codewords at the end of
+the stall, and every result comes in order; (4) mixed runs of long codewords, e = n-k,
+overflow, skip tokens and random codewords of every profile with random stalls on both sides.
+Values are checked as in every test (erasure locators included). Measured (``dv/run.py --only
+unit_kes``):
+
+==========  =========  ==========================================================================
+set         solvers    RS(255,223) (RS(255,247) for boot), t errors each
+==========  =========  ==========================================================================
+wide        4          B = 8: 0 of 32 late, 4 codewords in the bank with no result shown;
+                       back to back: interval 8.00 cycles (bound 8, B = 8), 31.9 input B/cycle;
+                       120-cycle output stall: 5 codewords taken and held
+enterprise  2          B = 16: 0 of 32 late; back to back: 16.00 cycles (bound 16); stall: 3
+                       taken and held
+boot        1          B = 64: 0 of 32 late; back to back: 8.00 cycles (bound 8); stall: 2
+                       taken and held
+==========  =========  ==========================================================================
+
+``unit_kes_wide`` (P = 32, T_MAX = 16, four solvers, eight profiles; the enterprise profile
+tables): 9 of 9 tests pass, with the bound checkers (one-hot pointers of four bits, the bank's
+``in.ready`` against the dispatch solver's); isolated latencies per e equal to the enterprise
+figures above; full rate at B = 8 (RS(255,239), RS(255,223)) and 17 (RS(528,514)): no codeword
+taken late in any batch (t errors, e = n-k, random, worst case); skip tokens in a stream of one
+codeword every 8 cycles: none late; 16 tokens back to back taken over 24 cycles.

@@ -163,7 +163,9 @@ class KesBankTest(KesBaseTest):
         for c in range(self.count):
             self.send_case(self._long(prof), pi, desc="paced, output stalled",
                            offer_at=stall_from + c * beats)
-        await self.engine.wait_until(lambda: self.engine.cycle >= stall_to, stall_to, "stall")
+        # The last cycle of the stall: out.ready is low, so the count is the bank's content.
+        await self.engine.wait_until(lambda: self.engine.cycle >= stall_to - 1, stall_to,
+                                     "stall")
         held = self.mon.in_flight
         await self.drain()
         self.sink.ready_fn = None
