@@ -71,8 +71,33 @@ consecutive root in stage 1. Stage 1 is one variable multiply behind the profile
 stage 2 is constant multipliers and an XOR tree. A generic Yosys mapping to two-input gates
 (``synth -flatten``, ``abc -g`` with AND, NAND, OR, NOR, XOR, XNOR, ANDNOT, ORNOT, MUX; run in a
 scratch area on a flat-port wrapper) gives a longest register-to-register path of 18 gates for
-the enterprise set and 17 for boot, in stage 1 (profile multiplexer and multiplier). No ASAP7
-synthesis or timing analysis of this unit has been run.
+the enterprise set and 17 for boot, in stage 1 (profile multiplexer and multiplier).
+
+At P = 32 (the wide set) nothing changes in structure: the same two stages, 32 lanes, 32
+cells. Each output bit's XOR tree has ``(P+1)*SYM_W = 330`` candidate inputs (170 at P = 16),
+about half of them selected by the constant masks: one level of two-input XOR more than at
+P = 16. Synthesis and static timing of the unit on its own (``make synth CONFIG=wide
+UNIT=ers_syn``, ASAP7, slow corner, core_clk 2.0 ns with the SDC's input delays; before
+placement, ideal clocks):
+
+=====================  =====================================================================
+figure                 wide (P = 32, T_MAX = 16)
+=====================  =====================================================================
+worst setup slack      +550.5 ps, input ``ctx`` (profile multiplexer of ``syn_scale0`` and
+                       ``syn_step``) through a stage 1 multiplier to ``s1_u``; the 40 worst
+                       paths all start at ``ctx``
+hold, slow / fast      +51.6 ps / -0.1 ps (the scale register's feedback through its
+                       multiplier, before placement: no clock tree, no hold repair)
+cells, area            54,110 cells, 8,225 um^2 (stage 1 and control 13,104 cells; the 32
+                       syndrome cells 20 to 1,428 cells each, ``S_0`` needing no matrix)
+=====================  =====================================================================
+
+Stage 2 (the 32-lane XOR trees, the Horner feedback and the result register) does not appear
+among the 40 worst paths. Timed on its own on the same netlist (OpenSTA, paths from the stage
+1 registers ``s1_u``, slow corner): worst arrival 816.6 ps, slack +1,125.9 ps (``s1_u`` to the
+result register of ``S_31``); from the accumulators, slack +1,352.5 ps. The XOR trees at 32
+lanes take less than half the cycle, so no third stage was added and the latency stays at two
+cycles.
 
 Latency and initiation interval
 -------------------------------
@@ -84,7 +109,7 @@ Counted from the cycle of the last beat's input handshake (cycle c):
   cycle 3, syndromes final by cycle 5).
 * One beat per cycle, with no bubble between codewords, as long as the result register is read
   within ``B-1`` cycles of ``out.valid`` (``B`` beats per codeword: 16 for RS(255,239) and 33
-  for RS(528,514) at P = 16). If it is not, the next codeword's last beat waits in stage 1 and
+  for RS(528,514) at P = 16; 8 and 17 at P = 32). If it is not, the next codeword's last beat waits in stage 1 and
   ``in.ready`` is low from the cycle after that beat's handshake until the cycle after the
   result register is read.
 
@@ -114,14 +139,14 @@ elaboration with ``$fatal``.
 Resources
 ---------
 
-==============================================  ========================  ==========  ======
-item                                            count                     enterprise  boot
-==============================================  ========================  ==========  ======
-variable multipliers (stage 1)                  2P                        32          8
-constant matrices per field (stage 2)           2*T_MAX*(P+1)             544         40
-flops                                           20P + 40*T_MAX + control  1,018       298
+==============================================  ========================  ==========  ======  ======
+item                                            count                     enterprise  boot    wide
+==============================================  ========================  ==========  ======  ======
+variable multipliers (stage 1)                  2P                        32          8       64
+constant matrices per field (stage 2)           2*T_MAX*(P+1)             544         40      1,056
+flops                                           20P + 40*T_MAX + control  1,018       298     1,338
 two-input gates, generic mapping                                          27,105      3,959
-==============================================  ========================  ==========  ======
+==============================================  ========================  ==========  ======  ======
 
 The constant matrices are not separate multipliers: they fold into the XOR trees, which the
 mapping shares between syndromes.
@@ -146,4 +171,11 @@ and ``unit_syn_boot``, four tests each (random codewords of every profile table 
 stalls on both sides, back-to-back full rate, directed edge words, reset under traffic), with
 the checkers above bound. Full rate measured 1.000 beats per cycle and a latency of 2 cycles
 in both sets. Verilator ``-Wall`` and slang report nothing on the enterprise and boot
-configurations. Not run: gate-level simulation, ASAP7 synthesis and timing, formal proofs.
+configurations.
+
+Wide set (``unit_syn_wide``: P = 32, T_MAX = 16, eight profiles, the enterprise profile
+tables; ``dv/run.py --only unit_syn_wide``): 4 of 4 tests pass with the checkers bound; full
+rate 470 beats in 470 cycles (1.000 beats per cycle, no bubble over 40 codewords of mixed
+profiles, one- and two-beat codewords included), last beat to syndromes 2 cycles for every
+codeword. ASAP7 synthesis and timing of the wide set as above. Not run: gate-level simulation,
+formal proofs, ASAP7 synthesis of the enterprise and boot sets.
