@@ -109,7 +109,8 @@ Counted from the cycle of the last beat's input handshake (cycle c):
   cycle 3, syndromes final by cycle 5).
 * One beat per cycle, with no bubble between codewords, as long as the result register is read
   within ``B-1`` cycles of ``out.valid`` (``B`` beats per codeword: 16 for RS(255,239) and 33
-  for RS(528,514) at P = 16; 8 and 17 at P = 32). If it is not, the next codeword's last beat waits in stage 1 and
+  for RS(528,514) at P = 16; 8 and 17 at P = 32). If it is not, the next codeword's last beat
+  waits in stage 1 and
   ``in.ready`` is low from the cycle after that beat's handshake until the cycle after the
   result register is read.
 
@@ -176,6 +177,6 @@ configurations.
 Wide set (``unit_syn_wide``: P = 32, T_MAX = 16, eight profiles, the enterprise profile
 tables; ``dv/run.py --only unit_syn_wide``): 4 of 4 tests pass with the checkers bound; full
 rate 470 beats in 470 cycles (1.000 beats per cycle, no bubble over 40 codewords of mixed
-profiles, one- and two-beat codewords included), last beat to syndromes 2 cycles for every
+profiles, two-beat RS(63,50) codewords among them), last beat to syndromes 2 cycles for every
 codeword. ASAP7 synthesis and timing of the wide set as above. Not run: gate-level simulation,
 formal proofs, ASAP7 synthesis of the enterprise and boot sets.
