@@ -20,9 +20,12 @@ class EraEdgesTest(EraBaseTest):
         first_beat = [i for i in range(top, top - p, -1) if i < prof.n and i not in punct]
         mid = prof.beats(p) // 2
         mid_beat = [prof.position(p, mid, lane) for lane in range(p)]
-        mid_beat = [i for i in mid_beat if i not in punct]
+        # Pad lanes (positions at or above n) are not erasable: a profile of one or two beats
+        # has its middle beat at the front pad (P = 32: RS(17,2), RS(40,8), RS(63,50)).
+        mid_beat = [i for i in mid_beat if i < prof.n and i not in punct]
         run_start = prof.position(p, mid, p - 2)
-        run = [i for i in range(run_start, run_start - 4, -1) if i >= 0 and i not in punct]
+        run = [i for i in range(run_start, run_start - 4, -1)
+               if 0 <= i < prof.n and i not in punct]
         yield "none", []
         yield "first position", [prof.n - 1]
         yield "last position", [0] if 0 not in punct else []

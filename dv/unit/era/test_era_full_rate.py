@@ -39,8 +39,10 @@ class EraFullRateTest(EraBaseTest):
                     f"cycles ({beats / span:.3f} beats/cycle), longest codeword interval "
                     f"{worst} cycles (bound max(B, ceil((n-k)/2)) = {bound})")
         if worst > bound:
+            gaps = [b - a for a, b in zip(firsts, firsts[1:])]
             self.engine.error(f"full rate, {prof.name}, {label}: codeword interval {worst} "
-                              f"cycles, over the initiation interval bound {bound}")
+                              f"cycles, over the initiation interval bound {bound} (intervals "
+                              f"{gaps})")
 
     async def body(self):
         rows = list(profile_sets(self.params.config).values())[0]
