@@ -1,4 +1,5 @@
-"""Unit bench of ers_csee (Chien search and error evaluator) in the enterprise and boot sets."""
+"""Unit bench of ers_csee (Chien search and error evaluator) in the enterprise, boot and wide
+parameter sets."""
 
 import re
 from pathlib import Path
@@ -16,7 +17,9 @@ SOURCES = unit_sources("csee", [ROOT / "dv/unit/lib/tb_prof_table.sv", HERE / "t
 PUBLIC = "dv/unit/csee/tb_csee_public.vlt"
 
 # N_SLOTS: codewords the erasure-flag FIFO holds (the configuration's codeword buffer slots).
-PARAMS = {"enterprise": dict(ENTERPRISE, N_SLOTS=4), "boot": dict(BOOT, N_SLOTS=2)}
+# Wide: P = 32 with the enterprise T_MAX and profile count, four solvers, eight slots.
+PARAMS = {"enterprise": dict(ENTERPRISE, N_SLOTS=4), "boot": dict(BOOT, N_SLOTS=2),
+          "wide": dict(ENTERPRISE, P=32, N_SOLVERS=4, N_SLOTS=8)}
 
 
 def unit_has_era_flags():
@@ -36,5 +39,8 @@ BENCHES = [
      "public": [PUBLIC], "build_args": BUILD_ARGS},
     {"name": "unit_csee_boot", "toplevel": "tb_csee", "sources": SOURCES,
      "parameters": PARAMS["boot"], "module": TESTS, "seed": 42, "timeout_s": 1800,
+     "public": [PUBLIC], "build_args": BUILD_ARGS},
+    {"name": "unit_csee_wide", "toplevel": "tb_csee", "sources": SOURCES,
+     "parameters": PARAMS["wide"], "module": TESTS, "seed": 43, "timeout_s": 2400,
      "public": [PUBLIC], "build_args": BUILD_ARGS},
 ]

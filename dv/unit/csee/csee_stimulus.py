@@ -10,7 +10,7 @@ from model.rs_model import Profile, erasure_locator, irreducible_quadratic
 
 # Profile tables of the frame shapes of the decision scan (one-row, two-row and odd-B codewords,
 # odd B near the field order): (field, n, k, fcr, punctured); B and the pad z at P = 16
-# (enterprise) or P = 4 (boot) in the comments.
+# (enterprise), P = 4 (boot) or P = 32 (wide) in the comments.
 SHORT_TABLES = {
     "enterprise": {
         "one and two rows": [
@@ -32,6 +32,28 @@ SHORT_TABLES = {
             Profile(10, 1000, 984, 1, 0),  # B 63, z 8
             Profile(8, 17, 15, 0, 0),  # B 2, z 15
             Profile(8, 80, 50, 0, 2),  # B 5, z 0
+        ],
+    },
+    "wide": {
+        "one and two rows": [
+            Profile(8, 32, 20, 0, 0),  # B 1, z 0
+            Profile(10, 29, 5, 3, 2),  # B 1, z 3
+            Profile(8, 64, 32, 1, 0),  # B 2, z 0
+            Profile(8, 59, 27, 0, 4),  # B 2, z 5
+            Profile(10, 3, 1, 0, 0),  # B 1, z 29
+            Profile(8, 34, 2, 200, 1),  # B 2, z 30
+            Profile(10, 63, 31, 7, 0),  # B 2, z 1
+            None,
+        ],
+        "odd B": [
+            Profile(8, 224, 208, 0, 0),  # B 7, z 0: half row at 254..223, 223 valid
+            Profile(10, 992, 960, 2, 1),  # B 31, z 0: half row at 1022..991, 991 valid
+            Profile(10, 80, 50, 0, 0),  # B 3, z 16
+            Profile(8, 217, 185, 5, 3),  # B 7, z 7: half row at 254..223, pad and shortened
+            Profile(8, 96, 64, 1, 0),  # B 3, z 0
+            Profile(10, 984, 968, 1, 0),  # B 31, z 8
+            Profile(8, 33, 31, 0, 0),  # B 2, z 31
+            Profile(8, 160, 130, 0, 2),  # B 5, z 0
         ],
     },
     "boot": {

@@ -70,13 +70,13 @@ class CseeFlagFifoTest(CseeBaseTest):
         self.err_sink.ready_prob = 0.7
         self.dec_sink.ready_prob = 0.7
         self.flags_src.gate = self._slot_free
-        for _ in range(40 if p == 16 else 16):
+        for _ in range(40 if p >= 16 else 16):
             pi = longest if self.rng.random() < 0.4 else self.rng.choice(idx)
             self.send_case(self.random_decodable(rows[pi]), pi, desc="limited to N_SLOTS")
         await self.drain()
         # Phase 3: flags ahead without the limit.
         self.flags_src.gate = None
-        for _ in range(30 if p == 16 else 12):
+        for _ in range(30 if p >= 16 else 12):
             pi = self.rng.choice(idx)
             self.send_case(self.random_decodable(rows[pi]), pi, desc="flags running ahead")
         await self.drain()

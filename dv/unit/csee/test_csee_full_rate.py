@@ -5,23 +5,24 @@ in handshake, one row a cycle (the unit chapter), and the decision offered at mo
 ceil(B/2)+3 cycles after the in handshake (the bench's reading of the architecture's latency
 budget: RS(255,239) at P = 16, B = 16, a solver result at 22, the decision by 33: 11 cycles);
 a difference fails, and the decision latency of the configuration's RS(255,239)-sized
-codeword (B = 16 at P = 16; boot: RS(255,247), B = 64) is printed. Then back-to-back results
-of mixed profiles, the decode stream's flags N_SLOTS codewords ahead of the first result (as
-the pipeline's syndrome and solver stages put them) and then one beat a cycle: a codeword every
-B cycles, so the errata rows of the run come one per cycle with no gap (a gap fails; rows per
-cycle is a figure), and every codeword gets its decision, also for one-row and two-row codewords (a codeword every
-cycle or two; profiles of the short-code tables). The long run goes from long to short
-codewords (from short to long, the flags of a long codeword take longer than the scan of the
-short ones ahead of it when only N_SLOTS codewords may be ahead: the stream, not the unit,
-would set the pace); short-to-long orders come in rounds of N_SLOTS codewords whose flags are
-all in before the first result.
+codeword (B = 16 at P = 16, 8 at P = 32; boot: RS(255,247), B = 64) is printed. Then
+back-to-back results of mixed profiles, the decode stream's flags N_SLOTS codewords ahead of
+the first result (as the pipeline's syndrome and solver stages put them) and then one beat a
+cycle: a codeword every B cycles, so the errata rows of the run come one per cycle with no gap
+(a gap fails; rows per cycle is a figure), and every codeword gets its decision; also the
+shipped RS(255,239) (up to 8 errors) and RS(255,223) (16 errors each) codes, 32 codewords each
+back to back, and one-row and two-row codewords (a codeword every cycle or two; profiles of the
+short-code tables). The long run goes from long to short codewords (from short to long, the
+flags of a long codeword take longer than the scan of the short ones ahead of it when only
+N_SLOTS codewords may be ahead: the stream, not the unit, would set the pace); short-to-long
+orders come in rounds of N_SLOTS codewords whose flags are all in before the first result.
 Values are checked as in every test."""
 
 import pyuvm
 
 from csee_base_test import CseeBaseTest, dec_budget
 from csee_stimulus import SHORT_TABLES
-from model.rs_model import profile_sets
+from model.rs_model import make_case, profile_sets
 
 
 @pyuvm.test()
@@ -67,6 +68,23 @@ class CseeFullRateTest(CseeBaseTest):
         for r in range(8):
             picks = [self.rng.choice(idx) for _ in range(self.n_slots)]
             await self.back_to_back(rows, picks, f"back to back, round {r} of N_SLOTS")
+        # The shipped codes at their rates: RS(255,239) with up to 8 errors and RS(255,223)
+        # with 16 errors in every codeword, 32 of each back to back (B = 16 at P = 16, 8 at
+        # P = 32: each scan must take the next codeword in the cycle of the previous one's last
+        # row). Configurations without these profiles (boot) skip it.
+        for n, k, max_v, exact in ((255, 239, 8, False), (255, 223, 16, True)):
+            pick = [i for i in idx if (rows[i].m, rows[i].n, rows[i].k, rows[i].punct) ==
+                    (8, n, k, 0)]
+            if not pick:
+                continue
+
+            def make(prof, max_v=max_v, exact=exact):
+                v = max_v if exact else self.rng.randrange(max_v + 1)
+                return make_case(prof, self.rng, v, 0, check_decode=False)
+
+            await self.back_to_back(rows, [pick[0]] * 32,
+                                    f"back to back, {rows[pick[0]].name}, "
+                                    f"{'v = ' if exact else 'v <= '}{max_v}", make=make)
         # One-row and two-row codewords back to back: a codeword every cycle or two, and a
         # decision as often.
         for set_name, rows in SHORT_TABLES[self.params.config].items():
@@ -78,11 +96,12 @@ class CseeFullRateTest(CseeBaseTest):
             for pi in idx:
                 await self.back_to_back(rows, [pi] * 16, f"back to back, {rows[pi].name}")
 
-    async def back_to_back(self, rows, picks, label):
+    async def back_to_back(self, rows, picks, label, make=None):
         """The codewords of the profile rows picked, results offered back to back once the
         flags of the first N_SLOTS codewords are in (as the pipeline's syndrome and solver
         stages put the decode stream ahead of the results): the errata rows must come one per
-        cycle with no gap, and every codeword gets its decision."""
+        cycle with no gap, and every codeword gets its decision. make(prof): the decodable
+        case of each codeword (default: random_decodable)."""
         p = self.params.p
         start = len(self.err_sink.received)
         dstart = len(self.dec_sink.received)
@@ -98,8 +117,9 @@ class CseeFullRateTest(CseeBaseTest):
 
         self.in_gate = lead_gate
         nrows = 0
+        make = make or self.random_decodable
         for pi in picks:
-            self.send_case(self.random_decodable(rows[pi]), pi)
+            self.send_case(make(rows[pi]), pi)
             nrows += rows[pi].beats(p)
         await self.drain()
         self.in_gate = None

@@ -18,7 +18,7 @@ class CseeRandomTest(CseeBaseTest):
     async def body(self):
         stim = CseeStimulus(self)
         rng = self.rng
-        count = 60 if self.params.p == 16 else 40
+        count = 60 if self.params.p >= 16 else 40
         for set_name, rows in profile_sets(self.params.config).items():
             self.prof.load(rows)
             await self.engine.cycles(2)

@@ -18,4 +18,4 @@ class BenchParams:
 
     @property
     def config(self):
-        return "enterprise" if self.p == 16 else "boot"
+        return {4: "boot", 16: "enterprise", 32: "wide"}[self.p]
