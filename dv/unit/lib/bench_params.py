@@ -18,6 +18,9 @@ class BenchParams:
 
     @property
     def config(self):
-        """Profile tables of the unit benches: the boot tables (t = 4 codes) for T_MAX = 4,
-        else the enterprise tables (the wide set has the same T_MAX of 16 and both fields)."""
-        return "boot" if self.t_max == 4 else "enterprise"
+        """Profile tables of the unit benches: the boot tables (t = 4 codes) for T_MAX = 4, the
+        wide tables (the enterprise codes, with frame shapes of their own where a bench has
+        them) for P = 32, else the enterprise tables."""
+        if self.t_max == 4:
+            return "boot"
+        return "wide" if self.p == 32 else "enterprise"
