@@ -207,6 +207,11 @@ test_multi_queue             both   every queue, weights 1..4 (boot 1 and 3), jo
                                     completion per job in order per queue; in the window where
                                     every queue has work, the dispatch order (first data read of
                                     each job) gives each queue its WRR share within one round
+test_queue_ops_mix           wide   every queue (weights 1..3) with an encode, a decode, a bitmap
+                                    decode (2v+e = n-k and n-k+1 among its codewords), a
+                                    three-copy and a two-copy combine job in random order, even
+                                    queues GF(2^8) profile 0, odd queues GF(2^10) profile 1;
+                                    random offsets and stalls, submitted with the engine off
 test_reset_traffic           both   both resets in the middle of three 32-codeword jobs with
                                     stalls; bring-up on fresh rings and two clean jobs with
                                     every check
@@ -271,6 +276,13 @@ test_gf10_profiles           both   shipped GF(2^10) profile with erasures; rand
 test_dec_paired_solvers      both   n-k = 2*T_MAX: 24 back-to-back t-error codewords with W
                                     stalls up to 150 cycles; erasure-overflow and full-length
                                     codewords alternating, released in order
+test_dec_solver_bank         wide   n-k = 2*T_MAX (RS(255,223)): 64 back-to-back codewords of
+                                    exactly t errors at memory read latency 2 while the W
+                                    channel is stalled by a fixed pattern (250 cycles free, 120
+                                    stalled); byte for byte; fails unless some 2 x N_SLOTS
+                                    consecutive codewords arrive less than (n-k)/(N_SOLVERS-1)
+                                    cycles apart on average (every solver busy) and WVALID
+                                    waits on WREADY for 100 cycles or more
 test_random_profiles         both   random field, n, k, fcr, p over the legal range with the
                                     edges k = 1, n-k = 2, n = 2^m-1 with p = n-k-1; encode and
                                     bitmap decode jobs; out-of-order reads
@@ -285,6 +297,10 @@ test_dec_perf_gf10           ent.   RS(528,514) decode rate over 64 codewords wi
                                     a miss fails
 test_combine_perf            ent.   three-read combine-and-decode rate of RS(255,239) over 64
                                     codewords (target >= 4.5 output B/cycle); a miss fails
+test_dec_perf_223            wide   RS(255,223) in profile 2, 64 codewords of 16 errors each back
+                                    to back, memory read latency 2: input B/cycle over the
+                                    first to last data R handshake (target >= 28), read busy,
+                                    latencies; a miss fails
 test_err_read                both   SLVERR/DECERR on copy-0, bitmap and encode source reads:
                                     read-error status with stream and response, zero counts,
                                     other jobs correct
@@ -446,6 +462,78 @@ per cycle (>= 4.5). The decode figures of RS(255,239) are measured at memory rea
 2, 64 and 128 cycles (Architecture, "Read-ahead allowance"), the encode and RS(528,514) figures
 at 2 and 128, the combine and monitor figures with AxiRam's own read process. Every
 performance test fails on a missed target.
+
+The targets are kept per configuration in one table (``dv/env/perf.py``, ``TARGETS``); a
+performance test run on a configuration without its target fails.
+
+Wide configuration
+------------------
+
+The wide build (``rtl/cfg/wide.f``: P = 32, 256-bit AXI, four solvers, eight buffer slots) runs
+the cases that cover what the width changes, on three benches of its own (``dv/top/bench.py``:
+``WIDE_MAIN_TESTS``, ``WIDE_ERROR_TESTS``, ``WIDE_PERF_TESTS``; the lists and this section name
+the same cases). The other cases of the tests table do not depend on the width beyond what
+these reach, and run in enterprise and boot only, so that CI keeps its time.
+
+=================  ===========================  ==============================================
+bench              test                         what the width changes
+=================  ===========================  ==============================================
+top_wide_main      test_desc_checks             refused descriptors move no data (32-byte
+                                                bus words around the buffer)
+\                  test_dec_single              decode of one codeword (8 beats), errors at
+                                                the first and last symbol: first and last
+                                                lanes, random alignment
+\                  test_enc_single              encode of one codeword: the P x 2*T_MAX
+                                                feed matrix at 32 lanes, every generator row
+\                  test_dec_jobs                64-codeword jobs with backpressure and odd
+                                                offsets: realignment of 32-byte beats,
+                                                status records gathered into 256-bit beats
+\                  test_queue_ops_mix           decode, encode and combine over every queue,
+                                                both fields interleaved
+\                  test_dec_combine             the combiner's vote on 256-bit beats of two
+                                                and three copies, reads out of order
+\                  test_dec_erasures            erasures up to and past n-k from the bitmap:
+                                                32 flags a beat into the erasure unit
+\                  test_dec_puncture            punctured and shortened profiles: front pad
+                                                (z = (-n) mod 32) and punctured placeholders
+                                                in the lane masks
+\                  test_dec_short_codewords     one-beat codewords (n <= 32) and up to three
+                                                beats: pad, data and punctured lanes in one
+                                                beat; solver-bound codewords
+\                  test_gf10_jobs               GF(2^10): the gearbox from 256-bit beats to
+                                                32 lanes of 10 bits (320 bits), 10-bit
+                                                packing on output
+\                  test_gf10_profiles           GF(2^10) with erasures, shortening and
+                                                puncturing
+\                  test_dec_paired_solvers      the solver bank at four: t = 16 codewords and
+                                                erasure-overflow codewords (no solver work)
+                                                released in order
+\                  test_dec_solver_bank         back-to-back t = 16 codewords with every
+                                                solver busy and the write channel stalled
+\                  test_burst_4k                burst cutting at 256 bits: 16-beat bursts of
+                                                512 bytes against 4 KB boundaries
+top_wide_errors    test_err_read                SLVERR and DECERR on copy-0, bitmap and
+                                                encode source reads
+\                  test_err_write               SLVERR and DECERR on data and status-record
+                                                write bursts of 256-bit beats
+\                  test_abort_inflight          a queue abort with traffic in flight
+top_wide_perf      test_mem_read_latency        the test memory's fixed latency at 256 bits
+\                  test_dec_perf                RS(255,239) decode: >= 28 input B/cycle, AXI
+                                                read busy >= 85 %, latency <= 48 cycles
+                                                (isolated and worst of 64), at memory read
+                                                latencies 2, 64 and 128
+\                  test_dec_perf_223            RS(255,223) with 16 errors a codeword: >= 28
+                                                input B/cycle (every solver busy)
+\                  test_enc_perf                RS(255,239) encode: >= 30 B/cycle
+\                  test_dec_perf_gf10           RS(528,514) decode: >= 24 input B/cycle
+\                  test_combine_perf            three-read combine of RS(255,239): >= 9
+                                                output B/cycle
+=================  ===========================  ==============================================
+
+Targets measured (wide; twice the enterprise rates, the same latency, the architecture
+chapter's "Configurations"): the rows of the enterprise targets, measured by the same tests in
+the same way, and RS(255,223) with 16 errors in each of 64 codewords at 28 input bytes per
+cycle or more.
 
 Formal (``make formal``): SymbiYosys proofs (abc pdr) of the FIFO (depths 1, 3 and 4), the
 skid buffer and the round-robin and weighted round-robin arbiters (3 and 4 requesters): count

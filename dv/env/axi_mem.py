@@ -63,6 +63,16 @@ class ErrorGiven:
     resp: int
 
 
+def periodic_pattern(free, stalled):
+    """Infinite pause generator: `free` cycles without a pause, then `stalled` cycles paused,
+    repeated."""
+    while True:
+        for _ in range(free):
+            yield False
+        for _ in range(stalled):
+            yield True
+
+
 def pause_pattern(rng, prob, max_run):
     """Infinite pause generator: with probability prob start a pause of 1..max_run cycles."""
     while True:
@@ -150,6 +160,15 @@ class ErsMemory:
                 # Removing a generator leaves the channel's pause at its last value.
                 ch.clear_pause_generator()
                 ch.pause = False
+
+    def set_periodic_stall(self, channel, free, stalled):
+        """A fixed stall pattern on one channel ("ar", "r", "aw", "w" or "b"): `free` cycles
+        without a stall, then `stalled` cycles stalled (ready low on AR/AW/W, no valid on R/B),
+        repeated from now on; set_stalls replaces it."""
+        rd, wr = self.ram.read_if, self.ram.write_if
+        chans = {"ar": rd.ar_channel, "r": rd.r_channel, "aw": wr.aw_channel,
+                 "w": wr.w_channel, "b": wr.b_channel}
+        chans[channel].set_pause_generator(periodic_pattern(free, stalled))
 
     def set_read_queue(self, depth):
         """How many AR requests the memory accepts ahead of the burst it is serving (AxiRam

@@ -1,10 +1,39 @@
-"""Measurement windows of the performance tests on the AXI monitor's handshake record."""
+"""Measurement windows of the performance tests on the AXI monitor's handshake record, and the
+targets they are checked against, per configuration."""
 
 import json
 
 from env.config import REBUILD_UNITS, require_units, results_dir
 from env.stimulus import rebuild_job, rebuild_positions
 from model.top_model import PKGC
+
+# The specification's targets (architecture chapter, "Targets and how they are measured"), by
+# configuration: enterprise as the requirements give them, wide at twice the enterprise rates
+# and the same latency (architecture chapter, "Configurations"). Boot has no performance target.
+#   dec_bpc, dec_busy, dec_lat: RS(255,239) decode of 64 codewords with at most 8 errors: input
+#                               bytes per cycle, AXI read busy, last R to first W (cycles);
+#   dec223_bpc:                 RS(255,223) decode of 64 codewords with 16 errors each, back
+#                               to back (every solver busy), input bytes per cycle;
+#   enc_bpc:                    RS(255,239) encode, bytes written per cycle;
+#   gf10_bpc:                   RS(528,514) decode, input bytes per cycle;
+#   combine_bpc:                three-read combine-and-decode of RS(255,239), output bytes per
+#                               cycle.
+TARGETS = {
+    "enterprise": {"dec_bpc": 14.0, "dec_busy": 0.85, "dec_lat": 48, "enc_bpc": 15.0,
+                   "gf10_bpc": 12.0, "combine_bpc": 4.5},
+    "wide": {"dec_bpc": 28.0, "dec_busy": 0.85, "dec_lat": 48, "dec223_bpc": 28.0,
+             "enc_bpc": 30.0, "gf10_bpc": 24.0, "combine_bpc": 9.0},
+}
+
+
+def target(env, name):
+    """The configuration's target `name`; a configuration without that target cannot run the
+    measurement, which fails (a check that cannot run fails)."""
+    try:
+        return TARGETS[env.cfg_name][name]
+    except KeyError:
+        raise AssertionError(f"no {name} target is specified for the {env.cfg_name} "
+                             f"configuration") from None
 
 
 def read_window(env, job, ids):

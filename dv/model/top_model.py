@@ -391,6 +391,9 @@ def profile_commit_ok(prof, t_max):
 SHIPPED_PROFILES = {
     "enterprise": [Profile(0, 255, 239), Profile(1, 528, 514)],
     "boot": [Profile(0, 255, 247), Profile(1, 528, 520)],
+    # The wide configuration ships the enterprise profiles (architecture chapter,
+    # "Configurations").
+    "wide": [Profile(0, 255, 239), Profile(1, 528, 514)],
 }
 
 

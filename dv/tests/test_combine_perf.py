@@ -1,10 +1,11 @@
-"""Three-read combine-and-decode rate of RS(255,239) (enterprise profile 0, no backpressure),
+"""Three-read combine-and-decode rate of RS(255,239) (shipped profile 0, no backpressure),
 as the specification's targets table measures it: codeword bytes written (64 x 255) / cycles
 from the job's first data R handshake (any of the three copies) to its last data W handshake,
 over one job of 64 codewords whose copies carry random symbol errors (outvoted, agreeing pairs
-and three-way disagreements within the decoding radius; target >= 4.5 output bytes per
-cycle). Also reported: the R window of the three copies, AXI read busy in it, the cycles with
-RVALID high and RREADY low, and the W window. The figures are printed and written to
+and three-way disagreements within the decoding radius; the configuration's target,
+env.perf.TARGETS: >= 4.5 output bytes per cycle in enterprise, >= 9 in wide). Also reported:
+the R window of the three copies, AXI read busy in it, the cycles with RVALID high and RREADY
+low, and the W window. The figures are printed and written to
 perf_combine.json in the simulation's build folder; a missed target fails the test, and wrong
 data always fails."""
 
@@ -14,11 +15,9 @@ import pyuvm
 
 from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, require_units, results_dir
-from env.perf import read_window, write_window
+from env.perf import read_window, target, write_window
 from env.stimulus import combine_job, three_copies
 from model.top_model import PKGC
-
-TARGET_BPC = 4.5
 
 
 @pyuvm.test()
@@ -29,6 +28,7 @@ class CombinePerfTest(ErsBaseTest):
         require_units(*DECODE_UNITS)
         env = self.env
         rng = env.rng
+        tgt_bpc = target(env, "combine_bpc")
         await self.bring_up()
         prof = env.profiles[0]
         if (prof.n, prof.k) != (255, 239):
@@ -63,7 +63,7 @@ class CombinePerfTest(ErsBaseTest):
             env.logger.info(f"PERF {key}: {val}")
         with open(results_dir() / "perf_combine.json", "w") as fh:
             json.dump(res, fh, indent=1)
-        if res["combine_output_bytes_per_cycle"] < TARGET_BPC:
+        if res["combine_output_bytes_per_cycle"] < tgt_bpc:
             raise AssertionError(f"PERF TARGET MISSED: three-read combine RS(255,239) "
                                  f"{res['combine_output_bytes_per_cycle']} output B/cycle < "
-                                 f"{TARGET_BPC} ({res})")
+                                 f"{tgt_bpc} ({res})")

@@ -1,14 +1,14 @@
-"""Decode throughput with the monitor running (enterprise): the 64-codeword RS(255,239) job
-of the decode performance test (at most 8 errors per codeword, no stalls) is run twice on the
-same data: once with the trace disabled, once with every trace event recorded (wrap mode),
-snapshots of the counters taken at random cycles during the job, and injection and halt
-disarmed (the counters always run). The second run must take no more cycles between its first
-and last data R handshake than the first (two cycles of alignment allowed), its read busy must
-be the same within 0.5 %, and both must write the same correct data (scoreboard). The trace
-must have recorded the job's events (its decisions) and the counters its codewords. Both runs
-must also meet the specification's decode targets (at least 14 input bytes per cycle and AXI
-read busy at least 85 %, measured as the decode performance test measures them): a missed
-target fails the test. Figures are printed and written to perf_dbg.json."""
+"""Decode throughput with the monitor running: the 64-codeword RS(255,239) job of the decode
+performance test (at most 8 errors per codeword, no stalls) is run twice on the same data: once
+with the trace disabled, once with every trace event recorded (wrap mode), snapshots of the
+counters taken at random cycles during the job, and injection and halt disarmed (the counters
+always run). The second run must take no more cycles between its first and last data R handshake
+than the first (two cycles of alignment allowed), its read busy must be the same within 0.5 %,
+and both must write the same correct data (scoreboard). The trace must have recorded the job's
+events (its decisions) and the counters its codewords. Both runs must also meet the
+specification's decode targets (the configuration's, env.perf.TARGETS: enterprise at least 14
+input bytes per cycle and AXI read busy at least 85 %, measured as the decode performance test
+measures them): a missed target fails the test. Figures are printed and written to perf_dbg.json."""
 
 import copy
 import json
@@ -19,12 +19,10 @@ import pyuvm
 from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, require_units, results_dir
 from env.dbg_access import MonitorAccess
+from env.perf import target
 from env.stimulus import decode_job
 from model.dbg_model import TEV
 from model.top_model import PKGC
-
-TARGET_BPC = 14.0
-TARGET_BUSY = 0.85
 
 
 class MonitorPerfError(AssertionError):
@@ -101,13 +99,14 @@ class DbgPerfTest(ErsBaseTest):
         if on["read_busy"] < off["read_busy"] - 0.005:
             errs.append(f"read busy {on['read_busy']:.3f} with the monitor, "
                         f"{off['read_busy']:.3f} without")
+        tgt_bpc, tgt_busy = target(env, "dec_bpc"), target(env, "dec_busy")
         for name, fig in (("trace off", off), ("trace on", on)):
-            if fig["bytes_per_cycle"] < TARGET_BPC:
+            if fig["bytes_per_cycle"] < tgt_bpc:
                 errs.append(f"PERF TARGET MISSED ({name}): decode input "
-                            f"{fig['bytes_per_cycle']:.3f} B/cycle < {TARGET_BPC}")
-            if fig["read_busy"] < TARGET_BUSY:
+                            f"{fig['bytes_per_cycle']:.3f} B/cycle < {tgt_bpc}")
+            if fig["read_busy"] < tgt_busy:
                 errs.append(f"PERF TARGET MISSED ({name}): AXI read busy "
-                            f"{fig['read_busy']:.1%} < {TARGET_BUSY:.0%}")
+                            f"{fig['read_busy']:.1%} < {tgt_busy:.0%}")
         if st["ptr"] < 64 and not st["wrapped"]:
             errs.append(f"trace holds {st['ptr']} entries for a 64-codeword job")
         last = await mon.read_entry((st["ptr"] - 1) % env.params["TRACE_DEPTH"])

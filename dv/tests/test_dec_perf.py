@@ -1,19 +1,20 @@
-"""Performance of RS(255,239) hard decoding (enterprise, no backpressure), as the
-specification's targets table measures it, at the memory read latencies that the specification
-names for its decode figures (Architecture, "Read-ahead allowance"): 2 cycles (DecPerfTest),
-64 (DecPerfLat64Test) and 128 (DecPerfLat128Test), set with the test memory's fixed read
-latency (AR handshake to first R handshake, every burst, pipelined), the same way at each:
+"""Performance of RS(255,239) hard decoding (no backpressure), as the specification's targets
+table measures it, at the memory read latencies that the specification names for its decode
+figures (Architecture, "Read-ahead allowance"): 2 cycles (DecPerfTest), 64 (DecPerfLat64Test)
+and 128 (DecPerfLat128Test), set with the test memory's fixed read latency (AR handshake to
+first R handshake, every burst, pipelined), the same way at each:
   * decode input bytes per cycle: 64 x 255 B / cycles from the job's first to last data R
-    handshake (target >= 14);
+    handshake (target >= 14 in enterprise, >= 28 in wide);
   * AXI read busy: R handshakes / the same cycles (target >= 85%);
   * latency: last data R handshake of a codeword to the W handshake carrying its first byte,
     every codeword of the 64 (minimum, median and maximum printed) and an isolated codeword
     (target <= 48 cycles).
-Also reported: the memory read latency the monitor saw on the job's copy-0 bursts (it must be
-the latency set: a check of the test memory), the cycles with RVALID high and RREADY low, and
-PACE_STATUS (allowance in use and filtered latency) after the job. The figures are printed and
-written to perf_dec.json (latency 2) or perf_dec_lat<L>.json in the simulation's build folder;
-a missed target fails the test after the figures are written; wrong data always fails."""
+The targets are the configuration's (env.perf.TARGETS). Also reported: the memory read latency
+the monitor saw on the job's copy-0 bursts (it must be the latency set: a check of the test
+memory), the cycles with RVALID high and RREADY low, and PACE_STATUS (allowance in use and
+filtered latency) after the job. The figures are printed and written to perf_dec.json (latency
+2) or perf_dec_lat<L>.json in the simulation's build folder; a missed target fails the test
+after the figures are written; wrong data always fails."""
 
 import json
 import statistics
@@ -22,13 +23,10 @@ import pyuvm
 
 from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, require_units, results_dir
+from env.perf import target
 from env.regmap import R, field
 from env.stimulus import decode_job
 from model.top_model import PKGC
-
-TARGET_BPC = 14.0
-TARGET_BUSY = 0.85
-TARGET_LAT = 48
 
 
 def job_figures(env, job):
@@ -61,6 +59,7 @@ class DecPerfTest(ErsBaseTest):
         rng = env.rng
         mon = env.monitor
         lat_set = self.read_latency
+        tgt_bpc, tgt_busy, tgt_lat = (target(env, k) for k in ("dec_bpc", "dec_busy", "dec_lat"))
         env.mem.set_read_latency(lat_set)
         await self.bring_up()
         prof = env.profiles[0]
@@ -99,14 +98,14 @@ class DecPerfTest(ErsBaseTest):
             "pace_status_lat": field(pace, "PACE_LAT"),
         }
         misses = []
-        if res["decode_input_bytes_per_cycle"] < TARGET_BPC:
+        if res["decode_input_bytes_per_cycle"] < tgt_bpc:
             misses.append(f"decode input {res['decode_input_bytes_per_cycle']} B/cycle < "
-                          f"{TARGET_BPC}")
-        if res["axi_read_busy"] < TARGET_BUSY:
-            misses.append(f"AXI read busy {res['axi_read_busy']:.1%} < {TARGET_BUSY:.0%}")
-        if max(res["latency_max_64"], res["latency_isolated"]) > TARGET_LAT:
+                          f"{tgt_bpc}")
+        if res["axi_read_busy"] < tgt_busy:
+            misses.append(f"AXI read busy {res['axi_read_busy']:.1%} < {tgt_busy:.0%}")
+        if max(res["latency_max_64"], res["latency_isolated"]) > tgt_lat:
             misses.append(f"latency {res['latency_max_64']} (64-codeword job worst), "
-                          f"{res['latency_isolated']} (isolated) > {TARGET_LAT} cycles")
+                          f"{res['latency_isolated']} (isolated) > {tgt_lat} cycles")
         res["targets_missed"] = misses
         for key, val in res.items():
             if key != "latency_all_64":

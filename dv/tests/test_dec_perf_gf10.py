@@ -1,11 +1,12 @@
-"""Decode rate of RS(528,514) in GF(2^10) (enterprise profile 1, no backpressure), as the
-specification's targets table measures it: 64 x 660 B / cycles from the job's first to last
-data R handshake, over one job of 64 contiguous codewords with at most 7 errors each (target
->= 12 input bytes per cycle), at a memory read latency of 2 cycles (DecPerfGf10Test) and 128
-cycles (DecPerfGf10Lat128Test), set with the test memory's fixed read latency (AR handshake to
-first R handshake, every burst, pipelined). Also reported: AXI read busy over the same cycles,
-the cycles with RVALID high and RREADY low (the engine holding the read data back), and the
-first R to first data W and last R to last data W distances. The figures are printed and written to
+"""Decode rate of RS(528,514) in GF(2^10) (shipped profile 1, no backpressure), as the
+specification's targets table measures it: 64 x 660 B / cycles from the job's first to last data
+R handshake, over one job of 64 contiguous codewords with at most 7 errors each (the
+configuration's target, env.perf.TARGETS: >= 12 input bytes per cycle in enterprise, >= 24 in
+wide), at a memory read latency of 2 cycles (DecPerfGf10Test) and 128 cycles
+(DecPerfGf10Lat128Test), set with the test memory's fixed read latency (AR handshake to first R
+handshake, every burst, pipelined). Also reported: AXI read busy over the same cycles, the cycles
+with RVALID high and RREADY low (the engine holding the read data back), and the first R to first
+data W and last R to last data W distances. The figures are printed and written to
 perf_dec_gf10.json (latency 2) or perf_dec_gf10_lat128.json in the simulation's build folder; a
 missed target fails the test, and wrong data always fails."""
 
@@ -15,11 +16,9 @@ import pyuvm
 
 from env.base_test import ErsBaseTest
 from env.config import DECODE_UNITS, require_units, results_dir
-from env.perf import read_window, write_window
+from env.perf import read_window, target, write_window
 from env.stimulus import decode_job
 from model.top_model import PKGC
-
-TARGET_BPC = 12.0
 
 
 @pyuvm.test()
@@ -32,6 +31,7 @@ class DecPerfGf10Test(ErsBaseTest):
         require_units(*DECODE_UNITS)
         env = self.env
         rng = env.rng
+        tgt_bpc = target(env, "gf10_bpc")
         env.mem.set_read_latency(self.read_latency)
         await self.bring_up()
         prof = env.profiles[1]
@@ -61,11 +61,11 @@ class DecPerfGf10Test(ErsBaseTest):
             env.logger.info(f"PERF {key}: {val}")
         with open(results_dir() / self.json_name, "w") as fh:
             json.dump(res, fh, indent=1)
-        if res["decode_input_bytes_per_cycle"] < TARGET_BPC:
+        if res["decode_input_bytes_per_cycle"] < tgt_bpc:
             raise AssertionError(f"PERF TARGET MISSED at read latency {self.read_latency}: "
                                  f"RS(528,514) decode "
                                  f"{res['decode_input_bytes_per_cycle']} input B/cycle < "
-                                 f"{TARGET_BPC} ({res})")
+                                 f"{tgt_bpc} ({res})")
 
 
 @pyuvm.test()

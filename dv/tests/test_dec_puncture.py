@@ -1,14 +1,14 @@
-"""Punctured and shortened profiles written through the profile registers (enterprise profiles 2
-and 3, boot profiles 0 and 1 rewritten): GF(2^8) RS(240,224) p = 4 fcr = 1 (boot RS(240,232)
-p = 2) and GF(2^10) RS(600,580) p = 3 fcr = 5 (boot RS(600,593), odd n-k). Encode writes each
-codeword without its last p parity symbols; decode reinserts them as erasures: punctured parity
-alone, with errors, with errors and bitmap erasures at exactly 2v+e = n-k and n-k+1, bitmap
-erasures up to e = n-k and one more (overflow); a received word within the radius of a
-codeword that differs from the sent one in the punctured positions (the decoder corrects to
+"""Punctured and shortened profiles written through the profile registers (enterprise and wide
+profiles 2 and 3, boot profiles 0 and 1 rewritten): GF(2^8) RS(240,224) p = 4 fcr = 1 (boot
+RS(240,232) p = 2) and GF(2^10) RS(600,580) p = 3 fcr = 5 (boot RS(600,593), odd n-k). Encode
+writes each codeword without its last p parity symbols; decode reinserts them as erasures:
+punctured parity alone, with errors, with errors and bitmap erasures at exactly 2v+e = n-k and
+n-k+1, bitmap erasures up to e = n-k and one more (overflow); a received word within the radius
+of a codeword that differs from the sent one in the punctured positions (the decoder corrects to
 it) and one whose nearest full-length codeword differs in the shortened region (a locator root
-outside the shortened length: uncorrectable); combine-and-decode of three copies (with a
-bitmap) and two copies on both profiles, the disagreements adding to the punctured erasures.
-Expected codewords, corrections and records from the model."""
+outside the shortened length: uncorrectable); combine-and-decode of three copies (with a bitmap)
+and two copies on both profiles, the disagreements adding to the punctured erasures. Expected
+codewords, corrections and records from the model."""
 
 import pyuvm
 
@@ -23,6 +23,9 @@ PROFILES = {
                                                                          punct=3)},
     "boot": {0: Profile(0, 240, 232, fcr=1, punct=2), 1: Profile(1, 600, 593, fcr=5, punct=3)},
 }
+# Wide: the enterprise profiles; at P = 32 RS(240,224) has a front pad of 16 lanes and
+# RS(600,580) one of 8, with the punctured placeholders in the last beat.
+PROFILES["wide"] = PROFILES["enterprise"]
 
 
 def punct_cases(rng, prof):

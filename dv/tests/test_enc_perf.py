@@ -1,12 +1,12 @@
-"""Encode throughput of RS(255,239) (enterprise, no backpressure), as the specification's
-targets table measures it: codeword bytes written / cycles from the job's first to its last
-data W handshake, over a 64-codeword job (target >= 15 B/cycle), at a memory read latency of
-2 cycles (EncPerfTest) and 128 cycles (EncPerfLat128Test), set with the test memory's fixed read
-latency (AR handshake to first R handshake, every burst, pipelined). Also reported: the cycles
-from the first data R to the first data W handshake, and the W beats with a partial strobe.
-The figures are printed and written to perf_enc.json (latency 2) or perf_enc_lat128.json in the
-simulation's build folder; a missed target fails the test after the figures are written; wrong
-data always fails."""
+"""Encode throughput of RS(255,239) (no backpressure), as the specification's targets table measures
+it: codeword bytes written / cycles from the job's first to its last data W handshake, over a
+64-codeword job (the configuration's target, env.perf.TARGETS: >= 15 B/cycle in enterprise, >= 30
+in wide), at a memory read latency of 2 cycles (EncPerfTest) and 128 cycles (EncPerfLat128Test),
+set with the test memory's fixed read latency (AR handshake to first R handshake, every burst,
+pipelined). Also reported: the cycles from the first data R to the first data W handshake, and
+the W beats with a partial strobe. The figures are printed and written to perf_enc.json (latency
+2) or perf_enc_lat128.json in the simulation's build folder; a missed target fails the test after
+the figures are written; wrong data always fails."""
 
 import json
 
@@ -14,10 +14,10 @@ import pyuvm
 
 from env.base_test import ErsBaseTest
 from env.config import ENCODE_UNITS, require_units, results_dir
+from env.perf import target
 from env.stimulus import encode_job
 from model.top_model import PKGC
 
-TARGET_BPC = 15.0
 COUNT = 64
 
 
@@ -47,12 +47,12 @@ class EncPerfTest(ErsBaseTest):
     async def body(self):
         require_units(*ENCODE_UNITS)
         env = self.env
+        tgt_bpc = target(env, "enc_bpc")
         env.mem.set_read_latency(self.read_latency)
         await self.bring_up()
         prof = env.profiles[0]
-        if (prof.n, prof.k) != (255, 239) or env.params["P"] != 16:
-            raise AssertionError("the encode target is specified for RS(255,239) at the "
-                                 "enterprise configuration")
+        if (prof.n, prof.k) != (255, 239):
+            raise AssertionError("the encode target is specified for RS(255,239)")
         job = encode_job(env, 0, 0x800, 0, COUNT, 0, 0)
         await env.drv.submit(0, [job])
         await env.drv.run_until_done([0], interval=100)
@@ -62,8 +62,8 @@ class EncPerfTest(ErsBaseTest):
                "encode_bytes_per_cycle": round(fig["bytes_per_cycle"], 3)}
         res.update({k: v for k, v in fig.items() if k != "bytes_per_cycle"})
         misses = []
-        if res["encode_bytes_per_cycle"] < TARGET_BPC:
-            misses.append(f"encode {res['encode_bytes_per_cycle']} B/cycle < {TARGET_BPC}")
+        if res["encode_bytes_per_cycle"] < tgt_bpc:
+            misses.append(f"encode {res['encode_bytes_per_cycle']} B/cycle < {tgt_bpc}")
         res["targets_missed"] = misses
         for key, val in res.items():
             env.logger.info(f"PERF {key}: {val}")

@@ -32,7 +32,7 @@ class RbdBadListTest(ErsBaseTest):
         env = self.env
         rng = env.rng
         await self.bring_up()
-        pidx = 2 if env.cfg_name == "enterprise" else 1
+        pidx = 2 if env.params["N_PROFILES"] > 2 else 1
         pprof = Profile(1, 600, 593, fcr=5, punct=3)
         if not await env.drv.set_profile(pidx, pprof):
             raise AssertionError(f"{pprof.name()} refused by the commit check")

@@ -21,6 +21,9 @@ PROFILES = {
                                                                          punct=3)},
     "boot": {0: Profile(0, 240, 232, fcr=1, punct=2), 1: Profile(1, 600, 593, fcr=5, punct=3)},
 }
+# Wide: the enterprise profiles; at P = 32 RS(240,224) has a front pad of 16 lanes and
+# RS(600,580) one of 8, with the punctured placeholders in the last beat.
+PROFILES["wide"] = PROFILES["enterprise"]
 
 
 @pyuvm.test()

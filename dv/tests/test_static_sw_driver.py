@@ -35,7 +35,7 @@ async def static_sw_driver(dut):
         exe = Path(tmp) / "sw_host_check"
         gcc(["-O1", str(ROOT / "sw" / "ers_drv.c"), str(ROOT / "dv" / "tests" /
                                                         "sw_host_check.c"), "-o", str(exe)])
-        for cfg in ("enterprise", "boot"):
+        for cfg in ("enterprise", "boot", "wide"):
             params = read_cfg(cfg)
             c0, c1 = config_values(params)
             cpl_raw = bytearray(rng.randbytes(16))

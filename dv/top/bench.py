@@ -9,7 +9,8 @@ Each configuration is built once and runs as two or three benches on that build 
 key of dv/run.py): <cfg>_regs (register tests only, run first), <cfg>_traffic (jobs through the
 engine) and, in the enterprise configuration, <cfg>_perf (the targets table's throughput and
 latency figures). "--only top_boot" runs every bench of the boot build; "--only
-top_boot_regs" only its register tests.
+top_boot_regs" only its register tests. The wide configuration (next release) runs the cases
+that the width changes on its own build: top_wide_main, top_wide_errors and top_wide_perf.
 """
 
 import re
@@ -272,32 +273,42 @@ def _benches(cfg, seed, perf):
 # The wide configuration (next release): the cases that cover what the width changes (test
 # plan, "Wide configuration": the gearbox, lane masks, burst cutting at 256 bits, the solver
 # bank at four), on a build of its own: top_wide_main (jobs through the engine), top_wide_errors
-# (AXI errors and abort) and top_wide_perf (the wide targets).
+# (AXI errors and abort) and top_wide_perf (the wide targets). The lists and the test plan's
+# section name the same cases.
 WIDE_MAIN_TESTS = [
     "tests.test_desc_checks",
     "tests.test_dec_single",
     "tests.test_enc_single",
     "tests.test_dec_jobs",
-    "tests.test_enc_jobs",
-    "tests.test_enc_dec_mix",
-    "tests.test_multi_queue",
+    # Decode, encode and combine-and-decode over every queue, both fields interleaved.
+    "tests.test_queue_ops_mix",
+    "tests.test_dec_combine",
+    # Erasures up to and past n-k; punctured and shortened profiles; one-beat codewords
+    # (n <= 32: front pad and punctured lanes in one beat).
     "tests.test_dec_erasures",
     "tests.test_dec_puncture",
     "tests.test_dec_short_codewords",
-    "tests.test_dec_combine",
+    # GF(2^10): the gearbox from 256-bit beats to 32 lanes of 10 bits.
     "tests.test_gf10_jobs",
     "tests.test_gf10_profiles",
+    # The solver bank at four: t = 16 codewords with erasure-overflow codewords between them,
+    # and back-to-back t = 16 codewords with every solver busy and the write channel stalled.
     "tests.test_dec_paired_solvers",
+    "tests.test_dec_solver_bank",
+    # Burst cutting at 256 bits: 16-beat bursts of 512 bytes against 4 KB boundaries.
     "tests.test_burst_4k",
 ]
+# SLVERR and DECERR on the read streams and the write channels, and a queue abort.
 WIDE_ERROR_TESTS = [
     "tests.test_err_read",
     "tests.test_err_write",
     "tests.test_abort_inflight",
 ]
+# The wide targets (env/perf.py TARGETS["wide"]), measured as in enterprise.
 WIDE_PERF_TESTS = [
     "tests.test_mem_read_latency",
     "tests.test_dec_perf",
+    "tests.test_dec_perf_223",
     "tests.test_enc_perf",
     "tests.test_dec_perf_gf10",
     "tests.test_combine_perf",
