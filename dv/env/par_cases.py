@@ -236,17 +236,16 @@ class ParityCase:
         await self.end([PAR["WBUF_DATA"]], counts={PAR["WBUF_DATA"]: (1, 255)})
 
     async def wbuf_cpl(self):
-        """Write burst buffer of the completion entries: armed with the engine idle and a COUNT
-        of one entry's beats (16 bytes / bus width: 1 in enterprise, 4 in boot), so that every
-        beat of the next entry written, J's (a one-job queue), fails (with COUNT 1 in boot only
-        the first beat would lose its strobes and the rest of the entry land: the entry may be
-        missing in part). Each beat goes out with WSTRB = 0 and is one report (PAR_ERR[3] =
-        the beats), and the entry's write counts as failed, as one answered SLVERR (the queue
-        manager chapter, "Completion entry write error"): CQ_TAIL advances past it, the ring
-        slot stays as software left it, Q_STATUS.CQ_ERROR is set and Q_CTRL.ENABLE held clear,
+        """Write burst buffer of the completion entries: armed with the engine idle and a COUNT of
+        one entry's beats (16 bytes over the bus width, rounded up: 1 in enterprise and wide, 4 in
+        boot), so that every beat of the next entry written, J's (a one-job queue), fails (with
+        COUNT 1 in boot only the first beat would lose its strobes and the rest of the entry land:
+        the entry may be missing in part). Each beat goes out with WSTRB = 0 and is one report
+        (PAR_ERR[3] = the beats), and the entry's write counts as failed, as one answered SLVERR
+        (the queue manager chapter, "Completion entry write error"): CQ_TAIL advances past it, the
+        ring slot stays as software left it, Q_STATUS.CQ_ERROR is set and Q_CTRL.ENABLE held clear,
         no job fails (J's data and records are the model's). Software skips the entry, clears
-        CQ_ERROR and enables the queue again; J2 and the other queue's jobs complete
-        normally."""
+        CQ_ERROR and enables the queue again; J2 and the other queue's jobs complete normally."""
         env = self.env
         regs = env.regs
         drv = env.drv
@@ -254,7 +253,7 @@ class ParityCase:
         qm = drv.queues[0]
         j = self.dec(0, 0x130, 2)
         j2 = self.dec(0, 0x131, 1)
-        beats = PKGC["CPL_BYTES"] // env.mem.nb
+        beats = -(-PKGC["CPL_BYTES"] // env.mem.nb)
         _, armed = await self.par.arm(PAR["WBUF_CPL"], count=beats)
         await drv.submit(0, [j])
         status = q_reg(0, R["ERS_Q_STATUS"])
