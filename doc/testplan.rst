@@ -472,8 +472,9 @@ Wide configuration
 The wide build (``rtl/cfg/wide.f``: P = 32, 256-bit AXI, four solvers, eight buffer slots) runs
 the cases that cover what the width changes, on three benches of its own (``dv/top/bench.py``:
 ``WIDE_MAIN_TESTS``, ``WIDE_ERROR_TESTS``, ``WIDE_PERF_TESTS``; the lists and this section name
-the same cases). The other cases of the tests table do not depend on the width beyond what
-these reach, and run in enterprise and boot only, so that CI keeps its time.
+the same cases). The other cases of the tests table run in enterprise and boot only, so that
+CI stays near half an hour; the RAM parity, monitor, rebuild and register cases are not run in
+wide.
 
 =================  ===========================  ==============================================
 bench              test                         what the width changes
