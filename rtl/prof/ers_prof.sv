@@ -47,6 +47,11 @@ module ers_prof #(
   if (T_MAX < 2 || 2 * T_MAX >= (1 << CNT_W)) begin : g_bad_param1
     $fatal(1, "ers_prof: T_MAX out of range");
   end
+  // The interface must carry the unit's sizes: a unit elaborated on its own takes its interface
+  // port at the default parameters, which would silently drop lanes or profiles of the tables.
+  if (prof.P != P || prof.T_MAX != T_MAX || prof.N_PROFILES != N_PROFILES) begin : g_bad_param2
+    $fatal(1, "ers_prof: prof must have the unit's P, T_MAX and N_PROFILES");
+  end
 
   function automatic prof_cfg_t ship_cfg(input int p);
     prof_cfg_t c;

@@ -65,6 +65,16 @@ module ers_rc #(
   if (N_SLOTS < 1 || N_SLOTS > (1 << BUF_SLOT_W)) begin : g_bad_param3
     $fatal(1, "ers_rc: N_SLOTS must be 1 to 8");
   end
+  // The interfaces must carry the unit's sizes: a unit elaborated on its own takes its
+  // interface ports at their default parameters, which would silently cut lanes or profiles.
+  if (dec_out.P != P || enc_out.P != P || prof.P != P || prof.T_MAX != T_MAX ||
+      prof.N_PROFILES != N_PROFILES) begin : g_bad_param4
+    $fatal(1, "ers_rc: dec_out, enc_out and prof must have the unit's P, T_MAX, N_PROFILES");
+  end
+  if (copy0_rd.DW != AXI_DW || copy1_rd.DW != AXI_DW || copy2_rd.DW != AXI_DW ||
+      bmp_rd.DW != AXI_DW) begin : g_bad_param5
+    $fatal(1, "ers_rc: the read streams must be AXI_DW bits wide");
+  end
 
   // ---------------------------------------------------------------- control
   logic ring_start;
