@@ -50,9 +50,9 @@ three copies, the bitmap stream by decode and combine-and-decode jobs with the b
 The packer takes a stream's beats up to the beat with ``last``; ``first`` and ``slot`` are
 checked by the bound checker only. A rebuild job uses copy 0 like a decode job and, when
 ``n_list`` is not zero, one read of ``2 x n_list`` bytes from ``bmp`` (the list) on the bitmap
-stream, issued before its copy-0 reads; its bitmap flag is not used. For a combine job the read engine must deliver the copies'
-beats of the same byte range close together (it interleaves their bursts): the packer holds at
-most four beats of each copy.
+stream, issued before its copy-0 reads; its bitmap flag is not used. For a combine job the
+read engine must deliver the copies' beats of the same byte range close together (it
+interleaves their bursts): the packer holds at most four beats of each copy.
 
 Structure
 ---------
@@ -234,10 +234,77 @@ where the output does and beats queue behind it (RS(255,239) decode and encode),
 for three copies.
 
 Timing: the read-out path is a register (``base``, ring slots, or the read engine's output
-FIFO through the forwarding 2:1 select) through a 4:1 slot select, a 16:1 byte rotate, a 4:1
+FIFO through the forwarding 2:1 select) through a 4:1 slot select, a P:1 byte rotate, a 4:1
 bit select, the field select and the lane mask into the output register; the sequencer's
 decision is a 5-bit compare per stream (with the stream's ``valid`` for the forwarded beat) and
 the sink's ready, which enables the output registers and the address updates (one add each).
+
+Wide configuration (P = 32, AXI_DW = 256)
+-----------------------------------------
+
+Nothing is written for the wide configuration: every size follows from ``P`` (with ``AXI_DW =
+8 x P``) and ``T_MAX``, and every lane loop is a generate or a loop over ``P``. At ``P = 32`` the
+sizes are:
+
+=============================  ============================================================
+item                           size at ``P = 32``
+=============================  ============================================================
+ring slot                      one 256-bit bus beat; four slots per copy (1,024 bits), two
+                               for the bitmap (512 bits)
+stream bit addresses           ``AW = log2(P) + 8 = 13`` bits (32 bus beats, 8 times the
+                               four-beat ring), beat counters of 5 bits
+symbol read-out                window of the three slots from ``base`` (768 bits), byte
+                               offset 0 to 31 (32:1 byte rotate), 41 bytes after the rotate
+                               (``10P + 6`` bits of GF(2^10) need 326), 4:1 bit select
+GF(2^10) gearbox               320 bits of symbols a beat, 1.25 bus beats: the window
+                               holds the furthest case (data start at bit 254 of a slot,
+                               320 bits on, plus 6 bits of bit offset)
+bitmap read-out                32 bits a beat from a 5-byte window of two 256-bit slots
+front pad                      ``z = (-n) mod 32`` up to 31 lanes (the profile's 5-bit
+                               ``pad``); encode ``(-k) mod 32``
+list                           ``NL = 16`` entries a ``plist`` transfer; entry tables of
+                               ``2 x T_MAX = 32`` entries of 12 bits (6-bit row, 5-bit lane,
+                               valid); ``P x 2 x T_MAX = 1,024`` flag terms
+=============================  ============================================================
+
+The read-out window covers every case at any ``P``: the window's first slot holds ``base``, and
+the last symbol bit lies at most ``(8P - 2) + 10P + 6 - 1`` bits on, below ``24P``. In GF(2^10)
+an output beat takes 1.25 bus beats at any ``P``, so the four-slot ring behaves as at
+``P = 16`` beat for beat.
+
+Measured at ``P = 32`` in a unit-level simulation (Verilator; the harness, a flat-port wrapper of
+``ers_rc`` with a Python model, is not part of the repository; sources offering a beat every
+cycle, sinks always ready; the bound checker ``ers_rc_chk`` on), from the first to the last
+output beat:
+
+* RS(255,239) decode, one job of 64 codewords: 512 output beats in 512 cycles (``z = 1``, 8
+  beats a codeword);
+* RS(255,239) encode, 64 codewords: 512 beats in 512 cycles (``(-239) mod 32 = 17`` pad lanes);
+* RS(528,514) in GF(2^10), 64 codewords: 1,088 output beats in 1,320 cycles, 32.0 input bytes a
+  cycle (input limited: 660 bytes, 20.6 bus beats, per 17-beat codeword);
+* three-copy RS(255,239) with a bitmap, 64 codewords: 512 output beats in 512 cycles;
+* 32 one-codeword RS(255,239) decode jobs back to back at random source alignments: 256 output
+  beats in 287 cycles, set by the input beats (8 or 9 per job): no idle cycle between jobs.
+
+The same harness compared every output beat and every ``plist`` transfer with the framing,
+gearbox, bitmap merge, vote and list flags computed in Python from the memory formats: eight
+runs of 60 to 80 jobs mixing all four opcodes over eight profiles (both fields, ``n`` from 17 to
+1023, shortening, puncturing up to 9, one-beat codewords, lists of 0 to 63 entries with
+out-of-range entries), random alignment of every stream, source and sink duty from 40% to 100%;
+no mismatch and no assertion failure. It does not drive error responses or cut reads (the
+top-level error tests do).
+
+Timing at ``P = 32``: the stock flow's synthesis of the unit through the same flat-port wrapper
+(``make synth CONFIG=wide UNIT=ers_rc`` stops at elaboration, see "Parameters"), timed as
+``make sta`` times a unit (2.0 ns, 30% of the period outside each port): setup met at the slow
+corner, worst slack +171 ps, on the path from a read stream's ``valid`` (an input, 600 ps
+external delay) through the ring's ``avail``, the sequencer's ``go``, its fanout to the rings'
+address updates, to a ring's ``rd_ready`` register. The read-out path (slot select, 32:1 byte
+rotate, bit select, mask) is not among the 20 worst paths. Hold at the fast corner before
+placement (ideal clocks): -4.2 ps on an output register's data pin, left to the layout's hold
+repair. 72,953 cells, 7,855 flip-flops, 9,315 um^2 before placement; no RAM (the rings are
+registers). The decode pipeline budget of the specification is unchanged: a beat leaves in the
+cycle its last data arrives, one cycle more for combine jobs.
 
 Hazards and ordering
 --------------------
@@ -266,19 +333,26 @@ the vote stage (three beats of ``P`` symbols), the output registers and the sequ
 intake adds two ``plist`` payload registers (``8P + P/2 + 6`` bits each) and two entry tables of
 ``2 x T_MAX`` entries (row, lane and valid: 12 bits each in the enterprise configuration). Scratch
 synthesis of the enterprise configuration: about 3,400 flip-flops and 27,000 cells before
-buffering.
+buffering; of the wide configuration (``P = 32``, section "Wide configuration"): 7,855
+flip-flops and 72,953 cells, of which the three symbol read-outs are 9,677 cells each.
 
 Parameters
 ----------
 
 ``P`` (power of two, 4 to 32), ``AXI_DW`` (must be ``8 x P``: one bus beat per ``P`` GF(2^8)
-symbols, true of both shipped configurations), ``T_MAX``, ``N_PROFILES``, ``N_SLOTS`` (codeword
-buffer slots, 1 to 8); checked at elaboration, as is ``plist``'s ``NL = AXI_DW/16``.
+symbols, true of the three shipped configurations), ``T_MAX``, ``N_PROFILES``, ``N_SLOTS``
+(codeword buffer slots, 1 to 8); checked at elaboration, as is ``plist``'s ``NL = AXI_DW/16``,
+and that the interfaces carry the unit's sizes: ``dec_out``, ``enc_out`` and ``prof`` its ``P``
+(``prof`` also its ``T_MAX`` and ``N_PROFILES``), the read streams ``AXI_DW`` bits. A unit
+elaborated on its own (``make synth UNIT=ers_rc``) takes its interface ports at the interfaces'
+default parameters (those of the enterprise configuration), so in the wide configuration it
+stops at elaboration rather than build a packer whose ports are cut to 16 lanes; the wide
+figures above come from a flat-port wrapper.
 
 Ports
 -----
 
-``job`` and ``order`` (``ers_job_if``), the read streams ``copy0_rd`` .. ``copy2_rd`` and ``bmp_rd``
-(``ers_rddata_if``), ``prof`` (``ers_prof_if``), ``jobstat`` (``ers_jobstat_if``), ``dec_out`` and
-``enc_out`` (``ers_sym_if``), ``plist`` (``ers_plist_if``: the position lists of rebuild jobs, to the
-rebuild unit).
+``job`` and ``order`` (``ers_job_if``), the read streams ``copy0_rd`` .. ``copy2_rd`` and
+``bmp_rd`` (``ers_rddata_if``), ``prof`` (``ers_prof_if``), ``jobstat`` (``ers_jobstat_if``),
+``dec_out`` and ``enc_out`` (``ers_sym_if``), ``plist`` (``ers_plist_if``: the position lists of
+rebuild jobs, to the rebuild unit).
