@@ -18,4 +18,9 @@ class BenchParams:
 
     @property
     def config(self):
-        return "enterprise" if self.p == 16 else "boot"
+        """Profile tables of the unit benches: the boot tables (t = 4 codes) for T_MAX = 4, the
+        wide tables (the enterprise codes, with frame shapes of their own where a bench has
+        them) for P = 32, else the enterprise tables."""
+        if self.t_max == 4:
+            return "boot"
+        return "wide" if self.p == 32 else "enterprise"
