@@ -152,6 +152,45 @@ both fields against values computed in Python with galois from the formulas abov
 as the datapath does (input scales, Chien start offsets, Forney factors with the high-order
 evaluator) to recover the error values of a codeword with errors and erasures.
 
+Wide configuration (P = 32)
+---------------------------
+
+Both engines scale by their parameters alone. At ``P = 32`` and ``T_MAX = 16``: the pad ``z =
+(-n) mod 32`` is the low five bits of ``-n`` (the interface's 5-bit ``pad``), ``beats = (n+z)/32``
+is at most 32, the table index is 6 bits wide (``max(P, 2*T_MAX+1) = 33`` entries), the lane
+series ``syn_scale0`` and ``forney0`` take 31 multiplies each after their first power, and the
+exponent ``P = 32`` of ``syn_step`` and ``forney_step`` fits the 11-bit exponent register. The
+tables hold ``(2P + 2(2*T_MAX+1) + 3) x 10 = 1,330`` bits of symbols a profile (10,640 for eight
+profiles) and 70 bits of counts; they stay registers, since every datapath unit reads its
+profile's entries in parallel. The debug window (``ers_dbg_pconst``, register map "Debug
+window") places ``SYN_SCALE0`` and ``FORNEY0`` at 32 words each, so ``P = 32`` fills them.
+
+Measured at ``P = 32`` in a unit-level simulation (Verilator; the harness, a flat-port wrapper of
+``ers_prof`` and ``ers_dbg_pconst`` driven from Python, is not part of the repository; bound
+checker on): the shipped profiles are valid 669 cycles after reset; one commit takes 332 cycles
+to ``PS_VALID`` for each of six profiles with ``n-k`` from 10 to 32 (the constant engine sets
+the pace; its two lane series are 16 elements longer than at ``P = 16``). Every
+constant of the two shipped profiles and of the six committed ones (both fields, ``n`` from 17
+to 1023, ``fcr`` up to 1023, ``p`` up to 31) equals the value computed in Python from the
+formulas of "Constants" (the verification model's field arithmetic); the debug window returned
+every constant of four of them (32 lanes of ``SYN_SCALE0`` and ``FORNEY0``, 33 coefficients of
+``CHIEN_OFF`` and ``GEN``) and no hit on the unlisted offsets tried (``0x028``, ``0x284``,
+``0x384``).
+
+Timing at ``P = 32``: the stock flow's synthesis of the unit through a flat-port wrapper (``make
+synth CONFIG=wide UNIT=ers_prof`` stops at elaboration, see "Parameters"), timed as ``make sta``
+times a unit (2.0 ns, 30% of the period outside each port): setup met at the slow corner, worst
+slack +564 ps (a register write from the bus address to a profile field), hold met at both
+corners. 46,965 cells, 12,182 flip-flops, 7,549 um^2 before placement.
+
+Parameters
+----------
+
+``P`` (power of two, 2 to 32), ``T_MAX`` (2 to 31), ``N_PROFILES`` (2 to 8), checked at
+elaboration, and that ``prof`` carries the same three: a unit elaborated on its own takes its
+interface port at the interface's default parameters (the enterprise ones), whose tables would
+silently drop the wide configuration's lanes 16 to 31, so it stops at elaboration instead.
+
 Hazards
 -------
 
