@@ -16,16 +16,19 @@ Failing tests
   in both configurations by ``AbortSolverHaltTest``, which starts each attempt from an idle
   engine, where the specification's latencies place the codeword in its solver exactly.
 
-* ``unit_rbd_boot.RbdPerfTest`` and ``unit_rbd_enterprise.RbdPerfTest`` (rebuild unit bench,
-  next release): two of the unit's own cycle budgets are missed; no rate of the specification
-  depends on them. With one erased position the unit takes a rebuilt codeword every 3 cycles,
-  the budget 2 (max(ceil(e/2), rows) + 1). In the back-to-back case the bench offers codewords
-  faster than the unit's initiation interval; the input skid entry (which makes ``in.ready`` a
-  register) takes the next codeword while the previous one waits, so its latency counted from
-  its handshake includes that wait: in to first errata row 19 cycles for RS(255,239) with 16
-  positions (budget 12), 25 for RS(255,223) with 32 (budget 20), 19 for RS(528,514) with 14
-  (budget 11); an isolated codeword meets each budget (7, 11, 7). At the top level the erasure
-  unit offers a codeword at most every B beats, more than the interval.
+* ``unit_rbd_boot.RbdPerfTest``, ``unit_rbd_enterprise.RbdPerfTest`` and
+  ``unit_rbd_wide.RbdPerfTest`` (rebuild unit bench, next release): two of the unit's own cycle
+  budgets are missed; no rate of the specification depends on them. With one erased position
+  the unit takes a rebuilt codeword every 3 cycles, the budget 2 (max(ceil(e/2), rows) + 1). In
+  the back-to-back case the bench offers codewords faster than the unit's initiation interval;
+  the input skid entry (which makes ``in.ready`` a register) takes the next codeword while the
+  previous one waits, so its latency counted from its handshake includes that wait: in to first
+  errata row 18 cycles for RS(255,239) with 16 positions (budget 12), 25 for RS(255,223) with
+  32 (budget 20), 17 for RS(528,514) with 14 (budget 11) in enterprise; 13, 18 and 15 cycles in
+  wide (budgets 12, 20, 11: RS(255,223) meets its budget there); an isolated codeword meets
+  each budget (7, 11, 7 in both). At the top level the erasure unit offers a codeword at most
+  every B beats, more than the interval, and the interval meets the decode stream's full rate
+  (at most B) in every configuration.
 
 Missed targets
 --------------

@@ -58,7 +58,9 @@ jobfail     ers_jobfail_if.src  bad list
 ==========  ==================  ==============================================================
 
 Parameters: ``P`` (a power of two, 2..512), ``T_MAX`` (the array has ``2*T_MAX`` lanes),
-``N_PROFILES``, ``NL`` (list entries per transfer, at least 1), all checked at elaboration.
+``N_PROFILES``, ``NL`` (list entries per transfer, at least 1), all checked at elaboration. The
+top level sets ``NL`` to ``AXI_DW/16``: 8 in enterprise, 2 in boot, 16 in wide. At ``P = 32``
+a slot has ``1024/P = 32`` rows (5-bit row indices and lanes), the row mask 32 bits.
 
 Structure
 ---------
@@ -117,11 +119,18 @@ formed (initiation interval ``R``).
 Rows (``ers_rbd_rows``). Takes the values with a copy of the job's row list, ranks and lanes
 (the next job's constants may be computed meanwhile), and sends row ``rl[k]``,
 ``k = 0..nrows-1``, one a cycle: lane l of the row is the value of the position with rank k
-and lane l. The decision is offered when the values are taken.
+and lane l. The decision is offered when the values are taken. The emitter takes the next
+codeword's values in the cycle its last row goes into the output register, when the decision
+has been taken or is taken in that cycle, so the rows of back-to-back codewords follow one
+another with no gap.
 
 Rebuilt codewords of one job all have the same ``R`` and the same rows, so the unit takes one
-every ``max(R, nrows+1)`` cycles: each then finds the row emitter free when its values are
-ready and the first row follows the in handshake after a fixed ``R+3`` cycles.
+every ``max(R, nrows)`` cycles: each then finds the row emitter free when its values are
+ready and the first row follows the in handshake after a fixed ``R+3`` cycles. At ``P = 32``
+(wide configuration) a codeword of RS(255,239) or RS(255,223) is 8 beats, and its positions lie
+in at most 8 rows: with ``R <= 8`` (``e <= 32``) the interval is at most 8 cycles, one codeword
+per 8 beats, the decode stream's full rate (an interval of ``nrows+1``, as the emitter had
+before, would be 9).
 
 Latency and throughput
 ----------------------
@@ -132,8 +141,8 @@ path                                     cycles
 in handshake to kes.valid                1 (every codeword)
 in handshake to first errata row valid   ``R+3``, ``R = max(1, ceil(e/4))``
 in handshake to decision valid           ``R+2``
-rebuilt codewords, initiation interval   ``max(R, nrows+1)``, nrows = rows holding a
-                                         position (``max(ceil(e/4), rows+1)``)
+rebuilt codewords, initiation interval   ``max(R, nrows)``, nrows = rows holding a
+                                         position (``max(ceil(e/4), rows)``)
 other codewords                          one a cycle
 first list transfer taken                ``1+ceil(p/NL)`` cycles after it is offered
 last list transfer to constants ready    ``max(e+m+8, 8+L)``, L = bit length of fcr+n-k
@@ -141,18 +150,25 @@ last list transfer to constants ready    ``max(e+m+8, 8+L)``, L = bit length of 
                                          ``e+18``
 =======================================  ===================================================
 
-Measured in the unit bench (no stalls, random positions): RS(255,239), e = 16: first row 7
-cycles after the in handshake of an isolated codeword (R = 4), initiation interval 13 with 12
-rows; RS(255,223), e = 32: first row 11 cycles (R = 8), interval 15 with 14 rows; RS(528,514)
-in GF(2^10), e = 14: first row 7 cycles (R = 4), interval 13 with 12 rows. The interval is set
-by the rows, not by the Horner steps. At the enterprise rate (16 symbols a beat) a codeword of
-RS(255,239) arrives every 16 beats and one of RS(255,223) with 32 positions needs at most 17
-cycles (16 rows of 16), above 14 input bytes per cycle.
+Measured in the unit bench (``RbdPerfTest``, no stalls, random positions), enterprise
+(``unit_rbd_enterprise``): RS(255,239), e = 16: first row 7 cycles after the in handshake of an
+isolated codeword (R = 4), initiation interval 12 with 12 rows; RS(255,223), e = 32: first row
+11 cycles (R = 8), interval 15 with 15 rows; RS(528,514) in GF(2^10), e = 14: first row 7
+cycles (R = 4), interval 11 with 11 rows (13, 15 and 13 with 12, 14 and 12 rows before the
+emitter took its next codeword in its last row's cycle). The interval is set by the rows, not
+by the Horner steps. At the enterprise rate (16 symbols a beat) a codeword of RS(255,239)
+arrives every 16 beats and one of RS(255,223) with 32 positions needs at most 16 cycles (16
+rows of 16), one codeword per 16 beats. Wide (``unit_rbd_wide``, ``P = 32``, ``NL = 16``):
+RS(255,239), e = 16: first row 7 cycles, interval 7 with 7 rows; RS(255,223), e = 32: first row
+11 cycles, interval 8 with 8 rows, the 8 beats of the codeword (31.9 input bytes per cycle at
+the unit); RS(528,514), e = 14: first row 7 cycles, interval 9 with 9 rows (17 beats). The
+bench checks the interval against the codeword's beats in every configuration (known issues
+list the budgets the bench's back-to-back case misses).
 
 Multipliers: ``5 * 2*T_MAX`` variable GF multipliers (160 in the enterprise configuration, 40
 in boot), all in the value array; three per lane are shared with the constants engine.
 Constant multipliers: ``2 * 10`` per list entry of the converter and field (``40*NL``: 320
-enterprise, 80 boot), plus the squaring networks (linear XOR networks) of the lanes.
+enterprise, 80 boot, 640 wide), plus the squaring networks (linear XOR networks) of the lanes.
 
 Handshakes and hazards
 ----------------------

@@ -9,7 +9,7 @@
 // Latency: kes.valid the cycle after the in handshake (later only while the codeword waits in
 // the input skid entry). Rebuilt codeword, R = max(1, ceil(e/4)):
 // first errata row valid R+3 cycles after the in handshake, decision R+2 cycles after.
-// Throughput: a codeword a cycle when not rebuilt; rebuilt codewords every max(R, nrows+1)
+// Throughput: a codeword a cycle when not rebuilt; rebuilt codewords every max(R, nrows)
 // cycles at least (nrows = rows holding a position). Constants: see ers_rbd_const.
 // Handshakes: valid/ready; in.ready is a register (the input skid entry is free).
 // jobfail (bad list) is pulsed when the constants become ready, before any codeword of the job
@@ -167,7 +167,7 @@ module ers_rbd
   logic    [CNT_W-1:0] space;  // cycles until the next rebuilt codeword may load
 
   // Spacing of rebuilt codewords: every codeword of a job has the same Horner step count and
-  // the same rows, so loading one every max(R, nrows+1) cycles lets each find the row emitter
+  // the same rows, so loading one every max(R, nrows) cycles lets each find the row emitter
   // free when its values are ready (no wait between the in handshake and the first row).
   always_ff @(posedge clk) begin
     if (rst) begin

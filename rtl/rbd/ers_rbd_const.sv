@@ -70,7 +70,7 @@ module ers_rbd_const
     output logic              [   NE-1:0][LANE_W-1:0] cst_lane,
     output logic              [   NE-1:0][ ROW_W-1:0] cst_rl,         // rows in ascending order
     output logic              [ NR_W-1:0]             cst_nrows,
-    output logic              [CNT_W-1:0]             cst_ii          // max(hcnt, nrows+1)
+    output logic              [CNT_W-1:0]             cst_ii          // max(hcnt, nrows)
 );
   localparam int PRE_W = $clog2(NL + 1);
   localparam int E_W = 7;  // entry count, up to 63 listed plus 63 punctured
@@ -477,7 +477,7 @@ module ers_rbd_const
 
   // ---------------------------------------------------------------- outputs
   logic bad_r;
-  logic [CNT_W-1:0] ii_nx;  // codeword spacing: Horner steps or rows plus one
+  logic [CNT_W-1:0] ii_nx;  // codeword spacing: Horner steps or rows
   logic [CNT_W-1:0] hcnt_nx;  // Horner steps R = max(1, ceil(e/4))
   logic [1:0] hpad;  // zero coefficients above w_(e-1) in the top quad: 4R-e for e >= 1
 
@@ -485,7 +485,7 @@ module ers_rbd_const
   assign hpad    = 2'd0 - cnt[1:0];
 
   always_comb begin
-    ii_nx = CNT_W'(kk) + CNT_W'(1);
+    ii_nx = CNT_W'(kk);
     if (hcnt_nx > ii_nx) ii_nx = hcnt_nx;
   end
   logic jf_v;
@@ -510,7 +510,7 @@ module ers_rbd_const
       cst_hsh       <= CNT_W'(NE + 4) - jb_nk - CNT_W'(hpad);
       cst_hcnt      <= hcnt_nx;
       cst_nrows     <= (cnt == '0) ? NR_W'(1) : kk;
-      cst_ii        <= (cnt == '0) ? CNT_W'(2) : ii_nx;
+      cst_ii        <= (cnt == '0) ? CNT_W'(1) : ii_nx;
       for (int i = 0; i < NE; i++) begin
         cst_spare[i] <= (int'(i) + int'(cnt) < int'(jb_nk));
       end

@@ -5,8 +5,9 @@
 // most one). A codeword with no position sends one all-zero row 0 (nrows = 1, no lane).
 // The decision (ok, UNC_NONE, n_err 0, n_era e, rbd, unchecked) is offered at the load.
 // Timing: load in cycle c (ld, with free); rows valid from c+2, one a cycle while errata.ready;
-// free again the cycle after the last row was put into the output register and the decision
-// was taken (initiation interval nrows+1).
+// free again in the cycle its last row goes into the output register, when the decision has been
+// taken or is taken in that cycle, so the next codeword's first row follows the last one with no
+// gap (initiation interval nrows: at P = 32 a codeword of 8 rows every 8 cycles).
 // Handshakes: errata and dec valid/ready from output registers.
 module ers_rbd_rows
   import ers_pkg::*;
@@ -57,7 +58,9 @@ module ers_rbd_rows
   logic emit_last;
   logic [P-1:0][SYM_W-1:0] row_val;
 
-  assign free      = !re_v && !dec.valid;
+  // The load may come in the cycle of the last row's emission and of the decision's take: both
+  // output registers then take their last transfer of the codeword as the new one is loaded.
+  assign free      = (!re_v || emit_last) && (!dec.valid || dec.ready);
   assign emit      = re_v && (!errata.valid || errata.ready);
   assign emit_last = emit && (k == nrows - NR_W'(1));
 

@@ -47,9 +47,12 @@ JOB_SLOTS = 4
 
 
 def rbd_profile_sets(config):
+    """Profile tables of a configuration; wide has the enterprise T_MAX and N_PROFILES, and so
+    the enterprise tables (the specification's codes at twice the symbols a beat)."""
     data = json.loads((ROOT / "dv" / "tests" / "cases" / "unit_rbd_profiles.json").read_text())
+    table = "enterprise" if config == "wide" else config
     return {key: [Profile(**row) if row else None for row in rows]
-            for key, rows in data[config].items()}
+            for key, rows in data[table].items()}
 
 
 @dataclass(frozen=True)
@@ -62,7 +65,7 @@ class RbdParams:
 
     @property
     def config(self):
-        return "enterprise" if self.p == 16 else "boot"
+        return {16: "enterprise", 32: "wide"}.get(self.p, "boot")
 
 
 @dataclass

@@ -8,6 +8,9 @@ e = 32, RS(528,514) e = 14; boot RS(255,247) and RS(528,520) e = 8) and smaller 
   - 32 codewords back to back: per-codeword initiation interval (in handshakes) at most
     max(ceil(e/2), rows sent)+1, in handshake to first row within the same budget, rows one
     per cycle;
+  - the same 32 codewords at the decode stream's full rate (specification, "Decode pipeline and
+    latency budget", sustained rate: every stage takes one codeword per B beats, B = (n+z)/P):
+    initiation interval at most B;
   - a bad list: its jobfail pulse at most e+20 cycles after the last plist transfer.
 Every figure is reported; a figure over its budget fails the test."""
 
@@ -96,6 +99,12 @@ class RbdPerfTest(RbdBaseTest):
         if ii > ii_budget:
             self.over(f"{label}: initiation interval {ii} cycles, budget {ii_budget} "
                       f"(intervals {gaps[:12]})")
+        beats = -(-prof.n // p)
+        self.figure(f"rbd P={p} {label}: full rate: initiation interval {ii} cycles against "
+                    f"B = {beats} beats a codeword")
+        if ii > beats:
+            self.over(f"{label}: initiation interval {ii} cycles, longer than the codeword's "
+                      f"{beats} beats (the decode stream's full rate)")
         if max(lats) > lat_budget:
             self.over(f"{label}: back to back in -> first row up to {max(lats)} cycles, "
                       f"budget {lat_budget} ({lats[:12]})")
@@ -122,7 +131,7 @@ class RbdPerfTest(RbdBaseTest):
         rows = list(rbd_profile_sets(self.params.config).values())[0]
         self.load_table(rows)
         await self.engine.cycles(2)
-        if self.params.config == "enterprise":
+        if self.params.config in ("enterprise", "wide"):
             targets = [(0, 16), (2, 32), (1, 14), (0, 1), (0, 8), (1, 2), (2, 17)]
         else:
             targets = [(0, 8), (1, 8), (0, 1), (0, 4), (1, 3)]
