@@ -309,6 +309,21 @@ Chien erasure flags     128 x 33           1 x regfile 128x64           256 x 9,
 other buffers, FIFOs    up to 4,096 bits   flops                        flops
 ======================  =================  ===========================  ==================
 
+Wide configuration (next release), with parity on (stored widths in brackets):
+
+======================  ======================  ==============================================
+RAM                     wide                    macros (wide)
+======================  ======================  ==============================================
+codeword buffer         256 x 320 (256 x 360)   12 x regfile 128x64 (2 banks x 6 tiles)
+errata store            256 x 320 (256 x 360)   12 x regfile 128x64 (2 banks x 6 tiles)
+monitor capture rings   10 entries, each array  flops (``r_gamma``, the largest: 10 x 330
+                        at most 3,300 bits      bits, 3,720 with the parity a wrapper adds)
+======================  ======================  ==============================================
+
+The codeword buffer and the errata store hold ``N_SLOTS = 8`` slots of ``ceil(1023/32) = 32``
+rows of 32 symbols: the same 256 words as in the enterprise configuration, twice as wide (five
+64-bit tiles without parity, six with its 40 bits).
+
 The GF inverse tables of the Chien search and Forney unit are constant tables of logic, not
 RAMs. The trace buffer of the debug unit uses ``ers_ram_1p``.
 

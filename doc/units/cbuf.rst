@@ -179,10 +179,12 @@ quantity                                               value
 =====================================================  ========================================
 fill                                                   one beat a cycle; RAM write in the cycle
                                                        of the handshake
-errata row written (cycle ``w``) to readable           ``w+1`` (its mask bit is a register)
+errata row written (cycle ``w``) to readable           ``w+1`` (its mask bit is a register);
+                                                       ``w+2`` with the errata write stage
+                                                       (more than four slots)
 decision handshake ``d`` to the first row on ``out``,  ``d+1`` (the first row waited for it
 idle buffer, errata row 0 written before ``d``         in the correction stage)
-the same, errata row 0 written in cycle ``w``, w >= d  ``w+3``
+the same, errata row 0 written in cycle ``w``, w >= d  ``w+3`` (``w+4`` with the write stage)
 merge in front of the buffer (``ers_cbuf_arb``)        one cycle, source handshake to the
                                                        buffer's input; one row and one decision
                                                        a cycle through
@@ -216,6 +218,63 @@ the slot addressing, Verification). The merge in front of it adds one register s
 paths, so the top-level latency from the last input beat to the first corrected write gains at
 most one cycle once the merge is in the top level (``DecPerfTest`` without the merge: 38 cycles
 for the isolated codeword, 37 to 39 over the 64; target 48).
+
+Slots in the wide configuration
+-------------------------------
+
+At ``P = 32`` an RS(255,239) or RS(255,223) codeword is ``B = 8`` beats, and the specification's
+wide targets bring one every 8 cycles (four solvers for a 32-cycle run at ``t = 16``). A slot
+is held from its codeword's first fill beat until that codeword's release has begun (the next
+occupant's fill may then enter it, behind the read row). Estimate of that residence for
+RS(255,223) with 16 errors, in cycles from the codeword's last data R handshake, from the
+specification's decode pipeline table ("Decode pipeline and latency budget") with the solver's
+latency (``n-k`` = 32 cycles from the bank's input handshake to its result at ``e = 0``, one
+more with a hazard; solver chapter) and the Chien search's (errata row ``b`` valid ``b+4``
+cycles after its input handshake, the decision ``ceil(B/2)+2``; Chien search chapter):
+
+=========================================================  ========
+event                                                      cycle
+=========================================================  ========
+first fill beat (the last beat reaches the fill in 3, the  -4
+seven before it one a cycle)
+solver loaded (6, and the rebuild unit's register stage)   7
+solver result                                              39 (40)
+errata row 0 and decision at the buffer (the merge's       44, 46
+register stage included)
+release start: errata row 0 readable (the errata write     46
+stage below), the decision taken in the start cycle
+=========================================================  ========
+
+The residence is about 50 cycles (51 with a solver hazard). At one codeword every 8 cycles at
+most ``ceil(50/8) = 7`` codewords hold a slot at a time (6.3 on average), so ``N_SLOTS = 8`` is
+enough: the codeword eight behind, whose first beat comes 64 cycles after this one's, finds
+its slot's release started about 14 cycles earlier, almost two codewords of margin for a late
+decision or a stalled output. RS(255,239) (16 solver iterations) holds a slot about 34
+cycles (5 slots). The releases themselves run at one row a cycle, 8 rows for 8 cycles, with no
+slack: the write port takes a codeword's 8 data beats and a quarter beat of status record, so
+over a long job the write side paces the release and the fill waits once every slot is held.
+Errata write stage. With more than four slots (``ERR_WR_STAGE``, the wide configuration) the
+errata RAM is written one cycle after the row's handshake, from a register (address, row and
+enable): in the unit's synthesis at ``P = 32`` the write enable, which waits for the row's
+classification (the slot's owner, its release start and done, through the slot-indexed mask
+select), reached the wrapper's parity generation (the injection's flip follows the write
+enable) and the macro's data inputs 87.7 ps late. The row's mask bit is still set at the
+handshake, so a row is known (for ``row_final``, the complete flag and the classification of
+later rows) as before; only the read of the word in its RAM write cycle is held: the release's
+row availability is cleared for that one cycle when the word it would read is being written.
+A row that the release waits for therefore leaves one cycle later (errata row written in
+``w``: readable in ``w+2``); at the Chien search's timing the decision comes two cycles after
+errata row 0, so the first row of a decode codeword is not delayed (table above). Enterprise
+and boot (four slots and two) write in the handshake cycle as before.
+
+The slot index fits the context's ``ctx.buf_slot`` field (``BUF_SLOT_W`` = 3 bits, up to 8
+slots); more slots would need a wider field, which ``ers_pkg`` owns. Every ``N_SLOTS``-sized
+structure scales with the parameter: the slot table, the held flags and identities, the
+decision store (``2*N_SLOTS`` entries), the errata masks (``2*N_SLOTS*ceil(1023/P)`` bits: 512
+at ``P = 32`` as at ``P = 16``), the late identities, and in the monitor the release gate's
+counts per slot and the capture rings (``N_SLOTS + 2`` entries). The bound checker's codeword
+ring has 32 entries and looks 16 codewords back, more than the ``N_SLOTS + 1`` codewords that
+can be filled ahead of their records.
 
 Hazards and ordering
 --------------------
@@ -321,21 +380,24 @@ errata areas); the slot-addressed buffer was not synthesized (Verification).
 Parameters
 ----------
 
-``P`` (1..32), ``N_SLOTS`` (at least 2, its slot index within ``ctx.buf_slot``) and
+``P`` (1..32), ``N_SLOTS`` (at least 2, its slot index within ``ctx.buf_slot``: at most 8) and
 ``N_PROFILES`` (1..8) are checked at elaboration; ``ceil(1023/P)`` rows must fit the beat width.
 
 RAMs and resources
 ------------------
 
-=========================  =====================================  ============  ============
-RAM (``ers_ram_1r1w``)     size                                   enterprise    boot
-=========================  =====================================  ============  ============
-codeword buffer            ``N_SLOTS*ceil(1023/P)`` x ``10*P``    256 x 160     512 x 40
-errata store               ``N_SLOTS*ceil(1023/P)`` x ``10*P``    256 x 160     512 x 40
-=========================  =====================================  ============  ============
+Both RAMs are ``N_SLOTS*ceil(1023/P)`` words of ``10*P`` bits:
 
-With parity the stored words are 180 bits (enterprise) and 45 bits (boot): the macro tiling is
-unchanged (3 tiles of 64 bits, one tile in boot).
+=========================  ============  ============  ============
+RAM (``ers_ram_1r1w``)     enterprise    boot          wide
+=========================  ============  ============  ============
+codeword buffer            256 x 160     512 x 40      256 x 320
+errata store               256 x 160     512 x 40      256 x 320
+=========================  ============  ============  ============
+
+With parity the stored words are 180 bits (enterprise), 45 bits (boot) and 360 bits (wide):
+the macro tiling is unchanged in enterprise and boot (3 tiles of 64 bits, one tile in boot);
+in wide it is 6 tiles (5 without parity) in 2 banks, 12 register-file macros per RAM.
 
 The errata store has one area per slot (slot addressing, Architecture, Rebuild path): in the
 enterprise configuration that is 4 areas instead of the 2 of the release 1.0 buffer, twice the
@@ -343,12 +405,12 @@ errata store (128 x 160 before); in boot (2 slots) its size is unchanged.
 
 In synthesis both RAMs are register-file macros (Architecture, RAMs and macros): enterprise
 2 banks x 3 tiles of 128 x 64 each (errata store: 3 tiles before), boot 4 banks of one
-128 x 64 each.
+128 x 64 each, wide 2 banks x 6 tiles.
 
 Flops: output FIFO 3 rows (``10*P + P + 2`` bits and the context), record FIFO 2 entries, slot
 table ``N_SLOTS`` contexts and row counts, decision store ``2*N_SLOTS`` entries of 19 bits,
-errata row masks ``2*N_SLOTS*ceil(1023/P)`` bits (enterprise 512, boot 1,024) and complete
-flags, late identities ``N_SLOTS`` x 18 bits, early row ``10*P + N_SLOTS`` bits and a few
+errata row masks ``2*N_SLOTS*ceil(1023/P)`` bits (enterprise 512, boot 1,024, wide 512) and
+complete flags, late identities ``N_SLOTS`` x 18 bits, early row ``10*P + N_SLOTS`` bits and a few
 flags; the merge: per stream two hold registers and one output register (errata
 ``10*P + 9 + 1 + 30`` bits, decisions 46 bits). No multiplier: the correction is an XOR per
 lane.

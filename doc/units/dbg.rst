@@ -586,6 +586,30 @@ increments in the cycle after its event, so no incrementer is shared (the snapsh
 counter in one edge, and a shared adder would need a multiplexer as large as the adders it
 replaces); the trace RAM is 16 x 128 flip-flops in boot, as specified.
 
+Wide configuration
+------------------
+
+The wide configuration (``P = 32``, ``N_SLOTS = 8``, ``T_MAX = 16``, ``N_SOLVERS = 4``) changes
+no logic of the monitor; every block scales through its parameters:
+
+* injection: ``INJ_LANES`` is ``P`` bits, the whole 32-bit register at ``P = 32``; the lane
+  select, the XOR and the erasure flags are per lane, so the stage keeps one XOR level on the
+  symbol path;
+* capture rings: ``N_SLOTS + 2`` = 10 entries (6 in enterprise), the halt snapshot unchanged
+  (``T_MAX`` = 16). The bound of the section "Hazards" rests on the buffer slots, whatever the
+  number of solvers: the four solvers and the Chien search hold codewords that hold slots. A
+  ring's arrays are separate flip-flop arrays: the solver-input ring's hold 6,790 bits in all
+  (errata syndromes, erasure locator, counts, contexts, positions) and the solver-output
+  ring's 5,160, each array at most 3,300 bits (``r_gamma``, 10 x 33 symbols; 3,720 bits with
+  the parity an ``ers_ram_1r1w`` wrapper would add), below the 4,096 bits from which the
+  wrappers use a macro, so a wrapper per array would build the same flip-flops;
+* release gate: eight pairs of 8-bit counts; decided codewords whose first beat has not left
+  are at most ``N_SLOTS + 3`` = 11 apart, far within the wrap;
+* profile constants: the window layout holds ``P <= 32`` lanes (``SYN_SCALE0`` at byte
+  offsets ``0x100-0x17F``, ``FORNEY0`` at ``0x180-0x1FF`` of each profile's block: full at
+  ``P = 32``);
+* counters, histogram (``T_MAX + 2`` bins) and trace (1024 entries) as in enterprise.
+
 Built and not built
 -------------------
 

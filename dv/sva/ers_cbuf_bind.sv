@@ -1,10 +1,11 @@
 // ers_cbuf_bind: binds ers_cbuf_chk into every ers_cbuf instance.
 bind ers_cbuf ers_cbuf_chk #(
-    .P      (P),
-    .N_SLOTS(N_SLOTS),
-    .ROWS   (ROWS),
-    .SLOT_W (SLOT_W),
-    .RAM_AW (RAM_AW)
+    .P       (P),
+    .N_SLOTS (N_SLOTS),
+    .ROWS    (ROWS),
+    .SLOT_W  (SLOT_W),
+    .RAM_AW  (RAM_AW),
+    .WR_STAGE(ERR_WR_STAGE)
 ) u_cbuf_chk (
     .clk              (clk),
     .rst              (rst),

@@ -23,6 +23,7 @@ module ers_cbuf_chk
     parameter int ROWS = 64,
     parameter int SLOT_W = 2,
     parameter int RAM_AW = 8,
+    parameter bit WR_STAGE = 1'b0,  // the errata RAM write one cycle after its row's handshake
     localparam int OCC_W = $clog2(N_SLOTS + 2),
     localparam int ID_W = JOB_W + CW_IDX_W
 ) (
@@ -553,7 +554,17 @@ module ers_cbuf_chk
   logic [GEN_B-1:0] early_gen;
   logic [GEN_B-1:0] err_wr_gen;
 
-  assign err_wr_gen = early_wr ? early_gen : GEN_B'(e_cw.c);
+  logic [GEN_B-1:0] err_take_gen;  // codeword of the row classified now
+
+  assign err_take_gen = early_wr ? early_gen : GEN_B'(e_cw.c);
+  if (WR_STAGE) begin : g_wr_stage
+    // The RAM write (err_wr_en) follows the classification by one cycle.
+    logic [GEN_B-1:0] err_take_gen_q;
+    always_ff @(posedge clk) err_take_gen_q <= err_take_gen;
+    assign err_wr_gen = err_take_gen_q;
+  end else begin : g_wr_now
+    assign err_wr_gen = err_take_gen;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -13,7 +13,8 @@
 // taken) says ok; each later row once its errata row is in; pad and punctured lanes not valid; a
 // codeword discarded at its decision or whose job slot has failed at its start leaves as one
 // empty beat. Latency: decision handshake d with errata row 0 in: out valid in d+1; a decision
-// stored earlier and errata row 0 written in cycle w: out valid in w+3; rows one per cycle with
+// stored earlier and errata row 0 written in cycle w: out valid in w+3 (w+4 with more than four
+// slots, whose errata RAM write is registered); rows one per cycle with
 // no bubble between codewords. Handshakes: in.ready, errata.ready, dec.ready are registers; out
 // and rec from FIFOs. RAMs (1R1W): codeword buffer and errata store, each N_SLOTS*ceil(1023/P) x
 // P*10; a used row failing its parity check is reported on perr (entry 0 or 1).
@@ -46,6 +47,9 @@ module ers_cbuf
   localparam int REC_DEPTH = 2;
   localparam int RFIFO_W = $bits(status_rec_t) + $bits(cw_ctx_t);
   localparam int NG = (ROW_W + PAR_GRAIN - 1) / PAR_GRAIN;  // parity bytes of a row
+  // With more than four slots (wide configuration) the slot-indexed mask select of the release
+  // start lies in front of the errata write enable: the errata RAM write is registered.
+  localparam bit ERR_WR_STAGE = (N_SLOTS > 4);
 
   if (P < 1 || P > 32) begin : g_bad_param0
     $fatal(1, "ers_cbuf: P must be in 1..32");
@@ -166,9 +170,10 @@ module ers_cbuf
   );
 
   ers_cbuf_ewr #(
-      .P      (P),
-      .N_SLOTS(N_SLOTS),
-      .ROWS   (ROWS)
+      .P       (P),
+      .N_SLOTS (N_SLOTS),
+      .ROWS    (ROWS),
+      .WR_STAGE(ERR_WR_STAGE)
   ) u_ewr (
       .clk        (clk),
       .rst        (rst),

@@ -16,7 +16,8 @@
 // owner written (a source sends a codeword's rows in ascending order, so a row it skipped is
 // never sent afterwards), or the owner complete; a row not sent reads as zero (row_written low,
 // no errata read).
-// Latency: the RAM write in the cycle of the handshake; the row readable from the next cycle.
+// Latency: the RAM write in the cycle of the handshake (WR_STAGE: in the next cycle, from a
+// register); the row readable from the next cycle (WR_STAGE: not in its RAM write cycle).
 // Handshake: e_ready is a register, low only in the cycle of an early row's write.
 module ers_cbuf_ewr
   import ers_pkg::*;
@@ -24,6 +25,7 @@ module ers_cbuf_ewr
     parameter int P = 16,
     parameter int N_SLOTS = 4,
     parameter int ROWS = 64,
+    parameter bit WR_STAGE = 1'b0,  // RAM write one cycle after the handshake
     localparam int SLOT_W = (N_SLOTS > 1) ? $clog2(N_SLOTS) : 1,
     localparam int RAM_AW = $clog2(N_SLOTS * ROWS),
     localparam int ROW_AW = $clog2(ROWS),
@@ -112,10 +114,52 @@ module ers_cbuf_ewr
   assign early_wr = early_v && !e_ready;
 
   // RAM write: the row taken now, or the early row in its write cycle (no row is taken then).
-  assign wr_en = c_own || c_next || early_wr;
-  assign wr_addr = early_wr ? RAM_AW'(early_slot) * RAM_AW'(ROWS) :
+  logic              w_en;
+  logic [RAM_AW-1:0] w_addr;
+  sym_t [     P-1:0] w_data;
+  logic              pend_hit;  // the word the release reads now is being written
+
+  assign w_en = c_own || c_next || early_wr;
+  assign w_addr = early_wr ? RAM_AW'(early_slot) * RAM_AW'(ROWS) :
       RAM_AW'(e_slot) * RAM_AW'(ROWS) + RAM_AW'(e_r);
-  assign wr_data = early_wr ? early_val : e_val;
+  assign w_data = early_wr ? early_val : e_val;
+
+  if (WR_STAGE) begin : g_wr_stage
+    // The write reaches the RAM one cycle later, from registers, so that the wrapper's parity
+    // generation (its injection flip follows the write enable) is not behind the row's
+    // classification, which waits for the release start and done of the same cycle through the
+    // slot's mask select. The mask bit is set at the handshake as without the stage, so the
+    // row is known from the next cycle; only the read of the word in its RAM write cycle is
+    // held (pend_hit clears row_avail for that cycle: a row that needs its errata then waits one
+    // cycle, a row that needs none reads no errata word).
+    logic              wq_v;
+    logic [RAM_AW-1:0] wq_addr;
+    sym_t [     P-1:0] wq_data;
+    logic [RAM_AW-1:0] rd_addr;
+
+    always_ff @(posedge clk) begin
+      if (rst) wq_v <= 1'b0;
+      else wq_v <= w_en;
+    end
+
+    always_ff @(posedge clk) begin
+      if (w_en) begin
+        wq_addr <= w_addr;
+        wq_data <= w_data;
+      end
+    end
+
+    assign rd_addr  = RAM_AW'(rel_slot) * RAM_AW'(ROWS) + RAM_AW'(rd_row[ROW_AW-1:0]);
+    assign pend_hit = wq_v && (wq_addr == rd_addr);
+    assign wr_en    = wq_v;
+    assign wr_addr  = wq_addr;
+    assign wr_data  = wq_data;
+  end else begin : g_wr_now
+    assign pend_hit = 1'b0;
+    assign wr_en    = w_en;
+    assign wr_addr  = w_addr;
+    assign wr_data  = w_data;
+  end
 
   assign row_written = mask[bank[rel_slot]][rel_slot][rd_row[ROW_AW-1:0]];
   // Rows lie below ROWS (the source's row and the release row): the upper bits are zero.
@@ -128,7 +172,7 @@ module ers_cbuf_ewr
     end
   end
   assign row_final = |(mask[bank[rel_slot]][rel_slot] & rows_above);
-  assign row_avail = row_final || cmpl[bank[rel_slot]][rel_slot];
+  assign row_avail = (row_final || cmpl[bank[rel_slot]][rel_slot]) && !pend_hit;
   assign may_start = !late[rel_slot];
 
   // The release's owner is complete at its done if its last row came before or comes now.
