@@ -500,6 +500,19 @@ draining; an input always preferred was caught by its fairness assertion. Not ru
 addressing: top_*_dbg, top_*_regs, the enterprise error bench, coverage builds, ``make synth``;
 the figures below are of the buffer before slot addressing.
 
+Eight slots and the errata write stage. The wide top level was not built for these runs (its
+elaboration stopped at the queue manager's data width check); the buffer with eight slots and the
+write stage was run in the enterprise top level with ``N_SLOTS = 8`` (an enterprise parameter
+set changed in that one figure, a private build, not shipped), every checker bound:
+``DecSingleTest``, ``DecJobsTest``, ``DecPairedSolversTest``, ``DecErasuresTest``,
+``DecPunctureTest``, ``DecShortCodewordsTest``, ``RbdPositionsTest``, ``RbdMixTest``,
+``DbgHaltTest`` and ``ParErrataTest`` passed; ``DecPerfTest`` measured 15.06 input bytes per
+cycle, read busy 94.1 %, latency 40 cycles isolated and 39 to 41 over the 64 (target 48);
+``RbdPerfTest`` (16 erased positions) 15.54 input bytes per cycle and latency 37 isolated, 35
+to 38 over the 64, one cycle more for the isolated codeword than the four-slot enterprise
+buffer's 36 (the rebuild unit's rows follow its decision, so the write stage's cycle shows;
+its target of 32 is missed either way, Known issues).
+
 Release 1.0 buffer (two errata areas, errata and decisions paired by order): top_boot_decode and
 top_boot_errors (quick builds, then coverage builds), top_boot_dbg (quick build),
 top_enterprise_decode and top_enterprise_perf (coverage builds): every test passes but the known
