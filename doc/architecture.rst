@@ -309,16 +309,20 @@ Chien erasure flags     128 x 33           1 x regfile 128x64           256 x 9,
 other buffers, FIFOs    up to 4,096 bits   flops                        flops
 ======================  =================  ===========================  ==================
 
-Wide configuration (next release), with parity on (stored widths in brackets):
+The wide configuration (next release), by RAM as its units have it:
 
-======================  ======================  ==============================================
-RAM                     wide                    macros (wide)
-======================  ======================  ==============================================
-codeword buffer         256 x 320 (256 x 360)   12 x regfile 128x64 (2 banks x 6 tiles)
-errata store            256 x 320 (256 x 360)   12 x regfile 128x64 (2 banks x 6 tiles)
-monitor capture rings   10 entries, each array  flops (``r_gamma``, the largest: 10 x 330
-                        at most 3,300 bits      bits, 3,720 with the parity a wrapper adds)
-======================  ======================  ==============================================
+======================  ==========  ===========================  ==============================
+RAM                     wide        macros (wide)                stored word (byte parity)
+======================  ==========  ===========================  ==============================
+read reorder buffer     256 x 258   10 x regfile 128x64 (2 x 5)  256 x 291
+write burst buffer      32 x 288    8 x regfile 32x46            32 x 324 (data channel)
+status burst buffer     8 x 288     flops                        8 x 324, 2,592 bits
+codeword buffer         256 x 320   12 x regfile 128x64 (2 x 6)  256 x 360
+errata store            256 x 320   12 x regfile 128x64 (2 x 6)  256 x 360
+monitor capture rings   10 entries  flops                        no wrapper; each array at most
+                                                                 3,300 bits (``r_gamma``, 10 x
+                                                                 330; 3,720 with byte parity)
+======================  ==========  ===========================  ==============================
 
 The codeword buffer and the errata store hold ``N_SLOTS = 8`` slots of ``ceil(1023/32) = 32``
 rows of 32 symbols: the same 256 words as in the enterprise configuration, twice as wide (five
