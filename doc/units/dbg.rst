@@ -610,6 +610,17 @@ no logic of the monitor; every block scales through its parameters:
   ``P = 32``);
 * counters, histogram (``T_MAX + 2`` bins) and trace (1024 entries) as in enterprise.
 
+``make synth CONFIG=wide UNIT=ers_dbg SYN_JOBS=1`` (before placement, the synthesis summary):
+140,485 cells, 26,660 um^2 with the trace RAM's twenty single-port macros; ``ers_dbg_halt``
+87,327 cells (12,257 um^2: ten positions of the three rings), ``ers_dbg_occ`` 14,646, the
+one-event bank 10,512, ``ers_dbg_pconst`` 10,686, the trace block 738 cells and its macros
+(7,141 um^2). Worst setup slack +147.3 ps at the slow corner, on the port-to-port path through
+the injection stage (``pk_dec`` context in, ``dec_out`` symbol out, with the SDC's external
+delays), as in enterprise (+129.2 ps there); the 20 worst endpoints are all on it. Hold +46.4
+ps at the slow corner and -14.2 ps at the fast corner at a data input of a trace RAM macro
+(unbuffered netlist, left to the layout's hold repair). No path failed, so the monitor's RTL is
+unchanged for the wide configuration.
+
 Built and not built
 -------------------
 
