@@ -267,6 +267,17 @@ A row that the release waits for therefore leaves one cycle later (errata row wr
 errata row 0, so the first row of a decode codeword is not delayed (table above). Enterprise
 and boot (four slots and two) write in the handshake cycle as before.
 
+``make synth CONFIG=wide UNIT=ers_cbuf SYN_JOBS=1`` (before placement, the synthesis summary).
+Without the write stage: worst setup slack -87.7 ps at the slow corner, from the release slot
+through the mask select, the release start and done, the row's classification and the write
+enable into the parity generation of the errata store's wrapper and the macro data inputs
+(every one of the 20 worst endpoints on that path); 24,068 cells, 9,844.5 um^2. With the
+stage: +75.8 ps, from the release slot to the next-state masks (the classification's clear and
+set); 24,941 cells, 10,021.2 um^2 (codeword buffer and errata store 3,760.5 um^2 each with
+their 12 macros, the errata write side 1,004.2); worst hold slack +5.7 ps at the slow corner and
+-48.1 ps at the fast corner, at a data input of an errata store macro (a flip-flop straight into
+a macro, left to the layout's hold repair, as in enterprise).
+
 The slot index fits the context's ``ctx.buf_slot`` field (``BUF_SLOT_W`` = 3 bits, up to 8
 slots); more slots would need a wider field, which ``ers_pkg`` owns. Every ``N_SLOTS``-sized
 structure scales with the parameter: the slot table, the held flags and identities, the
@@ -500,8 +511,12 @@ draining; an input always preferred was caught by its fairness assertion. Not ru
 addressing: top_*_dbg, top_*_regs, the enterprise error bench, coverage builds, ``make synth``;
 the figures below are of the buffer before slot addressing.
 
-Eight slots and the errata write stage. The wide top level was not built for these runs (its
-elaboration stopped at the queue manager's data width check); the buffer with eight slots and the
+Wide configuration (``top_wide_main``, quick build, every checker bound): ``DecSingleTest``,
+``DecJobsTest`` and ``DecPairedSolversTest`` passed.
+
+Eight slots and the errata write stage at ``P = 16``. Before the wide top level could be
+built (its elaboration stopped at the queue manager's data width check), the buffer with eight
+slots and the
 write stage was run in the enterprise top level with ``N_SLOTS = 8`` (an enterprise parameter
 set changed in that one figure, a private build, not shipped), every checker bound:
 ``DecSingleTest``, ``DecJobsTest``, ``DecPairedSolversTest``, ``DecErasuresTest``,
