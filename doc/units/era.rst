@@ -52,7 +52,7 @@ Structure
   in --> [cap C0: lane locators, prefix counts] --> [C1: capacity cut, buffer entries]
            --> [C2: bank write] --> root buffer (RB_ROWS x P entries, flops)
                   |                               |
-                  | summary queue (4)             | build queue (4)
+                  | summary queue (Q)             | build queue (Q)
                   v                               v
   synd --> [syndrome buffer] --> [mod engine] <-- [bld: reader, T1, T2 pair terms, build,
                                       |             Gamma hold register]
@@ -79,7 +79,12 @@ Capture (``ers_era_cap``)
   stored positions its summary (count, field) is pushed into the build queue.
 
 ``NRB = RB_ROWS * P`` with ``RB_ROWS = ceil(4*T_MAX/P) + 1`` holds two codewords' worth of
-positions plus one beat: 80 entries at the enterprise set, 20 at boot.
+positions plus one beat: 80 entries at the enterprise set, 20 at boot, 96 (three rows of 32
+banks) at wide. Nothing in the capture assumes P <= 16: the prefix count has ``log2(P)``
+levels (five at P = 32, counts of six bits), the bank match is ``P x P`` (32 x 32), the lane
+constants are ``alpha^(-l)``, ``l <= P``, per field, and the entry index wraps at ``NRB``
+(not a power of two) by compare and subtract. At P = 32 a beat can carry more erasures than
+n-k of the shortest codes; the capacity cut of C1 applies per beat as at P = 16.
 
 Locator build (``ers_era_bld``)
 -------------------------------
@@ -170,6 +175,18 @@ codeword) for every e:
   only occurs when the reader was idle;
 * engine: ``G`` cycles, the next codeword in the following cycle; bypass: one cycle.
 
+Summary queue depth. Each of the two summary queues holds a codeword from its last beat until
+its errata-syndrome start (summary queue) or its last locator group (build queue), about 11
+cycles for a codeword with n-k erasures. ``in.ready`` counts queue entries without the pops of
+the same cycle (so that it does not wait on the engine's start decision), which releases an
+entry one cycle late. At P = 16 the shortest codes of the tables are four beats or more and
+four entries suffice; at P = 32, RS(63,50) is two beats, the input runs ahead until the queues
+are full, and with four entries the first interval after they filled was measured at 8 cycles
+against the bound of 7 (e = n-k = 13; the later intervals 7). With eight entries at P = 32 the
+longest interval is 7. The P <= 16 sets keep four entries (a generate-time choice: their logic
+is unchanged); the cost at P = 32 is four more entries of each queue (``era_cw_t``, 20 bits,
+and ``era_bld_t``, 7 bits) and one more count bit.
+
 Measured (full-rate test, no stalls, syndromes two cycles after the last beat): the longest
 interval between consecutive codewords' first beats equalled or stayed below the bound for
 every profile of the main tables, for e = p, e = n-k and random e: for example 16 cycles
@@ -225,8 +242,9 @@ Parameters
 
 ``P`` a power of two, at least 2; ``T_MAX >= 1`` with ``2*T_MAX`` at most 62; ``N_PROFILES``
 1..8; ``ROOTS_PER_CYCLE`` 2 (the reversed locator build and the errata-syndrome engine are
-written for two coefficients a cycle; both shipped configurations use 2); summary queue depth 4
-(at least 2). Checked at elaboration with ``$fatal``.
+written for two coefficients a cycle; every shipped configuration uses 2); summary queue depth
+``Q`` 4 for P <= 16 and 8 for P = 32 (at least 2, see "Initiation interval"). Checked at
+elaboration with ``$fatal``.
 
 Resources
 ---------
@@ -281,4 +299,19 @@ exercised only at the top level. At the top level: ``top_boot_traffic`` and
 combine-and-decode, GF(2^10) profiles, paired solvers and random profiles
 (``top_boot_decode``, ``top_enterprise_decode``) 6 of 6 each. Verilator ``-Wall`` and slang
 (``make lint``) report nothing on the enterprise and boot configurations; ``make elab`` reports
-no error or warning. Not run: gate-level simulation, ASAP7 synthesis and timing, formal proofs.
+no error or warning. Not run: gate-level simulation, formal proofs.
+
+Wide set (``unit_era_wide``: P = 32, T_MAX = 16, eight profiles, the enterprise profile
+tables; ``dv/run.py --only unit_era_wide``): 6 of 6 tests pass with the checkers bound. Full
+rate: the longest codeword interval at or below ``max(B, ceil((n-k)/2))`` for every profile of
+the main table and every e batch: 8 (bound 8) for RS(255,239), 17 (17) for RS(528,514), 16
+(16) for RS(255,223) with e = n-k, 7 (7) for RS(63,50) with e = n-k, 10 (10) for RS(100,80),
+15 (15) for RS(160,130), 32 (32) for RS(1023,991); the e = 0 pass-through 1 cycle except behind
+an e > 0 codeword (up to 5). Two changes were needed at P = 32: the summary queues of eight
+entries ("Initiation interval"; with four the RS(63,50) e = n-k batch measured an interval of
+8, intervals 2, 2, 2, 8, 7, 7, 7), and in the checker the order references sized by the queue
+depth (``2*Q_DEPTH`` codewords: with eight entries the bench's delayed syndromes left more
+than the earlier fixed 8 codewords between last beats and syndromes). The edge test's
+middle-beat pattern keeps to positions below n (at P = 32 the middle beat of a one- or two-beat
+code is its front pad). Verilator ``-Wall`` on the bench harness at the wide parameters
+reports nothing in the unit's files.

@@ -77,7 +77,10 @@ module ers_era_chk
     input logic                                byp_sin,
     input logic                                byp_syn
 );
-  localparam int ORD_DEPTH = 8;  // codewords between the last input beat and the output
+  // Codewords between the last input beat and the output: at most the summary queue's depth
+  // waiting for syndromes, plus those in the engine and the output register (8 at Q_DEPTH = 4,
+  // 16 at 8; a power of two, the pointers wrap).
+  localparam int ORD_DEPTH = 2 * Q_DEPTH;
   localparam int ORD_AW = $clog2(ORD_DEPTH);
   localparam int N_COEF = 2 * T_MAX + 1;
 

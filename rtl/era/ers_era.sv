@@ -43,7 +43,11 @@ module ers_era
   localparam int RB_AW = LANE_W + ROW_W;
   localparam int PC_W = $clog2(P + 1);
   localparam int RD_W = $clog2(R + 1);
-  localparam int Q_DEPTH = 4;  // codeword summaries in flight per summary queue
+  // Codeword summaries in flight per summary queue: every codeword between its last beat and
+  // its errata-syndrome start (about 11 cycles for n-k erasures) holds an entry. At P = 32 a
+  // short codeword is two beats, so four entries would throttle the input below the initiation
+  // interval when the queues fill; eight cover it. P <= 16 keeps four.
+  localparam int Q_DEPTH = (P > 16) ? 8 : 4;
 
   if (P < 2 || (1 << LANE_W) != P) begin : g_bad_p
     $fatal(1, "ers_era: P must be a power of two, at least 2");
