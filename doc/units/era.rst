@@ -222,8 +222,27 @@ group size before the late issue and group-size selects. A generic Yosys mapping
 gates of the earlier version (as for the syndrome computer, on a flat-port wrapper in a scratch
 area; not repeated for this version) gave a longest register-to-register path of 23 gates for
 both the enterprise and boot sets (the prefix count of the input flags
-into the claim adder; the engine's operand select, multiplier and XOR are shorter). No ASAP7
-synthesis or timing analysis of this unit has been run.
+into the claim adder; the engine's operand select, multiplier and XOR are shorter).
+
+Synthesis and static timing of the unit on its own at the wide set (``make synth CONFIG=wide
+UNIT=ers_era``, ASAP7, slow corner, core_clk 2.0 ns with the SDC's input delays; before
+placement, ideal clocks), with the summary queues of eight entries:
+
+=====================  =====================================================================
+figure                 wide (P = 32, T_MAX = 16)
+=====================  =====================================================================
+worst setup slack      +552.7 ps, input ``out.ready`` through the output register's release,
+                       the hold register's release and the build stall to the reader's
+                       written count ``avail``; the 20 worst paths all start at ``out.ready``
+                       (into the reader, the hold register and the build queue's pointers)
+hold, slow / fast      +50.6 ps / -0.7 ps (the capture's room register, before placement: no
+                       clock tree, no hold repair)
+cells, area            68,757 cells, 8,724 um^2: errata-syndrome stage 29,104, locator build
+                       21,406, capture 11,230, root buffer 960 (96 entries), top 6,057
+=====================  =====================================================================
+
+The 32-lane capture (prefix count of five levels, the 32 x 32 bank match, the claim) does not
+reach the 20 worst paths; no stage was added, and the latency is that of P = 16.
 
 State
 -----
@@ -249,15 +268,16 @@ elaboration with ``$fatal``.
 Resources
 ---------
 
-=====================================  ====================  ==========  ======
-item                                   count                 enterprise  boot
-=====================================  ====================  ==========  ======
-variable multipliers: pair term        1                     1           1
-variable multipliers: locator build    4*T_MAX+1             65          17
-variable multipliers: engine           4*T_MAX-1             63          15
-constant matrices per field (C0)       P+1                   17          5
-root buffer entries (flops)            RB_ROWS*P             80          20
-=====================================  ====================  ==========  ======
+=====================================  ====================  ==========  ======  ======
+item                                   count                 enterprise  boot    wide
+=====================================  ====================  ==========  ======  ======
+variable multipliers: pair term        1                     1           1       1
+variable multipliers: locator build    4*T_MAX+1             65          17      65
+variable multipliers: engine           4*T_MAX-1             63          15      63
+constant matrices per field (C0)       P+1                   17          5       33
+root buffer entries (flops)            RB_ROWS*P             80          20      96
+summary queue entries (each queue)     Q                     4           4       8
+=====================================  ====================  ==========  ======  ======
 
 The flop and gate counts of the earlier modified-syndrome version (3,925 and 48,446 enterprise,
 1,227 and 10,143 boot, generic Yosys mapping) have not been taken again for this version: the
