@@ -319,7 +319,9 @@ exercised only at the top level. At the top level: ``top_boot_traffic`` and
 combine-and-decode, GF(2^10) profiles, paired solvers and random profiles
 (``top_boot_decode``, ``top_enterprise_decode``) 6 of 6 each. Verilator ``-Wall`` and slang
 (``make lint``) report nothing on the enterprise and boot configurations; ``make elab`` reports
-no error or warning. Not run: gate-level simulation, formal proofs.
+no error or warning. Not run: gate-level simulation, formal proofs, ASAP7 synthesis of the
+enterprise and boot sets. After the changes below, ``unit_era_enterprise`` and ``unit_era_boot``
+were run again: 6 of 6 tests pass in each (their queue depth and checker depth are unchanged).
 
 Wide set (``unit_era_wide``: P = 32, T_MAX = 16, eight profiles, the enterprise profile
 tables; ``dv/run.py --only unit_era_wide``): 6 of 6 tests pass with the checkers bound. Full
