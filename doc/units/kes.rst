@@ -450,4 +450,7 @@ tables): 9 of 9 tests pass, with the bound checkers (one-hot pointers of four bi
 ``in.ready`` against the dispatch solver's); isolated latencies per e equal to the enterprise
 figures above; full rate at B = 8 (RS(255,239), RS(255,223)) and 17 (RS(528,514)): no codeword
 taken late in any batch (t errors, e = n-k, random, worst case); skip tokens in a stream of one
-codeword every 8 cycles: none late; 16 tokens back to back taken over 24 cycles.
+codeword every 8 cycles: none late; 16 tokens back to back taken over 24 cycles. A mutant
+that rotates the dispatch pointer the other way (the same as the original with two solvers, so
+invisible to the enterprise bench) fails ``KesBankTest`` in ``unit_kes_wide`` (results out of
+order from the first paced batch on), run on a scratch copy.
