@@ -317,7 +317,16 @@ RAM                     wide        macros (wide)                stored word (by
 read reorder buffer     256 x 258   10 x regfile 128x64 (2 x 5)  256 x 291
 write burst buffer      32 x 288    8 x regfile 32x46            32 x 324 (data channel)
 status burst buffer     8 x 288     flops                        8 x 324, 2,592 bits
+codeword buffer         256 x 320   12 x regfile 128x64 (2 x 6)  256 x 360
+errata store            256 x 320   12 x regfile 128x64 (2 x 6)  256 x 360
+monitor capture rings   10 entries  flops                        no wrapper; each array at most
+                                                                 3,300 bits (``r_gamma``, 10 x
+                                                                 330; 3,720 with byte parity)
 ======================  ==========  ===========================  ==============================
+
+The codeword buffer and the errata store hold ``N_SLOTS = 8`` slots of ``ceil(1023/32) = 32``
+rows of 32 symbols: the same 256 words as in the enterprise configuration, twice as wide (five
+64-bit tiles without parity, six with its 40 bits).
 
 The GF inverse tables of the Chien search and Forney unit are constant tables of logic, not
 RAMs. The trace buffer of the debug unit uses ``ers_ram_1p``.
