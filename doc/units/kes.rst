@@ -304,6 +304,16 @@ about 105 ps) between the multiplier's XOR tree and the collect AND-OR; the path
 Area: enterprise 78,799 cells, 9,851 um^2 (the two solvers 37,894 and 37,721 cells); boot
 11,965 cells, 1,480 um^2.
 
+Wide set (``make synth CONFIG=wide UNIT=ers_kes_bank``, four solvers, same corner, clock and
+SDC): worst setup +299.2 ps, the enterprise set's worst path (input ``ctx`` through the
+profile lookup, the readout-position choice and the e = 0 first iteration to a ``delta``
+nonzero flag of the load), now in each of the four solvers between +299.2 and +305.6 ps; the
+20 worst paths are all of that kind, so the four-input collect AND-OR, the promise and the
+bank's ``in.ready`` (one-hot pointers of four bits) stay below them. Hold +48.9 ps at the slow
+corner, -1.3 ps at the fast one (a solver's theta flag register, before placement: no clock
+tree, no hold repair). Area 156,360 cells, 19,317 um^2 (solvers 37,713 to 37,843 cells each,
+bank output register and control 5,153). No stage was added; the latencies above hold.
+
 State
 -----
 
@@ -405,7 +415,7 @@ Run for this version of the unit:
   cancels the coefficient at the predicted top (found by a Python model of the array written
   from the algorithm above, 23 inputs per configuration over the profiles with n-k <= 16):
   passes in both configurations, and fails in both with the hazard output forced to 0.
-* Synthesis and static timing as above.
+* Synthesis and static timing as above (enterprise and boot; wide with four solvers).
 * Not run: the repository's unit bench as rewritten for this interface, the top-level benches,
   formal proofs, coverage, layout.
 
