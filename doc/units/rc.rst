@@ -292,7 +292,9 @@ runs of 60 to 80 jobs mixing all four opcodes over eight profiles (both fields, 
 1023, shortening, puncturing up to 9, one-beat codewords, lists of 0 to 63 entries with
 out-of-range entries), random alignment of every stream, source and sink duty from 40% to 100%;
 no mismatch and no assertion failure. It does not drive error responses or cut reads (the
-top-level error tests do).
+top-level error tests do). At the top level, the wide build's combine, puncture, short-codeword
+and GF(2^10) cases (``top_wide_main``: ``DecCombineTest``, ``DecPunctureTest``,
+``DecShortCodewordsTest``, ``Gf10JobsTest``, ``Gf10ProfilesTest``) pass.
 
 Timing at ``P = 32``: the stock flow's synthesis of the unit through the same flat-port wrapper
 (``make synth CONFIG=wide UNIT=ers_rc`` stops at elaboration, see "Parameters"), timed as
