@@ -511,8 +511,16 @@ draining; an input always preferred was caught by its fairness assertion. Not ru
 addressing: top_*_dbg, top_*_regs, the enterprise error bench, coverage builds, ``make synth``;
 the figures below are of the buffer before slot addressing.
 
-Wide configuration (``top_wide_main``, quick build, every checker bound): ``DecSingleTest``,
-``DecJobsTest`` and ``DecPairedSolversTest`` passed.
+Wide configuration (quick build, every checker bound): ``top_wide_main`` ``DecSingleTest``,
+``DecJobsTest``, ``DecPairedSolversTest``, ``DecErasuresTest``, ``DecPunctureTest``,
+``DecShortCodewordsTest`` (one-beat codewords: the early row and lane flags at 32 lanes) and
+``DecSolverBankTest`` passed; ``top_wide_perf`` ``DecPerfTest``: RS(255,239) at 31.57 input
+bytes per cycle, read busy 98.7 %, latency 37 cycles isolated and 36 to 46 over the 64 (targets
+28, 85 % and 48); ``DecPerf223Test``: RS(255,223) with 16 errors each at 28.04 input bytes per
+cycle (target 28), read busy 87.6 %, latency 53 to 54 cycles. The RS(255,223) run takes a
+codeword every 9.1 cycles, not 8; which stage sets that pace (the slots' residence, the solver
+bank's interval with its hazard cycle at ``2v = n-k``, or the write port's quarter beat of
+record per codeword) was not measured.
 
 Eight slots and the errata write stage at ``P = 16``. Before the wide top level could be
 built (its elaboration stopped at the queue manager's data width check), the buffer with eight
