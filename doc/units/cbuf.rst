@@ -520,7 +520,10 @@ bytes per cycle, read busy 98.7 %, latency 37 cycles isolated and 36 to 46 over 
 cycle (target 28), read busy 87.6 %, latency 53 to 54 cycles. The RS(255,223) run takes a
 codeword every 9.1 cycles, not 8; which stage sets that pace (the slots' residence, the solver
 bank's interval with its hazard cycle at ``2v = n-k``, or the write port's quarter beat of
-record per codeword) was not measured.
+record per codeword) was not measured. An estimate from these figures: a slot is held about as
+long as the latency (the first fill beat comes 4 cycles before the last R handshake, the release
+starts about 4 cycles before the first W), some 53 cycles, so about 6 codewords hold a slot at
+one every 9.1 cycles and the eighth slot is not reached.
 
 Eight slots and the errata write stage at ``P = 16``. Before the wide top level could be
 built (its elaboration stopped at the queue manager's data width check), the buffer with eight
