@@ -165,6 +165,13 @@ the unit); RS(528,514), e = 14: first row 7 cycles, interval 9 with 9 rows (17 b
 bench checks the interval against the codeword's beats in every configuration (known issues
 list the budgets the bench's back-to-back case misses).
 
+Run with the emitter taking its next codeword in its last row's cycle (quick builds): the three
+unit benches (every test but the known ``RbdPerfTest`` passing), ``top_enterprise_rebuild`` and
+``top_boot_rebuild`` (9 passed each), and ``top_enterprise_perf`` ``RbdPerfTest``,
+``RbdPerf223Test`` and ``RbdPerfGf10Test`` with the figures of the known issues (15.56 input
+bytes per cycle and 36 and 38 cycles of latency; 13.78; 16.0): the top-level rates are set
+elsewhere (the erasure unit's pass and the buffer slots, Known issues), not by the emitter.
+
 Multipliers: ``5 * 2*T_MAX`` variable GF multipliers (160 in the enterprise configuration, 40
 in boot), all in the value array; three per lane are shared with the constants engine.
 Constant multipliers: ``2 * 10`` per list entry of the converter and field (``40*NL``: 320
