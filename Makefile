@@ -6,7 +6,7 @@ PYTHON ?= $(VENV)/bin/python
 PYTHON_SYS ?= python3
 CONFIGS := enterprise boot wide
 TOP := ers_top
-# Benches in parallel: the machine's cores, at most 8 (CI has two).
+# Benches in parallel: the cores make may run on (nproc counts its CPU affinity), at most 8.
 JOBS ?= $(shell n=$$(nproc); echo $$((n > 8 ? 8 : n)))
 SV_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
@@ -59,7 +59,7 @@ coverage:
 	@$(PYTHON_SYS) dv/coverage_check.py $(COV)/summary.txt $(BUILD)/sim
 
 # Planted bugs of dv/mutants/mutants.tsv, each in its own copy of the repository against the
-# one test case that must catch it (a quick build of its bench: no line coverage, C++ at -O1),
+# one test case that must catch it (a quick build of its bench: no line coverage, C++ at -O0),
 # or its eqy proof for a row proved equivalent; fails unless every row not waived is killed or
 # proved, and when a mutant's build breaks (never a kill).
 MUT_JOBS ?= $(JOBS)
@@ -191,7 +191,8 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV)/bin/pip install -q -r dv/requirements.txt
 	touch $@
 
-# Unit and top-level tests of both configurations; ends with "N passed, N failed".
+# Unit and top-level tests of the three configurations, each build shared by the benches on it,
+# longest first (dv/run.py); ends with "N passed, N failed".
 test: venv
 	$(PYTHON) dv/run.py --build $(BUILD) -j $(JOBS)
 

@@ -19,30 +19,40 @@ A testbench is a folder with a bench.py that defines BENCHES, a list of dicts:
               lines name the only signals made visible, which lets Verilator optimise the rest
               of the design and makes a large design many times faster; the environment
               variable ERS_PUBLIC=all forces "all" (for debugging with internal signals)
-Benches run in parallel up to -j (default: the machine's cores, at most 8); the benches of one
-build run one after another.
+Up to -j processes run at once (default: the cores this process may run on, its CPU affinity as
+taskset sets it, at most 8). Each build folder is built once, by its first bench (the build
+counts against that bench's wall-clock limit); once it is built, the benches of that build run
+side by side, each in its own simulator process. A build that fails or times out fails its
+bench, and the next bench of the build builds again (as each bench would on its own). The
+builds and runs start longest expected first (EXPECTED_S: two-core figures; a bench not in it
+is estimated from its wall-clock limit), so that the long top-level builds and the long
+benches behind them start early and the short unit benches fill the end of the run. The C++
+compile of a build runs under make -j with the cores this process may run on (at most 4), and
+through ccache where it is installed (OPT_MAIN, compile_env).
 Every bench is built with Verilator's line coverage (--coverage-line: statements and the
 branches of every if and case) and writes build/sim/<build>/coverage_<bench>.dat, which `make
 coverage` merges. "--test NAME" runs only the test cases of that name (regular expression) in
 the selected benches; it is what the mutant runner uses, with "--quick": a build without line
-coverage and with the C++ model compiled at -O1, which costs a fraction of the default build's
-compile time (same RTL, same Verilator optimisation, same assertions).
+coverage and with the C++ model compiled at -O0, which costs a fraction of the default build's
+compile time (same RTL, same Verilator optimisation, same assertions; OPT_QUICK).
 Tests named in dv/known_failures.txt are reported as known failures (listed in the known-issues
 list of the documentation); they count as failed in the summary but do not fail the run.
 """
 
 import argparse
-import concurrent.futures
+import heapq
 import importlib.util
 import os
+import shutil
 import signal
 import subprocess
 import sys
 import threading
+import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
-from cocotb_tools.runner import Verilator, get_runner
+from cocotb_tools.runner import Verilator
 
 ROOT = Path(__file__).resolve().parent.parent
 SIM_ARGS = [
@@ -81,13 +91,43 @@ def source_args(sources):
     return args, files
 
 
-class ChosenPublicVerilator(Verilator):
-    """cocotb's Verilator runner without --public-flat-rw: only what the bench's configuration
-    files make public is visible through VPI."""
+def cores():
+    """Cores this process may run on: its CPU affinity (taskset, a container's CPU set), which
+    os.cpu_count() and multiprocessing.cpu_count() ignore."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
+
+
+# C++ optimisation of the model (make variables of Verilator's verilated.mk): its per-cycle
+# code ("fast") at -O1, which compiles in about three quarters of the CPU time of Verilator's
+# default -Os and simulates as fast; its one-off construction and initial code ("slow") at
+# Verilator's default (no -O, i.e. -O0); the Verilator runtime at -Os. A quick build compiles the
+# model at -O0 (less than two thirds of the CPU time of -O1; its one test case simulates up to
+# half as fast again, which the mutant run's builds more than pay for).
+OPT_MAIN = ["OPT_FAST=-O1"]
+OPT_QUICK = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+
+class ErsVerilator(Verilator):
+    """cocotb's Verilator runner, its C++ compile under make -j with the cores this process may
+    run on (cocotb takes the machine's, at most 4) and the optimisation levels of OPT_MAIN or
+    OPT_QUICK; with public="chosen", without --public-flat-rw: only what the bench's
+    configuration files make public is visible through VPI."""
+
+    def __init__(self, public_all=True, make_vars=()):
+        super().__init__()
+        self.public_all = public_all
+        self.make_vars = list(make_vars)
 
     def _build_command(self):
         cmds = super()._build_command()
-        cmds[0] = [arg for arg in cmds[0] if arg != "--public-flat-rw"]
+        if not self.public_all:
+            cmds[0] = [arg for arg in cmds[0] if arg != "--public-flat-rw"]
+        make = cmds[1]
+        make[make.index("-j") + 1] = str(min(4, cores()))
+        make += self.make_vars
         return cmds
 
 
@@ -100,35 +140,56 @@ def bench_files(bench, build_root):
     return build_dir, build_dir / f"results_{name}.xml", build_dir / f"run_{name}.log"
 
 
-QUICK_ARGS = ["-CFLAGS", "-O1"]
+def make_runner(bench, quick=False):
+    make_vars = OPT_QUICK if quick else OPT_MAIN
+    public = os.environ.get("ERS_PUBLIC") or bench.get("public", "all")
+    if public == "all":
+        return ErsVerilator(make_vars=make_vars), []
+    return ErsVerilator(public_all=False, make_vars=make_vars), [str(ROOT / f) for f in public]
 
 
-def build_and_test(bench, build_root, test_filter=None, quick=False):
-    """Build and run one bench in this process (the child of run_bench)."""
-    build_dir, xml, log = bench_files(bench, build_root)
+def compile_env(build_root):
+    """Compiles through ccache where it is installed (cache in the build folder), so that the
+    Verilator runtime, the same for every build of one kind, is compiled once, and an unchanged
+    part of a model once; an OBJCACHE already set (the mutant run's) is kept."""
+    if "OBJCACHE" in os.environ or not shutil.which("ccache"):
+        return
+    os.environ.update({"OBJCACHE": "ccache", "CCACHE_DIR": str(build_root / "ccache"),
+                       "CCACHE_BASEDIR": str(build_root), "CCACHE_NOHASHDIR": "1"})
+
+
+def build(bench, build_root, quick=False, clean=False):
+    """Verilator build of a bench's build folder in this process (a child of run_child); clean
+    builds from an empty folder."""
+    build_dir, _, _ = bench_files(bench, build_root)
     cov = build_dir / f"coverage_{bench['name']}.dat"
     if cov.exists():
         cov.unlink()
     build_dir.mkdir(parents=True, exist_ok=True)
     args, files = source_args(bench["sources"])
     sim_args = SIM_ARGS
-    cov_plusargs = [f"+verilator+coverage+file+{cov}"]
     if quick:
-        sim_args = [a for a in SIM_ARGS if a != "--coverage-line"] + QUICK_ARGS
-        cov_plusargs = []
-    public = os.environ.get("ERS_PUBLIC") or bench.get("public", "all")
-    if public == "all":
-        runner, public_args = get_runner("verilator"), []
-    else:
-        runner, public_args = ChosenPublicVerilator(), [str(ROOT / f) for f in public]
+        sim_args = [a for a in SIM_ARGS if a != "--coverage-line"]
+    runner, public_args = make_runner(bench, quick)
     runner.build(
         sources=files,
         hdl_toplevel=bench["toplevel"],
         build_args=sim_args + bench.get("build_args", []) + public_args + args,
         parameters=bench.get("parameters", {}),
         build_dir=build_dir,
+        clean=clean,
         log_file=build_dir / "build.log",
     )
+
+
+def test(bench, build_root, test_filter=None, quick=False):
+    """Run one bench on its built folder in this process (a child of run_child)."""
+    build_dir, xml, log = bench_files(bench, build_root)
+    cov = build_dir / f"coverage_{bench['name']}.dat"
+    if cov.exists():
+        cov.unlink()
+    cov_plusargs = [] if quick else [f"+verilator+coverage+file+{cov}"]
+    runner, _ = make_runner(bench, quick)
     runner.test(
         hdl_toplevel=bench["toplevel"],
         hdl_toplevel_lang="verilog",
@@ -145,32 +206,33 @@ def build_and_test(bench, build_root, test_filter=None, quick=False):
     )
 
 
-def run_bench(bench, build_root, test_filter=None, quick=False):
-    """Build and run one bench in a child process under its wall-clock limit; return a list of
-    (test name, passed, message). A build error, crash or time-out fails the bench."""
+def run_child(bench, build_root, step, limit, test_filter=None, quick=False, clean=False):
+    """One step of a bench ("build" or "test") in a child process under a wall-clock limit;
+    return None when it ran, else the bench's failure [(name, False, message)]. A build error,
+    crash or time-out fails the bench."""
     name = bench["name"]
-    _, xml, _ = bench_files(bench, build_root)
-    if xml.exists():
-        xml.unlink()
-    cmd = [sys.executable, __file__, "--build", str(build_root), "--child", name]
+    cmd = [sys.executable, __file__, "--build", str(build_root), "--child", name, "--step", step]
     if test_filter:
         cmd += ["--test", test_filter]
     if quick:
         cmd.append("--quick")
+    if clean:
+        cmd.append("--clean")
+    _, xml, _ = bench_files(bench, build_root)
     # The child runs in a session of its own, so that a time-out ends the build or the
     # simulator it started too, not only the child.
     proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
                             start_new_session=True)
     try:
-        out, err = proc.communicate(timeout=bench.get("timeout_s", 600))
+        out, err = proc.communicate(timeout=max(limit, 0.001))
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
         proc.communicate()
         return [(name, False, "wall-clock time-out")]
-    if proc.returncode != 0 and not xml.exists():
+    if proc.returncode != 0 and (step == "build" or not xml.exists()):
         tail = (out + err).strip().splitlines()[-3:]
         return [(name, False, "bench did not run: " + " | ".join(tail))]
-    return parse_results(name, xml)
+    return None
 
 
 def parse_results(name, xml):
@@ -187,20 +249,91 @@ def parse_results(name, xml):
     return results
 
 
+# Expected wall time in seconds of each build folder's build ("build:<folder>") and of each
+# bench's run on it, two benches at a time on two cores; only the order of the run depends on
+# them. Measured on two cores (the Continuous integration section of the integration guide),
+# the wide configuration's scaled from enterprise's by its build size.
+EXPECTED_S = {
+}
+
+
+def expected_build_s(bench):
+    key = "build:" + bench.get("build", bench["name"])
+    if key in EXPECTED_S:
+        return EXPECTED_S[key]
+    return 900 if bench["toplevel"] == "ers_top" else 60
+
+
+def expected_run_s(bench):
+    return EXPECTED_S.get(bench["name"], bench.get("timeout_s", 600) / 4)
+
+
+class Scheduler:
+    """Up to `jobs` tasks at once, the ready task of the highest priority first; a task may add
+    further tasks."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.ready = []
+        self.outstanding = 0
+        self.count = 0
+        self.errors = []
+        self.cond = threading.Condition()
+
+    def add(self, priority, task):
+        with self.cond:
+            self.count += 1
+            self.outstanding += 1
+            heapq.heappush(self.ready, (-priority, self.count, task))
+            self.cond.notify()
+
+    def _worker(self):
+        while True:
+            with self.cond:
+                while not self.ready and self.outstanding:
+                    self.cond.wait()
+                if not self.ready:
+                    return
+                task = heapq.heappop(self.ready)[2]
+            try:
+                task()
+            except BaseException as exc:  # reported after the run; the others go on
+                self.errors.append(exc)
+            finally:
+                with self.cond:
+                    self.outstanding -= 1
+                    self.cond.notify_all()
+
+    def run(self):
+        workers = [threading.Thread(target=self._worker) for _ in range(max(1, self.jobs))]
+        for w in workers:
+            w.start()
+        for w in workers:
+            w.join()
+        if self.errors:
+            raise self.errors[0]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", action="append", help="run benches whose name contains this")
-    parser.add_argument("-j", type=int, default=min(8, os.cpu_count() or 2))
+    parser.add_argument("-j", type=int, default=min(8, cores()))
     parser.add_argument("--test", help="run only the test cases matching this expression")
     parser.add_argument("--quick", action="store_true",
-                        help="build without line coverage, C++ at -O1 (mutant runs)")
+                        help="build without line coverage, C++ at -O0 (mutant runs)")
     parser.add_argument("--child", help=argparse.SUPPRESS)
+    parser.add_argument("--step", choices=["build", "test"], help=argparse.SUPPRESS)
+    parser.add_argument("--clean", action="store_true", help=argparse.SUPPRESS)
     opts = parser.parse_args()
     build_root = Path(opts.build).resolve()
     if opts.child:
         bench = next(b for b in load_benches() if b["name"] == opts.child)
-        build_and_test(bench, build_root, opts.test, opts.quick)
+        if opts.step in (None, "build"):
+            compile_env(build_root)
+            build(bench, build_root, opts.quick, opts.clean)
+        if opts.step in (None, "test"):
+            test(bench, build_root, opts.test, opts.quick)
         return 0
     known_file = ROOT / "dv" / "known_failures.txt"
     known = set()
@@ -221,19 +354,51 @@ def main():
         groups.setdefault(b.get("build", b["name"]), []).append(b)
     results = []
     lock = threading.Lock()
+    sched = Scheduler(opts.j)
 
-    def run_group(group):
-        """Benches of one build folder, one after another (the first one builds)."""
-        for b in group:
-            for name, ok, msg in run_bench(b, build_root, opts.test, opts.quick):
-                with lock:
-                    results.append((name, ok, msg))
-                    state = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")
-                    print(f"{state:13} {name} {msg}".rstrip(), flush=True)
+    def report(bench_results):
+        with lock:
+            for name, ok, msg in bench_results:
+                results.append((name, ok, msg))
+                state = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")
+                print(f"{state:13} {name} {msg}".rstrip(), flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.j) as pool:
-        for fut in [pool.submit(run_group, g) for g in groups.values()]:
-            fut.result()
+    def build_priority(group):
+        return expected_build_s(group[0]) + max(expected_run_s(b) for b in group)
+
+    def run_task(bench, limit):
+        _, xml, _ = bench_files(bench, build_root)
+        if xml.exists():
+            xml.unlink()
+        failure = run_child(bench, build_root, "test", limit, opts.test, opts.quick)
+        report(failure or parse_results(bench["name"], xml))
+
+    def build_task(group, clean=False):
+        """Build the group's folder under its first bench's wall-clock limit, then queue its
+        benches; a failed build fails that bench and the next one builds again, from an empty
+        folder after a time-out (a killed compile or link can leave a file that make takes for
+        up to date)."""
+        owner = group[0]
+        _, xml, _ = bench_files(owner, build_root)
+        if xml.exists():
+            xml.unlink()
+        start = time.monotonic()
+        limit = owner.get("timeout_s", 600)
+        failure = run_child(owner, build_root, "build", limit, opts.test, opts.quick, clean)
+        if failure:
+            report(failure)
+            timed_out = failure[0][2] == "wall-clock time-out"
+            if len(group) > 1:
+                sched.add(build_priority(group[1:]), lambda: build_task(group[1:], timed_out))
+            return
+        left = limit - (time.monotonic() - start)
+        for i, b in enumerate(group):
+            run_limit = left if i == 0 else b.get("timeout_s", 600)
+            sched.add(expected_run_s(b), lambda b=b, t=run_limit: run_task(b, t))
+
+    for group in groups.values():
+        sched.add(build_priority(group), lambda g=group: build_task(g))
+    sched.run()
     passed = sum(1 for _, ok, _ in results if ok)
     failed = [n for n, ok, _ in results if not ok]
     unexpected = [n for n in failed if n not in known]

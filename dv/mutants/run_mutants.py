@@ -1,10 +1,12 @@
 """Mutant run: every planted bug of dv/mutants/mutants.tsv (deliberate test bugs, never part of
 the product) is applied to its own copy of the repository and run against the test that is to
 catch it, with dv/run.py in that copy. Only the named test case runs (dv/run.py --test), in a
-quick build of the bench (dv/run.py --quick: no line coverage, C++ compiled at -O1; the RTL is
+quick build of the bench (dv/run.py --quick: no line coverage, C++ compiled at -O0; the RTL is
 the product's with the one line changed, assertions on). Where ccache is installed, the C++
 compiles go through it (cache in the build folder), so that the Verilator runtime and the
-unchanged parts of the model are compiled once for all mutants.
+unchanged parts of the model are compiled once for all mutants. Mutants start longest first:
+the proofs, then the builds of the largest configuration's top level, the other top-level
+builds, the unit benches last.
 
 A mutant is killed when its test runs and fails: a failed check, a scoreboard mismatch, an
 assertion or the testbench's cycle watchdog. A build error, a bench that did not run or a
@@ -143,6 +145,17 @@ def run_one(row, build_root, known):
     return row, "SURVIVED", "test passed", seconds
 
 
+def start_rank(row):
+    """Order of the mutants' start: proofs, then top-level builds of the large configurations
+    (several times a boot build's compile), the boot top level, then the unit benches."""
+    bench = row["bench"]
+    if bench == "eqy":
+        return 0
+    if bench.startswith(("top_enterprise", "top_wide")):
+        return 1
+    return 2 if bench.startswith("top_") else 3
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
@@ -159,8 +172,8 @@ def main():
     known = known_failures()
     results = []
     start = time.monotonic()
-    # Proofs and top-level builds first, so that the small unit builds fill the end of the run.
-    todo.sort(key=lambda r: (r["bench"] != "eqy", not r["bench"].startswith("top_")))
+    # Longest first, so that the small unit builds fill the end of the run.
+    todo.sort(key=start_rank)
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.j) as pool:
         for fut in concurrent.futures.as_completed([pool.submit(run_one, r, build_root, known)
                                                     for r in todo]):
