@@ -250,10 +250,29 @@ def parse_results(name, xml):
 
 
 # Expected wall time in seconds of each build folder's build ("build:<folder>") and of each
-# bench's run on it, two benches at a time on two cores; only the order of the run depends on
-# them. Measured on two cores (the Continuous integration section of the integration guide),
-# the wide configuration's scaled from enterprise's by its build size.
+# bench's run on it, two at a time on two cores; only the order of the run depends on them.
+# Measured in a two-core run of .ci/run (integration guide, "Continuous integration") before the
+# wide configuration; the wide build's and benches' are estimates (its build is larger than
+# enterprise's, its main bench runs 15 test modules).
 EXPECTED_S = {
+    "build:top_enterprise": 1090, "build:top_boot": 490, "build:top_wide": 1400,
+    "build:top_static": 40, "build:unit_cells_common": 50, "build:unit_cells_ram": 45,
+    "build:unit_csee_enterprise": 250, "build:unit_csee_boot": 70,
+    "build:unit_era_enterprise": 85, "build:unit_era_boot": 65,
+    "build:unit_kes_enterprise": 110, "build:unit_kes_boot": 70,
+    "build:unit_rbd_enterprise": 125, "build:unit_rbd_boot": 95,
+    "build:unit_syn_enterprise": 145, "build:unit_syn_boot": 55,
+    "top_enterprise_regs": 160, "top_enterprise_traffic": 170, "top_enterprise_perf": 165,
+    "top_enterprise_errors": 240, "top_enterprise_decode": 125, "top_enterprise_rebuild": 120,
+    "top_enterprise_dbg": 155,
+    "top_boot_regs": 150, "top_boot_traffic": 250, "top_boot_errors": 210, "top_boot_decode": 105,
+    "top_boot_rebuild": 115, "top_boot_dbg": 100,
+    "top_wide_main": 450, "top_wide_perf": 250, "top_wide_errors": 120,
+    "top_static": 75, "unit_cells_common": 70, "unit_cells_ram": 5,
+    "unit_csee_enterprise": 45, "unit_csee_boot": 40, "unit_era_enterprise": 10,
+    "unit_era_boot": 10, "unit_kes_enterprise": 45, "unit_kes_boot": 10,
+    "unit_rbd_enterprise": 145, "unit_rbd_boot": 35, "unit_syn_enterprise": 10,
+    "unit_syn_boot": 5,
 }
 
 
