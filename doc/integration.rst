@@ -151,14 +151,74 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs what the checks use and runs the README's test command (``make lint elab
-formal test coverage mutants``). Measured on a clean clone with an empty HOME, the whole run
-pinned to two cores (``taskset -c 0,1``) while other work ran on the machine's other cores:
-61 minutes of wall time (3,679 s: lint, elab and formal 3 minutes, ``make test`` 237 passed and 1
-known failure in 31 minutes, coverage 1 minute, mutants 27 minutes), within CI's limit of 120 minutes,
-on the design before RAM parity; the 46 test cases that parity added and the 49 of the rebuild
-path (two more top-level benches on the existing builds, the rebuild unit's bench in two
-configurations, and short tests) have not been timed on two cores. On eight cores shared with
-two layouts the present run took 56 minutes (``make test`` 328 passed and 5 known failures).
-``make test`` uses every core it is
-given (at most eight), ``make mutants`` as many; on more cores the run is correspondingly
-shorter.
+formal test coverage mutants``); CI's limit is 120 minutes, and a CI machine may have two cores.
+
+Two-core figure of the suite of the enterprise and boot configurations (before the wide
+configuration's build and benches): a clean clone with an empty HOME, the whole run pinned to
+two cores (``taskset -c 6,7``) while other work kept the machine's other six cores busy (load
+average about 30), took 80 minutes of wall time (4,821 s; 8,136 s of user and 542 s of system
+CPU time). In order:
+
+============================== ======== ====================================================
+Step                           Wall     What ran
+============================== ======== ====================================================
+packages, tool check           13 s     ``apt-get``, ``command -v`` of each tool
+``make lint``                  81 s     Verilator and slang on enterprise and boot, Verible
+``make elab``                  106 s    Yosys on both configurations
+``make formal``                46 s     the SymbiYosys tasks and ``tb_fv`` in Verilator
+venv                           30 s     ``pip install -r dv/requirements.txt``
+``make test``                  2,698 s  333 test cases: 328 passed, 5 known failures
+``make coverage``              7 s      lines 99.2 %, branches 99.1 %, 92 cover points
+``make mutants``               1,841 s  27 killed, 1 proved equivalent (eqy), 2 waived
+============================== ======== ====================================================
+
+Inside ``make test`` (from the logs' times), two at a time: the Verilator builds took 2,786 s
+of the 5,396 s that the two workers had (enterprise's top level 1,090 s, boot's 490 s, the
+static bench and the 13 unit builds 1,200 s), the benches' runs 2,559 s (the longest
+``top_enterprise_errors``, 242 s); both workers were busy to the last 30 s. Inside ``make
+mutants``: a boot top-level mutant took 60 to 270 s (the short ones where ccache held the
+model's objects from an earlier mutant: Verilator numbers its temporaries across the design,
+so most one-line changes change every generated file), the enterprise one 467 s, the eqy proof
+155 s, a unit one 7 to 42 s. So on two cores both steps are bound by CPU time, not by the
+order of the work.
+
+What ``dv/run.py`` and ``dv/mutants/run_mutants.py`` do to shorten the run, every test case
+and check unchanged (same RTL, Verilator options, assertions, seeds, wall-clock limits and
+coverage data of the same run):
+
+* A build folder is built once, by its first bench, under that bench's wall-clock limit; then
+  the benches on that build run side by side rather than one after another. Builds and runs
+  start longest expected first, from a table of this run's figures (``EXPECTED_S``; the wide
+  configuration's are estimates), so that the top-level builds start at once and the unit
+  benches fill the end. A build that fails fails its bench, and the next bench of the build
+  builds again (after a time-out, from an empty folder: a killed link leaves an empty
+  executable that make takes for up to date); the output lines and the summary are as before
+  for a bench that times out, a build error on a shared build, a crash, a missing test module
+  and a known failure (checked on small benches of a common cell, before and after).
+* The number of benches at once and the C++ compile's ``make -j`` (at most 4) come from the
+  CPU affinity (``os.sched_getaffinity``; ``nproc`` in the Makefile); cocotb took the machine's
+  cores, so a run pinned to two cores compiled four files at once.
+* The model's per-cycle code is compiled at ``-O1`` (``OPT_FAST``) instead of Verilator's
+  default ``-Os``; its construction and initial code stays at Verilator's default (``-O0``).
+  Measured on the boot top-level build (same generated C++, two cores): 243 s of user CPU time
+  at ``-Os``, 184 s at ``-O1`` (a quarter less), and ``DecJobsTest`` simulated in 46 s of CPU
+  time at ``-O1`` against 49 s at ``-Os``.
+* Every build compiles through ccache (cache in the build folder), so that the Verilator
+  runtime (about 30 s of CPU time at ``-Os``: ``verilated.cpp``, ``verilated_vpi.cpp`` and the
+  others) is compiled once for the whole run; a second unit build found 6 of its 40 compiles in
+  the cache.
+* The mutants' quick builds compile the model at ``-O0`` instead of ``-O1``: 108 s of user CPU
+  time instead of 190 s for the boot top level; their one test case simulates more slowly
+  (``DecJobsTest`` 82 s of CPU time instead of 51 s), which the build more than pays for. The
+  enterprise mutant starts first.
+
+Estimate of the saving on two cores, from the figures above (not measured as a whole run): in
+``make test`` about a quarter of the top-level builds' compile time (about 350 s of the two
+workers' time), the runtime of 14 of the 15 builds (about 420 s) and a quarter of the unit
+models' compile time (about 150 s), so about 7 to 8 minutes of wall time; in ``make mutants``
+about 40 % of the compile time of each mutant that misses the cache, less the slower
+simulation, about 4 to 5 minutes. So about 68 minutes for the suite above on two cores. The
+wide configuration adds a top-level build larger than enterprise's and about 25 test cases;
+not timed on two cores. On more cores the side-by-side benches matter most: before, the
+enterprise build's seven benches ran one after another behind its build (about 2,200 s at the
+two-core figures above); now the longest path is a build and its longest bench.
