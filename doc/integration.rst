@@ -200,9 +200,10 @@ coverage data of the same run):
   cores, so a run pinned to two cores compiled four files at once.
 * The model's per-cycle code is compiled at ``-O1`` (``OPT_FAST``) instead of Verilator's
   default ``-Os``; its construction and initial code stays at Verilator's default (``-O0``).
-  Measured on the boot top-level build (same generated C++, two cores): 243 s of user CPU time
-  at ``-Os``, 184 s at ``-O1`` (a quarter less), and ``DecJobsTest`` simulated in 46 s of CPU
-  time at ``-O1`` against 49 s at ``-Os``.
+  Measured on the boot top-level build (same generated C++): 243 s of user CPU time at ``-Os``
+  and 184 s at ``-O1`` one after the other on two cores, 247 s and 194 s side by side on one
+  core each (about a fifth less); ``DecJobsTest`` simulated in 46 s of CPU time at ``-O1``
+  against 49 s at ``-Os``.
 * Every build compiles through ccache (cache in the build folder), so that the Verilator
   runtime (about 30 s of CPU time at ``-Os``: ``verilated.cpp``, ``verilated_vpi.cpp`` and the
   others) is compiled once for the whole run; a second unit build found 6 of its 40 compiles in
@@ -213,9 +214,9 @@ coverage data of the same run):
   enterprise mutant starts first.
 
 Estimate of the saving on two cores, from the figures above (not measured as a whole run): in
-``make test`` about a quarter of the top-level builds' compile time (about 350 s of the two
-workers' time), the runtime of 14 of the 15 builds (about 420 s) and a quarter of the unit
-models' compile time (about 150 s), so about 7 to 8 minutes of wall time; in ``make mutants``
+``make test`` a fifth of the top-level builds' compile time (about 320 s of the two workers'
+time), the runtime of 14 of the 15 builds (about 420 s) and a fifth of the unit models'
+compile time (about 130 s), so about 7 minutes of wall time; in ``make mutants``
 about 40 % of the compile time of each mutant that misses the cache, less the slower
 simulation, about 4 to 5 minutes. So about 68 minutes for the suite above on two cores. The
 wide configuration adds a top-level build larger than enterprise's and about 25 test cases;

@@ -101,8 +101,8 @@ def cores():
 
 
 # C++ optimisation of the model (make variables of Verilator's verilated.mk): its per-cycle
-# code ("fast") at -O1, which compiled the boot top level in three quarters of the CPU time of
-# Verilator's default -Os and simulated as fast; its one-off construction and initial code
+# code ("fast") at -O1, which compiled the boot top level in about four fifths of the CPU time
+# of Verilator's default -Os and simulated as fast; its one-off construction and initial code
 # ("slow") at Verilator's default (no -O, i.e. -O0); the Verilator runtime at -Os. A quick build
 # compiles the model at -O0: about 60 % of the CPU time of -O1, while its one test case took up
 # to 1.6 times as long to simulate, which the mutant run's builds more than pay for.
