@@ -174,7 +174,7 @@ venv                           30 s     ``pip install -r dv/requirements.txt``
 
 Inside ``make test`` (from the logs' times), two at a time: the Verilator builds took 2,786 s
 of the 5,396 s that the two workers had (enterprise's top level 1,090 s, boot's 490 s, the
-static bench and the 13 unit builds 1,200 s), the benches' runs 2,559 s (the longest
+static bench and the 12 unit builds 1,200 s), the benches' runs 2,559 s (the longest
 ``top_enterprise_errors``, 242 s); both workers were busy to the last 30 s. Inside ``make
 mutants``: a boot top-level mutant took 60 to 270 s (the short ones where ccache held the
 model's objects from an earlier mutant: Verilator numbers its temporaries across the design,
