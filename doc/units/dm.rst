@@ -284,7 +284,7 @@ and the write port reach the limit of the job being read:
     limit = ``K`` x (input bytes of one codeword) + allowance
 
 with ``cw_bytes`` of its profile for decode and combine jobs, ``msg_bytes`` for encode jobs.
-``K`` is ``PACE_KX2 / 2``, 3.5, chosen by measurement (Choice of ``K``, below); 7 at 256 bits
+``K`` is ``PACE_KX2 / 2``, 3.5, chosen by measurement (Choice of ``K``, below); 6.5 at 256 bits
 (Wide configuration, below). The allowance
 covers the bytes still in memory, which count against the limit: the bytes that the R port takes
 at full rate over the memory's read latency.
@@ -674,28 +674,51 @@ they had. The figures at the wide set:
 * Write port. An RS(255,239) codeword is 7.97 R beats and 8.22 W beats (7.97 of data, 0.25 of
   its record), so W caps a decode job at 31.0 input bytes a cycle, against R's 32.
 * Read pacing. The allowance's cap is 8,192 bytes (``CAP_LAT`` 256 cycles, ``LAT x 32``), which
-  ``PACE_STATUS.ALLOW`` (16 bits) holds; counts, sum and limits are 15 bits (``K`` part up to 7 x
+  ``PACE_STATUS.ALLOW`` (16 bits) holds; counts, sum and limits are 15 bits (``K`` part up to 6.5 x
   1,279 bytes, plus the cap and one burst).
 * Parameter checks: ``AXI_DW`` 32 to 256 and a power of two (``ers_dm``), the packer's ``P`` a
   power of two of at least 4, ``MAX_RD`` 4 to 64, ``MAX_WR`` 1 to 16, every interface's width
   equal to the unit's, and the pacing's count width; none refuses the wide set, and an
   ``AXI_DW`` above 256 is refused.
 
-``K`` at 256 bits. The ``K`` part of the limit covers the bytes between a copy-0 grant and their
-W beats that are not in memory: those of the reorder buffer, the decode pipeline and the write
-port, about the rate times some 55 to 60 cycles. Counted per byte of a 512-byte burst of
-RS(255,239) (two codewords): grant to AR 1 cycle, memory ``L``, the R beats up to its codeword's
-last (8 or 16), about 38 cycles to the codeword's first W beat and 4 on average to its own, so
-``L + 55`` on average. The same reckoning gives ``L + 63`` at 128 bits (16 R beats, 8 W beats on
-average), where ``K`` = 3 measured 12.82 bytes a cycle at ``L`` = 2: 797 bytes over 62 cycles, so
-the reckoning errs on the long side. The rate is then about ``(K x 255 + 32 L) / (L + 55)``: with
-``K`` = 3.5, 16.8 bytes a cycle at ``L`` = 2, far below the target of 28; ``K`` = 6 gives 28.0;
-``K`` = 7 (``PACE_KX2`` = 14, twice the codewords at twice the rate in about the same cycles)
-gives 32.4, above the write port's 31. ``K`` = 7 keeps the target with ``T`` up to 66 cycles at
-``L`` = 2 (9 above the reckoning); the bytes above the write port's rate queue there (about 80
-bytes, 3 cycles of latency at ``L`` = 2). At 64 and 128 cycles the allowance carries the memory's
-share and the rate is higher. This is an estimate: the wide decode pipeline was not measured
-(Measured, below).
+``K`` at 256 bits. The ``K`` part of the limit covers the bytes between a copy-0 grant and their W
+beats that are not in memory (reorder buffer, decode pipeline, write port): about the rate times
+some 50 to 60 cycles, twice the bytes of the 128-bit set in about the same cycles. ``K`` = 3.5 would
+hold RS(255,239) near 17 input bytes a cycle at ``L`` = 2 (892 + 64 bytes over about 57 cycles).
+Measured with ``top_wide_perf`` (``DecPerfTest``, ``DecPerfLat64Test``, ``DecPerfLat128Test``:
+RS(255,239), 64 codewords, at most 8 errors each, the test memory's fixed read latency ``L``,
+measured allowance, each test from reset), on the design of the wide configuration as merged with
+this unit:
+
+=====  =======  =============  =========  ============  ============  ========  =========
+``K``  memory   input B/cycle  read busy  latency (64)  latency (64)  isolated  LAT,
+       latency  (>= 28)        (>= 85%)   worst, cyc    median, cyc   codeword  ALLOW
+=====  =======  =============  =========  ============  ============  ========  =========
+7      2        31.63          98.8%      46            44            36        2, 64
+7      64       31.51          98.5%      48            42            36        64, 2048
+7      128      28.14          87.9%      49            41            36        128, 4096
+6.5    2        31.39          98.1%      42            41            36        2, 64
+6.5    64       31.26          97.7%      44            42            36        64, 2048
+6.5    128      27.99          87.5%      46            41            36        128, 4096
+=====  =======  =============  =========  ============  ============  ========  =========
+
+The latency of a long job's codewords grows by one cycle every four codewords: at the wide set the
+write port is the narrow one (an RS(255,239) codeword is 7.97 R beats and 8.22 W beats, its record a
+quarter beat), so what the limit lets R run ahead of W queues at the write port until the count
+reaches the limit (at ``L`` = 2 from the 32nd codeword on; at 128 cycles, whose limit carries the
+allowance's 4,096 bytes, the job ends first). The rate at 128 cycles is set by the job's start: the
+first bursts are granted under the limit of ``K`` codewords alone (the allowance is 0 until the
+first latency sample), four bursts of 512 bytes at ``K`` = 7, and R then idles until the first
+sample, ``L`` cycles after the first AR, has raised the limit (580 cycles against 510 of R beats). A
+``K`` of 6 would grant three bursts there, 16 cycles more of idle R, below 28 bytes a cycle. ``K`` =
+6.5 (``PACE_KX2`` = 13) is the wide set's: the lowest ``K`` whose limit holds four bursts before the
+first sample (6.5 x 255 = 1,657 bytes, above 3 x 512), so the start at 128 cycles is that of ``K`` =
+7, with less room for the queue at the write port. Neither meets every target at 128 cycles: ``K`` =
+7 misses the latency by a cycle (49), ``K`` = 6.5 the rate by 0.01 byte a cycle (27.99: 583 cycles
+against 580). What remains is the start, about 70 cycles of idle R before the first sample raises
+the limit; an allowance that does not start from zero after reset (the cap, or ``PACE_CTRL``'s
+bytes, until the first sample) would remove it. That is a change of the specification's reset value
+and was not made.
 
 Reads outstanding. A copy-0 slot is held from its grant to the read of its last beat for the
 consumer, about ``L + 18`` cycles (AR skid, ``L``, 16 R beats, one RAM read) while the consumer
@@ -709,7 +732,8 @@ outstanding set the rate (11 x 512 bytes over ``L + 18`` cycles). A three-copy c
 copy 0 and copies 1 and 2 with 2 slots each (its rate is set by the reorder buffer's one read a
 cycle: 32 input bytes, 10.7 output bytes a cycle at most).
 
-Synthesis at the wide set: ``make synth CONFIG=wide UNIT=ers_dm_flat`` (stock OpenROAD flow,
+Synthesis at the wide set (run with ``K`` = 7; 6.5 changes one constant factor of the pacing's ``K``
+part): ``make synth CONFIG=wide UNIT=ers_dm_flat`` (stock OpenROAD flow,
 ASAP7, before placement, the SDC's input delays on the unit's ports). ``ers_dm_flat`` is the unit
 with the signals of its interfaces as plain ports, the interfaces instantiated inside it with the
 unit's parameters as in the top level; ``make synth CONFIG=wide UNIT=ers_dm`` stops at
@@ -742,20 +766,23 @@ read pacing                                                4,017     541.0
 ``ers_dm`` itself, the merge and the gatherer              3,051     436.3
 =========================================================  ========  ============
 
-Measured at the wide set. The wide top level was not run: when this was written its queue
-manager did not elaborate at 256 bits, and the symbol packer, syndrome computer, Chien search and
-codeword buffer were being scaled, so ``K`` = 7, the reads outstanding above and the read-ahead
-figures at 256 bits rest on the reckoning above. The unit alone was run by a directed check
-outside the repository (``ers_dm_flat`` at the wide set in Verilator, cocotbext-axi ``AxiRam``,
-``ers_dm_chk`` and the common cells' checkers bound), once without and once with random pauses
-on AW, W, B, AR and R: a copy-0 command of 1,500 bytes and a bitmap command of 3,000 bytes at
-unaligned addresses across 4 KB (bursts of at most 16 beats cut at the page, every beat's data,
-``last`` and ``rddone``), then four jobs through the merge and the byte packer to unaligned
-destinations across 4 KB (one and seven RS(255,239) codewords, three RS(528,514) codewords in
-GF(2^10), an encode job of two codewords), seven records at byte 16 of a beat (a closing beat),
-a completion entry at byte 16: the memory image and the bytes around each range, the AW bursts
-inside their pages, one ``wrdone`` per command, ``PACE_STATUS`` reading ``LAT`` 33 and
-``ALLOW`` 1,056 (33 x 32). All passed.
+Measured at the wide set. The wide top level ran with this unit, on the configuration's other units
+as merged at the time (``K`` = 7): ``top_wide_main`` ``DecSingleTest``, ``EncSingleTest`` and
+``Burst4kTest`` pass; in ``top_wide_perf`` the decode figures above, ``DecPerfGf10Test``
+(RS(528,514)) 32.0 input bytes a cycle with R busy 100%, ``CombinePerfTest`` 10.14 output bytes a
+cycle, and ``EncPerfTest`` 28.38 bytes a cycle, below the wide set's 30: the encoder's stream
+carries an RS(255,239) codeword in 9 beats at ``P`` = 32 (8 of message, one of parity), which the
+merge and the byte packer take at a beat a cycle (575 cycles of W for the 64 codewords' 510 W beats,
+255 bytes in 9 cycles at most: 28.3). The unit alone was run by a directed check outside the
+repository (``ers_dm_flat`` at the wide set in Verilator, cocotbext-axi ``AxiRam``, ``ers_dm_chk``
+and the common cells' checkers bound), once without and once with random pauses on AW, W, B, AR and
+R: a copy-0 command of 1,500 bytes and a bitmap command of 3,000 bytes at unaligned addresses across
+4 KB (bursts of at most 16 beats cut at the page, every beat's data, ``last`` and ``rddone``), then
+four jobs through the merge and the byte packer to unaligned destinations across 4 KB (one and seven
+RS(255,239) codewords, three RS(528,514) codewords in GF(2^10), an encode job of two codewords),
+seven records at byte 16 of a beat (a closing beat), a completion entry at byte 16: the memory image
+and the bytes around each range, the AW bursts inside their pages, one ``wrdone`` per command,
+``PACE_STATUS`` reading ``LAT`` 33 and ``ALLOW`` 1,056 (33 x 32). All passed.
 
 Area in both configurations
 ---------------------------
@@ -937,9 +964,10 @@ Known limitations
   that are read from the RAM, which depends on the W channel's timing.
 * Boot (4 slots) allows one burst per read stream, so a single stream's read rate depends on
   the memory latency.
-* At the wide set ``K`` = 7 is reckoned, not measured (Wide configuration): the decode rate at a
-  memory latency of 2 cycles depends on it, and a ``K`` above the one needed lets the data queue
-  at the write port (a few cycles of latency). The setup slack of the unit at the wide set,
+* At the wide set the write port is narrower than R for decode jobs (records), so the pacing
+  limit, not the pipeline, sets the latency of a long job's later codewords (Wide configuration,
+  ``K`` at 256 bits); the rate at a 128-cycle memory latency depends on the bursts granted
+  before the first latency sample after reset. The setup slack of the unit at the wide set,
   +26.5 ps before placement, is thin; its worst path runs through the unbuffered enables of the
   data burst buffer's eight macros.
 * ``make synth UNIT=ers_dm`` runs at the enterprise set only; the wide figures come from

@@ -62,9 +62,9 @@ module ers_dm_pace #(
 
   // Twice the codewords' input bytes read ahead of the write port. The K part covers the bytes
   // between a copy-0 grant and their W beats outside memory (reorder buffer, decode pipeline,
-  // write port), that is the target rate times a pipeline latency of some 60 cycles: twice the
-  // codewords at 256 bits, whose rate is twice that of 128 bits in about the same cycles.
-  localparam int PACE_KX2 = (AXI_DW >= 256) ? 14 : 7;
+  // write port), the rate times some 50 to 60 cycles: 3.5 codewords up to 128 bits, 6.5 at 256
+  // bits (twice the rate in about the same cycles; more lets data queue at the write port).
+  localparam int PACE_KX2 = (AXI_DW >= 256) ? 13 : 7;
   localparam int CWB_MAX = 1279;  // largest stored codeword, bytes
   localparam int CAP_LAT = AXI_MAX_RD * 16;  // latency whose allowance is the cap, cycles
   localparam int CAP = CAP_LAT * (AXI_DW / 8);  // cap of the allowance, bytes
