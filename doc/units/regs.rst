@@ -65,6 +65,19 @@ here. Cost: 21 flip-flops, a nine-way priority select of 20 bits and one read-mu
 entry. The reports come from registers in their units; the select is the only logic between
 them and the capture register.
 
+Parameters
+----------
+
+The block's logic depends on the configuration only through ``N_QUEUES`` (queue interrupt status,
+enable and levels) and the constants of ``CONFIG0`` and ``CONFIG1``; the address map and every
+other register are fixed. All fields fit the wide configuration: ``CONFIG0`` reads
+``0x8848_1020`` (P = 32, T_MAX = 16, 8 queues, 4 solvers, 8 slots, 8 profiles) and ``CONFIG1``
+``0x0A08_1020`` (32 bus bytes, 16 reads and 8 writes outstanding, 2^10 trace entries). The one
+register sized by P, the monitor's ``INJ_LANES`` (bits P-1:0), is held in the monitor's register
+file (``ers_dbg_regs``): at P = 32 it is the whole 32-bit word, written from bits 31:0 and read
+back zero-extended to 32 bits, which holds for P up to 32 (the monitor's window layout rejects a
+larger P at elaboration).
+
 Latency
 -------
 
