@@ -676,6 +676,17 @@ issue 15,036 to 11,719, dispatcher with its multipliers 8,304 to 7,274, fetch wi
 -2.1 ps at the slow and -51.9 ps at the fast corner at the prefetch macro's data input, as
 listed in the known issues before the change.
 
+Wide, ``make synth CONFIG=wide UNIT=ers_qm SYN_JOBS=1`` (the design with the rebuild opcode and
+RAM parity; the prefetch RAM seven 32 x 46 macros, no assembly register): 53,392 cells,
+7,635.5 um2 (queue registers 12,947, issue 11,959, fetch with the RAM 8,182, dispatcher 9,081,
+completion writer 6,542, job table 677, ``ers_qm``'s own 4,004). Worst setup slack +80.9 ps at
+the slow corner, on ``prof_lock.acq_valid``, a path from input port to output port (the
+profile configuration input through the D2 checks to the lock), timed with the unit run's
+external delays at both ends; the worst path into a register +332.4 ps (profile constants
+into the dispatcher's multiplier). No fetch or completion path is among the 20 worst (all
+above +377 ps). Hold +30.2 ps at the slow corner and -38.1 ps at the fast corner, at the
+prefetch macro's data input, left to the layout's hold repair as in enterprise.
+
 Checkers
 --------
 
