@@ -28,5 +28,6 @@ bind ers_enc ers_enc_chk u_chk_enc (
     .coef_start(coef_start),
     .coef_busy (coef_busy),
     .in_fire   (in_fire),
+    .in_emit   (in_emit),
     .par_fire  (par_fire)
 );

@@ -1,12 +1,15 @@
 // ers_enc_chk: encoder control properties. The coefficient engine is never restarted while
 // busy, no message beat is encoded while the matrix is being computed, and a message beat and
-// a parity beat never take the output stage in the same cycle.
+// a parity beat never take the output stage in the same cycle (in_emit: a taken beat that loads
+// the output stage; with the parity in the last message beat, a first beat with no output lanes
+// is taken beside a parity beat).
 module ers_enc_chk (
     input logic clk,
     input logic rst,
     input logic coef_start,
     input logic coef_busy,
     input logic in_fire,
+    input logic in_emit,
     input logic par_fire
 );
 
@@ -27,6 +30,6 @@ module ers_enc_chk (
   else $error("ers_enc: message beat taken while the matrix is computed");
 
   a_one_output :
-  assert property (@(posedge clk) disable iff (chk_off) !(in_fire && par_fire))
+  assert property (@(posedge clk) disable iff (chk_off) !(in_emit && par_fire))
   else $error("ers_enc: message and parity beat in one cycle");
 endmodule
