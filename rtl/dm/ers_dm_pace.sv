@@ -1,6 +1,6 @@
 // ers_dm_pace: read pacing of the data mover. Holds copy-0 bursts at the read scheduler while
 // the exact count of bytes between the scheduler and the write port reaches the limit of the
-// job being read: PACE_KX2 / 2 codewords of its input bytes plus the read-ahead allowance.
+// job being read: PACE_KX4 / 4 codewords of its input bytes plus the read-ahead allowance.
 // Count per job slot: + command bytes of each granted copy-0 burst, - strobed bytes of each
 // data W beat of the slot, never below zero, cleared by the slot's copy-0 read command, zero
 // while the slot has failed. Allowance: min(cap, L_f x AXI_DW/8) bytes, L_f the filtered
@@ -60,15 +60,16 @@ module ers_dm_pace #(
 );
   import ers_pkg::*;
 
-  // Twice the codewords' input bytes read ahead of the write port. The K part covers the bytes
-  // between a copy-0 grant and their W beats outside memory (reorder buffer, decode pipeline,
-  // write port), the rate times some 50 to 60 cycles: 3.5 codewords up to 128 bits, 6.5 at 256
-  // bits (twice the rate in about the same cycles; more lets data queue at the write port).
-  localparam int PACE_KX2 = (AXI_DW >= 256) ? 13 : 7;
+  // Four times the codewords' input bytes read ahead of the write port. The K part covers the
+  // bytes between a copy-0 grant and their W beats outside memory (reorder buffer, decode
+  // pipeline, write port), the rate times some 50 to 60 cycles: 3.5 codewords up to 128 bits,
+  // 6.75 at 256 bits (twice the rate in about the same cycles; more lets data queue at the write
+  // port).
+  localparam int PACE_KX4 = (AXI_DW >= 256) ? 27 : 14;
   localparam int CWB_MAX = 1279;  // largest stored codeword, bytes
   localparam int CAP_LAT = AXI_MAX_RD * 16;  // latency whose allowance is the cap, cycles
   localparam int CAP = CAP_LAT * (AXI_DW / 8);  // cap of the allowance, bytes
-  localparam int KLIM_MAX = (PACE_KX2 * CWB_MAX) / 2 + 1;
+  localparam int KLIM_MAX = (PACE_KX4 * CWB_MAX) / 4 + 1;
   localparam int PC_W = $clog2(KLIM_MAX + CAP + 16 * (AXI_DW / 8) + 1);  // counts and limits
   localparam int AL_W = ers_reg_pkg::PACE_BYTES_W;  // allowance, bytes
   localparam int LAT_W = $clog2(CAP_LAT + 1);  // latency sample, cycles (saturated)
@@ -78,7 +79,7 @@ module ers_dm_pace #(
   localparam int TS_N = AXI_MAX_RD;  // copy-0 bursts outstanding, at most
   localparam int TS_PW = (TS_N > 1) ? $clog2(TS_N) : 1;
 
-  if (PACE_KX2 <= 2 || KLIM_MAX + CAP + 16 * (AXI_DW / 8) >= (1 << PC_W)) begin : g_bad_pace
+  if (PACE_KX4 <= 4 || KLIM_MAX + CAP + 16 * (AXI_DW / 8) >= (1 << PC_W)) begin : g_bad_pace
     $fatal(1, "ers_dm_pace: the pacing limit must exceed one codeword and fit its count");
   end
   if (CAP >= (1 << AL_W) || LAT_W > ers_reg_pkg::PACE_LAT_W || AXI_MAX_RD < 1) begin : g_bad_cap
@@ -208,7 +209,7 @@ module ers_dm_pace #(
   logic [  PI_W-1:0]           ord_pi;
   logic [ CWB_W-1:0]           ord_bytes;  // input bytes of one codeword of the announced job
   logic [  PC_W-1:0]           ord_lim;  // its K part
-  logic                        ord_lim_half_unused;  // half a byte: dropped
+  logic [       1:0]           ord_lim_frac_unused;  // quarters of a byte: dropped
   logic [N_JOBS-1:0][PC_W-1:0] klim_q;  // K part of the limit of the job of each slot
   logic [N_JOBS-1:0][PC_W-1:0] lim_q;  // limit in use: K part plus the allowance
   logic [N_JOBS-1:0]           kn_k_q;  // the slot's K part is written
@@ -216,7 +217,7 @@ module ers_dm_pace #(
 
   assign ord_pi = (int'(ord_prof) < N_PROFILES) ? PI_W'(ord_prof) : '0;
   assign ord_bytes = ord_encode ? prof_msg_bytes[ord_pi] : prof_cw_bytes[ord_pi];
-  assign {ord_lim, ord_lim_half_unused} = (PC_W + 1)'(ord_bytes) * (PC_W + 1)'(PACE_KX2);
+  assign {ord_lim, ord_lim_frac_unused} = (PC_W + 2)'(ord_bytes) * (PC_W + 2)'(PACE_KX4);
 
   always_ff @(posedge clk) begin
     if (rst) ord_v_q <= 1'b0;
