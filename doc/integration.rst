@@ -5,7 +5,9 @@ Deliverables
 ------------
 
 * ``rtl/`` the design: ``rtl/ers.f`` lists every source in compile order; ``rtl/cfg/enterprise.f``
-  and ``rtl/cfg/boot.f`` add the parameters of the two shipped configurations.
+  and ``rtl/cfg/boot.f`` add the parameters of the two shipped configurations of release 1.0,
+  ``rtl/cfg/wide.f`` those of the wide configuration (next release; section "Wide
+  configuration" below).
 * ``dv/`` the testbench (not needed for integration), ``sw/`` the register header and a small
   driver, ``syn/`` and ``lint/`` the flow settings.
 
@@ -34,6 +36,28 @@ The two clocks are asynchronous to each other; every crossing is inside ``ers_re
 the common synchronizer cells (``ers_sync2``, ``ers_cdc_handshake``, ``ers_rst_sync``). Each
 reset input is synchronized in its own domain; assert both resets together, for at least three
 cycles of the slower clock.
+
+Wide configuration
+------------------
+
+A feature of the next release: ``rtl/cfg/wide.f`` sets ``P = 32``, ``T_MAX = 16``,
+``N_QUEUES = 8``, ``N_SOLVERS = 4``, ``N_SLOTS = 8``, ``AXI_DW = 256``, ``AXI_MAX_RD = 16``,
+``AXI_MAX_WR = 8``, ``N_PROFILES = 8`` and ``TRACE_DEPTH = 1024`` on the same ``ers_top``. The
+ports are those of the table above with ``m_axi_wdata`` and ``m_axi_rdata`` 256 bits wide and
+``m_axi_wstrb`` 32 bits; ``irq_cq`` has eight bits. AWSIZE and ARSIZE are 5 (32-byte beats);
+bursts are up to 16 beats (512 bytes) and never cross 4 KB, as in the other configurations. A
+descriptor is one beat; a completion entry is half a beat, written with the strobes of its 16
+bytes. ``CONFIG0`` and ``CONFIG1`` report the parameters, so software finds the configuration
+(``sw/ers_drv.c`` reads them).
+
+Macros (ASAP7 platform, through the RAM wrappers; the architecture's "RAMs and macros" gives
+each RAM's shape): register-file macros ``fakeregfile_128x64`` for the read reorder buffer, the
+codeword buffer and the errata store, ``fakeregfile_32x46`` for the data write burst buffer and
+the descriptor prefetch, and the single-port ``fakeram7_256x32`` for the trace buffer, as in the
+enterprise configuration; ``syn/config.mk`` lists the macros' LEF and Liberty files for every
+configuration. The unit synthesis of each unit at these parameters (``make synth CONFIG=wide
+UNIT=<module>``) and its figures are in the README; the whole top has not been synthesized in
+this configuration (known-issues list).
 
 Bring-up
 --------

@@ -32,7 +32,10 @@ module ers_dm_chk #(
     localparam int N_J = ers_pkg::N_JOBS,
     localparam int CAP = AXI_MAX_RD * 16 * BW,  // cap of the read-ahead allowance, bytes
     localparam int PACE_KX4 = (AXI_DW >= 256) ? 27 : 14,  // four times K, as the engine's
-    localparam int PC_W = $clog2((PACE_KX4 * 1279) / 4 + 1 + CAP + 16 * BW + 1),  // as the engine's
+    localparam int NK_X = ((1 << ers_pkg::CNT_W) - 17) * BW,  // n-k part's bound, as the engine's
+    localparam int PC_W = $clog2(
+        (PACE_KX4 * 1279) / 4 + 1 + NK_X + CAP + 16 * BW + 1
+    ),  // as the engine's
     localparam int ST_WORD = AXI_DW + BW + (AXI_DW + BW + 7) / 8,  // status buffer word
     localparam int ST_DEPTH = (16 * ST_WORD <= 4096) ? 16 : 8,  // its beats, as the engine's
     localparam int AL_W = ers_reg_pkg::PACE_BYTES_W,

@@ -276,6 +276,7 @@ module ers_dm #(
       .ord_prof        (order.job.prof),
       .prof_cw_bytes   (prof.cw_bytes),
       .prof_msg_bytes  (prof.msg_bytes),
+      .prof_nk         (prof.nk),
       .out_done_valid  (out_done.valid),
       .out_done_slot   (out_done.slot),
       .failed          (jobstat.failed),

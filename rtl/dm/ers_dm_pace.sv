@@ -1,6 +1,8 @@
 // ers_dm_pace: read pacing of the data mover. Holds copy-0 bursts at the read scheduler while
 // the exact count of bytes between the scheduler and the write port reaches the limit of the
-// job being read: PACE_KX4 / 4 codewords of its input bytes plus the read-ahead allowance.
+// job being read: PACE_KX4 / 4 codewords of its input bytes, plus for a decode job whose n-k
+// exceeds NK_BASE the R port's bytes over the n-k-NK_BASE further solver iterations, plus the
+// read-ahead allowance.
 // Count per job slot: + command bytes of each granted copy-0 burst, - strobed bytes of each
 // data W beat of the slot, never below zero, cleared by the slot's copy-0 read command, zero
 // while the slot has failed. Allowance: min(cap, L_f x AXI_DW/8) bytes, L_f the filtered
@@ -20,43 +22,44 @@ module ers_dm_pace #(
     localparam int CWB_W = ers_pkg::CWB_W,
     localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst,
+    input logic clk,
+    input logic rst,
     // read scheduler: copy-0 burst presented and granted, and the hold
-    input  logic [                     PB_W-1:0]            c0_bytes,          // granted, or 0
-    input  logic [                    JOB_W-1:0]            c0_slot,           // presented
-    output logic                                            pace_hold,
+    input logic [PB_W-1:0] c0_bytes,  // granted, or 0
+    input logic [JOB_W-1:0] c0_slot,  // presented
+    output logic pace_hold,
     // copy-0 read command taken (the job's dispatch)
-    input  logic                                            c0_cmd,
-    input  logic [                    JOB_W-1:0]            c0_cmd_slot,
+    input logic c0_cmd,
+    input logic [JOB_W-1:0] c0_cmd_slot,
     // job announcement (order handshake) and profiles
-    input  logic                                            ord_fire,
-    input  logic [                    JOB_W-1:0]            ord_slot,
-    input  logic                                            ord_encode,
-    input  logic [          ers_pkg::PROF_W-1:0]            ord_prof,
-    input  logic [               N_PROFILES-1:0][CWB_W-1:0] prof_cw_bytes,
-    input  logic [               N_PROFILES-1:0][CWB_W-1:0] prof_msg_bytes,
+    input logic ord_fire,
+    input logic [JOB_W-1:0] ord_slot,
+    input logic ord_encode,
+    input logic [ers_pkg::PROF_W-1:0] ord_prof,
+    input logic [N_PROFILES-1:0][CWB_W-1:0] prof_cw_bytes,
+    input logic [N_PROFILES-1:0][CWB_W-1:0] prof_msg_bytes,
+    input logic [N_PROFILES-1:0][ers_pkg::CNT_W-1:0] prof_nk,
     // last codeword of a job has passed the merge; failed job slots
-    input  logic                                            out_done_valid,
-    input  logic [                    JOB_W-1:0]            out_done_slot,
-    input  logic [                   N_JOBS-1:0]            failed,
+    input logic out_done_valid,
+    input logic [JOB_W-1:0] out_done_slot,
+    input logic [N_JOBS-1:0] failed,
     // W port: handshake of a data channel beat, its slot and strobes
-    input  logic                                            data_w,
-    input  logic [                    JOB_W-1:0]            data_w_slot,
-    input  logic [                 AXI_DW/8-1:0]            wstrb,
+    input logic data_w,
+    input logic [JOB_W-1:0] data_w_slot,
+    input logic [AXI_DW/8-1:0] wstrb,
     // AXI read address and read data handshakes (observed)
-    input  logic [        ers_pkg::AXI_ID_W-1:0]            arid,
-    input  logic                                            arvalid,
-    input  logic                                            arready,
-    input  logic [        ers_pkg::AXI_ID_W-1:0]            rid,
-    input  logic                                            rvalid,
-    input  logic                                            rready,
-    input  logic                                            rlast,
+    input logic [ers_pkg::AXI_ID_W-1:0] arid,
+    input logic arvalid,
+    input logic arready,
+    input logic [ers_pkg::AXI_ID_W-1:0] rid,
+    input logic rvalid,
+    input logic rready,
+    input logic rlast,
     // read-ahead allowance: control and status
-    input  logic                                            pace_fixed,
-    input  logic [ers_reg_pkg::PACE_BYTES_W-1:0]            pace_fixed_bytes,
-    output logic [ers_reg_pkg::PACE_BYTES_W-1:0]            pace_allow,
-    output logic [  ers_reg_pkg::PACE_LAT_W-1:0]            pace_lat
+    input logic pace_fixed,
+    input logic [ers_reg_pkg::PACE_BYTES_W-1:0] pace_fixed_bytes,
+    output logic [ers_reg_pkg::PACE_BYTES_W-1:0] pace_allow,
+    output logic [ers_reg_pkg::PACE_LAT_W-1:0] pace_lat
 );
   import ers_pkg::*;
 
@@ -66,10 +69,15 @@ module ers_dm_pace #(
   // 6.75 at 256 bits (twice the rate in about the same cycles; more lets data queue at the write
   // port).
   localparam int PACE_KX4 = (AXI_DW >= 256) ? 27 : 14;
+  // K was chosen with RS(255,239), n-k = 16. A codeword of more parity spends one more cycle in
+  // its solver per parity symbol (n-k iterations), so its job's limit grows by what the R port
+  // takes at full rate in those cycles (AXI_DW/8 bytes each); a code of fewer keeps K alone.
+  localparam int NK_BASE = 16;
+  localparam int NK_EXTRA_MAX = ((1 << CNT_W) - 1 - NK_BASE) * (AXI_DW / 8);  // bound, bytes
   localparam int CWB_MAX = 1279;  // largest stored codeword, bytes
   localparam int CAP_LAT = AXI_MAX_RD * 16;  // latency whose allowance is the cap, cycles
   localparam int CAP = CAP_LAT * (AXI_DW / 8);  // cap of the allowance, bytes
-  localparam int KLIM_MAX = (PACE_KX4 * CWB_MAX) / 4 + 1;
+  localparam int KLIM_MAX = (PACE_KX4 * CWB_MAX) / 4 + 1 + NK_EXTRA_MAX;
   localparam int PC_W = $clog2(KLIM_MAX + CAP + 16 * (AXI_DW / 8) + 1);  // counts and limits
   localparam int AL_W = ers_reg_pkg::PACE_BYTES_W;  // allowance, bytes
   localparam int LAT_W = $clog2(CAP_LAT + 1);  // latency sample, cycles (saturated)
@@ -210,6 +218,9 @@ module ers_dm_pace #(
   logic [ CWB_W-1:0]           ord_bytes;  // input bytes of one codeword of the announced job
   logic [  PC_W-1:0]           ord_lim;  // its K part
   logic [       1:0]           ord_lim_frac_unused;  // quarters of a byte: dropped
+  logic [ CNT_W-1:0]           ord_nk;  // n-k of the announced job's profile
+  logic [  PC_W-1:0]           ord_extra;  // its bytes for the iterations past NK_BASE
+  logic [  PC_W-1:0]           ord_extra_q;
   logic [N_JOBS-1:0][PC_W-1:0] klim_q;  // K part of the limit of the job of each slot
   logic [N_JOBS-1:0][PC_W-1:0] lim_q;  // limit in use: K part plus the allowance
   logic [N_JOBS-1:0]           kn_k_q;  // the slot's K part is written
@@ -218,6 +229,11 @@ module ers_dm_pace #(
   assign ord_pi = (int'(ord_prof) < N_PROFILES) ? PI_W'(ord_prof) : '0;
   assign ord_bytes = ord_encode ? prof_msg_bytes[ord_pi] : prof_cw_bytes[ord_pi];
   assign {ord_lim, ord_lim_frac_unused} = (PC_W + 2)'(ord_bytes) * (PC_W + 2)'(PACE_KX4);
+  assign ord_nk = prof_nk[ord_pi];
+  // Registered apart from the K part and added when the slot's K part is written, so that the
+  // announcement cycle holds one constant multiply and no second adder.
+  assign ord_extra = (!ord_encode && int'(ord_nk) > NK_BASE) ?
+      PC_W'(ord_nk - CNT_W'(NK_BASE)) << BEAT_LG : '0;
 
   always_ff @(posedge clk) begin
     if (rst) ord_v_q <= 1'b0;
@@ -226,8 +242,9 @@ module ers_dm_pace #(
 
   always_ff @(posedge clk) begin
     if (ord_fire) begin
-      ord_slot_q <= ord_slot;
-      ord_lim_q  <= ord_lim;
+      ord_slot_q  <= ord_slot;
+      ord_lim_q   <= ord_lim;
+      ord_extra_q <= ord_extra;
     end
   end
 
@@ -250,7 +267,7 @@ module ers_dm_pace #(
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JOBS; j++) begin
-      if (ord_v_q && ord_slot_q == JOB_W'(j)) klim_q[j] <= ord_lim_q;
+      if (ord_v_q && ord_slot_q == JOB_W'(j)) klim_q[j] <= ord_lim_q + ord_extra_q;
       lim_q[j] <= klim_q[j] + PC_W'(allow_q);
     end
   end

@@ -4,7 +4,7 @@ Reed-Solomon encode and decode engine for SSD and storage controllers, as a Syst
 repository: GF(2^8) and GF(2^10) codes chosen at run time through a profile table, up to 32
 parity symbols, errors and erasures, shortened and punctured codes, eight job queues in memory,
 an AXI4 manager and an AXI4-Lite register port, three-read combining, a debug and performance
-monitor, 16 symbols per cycle.
+monitor, 16 symbols per cycle (32 in the wide configuration of the next release).
 
 ```
  AXI4-Lite --[ers_regs + CDC]-- register buses -----------------------------------------------+
@@ -24,16 +24,17 @@ monitor, 16 symbols per cycle.
 
 ## Configurations
 
-| parameter | enterprise | boot |
-|---|---|---|
-| symbols per cycle `P` | 16 | 4 |
-| `T_MAX` (n-k up to 2*T_MAX) | 16 | 4 |
-| queues / job slots | 8 / 4 | 2 / 4 |
-| solvers / buffer slots | 2 / 4 | 1 / 2 |
-| AXI data width, reads / writes outstanding | 128, 16 / 8 | 32, 4 / 4 |
-| profiles | 8 | 2 |
+| parameter | enterprise | boot | wide (next release) |
+|---|---|---|---|
+| symbols per cycle `P` | 16 | 4 | 32 |
+| `T_MAX` (n-k up to 2*T_MAX) | 16 | 4 | 16 |
+| queues / job slots | 8 / 4 | 2 / 4 | 8 / 4 |
+| solvers / buffer slots | 2 / 4 | 1 / 2 | 4 / 8 |
+| AXI data width, reads / writes outstanding | 128, 16 / 8 | 32, 4 / 4 | 256, 16 / 8 |
+| profiles / trace entries | 8 / 1024 | 2 / 16 | 8 / 1024 |
 
-File lists: `rtl/cfg/enterprise.f`, `rtl/cfg/boot.f`.
+File lists: `rtl/cfg/enterprise.f`, `rtl/cfg/boot.f` (release 1.0) and `rtl/cfg/wide.f` (next
+release, listed apart below under "Next-release features landed").
 
 ## What works now (release 1.0 scope)
 
@@ -165,7 +166,7 @@ design before them (the release 1.0 RTL), apart from the per-unit figures below.
 
 **Parity on every internal RAM** (specification, "RAM parity"). Every `ers_ram_1r1w` and
 `ers_ram_1p` stores one even-parity bit per byte beside its word and checks it on read
-(`PARITY`, on in both configurations). A failing word that its unit uses is reported with its
+(`PARITY`, on in every configuration). A failing word that its unit uses is reported with its
 RAM and word address: the job whose data or descriptor it was completes with status `PARITY`
 (8, the RAM in bits 115:112), in order, with its remaining codewords discarded as after a read
 error; a failing write beat leaves with WSTRB = 0; a failing completion entry puts its queue
@@ -246,8 +247,8 @@ Test command (what CI runs):
 make lint elab formal test coverage mutants
 ```
 
-* `make lint`: Verilator -Wall and slang on both configurations, Verible format check.
-* `make elab`: Yosys reads both configurations and fails on latches, loops, undriven or
+* `make lint`: Verilator -Wall and slang on the three configurations, Verible format check.
+* `make elab`: Yosys reads the three configurations and fails on latches, loops, undriven or
   multiply driven nets.
 * `make formal`: SymbiYosys proofs of the common control cells (`dv/formal`), then the same
   properties in Verilator.
