@@ -201,14 +201,18 @@ stays near zero.
 
 Read-ahead allowance. Bytes granted but still in memory count against the limit, so at a memory
 read latency of ``L`` cycles a limit of a few codewords alone would give up the read rate. The
-limit of the job being read is therefore ``K`` codewords of its input bytes plus an allowance:
+limit of the job being read is therefore ``K`` codewords of its input bytes (``K`` = 3.5 up to
+128-bit data, 6.75 at 256 bits, chosen with RS(255,239), n-k = 16), plus for a decode job whose
+n-k exceeds 16 the bytes that the R port takes in its n-k-16 further solver iterations
+(``(n-k-16) x AXI_DW/8``; a codeword of more parity is that many cycles longer in the
+pipeline), plus an allowance:
 the bytes that the R port takes at full rate over the memory's read latency, ``L x AXI_DW/8``,
 capped at what ``AXI_MAX_RD`` bursts of 16 beats hold (``AXI_MAX_RD x 16 x AXI_DW/8`` bytes).
 ``L`` is measured in hardware on copy-0 bursts, from the AR handshake to the burst's first R
 beat, and filtered by shifts (no divider) so that one slow burst moves it little and a slower
 memory raises it within a few bursts. Register ``PACE_STATUS`` reads the filtered latency and
 the allowance in use; ``PACE_CTRL.FIXED`` replaces the measured allowance with
-``PACE_CTRL.BYTES`` (capped the same way; a fixed 0 is the limit of ``K`` codewords alone). The
+``PACE_CTRL.BYTES`` (capped the same way; a fixed 0 is the limit without an allowance). The
 count itself is unchanged. The specification's decode figures hold at any memory latency that
 the reads outstanding cover, and are measured at read latencies of 2, 64 and 128 cycles.
 

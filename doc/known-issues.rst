@@ -59,9 +59,21 @@ monitor running.
 Unbuilt features and checks
 ---------------------------
 
-* Next-release features not built yet: GMD soft-decision trials, cross-die product-code
-  decoding and the 32-symbol-per-cycle configuration (the architecture's next-release
-  section). RAM parity and the erasure-only rebuild path are built.
+* Next-release features not built yet: GMD soft-decision trials and cross-die product-code
+  decoding (the architecture's next-release section). RAM parity, the erasure-only rebuild
+  path and the 32-symbol-per-cycle configuration (wide) are built.
+* Wide configuration: ``make synth CONFIG=wide`` of the whole top has not been run (a design
+  of about twice the enterprise cells; the enterprise run took 108 minutes), so its 500 MHz
+  figure before placement and its cells and area by unit are not measured. ``make synth
+  CONFIG=wide UNIT=<module>`` elaborates a unit's interface ports at the interfaces' default
+  parameters (16 lanes, 128-bit data): for every unit whose interfaces carry lanes or bus data
+  the run removes what reaches only the lanes past those widths (the Chien search's run lost
+  its value-scan lanes 17 to 31), so only the solver bank's run (interfaces sized by T_MAX) and
+  the data mover's through its plain-port form ``ers_dm_flat`` are figures of the wide units;
+  the packer and the profile unit refuse such a run at elaboration. The wide configuration is
+  not laid out.
+* The two-core time of ``.ci/run`` with the wide benches has not been measured (80 minutes
+  before them, integration guide, "Continuous integration").
 * ``make pnr`` (boot, unit by unit) has not run end to end. Laid out and passing (every net
   routed, no DRC violation, setup and hold met at both corners): on the release 1.0 design
   before RAM parity the syndrome computer, the encoder and the erasure unit (unchanged since),
@@ -83,6 +95,29 @@ Unbuilt features and checks
 
 Known weaknesses
 ----------------
+
+* Wide configuration: the top-level benches run the cases listed in the test plan ("Wide
+  configuration"); the monitor (injection over 32 lanes, halt readout), the rebuild path, RAM
+  parity and the register tests are not run at the wide top level (the rebuild unit has its
+  wide unit bench). The decode write port carries a codeword's data and record in 8.22 beats
+  against 7.97 R beats, so the latency of a long job's later codewords grows until the read
+  pacing's limit holds them (worst 48 cycles at a memory read latency of 128, the target's
+  bound). The read-ahead allowance is 0 after reset until the first copy-0 latency sample, so R
+  idles about 70 cycles at a job's start at a 128-cycle memory. The encoder's ``in.ready`` at
+  P >= 2*T_MAX depends on the input beat's ``sof`` and ``eof`` as well as registers. The
+  erasure unit's input releases its queue entries a cycle late (deeper queues at P = 32 cover
+  it for the tested codes; single-beat codes are not measured at full rate), and an e = 0
+  codeword can wait up to 5 cycles behind an e > 0 one. The monitor's capture rings are
+  flip-flop arrays outside the RAM wrappers (each at most 3,300 bits). Eight buffer slots are
+  the most that the 3-bit buffer slot field of the codeword context holds. Unit synthesis
+  before placement leaves negative fast-corner hold at flip-flop-to-macro inputs (codeword
+  buffer -48.1 ps, Chien search -48.4, queue manager -38.1, data mover -30.7) to the layout's
+  hold repair.
+* Test runner: the benches of one build run side by side once it is built; the model's
+  per-cycle code is compiled at -O1 and the mutants' quick builds at -O0 (Verilator's default
+  is -Os): a compiler fault at one level would not be seen at another. In one integration run
+  a freshly built enterprise model failed to compile (a generated file referred to members its
+  header lacked) and the next build of the same folder passed; the cause was not found.
 
 * Rebuild path (next release): one set of reconstruction constants, so a rebuild job's first
   codeword waits for its constants (about e+20 cycles after its list, and only once the

@@ -281,11 +281,13 @@ later codeword of a long job and buys no throughput. The pacing (``ers_dm_pace``
 holds copy-0 bursts (ARID = copy 0) at the read scheduler while the bytes between the scheduler
 and the write port reach the limit of the job being read:
 
-    limit = ``K`` x (input bytes of one codeword) + allowance
+    limit = ``K`` x (input bytes of one codeword) + max(0, n-k-16) x ``AXI_DW/8`` + allowance
 
 with ``cw_bytes`` of its profile for decode and combine jobs, ``msg_bytes`` for encode jobs.
-``K`` is ``PACE_KX2 / 2``, 3.5, chosen by measurement (Choice of ``K``, below); 6.5 at 256 bits
-(Wide configuration, below). The allowance
+``K`` is ``PACE_KX4 / 4``, 3.5, chosen by measurement (Choice of ``K``, below); 6.75 at 256
+bits (Wide configuration, below). The middle term, for decode and combine jobs only, covers the
+solver's n-k iterations past the 16 of RS(255,239), with which ``K`` was chosen: a codeword of
+more parity stays that many cycles longer between its read and its write. The allowance
 covers the bytes still in memory, which count against the limit: the bytes that the R port takes
 at full rate over the memory's read latency.
 
@@ -674,8 +676,8 @@ they had. The figures at the wide set:
 * Write port. An RS(255,239) codeword is 7.97 R beats and 8.22 W beats (7.97 of data, 0.25 of
   its record), so W caps a decode job at 31.0 input bytes a cycle, against R's 32.
 * Read pacing. The allowance's cap is 8,192 bytes (``CAP_LAT`` 256 cycles, ``LAT x 32``), which
-  ``PACE_STATUS.ALLOW`` (16 bits) holds; counts, sum and limits are 15 bits (``K`` part up to 6.5 x
-  1,279 bytes, plus the cap and one burst).
+  ``PACE_STATUS.ALLOW`` (16 bits) holds; counts, sum and limits are 15 bits (``K`` part up to 6.75 x
+  1,279 bytes and the n-k part's bound of 47 beats, plus the cap and one burst).
 * Parameter checks: ``AXI_DW`` 32 to 256 and a power of two (``ers_dm``), the packer's ``P`` a
   power of two of at least 4, ``MAX_RD`` 4 to 64, ``MAX_WR`` 1 to 16, every interface's width
   equal to the unit's, and the pacing's count width; none refuses the wide set, and an
@@ -711,7 +713,7 @@ first bursts are granted under the limit of ``K`` codewords alone (the allowance
 first latency sample), four bursts of 512 bytes at ``K`` = 7, and R then idles until the first
 sample, ``L`` cycles after the first AR, has raised the limit (580 cycles against 510 of R beats). A
 ``K`` of 6 would grant three bursts there, 16 cycles more of idle R, below 28 bytes a cycle. ``K`` =
-6.5 (``PACE_KX2`` = 13) is the wide set's: the lowest ``K`` whose limit holds four bursts before the
+6.5 (``PACE_KX4`` = 26) is the wide set's: the lowest ``K`` whose limit holds four bursts before the
 first sample (6.5 x 255 = 1,657 bytes, above 3 x 512), so the start at 128 cycles is that of ``K`` =
 7, with less room for the queue at the write port. Neither meets every target at 128 cycles: ``K`` =
 7 misses the latency by a cycle (49), ``K`` = 6.5 the rate by 0.01 byte a cycle (27.99: 583 cycles
@@ -719,6 +721,15 @@ against 580). What remains is the start, about 70 cycles of idle R before the fi
 the limit; an allowance that does not start from zero after reset (the cap, or ``PACE_CTRL``'s
 bytes, until the first sample) would remove it. That is a change of the specification's reset value
 and was not made.
+
+A third value, ``K`` = 6.75 (``PACE_KX4`` = 27, the limit in quarters of a codeword), is the one
+committed: ``make test`` (``top_wide_perf``) measured RS(255,239) at 31.45, 31.32 and 28.04 input
+bytes a cycle at ``L`` = 2, 64 and 128 (read busy 98.3, 97.9 and 87.6%), worst latency of the
+64 codewords 44, 46 and 48 cycles, 37 isolated: every target met. RS(255,223) with 16 errors
+(``DecPerf223Test``) then fell to 27.38 bytes a cycle (28.38 at ``K`` = 7): its codewords spend
+16 more cycles in the solver, so a limit in codewords alone holds fewer of them in flight. The
+limit's n-k part (above) gives such a job 16 beats (512 bytes) more at 256 bits; RS(255,239) and
+every code of n-k at most 16 keep the same limit.
 
 Reads outstanding. A copy-0 slot is held from its grant to the read of its last beat for the
 consumer, about ``L + 18`` cycles (AR skid, ``L``, 16 R beats, one RAM read) while the consumer

@@ -154,10 +154,10 @@ coverage` after `make test` (333 test cases: 328 passed, five known failures, li
 known-issues list): RTL lines 99.2% (4,785 of 4,826), branches 99.1% (limit 90%), 92 cover
 points of the test plan met, three not met through the known failing tests. Measured by `make
 mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
-reason. `.ci/run` on a clean clone with an empty HOME passed in 56 minutes on eight cores
-shared with two layouts; pinned to two cores it passed in 61 minutes before RAM parity (237
-test cases); the present suite has not been timed on two cores (integration guide,
-"Continuous integration").
+reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in 80
+minutes on the suite before the wide configuration (333 test cases); with the wide benches
+(CIFIG) it has been timed on eight cores only (integration guide, "Continuous
+integration").
 
 ## Next-release features landed
 
@@ -234,6 +234,41 @@ bank and the Chien search. Targets (`top_enterprise_perf`, read latency 2):
 The two misses are in the known-issues list with their causes. Cost by `make synth
 CONFIG=enterprise UNIT=ers_rbd` (before placement, measured with the earlier two-coefficient
 value array, three multipliers a lane): 98,984 cells, 12,626 um2, worst setup slack +521.5 ps.
+
+**32-symbol-per-cycle configuration, wide** (architecture, "Configurations"; integration
+guide, "Wide configuration"). `rtl/cfg/wide.f`: P = 32, T_MAX = 16, four solvers, eight buffer
+slots, 256-bit AXI, on the same RTL: every unit scales by its parameters and generate
+branches (a one-beat descriptor and a half-beat completion entry in the queue manager; the
+encoder's output in decode framing at P >= 2*T_MAX, so that the parity fills the last message
+beat; a registered errata RAM write in the codeword buffer above four slots; deeper summary
+queues in the erasure unit at P = 32; the read pacing's K of 6.75 codewords at 256 bits).
+`make lint` and `make elab` cover it. Measured by `make test`: the wide top-level benches
+(`top_wide_main`, `top_wide_errors`: decode, encode and combine over every queue, erasures up
+to and past n-k, punctured and shortened profiles, GF(2^10), the solver bank at four with
+back-to-back t = 16 codewords and the write channel stalled, 4 KB burst cutting at 256 bits,
+SLVERR, DECERR, an abort) pass against the model, as do the unit benches `unit_syn_wide`,
+`unit_era_wide`, `unit_kes_wide`, `unit_csee_wide` and `unit_rbd_wide` (but its known
+`RbdPerfTest`). Targets (`top_wide_perf`):
+
+| figure | read latency | measured | requirement |
+|---|---|---|---|
+| RS(255,239) decode input, 64 codewords, at most 8 errors each | 2 | 31.45 B/cycle, AXI read busy 98.3% | at least 28 B/cycle, 85% |
+| | 64 | 31.32 B/cycle, 97.9% | |
+| | 128 | 28.04 B/cycle, 87.6% | |
+| RS(255,239) last R to first W, isolated / worst of 64 | 2 / 64 / 128 | 37 / 44, 37 / 46, 37 / 48 cycles | at most 48 |
+| RS(255,223) decode input, 64 codewords, 16 errors each | 2 | WIDE223 | at least 28 B/cycle |
+| RS(255,239) encode | 2 / 128 | 31.94 / 31.03 B/cycle | at least 30 B/cycle |
+| RS(528,514) decode input | 2 / 128 | 32.0 / 32.0 B/cycle | at least 24 B/cycle |
+| three-read combine-and-decode of RS(255,239), output | AxiRam's own | 10.14 B/cycle | at least 9 B/cycle |
+
+Synthesis: the whole top has not been synthesized in the wide configuration (known-issues
+list). Unit synthesis at the wide parameters (`make synth CONFIG=wide UNIT=<module>`, before
+placement, slow corner, 2.0 ns) gives figures of the wide unit only where the unit's interface
+ports do not depend on P or the bus width, since the run elaborates those ports at their
+defaults: the solver bank (`UNIT=ers_kes_bank`, four solvers) 156,360 cells, 19,317 um2, worst
+setup slack +299.2 ps; the data mover through its plain-port form (`UNIT=ers_dm_flat`, measured
+with K = 7) 129,155 cells, 20,346 um2, +26.5 ps. The other units' runs at P = 32 (unit
+chapters) lose the lanes past 16 that reach only such ports and are not wide figures.
 
 ## Build and test
 
