@@ -202,8 +202,9 @@ stays near zero.
 Read-ahead allowance. Bytes granted but still in memory count against the limit, so at a memory
 read latency of ``L`` cycles a limit of a few codewords alone would give up the read rate. The
 limit of the job being read is therefore ``K`` codewords of its input bytes (``K`` = 3.5 up to
-128-bit data, 6.75 at 256 bits, chosen with RS(255,239), n-k = 16), plus for a decode job whose
-n-k exceeds 16 the bytes that the R port takes in its n-k-16 further solver iterations
+128-bit data, 6.75 at 256 bits, chosen with RS(255,239), n-k = 16), plus for a job other than
+encode whose n-k exceeds 16 the bytes that the R port takes in its n-k-16 further solver
+iterations
 (``(n-k-16) x AXI_DW/8``; a codeword of more parity is that many cycles longer in the
 pipeline), plus an allowance:
 the bytes that the R port takes at full rate over the memory's read latency, ``L x AXI_DW/8``,

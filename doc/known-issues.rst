@@ -42,15 +42,13 @@ Missed targets
   sparse errata rows from the first row on (47 to 40 cycles), then four Horner coefficients a
   step in the value array (40 to 38). What is left: values from the plain syndromes (an e x e
   matrix per job), so that the erasure unit's pass is no longer in the path.
-* Rebuild path, ``top_enterprise_perf.RbdPerf223Test``: RS(255,223) with 32 erased positions,
-  13.78 input B/cycle (target 14): a codeword holds its buffer slot through the erasure unit's
-  17 cycles, the value array and its 14 to 16 errata rows, so the four slots hold too few
-  codewords for one every 16 cycles. The same two attempts (11.81, 12.49, then 13.78 B/cycle).
-  RS(528,514) in GF(2^10) with 14 positions meets its target (16.0 B/cycle,
-  ``RbdPerfGf10Test``).
+* Rebuild path, RS(255,223) with 32 erased positions (``RbdPerf223Test``): met since the read
+  pacing's limit grows with a decode job's solver iterations past n-k = 16 (15.50 input
+  B/cycle, target 14; 13.78 before, after the same two attempts as above).
 
-Apart from these, every target of the performance bench is met and every performance test fails
-on a miss (``make test``, bench ``top_enterprise_perf``): RS(255,239) decode at memory read
+Apart from these, every target of the performance benches is met and every performance test
+fails on a miss (``make test``, benches ``top_enterprise_perf`` and ``top_wide_perf``; the wide
+figures are in the README): RS(255,239) decode at memory read
 latencies of 2, 64 and 128 cycles (15.06, 15.43 and 14.61 input B/cycle, read busy 94.1, 96.4
 and 91.3%, worst latency of 64 codewords 41, 42 and 45 cycles, isolated 40, 41 and 41), encode and
 RS(528,514) decode at 2 and 128 cycles, the three-read combine, and the decode rate with the

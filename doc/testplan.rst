@@ -536,18 +536,12 @@ chapter's "Configurations"): the rows of the enterprise targets, measured by the
 the same way, and RS(255,223) with 16 errors in each of 64 codewords at 28 input bytes per
 cycle or more.
 
-Last wide run (``dv/run.py --only top_wide_perf``, then ``--only top_wide_main --only
-top_wide_errors``, on one build): top_wide_main 14 of 14 and top_wide_errors 3 of 3 passed;
-top_wide_perf 7 of 10. RS(255,239) decode 31.63, 31.51 and 28.14 input B/cycle at memory read
-latencies 2, 64 and 128, read busy 98.8, 98.5 and 87.9 %, latency worst of 64 46, 48 and 49
-cycles (isolated 36 at each): the 49 at latency 128 misses the target (the latency rises by one
-cycle every four codewords through the job). RS(255,223) with 16 errors a codeword 28.38 input
-B/cycle (read busy 88.7 %). Encode 28.38 and 28.04 B/cycle at latencies 2 and 128 miss the
-target of 30 (575 cycles for 510 W beats: about nine cycles a codeword). RS(528,514) 32.0 at
-2 and 128; three-read combine 10.14 output B/cycle. The solver-bank case spaced 16 consecutive
-codewords 8.60 cycles apart at best (load below 10.67) with a W stall of 120 cycles. Simulation
-wall times (cocotb): top_wide_main 182 s, top_wide_errors 127 s, top_wide_perf 156 s, after a
-build of about 40 minutes with two jobs on a loaded eight-core machine.
+Last wide run (``make test`` in ``.ci/run`` on a clean clone, eight cores): top_wide_main 14
+of 14, top_wide_errors 3 of 3 and top_wide_perf 10 of 10 passed. RS(255,239) decode 31.45,
+31.32 and 28.04 input B/cycle at memory read latencies 2, 64 and 128, read busy 98.3, 97.9 and
+87.6 %, latency worst of 64 44, 46 and 48 cycles (isolated 37 at each). RS(255,223) with 16
+errors a codeword 31.45 input B/cycle. Encode 31.94 and 31.03 B/cycle at latencies 2 and 128.
+RS(528,514) 32.0 at 2 and 128; three-read combine 10.14 output B/cycle.
 
 Formal (``make formal``): SymbiYosys proofs (abc pdr) of the FIFO (depths 1, 3 and 4), the
 skid buffer and the round-robin and weighted round-robin arbiters (3 and 4 requesters): count

@@ -150,13 +150,14 @@ gate GATE_START=x`, now the default: 5,615 core cycles, 1,083 s on a loaded mach
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
 same properties hold in Verilator. Measured by `make
-coverage` after `make test` (333 test cases: 328 passed, five known failures, listed in the
-known-issues list): RTL lines 99.2% (4,785 of 4,826), branches 99.1% (limit 90%), 92 cover
-points of the test plan met, three not met through the known failing tests. Measured by `make
+coverage` after `make test` (404 test cases, the wide benches included: 399 passed, five known
+failures, listed in the known-issues list): RTL lines 99.2% (4,845 of 4,886), branches 98.1%
+(40,481 of 41,283; limit 90%), 92 cover points of the test plan met, three not met through the
+known failing tests. Measured by `make
 mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
 reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in 80
 minutes on the suite before the wide configuration (333 test cases); with the wide benches
-(CIFIG) it has been timed on eight cores only (integration guide, "Continuous
+(404 test cases) it has been timed on eight cores only, CIFIG8 (integration guide, "Continuous
 integration").
 
 ## Next-release features landed
@@ -228,10 +229,12 @@ bank and the Chien search. Targets (`top_enterprise_perf`, read latency 2):
 |---|---|---|
 | RS(255,239), 16 erased positions, 64 codewords: input rate | 15.56 B/cycle | at least 14 B/cycle |
 | the same: last R to first W, isolated / worst of 64 | 36 / 38 cycles | at most 32 (missed) |
-| RS(255,223), 32 erased positions: input rate | 13.78 B/cycle | at least 14 B/cycle (missed) |
+| RS(255,223), 32 erased positions: input rate | 15.50 B/cycle | at least 14 B/cycle |
 | RS(528,514) in GF(2^10), 14 erased positions: input rate | 16.0 B/cycle | at least 12 B/cycle |
 
-The two misses are in the known-issues list with their causes. Cost by `make synth
+The latency miss is in the known-issues list with its cause. The RS(255,223) rate (13.78
+B/cycle before) is met since the read pacing's limit grows with a decode job's solver
+iterations past n-k = 16 (specification, "Read pacing"). Cost by `make synth
 CONFIG=enterprise UNIT=ers_rbd` (before placement, measured with the earlier two-coefficient
 value array, three multipliers a lane): 98,984 cells, 12,626 um2, worst setup slack +521.5 ps.
 
@@ -256,7 +259,7 @@ SLVERR, DECERR, an abort) pass against the model, as do the unit benches `unit_s
 | | 64 | 31.32 B/cycle, 97.9% | |
 | | 128 | 28.04 B/cycle, 87.6% | |
 | RS(255,239) last R to first W, isolated / worst of 64 | 2 / 64 / 128 | 37 / 44, 37 / 46, 37 / 48 cycles | at most 48 |
-| RS(255,223) decode input, 64 codewords, 16 errors each | 2 | WIDE223 | at least 28 B/cycle |
+| RS(255,223) decode input, 64 codewords, 16 errors each | 2 | 31.45 B/cycle | at least 28 B/cycle |
 | RS(255,239) encode | 2 / 128 | 31.94 / 31.03 B/cycle | at least 30 B/cycle |
 | RS(528,514) decode input | 2 / 128 | 32.0 / 32.0 B/cycle | at least 24 B/cycle |
 | three-read combine-and-decode of RS(255,239), output | AxiRam's own | 10.14 B/cycle | at least 9 B/cycle |
