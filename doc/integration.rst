@@ -206,6 +206,15 @@ so most one-line changes change every generated file), the enterprise one 467 s,
 155 s, a unit one 7 to 42 s. So on two cores both steps are bound by CPU time, not by the
 order of the work.
 
+Eight-core figure of the present suite, the wide configuration included (404 test cases): a
+clean clone with an empty HOME, not pinned, on a machine whose other work had mostly ended,
+took 36 minutes of wall time (2,184 s): lint, elab and formal of the three configurations 10
+minutes, ``make test`` 399 passed and 5 known failures, ``make coverage`` lines 99.2 % and
+branches 98.1 %, ``make mutants`` 563 s (27 killed, 1 proved equivalent, 2 waived). The
+present suite has not been timed on two cores; from the figures above (the wide build is
+larger than enterprise's, its three benches about 8 minutes of simulation) it is expected
+near 100 minutes there, within the limit but with less margin than before.
+
 What ``dv/run.py`` and ``dv/mutants/run_mutants.py`` do to shorten the run, every test case
 and check unchanged (same RTL, Verilator options, assertions, seeds, wall-clock limits and
 coverage data of the same run):

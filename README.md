@@ -157,7 +157,7 @@ known failing tests. Measured by `make
 mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
 reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in 80
 minutes on the suite before the wide configuration (333 test cases); with the wide benches
-(404 test cases) it has been timed on eight cores only, CIFIG8 (integration guide, "Continuous
+(404 test cases) it has been timed on eight cores only: 36 minutes (integration guide, "Continuous
 integration").
 
 ## Next-release features landed
