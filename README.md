@@ -244,7 +244,8 @@ slots, 256-bit AXI, on the same RTL: every unit scales by its parameters and gen
 branches (a one-beat descriptor and a half-beat completion entry in the queue manager; the
 encoder's output in decode framing at P >= 2*T_MAX, so that the parity fills the last message
 beat; a registered errata RAM write in the codeword buffer above four slots; deeper summary
-queues in the erasure unit at P = 32; the read pacing's K of 6.75 codewords at 256 bits).
+queues in the erasure unit at P = 32; the read pacing's K of 6.75 codewords at 256 bits and,
+in every configuration, a limit that grows with a job's n-k past 16).
 `make lint` and `make elab` cover it. Measured by `make test`: the wide top-level benches
 (`top_wide_main`, `top_wide_errors`: decode, encode and combine over every queue, erasures up
 to and past n-k, punctured and shortened profiles, GF(2^10), the solver bank at four with
