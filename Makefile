@@ -124,8 +124,8 @@ sta:
 # no negative setup or hold slack at WC and BC, every port with a delay; a unit that did not
 # finish fails), and the gate-level tests of the netlist (make gate).
 PNR_CONFIG := boot
-PNR_UNITS ?= ers_syn ers_prof ers_regs ers_rc ers_kes_bank ers_enc ers_era ers_csee ers_cbuf \
-  ers_qm ers_dm ers_dbg
+PNR_UNITS ?= ers_syn ers_prof ers_regs ers_rc ers_kes_bank ers_rbd ers_enc ers_era ers_csee \
+  ers_cbuf ers_qm ers_dm ers_dbg
 PNR_JOBS ?= 2
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_SYN = $(abspath $(BUILD))/syn/$(PNR_CONFIG)
