@@ -472,9 +472,10 @@ Wide configuration
 The wide build (``rtl/cfg/wide.f``: P = 32, 256-bit AXI, four solvers, eight buffer slots) runs
 the cases that cover what the width changes, on three benches of its own (``dv/top/bench.py``:
 ``WIDE_MAIN_TESTS``, ``WIDE_ERROR_TESTS``, ``WIDE_PERF_TESTS``; the lists and this section name
-the same cases). The other cases of the tests table run in enterprise and boot only, so that
-CI stays near half an hour; the RAM parity, monitor, rebuild and register cases are not run in
-wide.
+the same cases), and a fourth, ``top_wide_dbg`` (``WIDE_DBG_TESTS``), for the register and
+monitor cases. The other cases of the tests table run in enterprise and boot only, so that CI
+stays near half an hour: of the register, monitor, rebuild and RAM parity cases, wide runs
+those below, chosen for what the width changes.
 
 =================  ===========================  ==============================================
 bench              test                         what the width changes
@@ -513,11 +514,30 @@ top_wide_main      test_desc_checks             refused descriptors move no data
                                                 solver busy and the write channel stalled
 \                  test_burst_4k                burst cutting at 256 bits: 16-beat bursts of
                                                 512 bytes against 4 KB boundaries
+\                  test_rbd_full                rebuild, e = n-k at random, at the n-k
+                                                highest and lowest positions (first and last
+                                                rows and lanes of 32), e = 0: lists read in
+                                                256-bit beats, rows of 32 lanes
+\                  test_rbd_fallback            rebuild codewords with errors past the list:
+                                                fallback to the solver bank of four
 top_wide_errors    test_err_read                SLVERR and DECERR on copy-0, bitmap and
                                                 encode source reads
 \                  test_err_write               SLVERR and DECERR on data and status-record
                                                 write bursts of 256-bit beats
 \                  test_abort_inflight          a queue abort with traffic in flight
+\                  test_par_rob_data            parity, reorder buffer: a 256-bit data beat
+\                  test_par_wbuf_data           parity, write burst buffer, data channel
+                                                (256-bit beats)
+\                  test_par_wbuf_rec            parity, write burst buffer, records gathered
+                                                into 256-bit beats
+\                  test_par_cbuf                parity, codeword buffer: a row of 32 lanes
+                                                (320 bits, 40 parity bits)
+\                  test_par_errata              parity, errata store: a row of 32 lanes
+\                  test_par_eflags              parity, Chien erasure flags: an entry of
+                                                2P+1 = 65 bits over two macros
+\                  test_par_prefetch            parity, descriptor prefetch written from one
+                                                256-bit beat (no assembly register): one entry
+                                                word, tag kept
 top_wide_perf      test_mem_read_latency        the test memory's fixed latency at 256 bits
 \                  test_dec_perf                RS(255,239) decode: >= 28 input B/cycle, AXI
                                                 read busy >= 85 %, latency <= 48 cycles
@@ -529,12 +549,32 @@ top_wide_perf      test_mem_read_latency        the test memory's fixed latency 
 \                  test_dec_perf_gf10           RS(528,514) decode: >= 24 input B/cycle
 \                  test_combine_perf            three-read combine of RS(255,239): >= 9
                                                 output B/cycle
+\                  test_rbd_perf_223            rebuild of RS(255,223) with 32 erased
+                                                positions (every lane of the value array):
+                                                >= 28 input B/cycle
+top_wide_dbg       test_regs_global             CONFIG0 and CONFIG1 (P 32, four solvers,
+                                                eight slots, 32 AXI bytes) and every global
+                                                register
+\                  test_regs_profile            the shipped profiles' registers and STATE
+\                  test_dbg_regs                the monitor map: INJ_LANES of 32 bits, the
+                                                counter slots of T_MAX = 16
+\                  test_dbg_prof_const          profile constants of 32 lanes (no hole past
+                                                lane 31) and 2*T_MAX+1 coefficients
+\                  test_dbg_trace_trigger       the trace trigger and the entries read back
+                                                at the wide decision rate
+\                  test_dbg_inject              error injection over 32 lanes: lanes 0, 1,
+                                                30, 31 and all 32, first and last beats
+\                  test_dbg_halt                halt readout at T_MAX = 16: syndromes, errata
+                                                syndromes, erasure and error locators and
+                                                evaluator against galois; resume and order
+                                                with four solvers
 =================  ===========================  ==============================================
 
 Targets measured (wide; twice the enterprise rates, the same latency, the architecture
 chapter's "Configurations"): the rows of the enterprise targets, measured by the same tests in
-the same way, and RS(255,223) with 16 errors in each of 64 codewords at 28 input bytes per
-cycle or more.
+the same way, RS(255,223) with 16 errors in each of 64 codewords at 28 input bytes per cycle or
+more, and the rebuild of RS(255,223) with 32 erased positions at twice its enterprise target
+(14), 28 input bytes per cycle or more.
 
 Last wide run (``make test`` in ``.ci/run`` on a clean clone, eight cores): top_wide_main 14
 of 14, top_wide_errors 3 of 3 and top_wide_perf 10 of 10 passed. RS(255,239) decode 31.45,

@@ -32,6 +32,19 @@ from model.top_model import (CPL_ABORTED, CPL_PARITY, PKGC, Outcome, parity_outc
                              parity_ram)
 
 
+# The descriptor prefetch array (queue manager chapter, "Descriptor prefetch"): PF_DEPTH
+# entries a queue of PF_ENTRY_BITS bits; larger than RAM_FLOP_BITS (enterprise, wide) it is one
+# RAM word an entry, else (boot) one flip-flop array per beat position and one for the state.
+PF_DEPTH = 4
+PF_ENTRY_BITS = 269
+RAM_FLOP_BITS = 4096
+
+
+def prefetch_one_word(params):
+    """Whether the configuration's prefetch array stores each entry as one RAM word."""
+    return params["N_QUEUES"] * PF_DEPTH * PF_ENTRY_BITS > RAM_FLOP_BITS
+
+
 class ParityCase:
     def __init__(self, test):
         self.test = test
@@ -315,16 +328,16 @@ class ParityCase:
         prefetch RAM is J's entry (boot: each of its per-beat arrays and the state array
         inverts its next write, all J's). J completes with status PARITY and no data traffic;
         the queue goes on (J2). The tag is J's when the bytes holding it (and the failed-fetch
-        flag's byte) passed (queue manager chapter, "RAM parity": enterprise tag bytes 3 to 5
-        and flag byte 31 of the one entry word; boot tag bytes 0 and 1 of the beat-1 array,
-        flag byte 0 of the state array): with ALL every byte fails, so tag 0; without ALL only
-        byte 0 of each wrapper's word fails, so the tag is kept in enterprise and lost in
-        boot."""
+        flag's byte) passed (queue manager chapter, "RAM parity": one entry word, as in
+        enterprise and wide, tag bytes 3 to 5 and flag byte 31; per-beat arrays, as at boot,
+        tag bytes 0 and 1 of the beat-1 array, flag byte 0 of the state array): with ALL every
+        byte fails, so tag 0; without ALL only byte 0 of each wrapper's word fails, so the tag
+        is kept with one entry word and lost with per-beat arrays."""
         env = self.env
         await self.setup()
         j = self.dec(0, 0x150, 2)
         j2 = self.dec(0, 0x151, 1)
-        keep = not all_bytes and env.cfg_name == "enterprise"
+        keep = not all_bytes and prefetch_one_word(env.params)
         self.expect_parity(j, [PAR["PREFETCH"]], tag=None if keep else 0)
         _, armed = await self.par.arm(PAR["PREFETCH"], all_bytes=all_bytes)
         await env.drv.submit(0, [j])

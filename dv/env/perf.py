@@ -17,12 +17,15 @@ from model.top_model import PKGC
 #   enc_bpc:                    RS(255,239) encode, bytes written per cycle;
 #   gf10_bpc:                   RS(528,514) decode, input bytes per cycle;
 #   combine_bpc:                three-read combine-and-decode of RS(255,239), output bytes per
-#                               cycle.
+#                               cycle;
+#   rbd223_bpc:                 rebuild of RS(255,223) with 32 erased positions, 64 codewords,
+#                               input bytes per cycle (architecture chapter, "Rebuild path";
+#                               wide at twice the enterprise rate as above).
 TARGETS = {
     "enterprise": {"dec_bpc": 14.0, "dec_busy": 0.85, "dec_lat": 48, "enc_bpc": 15.0,
-                   "gf10_bpc": 12.0, "combine_bpc": 4.5},
+                   "gf10_bpc": 12.0, "combine_bpc": 4.5, "rbd223_bpc": 14.0},
     "wide": {"dec_bpc": 28.0, "dec_busy": 0.85, "dec_lat": 48, "dec223_bpc": 28.0,
-             "enc_bpc": 30.0, "gf10_bpc": 24.0, "combine_bpc": 9.0},
+             "enc_bpc": 30.0, "gf10_bpc": 24.0, "combine_bpc": 9.0, "rbd223_bpc": 28.0},
 }
 
 

@@ -1,8 +1,9 @@
 """RAM parity, descriptor prefetch, PAR_INJ without ALL (byte 0's parity bit of each wrapper's
 word): J's entry fails when popped for dispatch; J completes with status PARITY (RAM 7) and no
-data traffic, the queue goes on. The tag is kept in enterprise (the tag and the failed-fetch
-flag are not in byte 0 of the entry word) and lost (0) in boot (byte 0 of the beat-1 array is
-the tag's low byte; queue manager chapter, "RAM parity") (env/par_cases.py, ParityCase.prefetch)."""
+data traffic, the queue goes on. The tag is kept in enterprise and wide (one entry word: the tag
+and the failed-fetch flag are not in its byte 0) and lost (0) in boot (byte 0 of the beat-1 array
+is the tag's low byte; queue manager chapter, "RAM parity") (env/par_cases.py,
+ParityCase.prefetch)."""
 
 import pyuvm
 

@@ -10,7 +10,8 @@ key of dv/run.py): <cfg>_regs (register tests only, run first), <cfg>_traffic (j
 engine) and, in the enterprise configuration, <cfg>_perf (the targets table's throughput and
 latency figures). "--only top_boot" runs every bench of the boot build; "--only
 top_boot_regs" only its register tests. The wide configuration (next release) runs the cases
-that the width changes on its own build: top_wide_main, top_wide_errors and top_wide_perf.
+that the width changes on its own build: top_wide_main, top_wide_errors, top_wide_perf and
+top_wide_dbg.
 """
 
 import re
@@ -272,9 +273,10 @@ def _benches(cfg, seed, perf):
 
 # The wide configuration (next release): the cases that cover what the width changes (test
 # plan, "Wide configuration": the gearbox, lane masks, burst cutting at 256 bits, the solver
-# bank at four), on a build of its own: top_wide_main (jobs through the engine), top_wide_errors
-# (AXI errors and abort) and top_wide_perf (the wide targets). The lists and the test plan's
-# section name the same cases.
+# bank at four), on a build of its own: top_wide_main (jobs through the engine, rebuild jobs),
+# top_wide_errors (AXI errors, abort, RAM parity), top_wide_perf (the wide targets) and
+# top_wide_dbg (registers and monitor). The lists and the test plan's section name the same
+# cases.
 WIDE_MAIN_TESTS = [
     "tests.test_desc_checks",
     "tests.test_dec_single",
@@ -297,12 +299,29 @@ WIDE_MAIN_TESTS = [
     "tests.test_dec_solver_bank",
     # Burst cutting at 256 bits: 16-beat bursts of 512 bytes against 4 KB boundaries.
     "tests.test_burst_4k",
+    # Rebuild path: lists read in 256-bit beats, positions in rows of 32 lanes; e = n-k at the
+    # highest and lowest positions and e = 0; fallback to the errors-and-erasures path.
+    "tests.test_rbd_full",
+    "tests.test_rbd_fallback",
 ]
 # SLVERR and DECERR on the read streams and the write channels, and a queue abort.
 WIDE_ERROR_TESTS = [
     "tests.test_err_read",
     "tests.test_err_write",
     "tests.test_abort_inflight",
+]
+# RAM parity, one injection in each RAM whose word the width changes: the reorder buffer
+# (256-bit beats), the write burst buffer's data and record channels (256-bit beats), the
+# codeword buffer and errata store (rows of 32 lanes), the Chien erasure flags (2P+1 bits) and
+# the descriptor prefetch (one descriptor a beat, no assembly register).
+WIDE_ERROR_TESTS += [
+    "tests.test_par_rob_data",
+    "tests.test_par_wbuf_data",
+    "tests.test_par_wbuf_rec",
+    "tests.test_par_cbuf",
+    "tests.test_par_errata",
+    "tests.test_par_eflags",
+    "tests.test_par_prefetch",
 ]
 # The wide targets (env/perf.py TARGETS["wide"]), measured as in enterprise.
 WIDE_PERF_TESTS = [
@@ -312,6 +331,21 @@ WIDE_PERF_TESTS = [
     "tests.test_enc_perf",
     "tests.test_dec_perf_gf10",
     "tests.test_combine_perf",
+    # Rebuild of RS(255,223) with 32 erased positions (every lane of the value array).
+    "tests.test_rbd_perf_223",
+]
+# Registers and the monitor (top_wide_dbg): CONFIG0/1 and the profile registers; the monitor
+# map (INJ_LANES of 32 bits) and the profile constants of 32 lanes in the debug window; the
+# trace trigger and readout; error injection over 32 lanes; halt-on-failure readout of the
+# syndromes, locator and evaluator at T_MAX = 16.
+WIDE_DBG_TESTS = [
+    "tests.test_regs_global",
+    "tests.test_regs_profile",
+    "tests.test_dbg_regs",
+    "tests.test_dbg_prof_const",
+    "tests.test_dbg_trace_trigger",
+    "tests.test_dbg_inject",
+    "tests.test_dbg_halt",
 ]
 
 
@@ -320,7 +354,8 @@ def _wide_benches(seed):
             "build": "top_wide", "public": ["dv/top/ers_top_public.vlt"]}
     return [dict(base, name="top_wide_main", module=WIDE_MAIN_TESTS, timeout_s=3600),
             dict(base, name="top_wide_perf", module=WIDE_PERF_TESTS, timeout_s=2400),
-            dict(base, name="top_wide_errors", module=WIDE_ERROR_TESTS, timeout_s=2400)]
+            dict(base, name="top_wide_errors", module=WIDE_ERROR_TESTS, timeout_s=2400),
+            dict(base, name="top_wide_dbg", module=WIDE_DBG_TESTS, timeout_s=1800)]
 
 
 BENCHES = _benches("enterprise", 11, True) + _benches("boot", 12, False) + _wide_benches(14) + [
