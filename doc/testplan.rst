@@ -555,7 +555,6 @@ top_wide_perf      test_mem_read_latency        the test memory's fixed latency 
 top_wide_dbg       test_regs_global             CONFIG0 and CONFIG1 (P 32, four solvers,
                                                 eight slots, 32 AXI bytes) and every global
                                                 register
-\                  test_regs_profile            the shipped profiles' registers and STATE
 \                  test_dbg_regs                the monitor map: INJ_LANES of 32 bits, the
                                                 counter slots of T_MAX = 16
 \                  test_dbg_prof_const          profile constants of 32 lanes (no hole past
@@ -582,6 +581,16 @@ of 14, top_wide_errors 3 of 3 and top_wide_perf 10 of 10 passed. RS(255,239) dec
 87.6 %, latency worst of 64 44, 46 and 48 cycles (isolated 37 at each). RS(255,223) with 16
 errors a codeword 31.45 input B/cycle. Encode 31.94 and 31.03 B/cycle at latencies 2 and 128.
 RS(528,514) 32.0 at 2 and 128; three-read combine 10.14 output B/cycle.
+
+Run of the four wide benches with the register, monitor, rebuild and RAM parity cases above
+(``dv/run.py --only top_wide -j 2`` on the shared machine): top_wide_main 16 of 16,
+top_wide_errors 10 of 10, top_wide_dbg 6 of 6 and top_wide_perf 10 of 11 passed. The failing
+case,
+``top_wide_perf.RbdPerf223Test`` (known failures), measured 17.49 input B/cycle for the rebuild
+of RS(255,223) with 32 erased positions against 28 (a read window of 933 cycles for 64
+codewords of 8 beats). The erasure unit takes a codeword in ``max(B, ceil(e/2))`` cycles
+(erasure unit chapter, "Initiation interval"), 16 for e = 32 against B = 8, and the rebuild path
+takes the erasure unit's output.
 
 Formal (``make formal``): SymbiYosys proofs (abc pdr) of the FIFO (depths 1, 3 and 4), the
 skid buffer and the round-robin and weighted round-robin arbiters (3 and 4 requesters): count

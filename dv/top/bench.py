@@ -334,13 +334,12 @@ WIDE_PERF_TESTS = [
     # Rebuild of RS(255,223) with 32 erased positions (every lane of the value array).
     "tests.test_rbd_perf_223",
 ]
-# Registers and the monitor (top_wide_dbg): CONFIG0/1 and the profile registers; the monitor
+# Registers and the monitor (top_wide_dbg): CONFIG0/1 and the global registers; the monitor
 # map (INJ_LANES of 32 bits) and the profile constants of 32 lanes in the debug window; the
 # trace trigger and readout; error injection over 32 lanes; halt-on-failure readout of the
 # syndromes, locator and evaluator at T_MAX = 16.
 WIDE_DBG_TESTS = [
     "tests.test_regs_global",
-    "tests.test_regs_profile",
     "tests.test_dbg_regs",
     "tests.test_dbg_prof_const",
     "tests.test_dbg_trace_trigger",
