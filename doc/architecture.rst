@@ -532,7 +532,9 @@ Targets (enterprise, ``top_enterprise_perf``): RS(255,239) with 16 erased positi
 contiguous codewords, at least 14 input bytes per cycle and last R to first W of a codeword at
 most 32 cycles, isolated and worst of 64; RS(255,223) with 32 erased positions at least 14
 input bytes per cycle; RS(528,514) in GF(2^10) with 14 erased positions at least 12 input bytes
-per cycle.
+per cycle. In the wide configuration the rates are twice these (``top_wide_perf``: RS(255,223)
+with 32 erased positions at least 28 input bytes per cycle), as its other figures are twice the
+enterprise ones.
 
 Job flow and ordering
 ---------------------

@@ -30,6 +30,14 @@ Failing tests
   every B beats, more than the interval, and the interval meets the decode stream's full rate
   (at most B) in every configuration.
 
+* ``top_wide_perf.RbdPerf223Test`` (rebuild path, wide configuration): RS(255,223) with 32
+  erased positions is rebuilt at 17.49 input B/cycle against the wide target of 28. The rebuild
+  unit takes its codewords from the erasure unit's output, whose initiation interval is
+  ``max(B, ceil(e/2))`` cycles: 16 cycles a codeword for e = 32 against 8 beats at P = 32 (with
+  e = 8 and 16 the same job runs at 32.0 B/cycle). Enterprise is not affected (B = 16 =
+  ceil(32/2)). The way out is the one of the rebuild latency miss below: values from the plain
+  syndromes, with no erasure-unit pass on the rebuilt path.
+
 Missed targets
 --------------
 
@@ -95,9 +103,14 @@ Known weaknesses
 ----------------
 
 * Wide configuration: the top-level benches run the cases listed in the test plan ("Wide
-  configuration"); the monitor (injection over 32 lanes, halt readout), the rebuild path, RAM
-  parity and the register tests are not run at the wide top level (the rebuild unit has its
-  wide unit bench). The decode write port carries a codeword's data and record in 8.22 beats
+  configuration"): of the monitor, the rebuild path, RAM parity and the registers these are
+  error injection over 32 lanes, halt readout, the trace trigger, the profile constants in the
+  debug window, ``RegsGlobalTest``, two rebuild cases and the RS(255,223) rebuild rate, and
+  seven parity cases (reorder buffer, write burst buffer data and records, codeword buffer,
+  errata store, erasure flags, prefetch). The other rebuild, parity (``ParWbufCplTest``,
+  ``ParTraceTest``), monitor and register cases run in enterprise and boot only. Decode
+  codewords with more than 16 erasures run below the full rate at P = 32 (the erasure unit's
+  interval, ``ceil(e/2)`` cycles against 8 beats); no target covers them. The decode write port carries a codeword's data and record in 8.22 beats
   against 7.97 R beats, so the latency of a long job's later codewords grows until the read
   pacing's limit holds them (worst 48 cycles at a memory read latency of 128, the target's
   bound). The read-ahead allowance is 0 after reset until the first copy-0 latency sample, so R
