@@ -80,10 +80,15 @@ def load_benches():
     return benches
 
 
-def source_args(sources):
+def source_args(sources, rel_to=None):
+    """Verilator arguments of a bench's file lists (-F) and its other source files; with rel_to
+    (a quick build: its build folder, where Verilator runs), each path relative to that
+    folder."""
     args, files = [], []
     for src in sources:
         path = ROOT / src
+        if rel_to is not None:
+            path = Path(os.path.relpath(path, rel_to))
         if path.suffix == ".f":
             args += ["-F", str(path)]
         else:
@@ -108,6 +113,15 @@ def cores():
 # to 1.6 times as long to simulate, which the mutant run's builds more than pay for.
 OPT_MAIN = ["OPT_FAST=-O1"]
 OPT_QUICK = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+
+# LLVM optimisation level of the functions that numba compiles for galois in each simulator
+# process (galois compiles its field arithmetic and Reed-Solomon decoder for each field on first
+# use; the reference models cross-check against it). At numba's default (3) this took about 49 s
+# of CPU time for GF(2^8) and GF(2^10) in a fresh process, at 0 about 31 s, the decode of a
+# codeword then 6 ms instead of 3 ms: integer arithmetic, the same results. It is paid once by
+# every top-level bench and every top-level mutant.
+NUMBA_OPT = "0"
 
 
 class ErsVerilator(Verilator):
@@ -140,12 +154,17 @@ def bench_files(bench, build_root):
     return build_dir, build_dir / f"results_{name}.xml", build_dir / f"run_{name}.log"
 
 
-def make_runner(bench, quick=False):
+def make_runner(bench, quick=False, rel_to=None):
+    """cocotb runner of a bench and the Verilator configuration files of what it makes public
+    (relative to rel_to where given, as in source_args)."""
     make_vars = OPT_QUICK if quick else OPT_MAIN
     public = os.environ.get("ERS_PUBLIC") or bench.get("public", "all")
     if public == "all":
         return ErsVerilator(make_vars=make_vars), []
-    return ErsVerilator(public_all=False, make_vars=make_vars), [str(ROOT / f) for f in public]
+    files = [ROOT / f for f in public]
+    if rel_to is not None:
+        files = [os.path.relpath(f, rel_to) for f in files]
+    return ErsVerilator(public_all=False, make_vars=make_vars), [str(f) for f in files]
 
 
 def compile_env(build_root):
@@ -166,11 +185,20 @@ def build(bench, build_root, quick=False, clean=False):
     if cov.exists():
         cov.unlink()
     build_dir.mkdir(parents=True, exist_ok=True)
-    args, files = source_args(bench["sources"])
+    # A quick build (the mutant run's) names its sources relative to its build folder, and
+    # passes them among the arguments (cocotb makes a source file's path absolute): the
+    # generated C++ names the source file in each assertion's message, and so is the same in
+    # every copy of the repository, and the mutants' builds share ccache's objects of each
+    # generated file that a mutation leaves unchanged. The line coverage data of the default
+    # build needs absolute paths (make coverage).
+    rel_to = build_dir if quick else None
+    args, files = source_args(bench["sources"], rel_to)
+    if quick:
+        args, files = args + [str(f) for f in files], []
     sim_args = SIM_ARGS
     if quick:
         sim_args = [a for a in SIM_ARGS if a != "--coverage-line"]
-    runner, public_args = make_runner(bench, quick)
+    runner, public_args = make_runner(bench, quick, rel_to)
     runner.build(
         sources=files,
         hdl_toplevel=bench["toplevel"],
@@ -200,7 +228,8 @@ def test(bench, build_root, test_filter=None, quick=False):
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.get('seed', 1)}"]
         + cov_plusargs,
         test_filter=test_filter,
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(bench["dir"])])},
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(bench["dir"])]),
+                   "NUMBA_OPT": os.environ.get("NUMBA_OPT", NUMBA_OPT)},
         results_xml=str(xml),
         log_file=log,
     )
