@@ -111,8 +111,15 @@ def cores():
 # ("slow") at Verilator's default (no -O, i.e. -O0); the Verilator runtime at -Os. A quick build
 # compiles the model at -O0: about 60 % of the CPU time of -O1, while its one test case took up
 # to 1.6 times as long to simulate, which the mutant run's builds more than pay for.
+# A build whose benches together are expected to simulate for at most SHORT_RUN_S seconds
+# (EXPECTED_S: the era and syndrome unit benches, the kes unit's boot bench, the RAM cells)
+# compiles its per-cycle code at -O0 as well (OPT_SHORT), with line coverage like every other
+# build and the runtime as OPT_MAIN's: the wide syndrome unit's build took 139 s of CPU time
+# instead of 187 s, the enterprise era unit's 88 s instead of 100 s, for runs of a few seconds.
 OPT_MAIN = ["OPT_FAST=-O1"]
+OPT_SHORT = ["OPT_FAST=-O0"]
 OPT_QUICK = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+SHORT_RUN_S = 20
 
 
 # LLVM optimisation level of the functions that numba compiles for galois in each simulator
@@ -154,10 +161,11 @@ def bench_files(bench, build_root):
     return build_dir, build_dir / f"results_{name}.xml", build_dir / f"run_{name}.log"
 
 
-def make_runner(bench, quick=False, rel_to=None):
-    """cocotb runner of a bench and the Verilator configuration files of what it makes public
-    (relative to rel_to where given, as in source_args)."""
-    make_vars = OPT_QUICK if quick else OPT_MAIN
+def make_runner(bench, quick=False, rel_to=None, short=False):
+    """cocotb runner of a bench (OPT_QUICK for a quick build, OPT_SHORT for a short one, else
+    OPT_MAIN) and the Verilator configuration files of what it makes public (relative to rel_to
+    where given, as in source_args)."""
+    make_vars = OPT_QUICK if quick else (OPT_SHORT if short else OPT_MAIN)
     public = os.environ.get("ERS_PUBLIC") or bench.get("public", "all")
     if public == "all":
         return ErsVerilator(make_vars=make_vars), []
@@ -198,7 +206,10 @@ def build(bench, build_root, quick=False, clean=False):
     sim_args = SIM_ARGS
     if quick:
         sim_args = [a for a in SIM_ARGS if a != "--coverage-line"]
-    runner, public_args = make_runner(bench, quick, rel_to)
+    key = bench.get("build", bench["name"])
+    short = sum(expected_run_s(b) for b in load_benches()
+                if b.get("build", b["name"]) == key) <= SHORT_RUN_S
+    runner, public_args = make_runner(bench, quick, rel_to, short)
     runner.build(
         sources=files,
         hdl_toplevel=bench["toplevel"],
