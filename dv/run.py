@@ -28,7 +28,9 @@ builds and runs start longest expected first (EXPECTED_S: two-core figures; a be
 is estimated from its wall-clock limit), so that the long top-level builds and the long
 benches behind them start early and the short unit benches fill the end of the run. The C++
 compile of a build runs under make -j with the cores this process may run on (at most 4), and
-through ccache where it is installed (OPT_MAIN, compile_env).
+through ccache where it is installed (OPT_MAIN, compile_env); a build whose benches simulate for
+seconds only compiles its model at -O0 (OPT_SHORT, SHORT_RUN_S). The simulator processes run
+galois' numba code at LLVM -O0 (NUMBA_OPT).
 Every bench is built with Verilator's line coverage (--coverage-line: statements and the
 branches of every if and case) and writes build/sim/<build>/coverage_<bench>.dat, which `make
 coverage` merges. "--test NAME" runs only the test cases of that name (regular expression) in
@@ -289,30 +291,29 @@ def parse_results(name, xml):
     return results
 
 
-# Expected wall time in seconds of each build folder's build ("build:<folder>") and of each
-# bench's run on it, two at a time on two cores; only the order of the run depends on them.
-# Measured in a two-core run of .ci/run (integration guide, "Continuous integration") before the
-# wide configuration; the wide build's and benches' are estimates (its build is larger than
-# enterprise's, its main bench runs 15 test modules).
+# Expected wall time in seconds of each build folder's build ("build:<folder>", from the folder's
+# creation to its executable) and of each bench's run on it (its test cases' times and 5 s of
+# start), two at a time on two cores: the two-core run of .ci/run of the present suite
+# (integration guide, "Continuous integration"), before NUMBA_OPT and OPT_SHORT. The order of
+# the run depends on them, and which builds are short (SHORT_RUN_S).
 EXPECTED_S = {
-    "build:top_enterprise": 1090, "build:top_boot": 490, "build:top_wide": 1400,
-    "build:top_static": 40, "build:unit_cells_common": 50, "build:unit_cells_ram": 45,
-    "build:unit_csee_enterprise": 250, "build:unit_csee_boot": 70,
-    "build:unit_era_enterprise": 85, "build:unit_era_boot": 65,
-    "build:unit_kes_enterprise": 110, "build:unit_kes_boot": 70,
-    "build:unit_rbd_enterprise": 125, "build:unit_rbd_boot": 95,
-    "build:unit_syn_enterprise": 145, "build:unit_syn_boot": 55,
-    "top_enterprise_regs": 160, "top_enterprise_traffic": 170, "top_enterprise_perf": 165,
-    "top_enterprise_errors": 240, "top_enterprise_decode": 125, "top_enterprise_rebuild": 120,
-    "top_enterprise_dbg": 155,
-    "top_boot_regs": 150, "top_boot_traffic": 250, "top_boot_errors": 210, "top_boot_decode": 105,
-    "top_boot_rebuild": 115, "top_boot_dbg": 100,
-    "top_wide_main": 450, "top_wide_perf": 250, "top_wide_errors": 120,
-    "top_static": 75, "unit_cells_common": 70, "unit_cells_ram": 5,
-    "unit_csee_enterprise": 45, "unit_csee_boot": 40, "unit_era_enterprise": 10,
-    "unit_era_boot": 10, "unit_kes_enterprise": 45, "unit_kes_boot": 10,
-    "unit_rbd_enterprise": 145, "unit_rbd_boot": 35, "unit_syn_enterprise": 10,
-    "unit_syn_boot": 5,
+    "build:top_boot": 245, "build:top_enterprise": 713, "build:top_static": 9,
+    "build:top_wide": 1072, "build:unit_cells_common": 9, "build:unit_cells_ram": 11,
+    "build:unit_csee_boot": 62, "build:unit_csee_enterprise": 248, "build:unit_csee_wide": 432,
+    "build:unit_era_boot": 38, "build:unit_era_enterprise": 64, "build:unit_era_wide": 67,
+    "build:unit_kes_boot": 42, "build:unit_kes_enterprise": 66, "build:unit_kes_wide": 144,
+    "build:unit_rbd_boot": 51, "build:unit_rbd_enterprise": 115, "build:unit_rbd_wide": 149,
+    "build:unit_syn_boot": 37, "build:unit_syn_enterprise": 90, "build:unit_syn_wide": 189,
+    "top_boot_dbg": 115, "top_boot_decode": 124, "top_boot_errors": 175, "top_boot_rebuild": 133,
+    "top_boot_regs": 58, "top_boot_traffic": 145, "top_enterprise_dbg": 129,
+    "top_enterprise_decode": 86, "top_enterprise_errors": 210, "top_enterprise_perf": 124,
+    "top_enterprise_rebuild": 112, "top_enterprise_regs": 159, "top_enterprise_traffic": 145,
+    "top_static": 65, "top_wide_errors": 60, "top_wide_main": 173, "top_wide_perf": 83,
+    "unit_cells_common": 68, "unit_cells_ram": 8, "unit_csee_boot": 41, "unit_csee_enterprise": 57,
+    "unit_csee_wide": 77, "unit_era_boot": 12, "unit_era_enterprise": 14, "unit_era_wide": 10,
+    "unit_kes_boot": 14, "unit_kes_enterprise": 54, "unit_kes_wide": 61, "unit_rbd_boot": 34,
+    "unit_rbd_enterprise": 114, "unit_rbd_wide": 132, "unit_syn_boot": 10, "unit_syn_enterprise": 9,
+    "unit_syn_wide": 9,
 }
 
 
