@@ -174,85 +174,110 @@ used.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what the checks use and runs the README's test command (``make lint elab
-formal test coverage mutants``); CI's limit is 120 minutes, and a CI machine may have two cores.
+``.ci/run`` installs what the checks use and runs the targets of the README's test command
+(``make lint elab formal test coverage mutants``): ``make lint elab formal`` beside ``make test``
+(lint, elab and formal take one core, one after another; their output is kept in
+``build/static_checks.log`` and printed after the test run's; a failure of either stops the run
+before coverage and mutants, as make would), then ``make coverage mutants``. CI's limit is 120
+minutes, and a CI machine may have two cores; the aim is at most 90 minutes there.
 
-Two-core figure of the suite of the enterprise and boot configurations (before the wide
-configuration's build and benches): a clean clone with an empty HOME, the whole run pinned to
-two cores (``taskset -c 6,7``) while other work kept the machine's other six cores busy (load
-average about 30), took 80 minutes of wall time (4,821 s; 8,136 s of user and 542 s of system
-CPU time). In order:
+Two-core figure of the present suite (404 test cases, the wide configuration included), with
+the code before the changes below (lint, elab and formal before the test run): a clean clone
+with an empty HOME, the whole run pinned to two cores (``taskset -c 6,7``) while other work
+kept the machine's other cores busy, took 90 minutes 43 s of wall time (5,443 s; 9,427 s of
+user and 710 s of system CPU time, 186 % of one core). In order, from the times of its log and
+build files:
 
 ============================== ======== ====================================================
 Step                           Wall     What ran
 ============================== ======== ====================================================
 packages, tool check           13 s     ``apt-get``, ``command -v`` of each tool
-``make lint``                  81 s     Verilator and slang on enterprise and boot, Verible
-``make elab``                  106 s    Yosys on both configurations
-``make formal``                46 s     the SymbiYosys tasks and ``tb_fv`` in Verilator
-venv                           30 s     ``pip install -r dv/requirements.txt``
-``make test``                  2,698 s  333 test cases: 328 passed, 5 known failures
-``make coverage``              7 s      lines 99.2 %, branches 99.1 %, 92 cover points
-``make mutants``               1,841 s  27 killed, 1 proved equivalent (eqy), 2 waived
+``make lint``                  227 s    Verilator and slang on three configurations, Verible
+``make elab``                  293 s    Yosys on three configurations (wide 167 s)
+``make formal``                37 s     the SymbiYosys tasks and ``tb_fv`` in Verilator
+venv                           36 s     ``pip install -r dv/requirements.txt``
+``make test``                  3,317 s  404 test cases: 399 passed, 5 known failures
+``make coverage``              8 s      lines 99.2 %, branches 98.1 %, 92 cover points
+``make mutants``               1,507 s  27 killed, 1 proved equivalent (eqy), 2 waived
 ============================== ======== ====================================================
 
-Inside ``make test`` (from the logs' times), two at a time: the Verilator builds took 2,786 s
-of the 5,396 s that the two workers had (enterprise's top level 1,090 s, boot's 490 s, the
-static bench and the 12 unit builds 1,200 s), the benches' runs 2,559 s (the longest
-``top_enterprise_errors``, 242 s); both workers were busy to the last 30 s. Inside ``make
-mutants``: a boot top-level mutant took 60 to 270 s (the short ones where ccache held the
-model's objects from an earlier mutant: Verilator numbers its temporaries across the design,
-so most one-line changes change every generated file), the enterprise one 467 s, the eqy proof
-155 s, a unit one 7 to 42 s. So on two cores both steps are bound by CPU time, not by the
-order of the work.
+Inside ``make test``, two at a time: the top-level builds took 1,072 s (wide), 713 s
+(enterprise) and 245 s (boot) of wall time, the wide unit builds 67 to 432 s, the longest bench
+``top_enterprise_errors`` 210 s; both workers were busy until the last unit bench ended, 1 s
+before the summary. These figures are ``dv/run.py``'s ``EXPECTED_S``. Inside
+``make mutants``: the eqy proof 222 s, the enterprise mutant 244 s, a boot top-level mutant 46
+to 270 s, a unit one 9 to 48 s.
 
-Eight-core figure of the present suite, the wide configuration included (404 test cases): a
-clean clone with an empty HOME, not pinned, on a machine whose other work had mostly ended,
-took 36 minutes of wall time (2,184 s): lint, elab and formal of the three configurations 10
-minutes, ``make test`` 399 passed and 5 known failures, ``make coverage`` lines 99.2 % and
-branches 98.1 %, ``make mutants`` 563 s (27 killed, 1 proved equivalent, 2 waived). The
-present suite has not been timed on two cores; from the figures above (the wide build is
-larger than enterprise's, its three benches about 8 minutes of simulation) it is expected
-near 100 minutes there, within the limit but with less margin than before.
+Earlier figures: the suite before the wide configuration (333 test cases) took 80 minutes
+pinned to two cores (lint 81 s, elab 106 s, formal 46 s, ``make test`` 2,698 s, ``make
+mutants`` 1,841 s); the present suite took 36 minutes on eight cores, not pinned.
 
-What ``dv/run.py`` and ``dv/mutants/run_mutants.py`` do to shorten the run, every test case
-and check unchanged (same RTL, Verilator options, assertions, seeds, wall-clock limits and
-coverage data of the same run):
+What shortens the two-core run, every test case, check, bench and mutant unchanged (same RTL,
+Verilator options, assertions, seeds, wall-clock limits, and line coverage on every bench that
+had it). The figures of this list were measured on the shared machine: whatever ``taskset``
+they were started with, these runs were kept on four of its cores at low priority beside other
+work (load average 20 to 25), so their wall times say little and CPU time (user and system) is
+given.
 
-* A build folder is built once, by its first bench, under that bench's wall-clock limit; then
-  the benches on that build run side by side rather than one after another. Builds and runs
-  start longest expected first, from a table of this run's figures (``EXPECTED_S``; the wide
-  configuration's are estimates), so that the top-level builds start at once and the unit
-  benches fill the end. A build that fails fails its bench, and the next bench of the build
-  builds again (after a time-out, from an empty folder: a killed link leaves an empty
-  executable that make takes for up to date); the output lines and the summary are as before
-  for a bench that times out, a build error on a shared build, a crash, a missing test module
-  and a known failure (checked on small benches of a common cell, before and after).
-* The number of benches at once and the C++ compile's ``make -j`` (at most 4) come from the
-  CPU affinity (``os.sched_getaffinity``; ``nproc`` in the Makefile); cocotb took the machine's
-  cores, so a run pinned to two cores compiled four files at once.
-* The model's per-cycle code is compiled at ``-O1`` (``OPT_FAST``) instead of Verilator's
-  default ``-Os``; its construction and initial code stays at Verilator's default (``-O0``).
-  Measured on the boot top-level build (same generated C++): 243 s of user CPU time at ``-Os``
-  and 184 s at ``-O1`` one after the other on two cores, 247 s and 194 s side by side on one
-  core each (about a fifth less); ``DecJobsTest`` simulated in 46 s of CPU time at ``-O1``
-  against 49 s at ``-Os``.
-* Every build compiles through ccache (cache in the build folder), so that the Verilator
-  runtime (about 30 s of CPU time at ``-Os``: ``verilated.cpp``, ``verilated_vpi.cpp`` and the
-  others) is compiled once for the whole run; a second unit build found 6 of its 40 compiles in
-  the cache.
-* The mutants' quick builds compile the model at ``-O0`` instead of ``-O1``: 108 s of user CPU
-  time instead of 190 s for the boot top level; their one test case simulates more slowly
-  (``DecJobsTest`` 82 s of CPU time instead of 51 s), which the build more than pays for. The
-  enterprise mutant starts first.
+* lint, elab and formal beside the test run: they took 557 s of one core before the first build
+  (the figure above), while the other core waited; beside the test run's two workers, whose
+  work takes both cores, they add their CPU time to it instead, so about half of it, 280 s, is
+  saved (an estimate; the venv's 36 s overlap with lint as well).
+* galois' numba code at LLVM ``-O0`` (``NUMBA_OPT=0`` in each simulator process,
+  ``dv/run.py``): galois compiles its field arithmetic and Reed-Solomon functions for each field
+  on first use in every process, and the first test case of each top-level bench took 30 to 60 s
+  for a few microseconds of simulation in the eight-core run. A fresh Python process that builds
+  GF(2^8), GF(2^10), RS(255,223) and RS(1023,991) and encodes and decodes one codeword in each
+  took 48.7 s of CPU time at numba's default level 3, 37.4 s at 1, 31.3 s at 0 (a codeword's
+  decode then 6 ms instead of 3 ms); ``top_wide_errors`` (three test cases) on the wide build
+  66.2 s at 3 and 46.6 s at 0, the same cases passed. About 17 benches of ``make test`` and 20
+  of the top-level mutants use galois: about 740 s of CPU time, 6 minutes on two cores.
+* Builds whose benches simulate for seconds only (``EXPECTED_S``: at most ``SHORT_RUN_S`` = 20
+  s for all the build's benches; the era and syndrome units in the three configurations, the
+  boot kes unit, the RAM cells) compile the model at ``-O0`` (``OPT_SHORT``), line coverage on as
+  before: on copies of the eight-core run's generated C++ (``make`` of the model, two jobs) the
+  wide syndrome unit took 139 s of CPU time instead of 187 s, the enterprise era unit 88 s
+  instead of 100 s (the runtime library included, which ccache holds in a run); about 140 s of
+  CPU time over the eight builds.
+* The mutants' quick builds name their sources relative to the build folder: the generated C++
+  names the source file in each assertion's message, so with absolute paths 16 of the boot top
+  level's 99 compiles differed in every copy. Of the eight-core run's 20 boot top-level mutants,
+  11 had the same model header and differ in 3 to 5 generated files from one another;
+  the other 9 changed the header (a variable added or removed), which every file includes, and
+  compile from scratch. Run one after another (``run_mutants.py -j 1 --only d02 d03``, two such
+  mutants of ``top_boot_traffic.DecJobsTest``), the second found 98 of its 99 compiles in
+  ccache, 82 with absolute paths; about 15 s of CPU time for each such mutant.
+* Tried, not taken: the wide top level's per-cycle code at ``-O0``. Its C++ compile took 591 s
+  of CPU time on two jobs; at ``-O1`` about 820 s (five of the root module's 76 per-cycle files
+  compiled both ways: 38.1 s at ``-O1``, 12.5 s at ``-O0``), but ``top_wide_main`` then
+  simulated in 383 s of CPU time instead of 171 s, more than the compile saves (its 14 cases
+  passed on both). ``NUMBA_NUM_THREADS=1`` changed galois' time by less than the noise;
+  ``NUMBA_DISABLE_JIT`` made its decode of a codeword take 2 s.
+* Checked with these changes: every bench of the boot top level (``dv/run.py --only top_boot``,
+  96 test cases: 95 passed, the known failure ``AbortSolverTest``), ``top_wide_errors`` and
+  ``top_wide_main`` on the wide build, ``unit_syn_boot``, ``unit_era_boot`` (a short build),
+  ``unit_rbd_boot`` (its known failure reported, the run passing), and the mutants c06, c13, d02
+  and d03, each killed as before. The failure handling of ``.ci/run`` was checked with a
+  stand-in ``make`` failing in each step: a failure of the static checks or of the test run
+  ends the run with exit 1 after both, one of coverage or mutants with its own exit.
 
-Estimate of the saving on two cores, from the figures above (not measured as a whole run): in
-``make test`` a fifth of the top-level builds' compile time (about 320 s of the two workers'
-time), the runtime of 14 of the 15 builds (about 420 s) and a fifth of the unit models'
-compile time (about 130 s), so about 7 minutes of wall time; in ``make mutants``
-about 40 % of the compile time of each mutant that misses the cache, less the slower
-simulation, about 4 to 5 minutes. So about 68 minutes for the suite above on two cores. The
-wide configuration adds a top-level build larger than enterprise's and about 25 test cases;
-not timed on two cores. On more cores the side-by-side benches matter most: before, the
-enterprise build's seven benches ran one after another behind its build (about 2,200 s at the
-two-core figures above); now the longest path is a build and its longest bench.
+Already in place: a build folder is built once, by its first bench, under that bench's
+wall-clock limit, and the benches on it run side by side; builds and runs start longest
+expected first (``EXPECTED_S``), so that the top-level builds start at once and the short unit
+benches fill the end. A build that fails fails its bench and the next bench of the build builds
+again (after a time-out from an empty folder). The number of benches at once and the C++
+compile's ``make -j`` (at most 4) come from the CPU affinity (``os.sched_getaffinity``;
+``nproc`` in the Makefile). The model's per-cycle code is compiled at ``-O1`` instead of
+Verilator's default ``-Os`` (about a fifth less CPU time on the boot top level, simulated as
+fast), its construction code at ``-O0``. Every build compiles through ccache (cache in the
+build folder), so the Verilator runtime is compiled once a run. The mutants' quick builds
+compile the model at ``-O0`` without line coverage (108 s of user CPU time instead of 190 s for
+the boot top level; ``DecJobsTest`` simulated in 82 s instead of 51 s), the enterprise mutant
+and the eqy proof first.
+
+Estimate of the two-core run with these changes, from the figures above (not measured as a
+whole run): of the 10,137 s of CPU time, about 740 s less for galois, 140 s for the short
+builds and 150 s for the mutants' shared objects, 9,100 s; and the 557 s during which one core
+waited for lint, elab and formal are filled. Both cores were otherwise busy (the run's CPU time
+is 186 % of its wall time, the static checks included), so the run takes about 9,100 s / 2 plus
+the packages' and venv's 50 s: about 77 minutes, against 90 minutes 43 s before.
