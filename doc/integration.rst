@@ -238,7 +238,8 @@ given.
   before: on copies of the eight-core run's generated C++ (``make`` of the model, two jobs) the
   wide syndrome unit took 139 s of CPU time instead of 187 s, the enterprise era unit 88 s
   instead of 100 s (the runtime library included, which ccache holds in a run); about 140 s of
-  CPU time over the eight builds.
+  CPU time over the eight builds. ``unit_era_boot``'s line coverage data from its ``-O0`` build
+  was the same, point for point and count for count, as the eight-core run's from ``-O1``.
 * The mutants' quick builds name their sources relative to the build folder: the generated C++
   names the source file in each assertion's message, so with absolute paths 16 of the boot top
   level's 99 compiles differed in every copy. Of the eight-core run's 20 boot top-level mutants,
