@@ -28,7 +28,9 @@ builds and runs start longest expected first (EXPECTED_S: two-core figures; a be
 is estimated from its wall-clock limit), so that the long top-level builds and the long
 benches behind them start early and the short unit benches fill the end of the run. The C++
 compile of a build runs under make -j with the cores this process may run on (at most 4), and
-through ccache where it is installed (OPT_MAIN, compile_env).
+through ccache where it is installed (OPT_MAIN, compile_env); a build whose benches simulate for
+seconds only compiles its model at -O0 (OPT_SHORT, SHORT_RUN_S). The simulator processes run
+galois' numba code at LLVM -O0 (NUMBA_OPT).
 Every bench is built with Verilator's line coverage (--coverage-line: statements and the
 branches of every if and case) and writes build/sim/<build>/coverage_<bench>.dat, which `make
 coverage` merges. "--test NAME" runs only the test cases of that name (regular expression) in
@@ -80,10 +82,15 @@ def load_benches():
     return benches
 
 
-def source_args(sources):
+def source_args(sources, rel_to=None):
+    """Verilator arguments of a bench's file lists (-F) and its other source files; with rel_to
+    (a quick build: its build folder, where Verilator runs), each path relative to that
+    folder."""
     args, files = [], []
     for src in sources:
         path = ROOT / src
+        if rel_to is not None:
+            path = Path(os.path.relpath(path, rel_to))
         if path.suffix == ".f":
             args += ["-F", str(path)]
         else:
@@ -106,8 +113,24 @@ def cores():
 # ("slow") at Verilator's default (no -O, i.e. -O0); the Verilator runtime at -Os. A quick build
 # compiles the model at -O0: about 60 % of the CPU time of -O1, while its one test case took up
 # to 1.6 times as long to simulate, which the mutant run's builds more than pay for.
+# A build whose benches together are expected to simulate for at most SHORT_RUN_S seconds
+# (EXPECTED_S: the era and syndrome unit benches, the kes unit's boot bench, the RAM cells)
+# compiles its per-cycle code at -O0 as well (OPT_SHORT), with line coverage like every other
+# build and the runtime as OPT_MAIN's: the wide syndrome unit's build took 139 s of CPU time
+# instead of 187 s, the enterprise era unit's 88 s instead of 100 s, for runs of a few seconds.
 OPT_MAIN = ["OPT_FAST=-O1"]
+OPT_SHORT = ["OPT_FAST=-O0"]
 OPT_QUICK = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+SHORT_RUN_S = 20
+
+
+# LLVM optimisation level of the functions that numba compiles for galois in each simulator
+# process (galois compiles its field arithmetic and Reed-Solomon decoder for each field on first
+# use; the reference models cross-check against it). At numba's default (3) this took about 49 s
+# of CPU time for GF(2^8) and GF(2^10) in a fresh process, at 0 about 31 s, the decode of a
+# codeword then 6 ms instead of 3 ms: integer arithmetic, the same results. It is paid once by
+# every top-level bench and every top-level mutant.
+NUMBA_OPT = "0"
 
 
 class ErsVerilator(Verilator):
@@ -140,12 +163,18 @@ def bench_files(bench, build_root):
     return build_dir, build_dir / f"results_{name}.xml", build_dir / f"run_{name}.log"
 
 
-def make_runner(bench, quick=False):
-    make_vars = OPT_QUICK if quick else OPT_MAIN
+def make_runner(bench, quick=False, rel_to=None, short=False):
+    """cocotb runner of a bench (OPT_QUICK for a quick build, OPT_SHORT for a short one, else
+    OPT_MAIN) and the Verilator configuration files of what it makes public (relative to rel_to
+    where given, as in source_args)."""
+    make_vars = OPT_QUICK if quick else (OPT_SHORT if short else OPT_MAIN)
     public = os.environ.get("ERS_PUBLIC") or bench.get("public", "all")
     if public == "all":
         return ErsVerilator(make_vars=make_vars), []
-    return ErsVerilator(public_all=False, make_vars=make_vars), [str(ROOT / f) for f in public]
+    files = [ROOT / f for f in public]
+    if rel_to is not None:
+        files = [os.path.relpath(f, rel_to) for f in files]
+    return ErsVerilator(public_all=False, make_vars=make_vars), [str(f) for f in files]
 
 
 def compile_env(build_root):
@@ -166,11 +195,23 @@ def build(bench, build_root, quick=False, clean=False):
     if cov.exists():
         cov.unlink()
     build_dir.mkdir(parents=True, exist_ok=True)
-    args, files = source_args(bench["sources"])
+    # A quick build (the mutant run's) names its sources relative to its build folder, and
+    # passes them among the arguments (cocotb makes a source file's path absolute): the
+    # generated C++ names the source file in each assertion's message, and so is the same in
+    # every copy of the repository, and the mutants' builds share ccache's objects of each
+    # generated file that a mutation leaves unchanged. The line coverage data of the default
+    # build needs absolute paths (make coverage).
+    rel_to = build_dir if quick else None
+    args, files = source_args(bench["sources"], rel_to)
+    if quick:
+        args, files = args + [str(f) for f in files], []
     sim_args = SIM_ARGS
     if quick:
         sim_args = [a for a in SIM_ARGS if a != "--coverage-line"]
-    runner, public_args = make_runner(bench, quick)
+    key = bench.get("build", bench["name"])
+    short = sum(expected_run_s(b) for b in load_benches()
+                if b.get("build", b["name"]) == key) <= SHORT_RUN_S
+    runner, public_args = make_runner(bench, quick, rel_to, short)
     runner.build(
         sources=files,
         hdl_toplevel=bench["toplevel"],
@@ -200,7 +241,8 @@ def test(bench, build_root, test_filter=None, quick=False):
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{bench.get('seed', 1)}"]
         + cov_plusargs,
         test_filter=test_filter,
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(bench["dir"])])},
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(bench["dir"])]),
+                   "NUMBA_OPT": os.environ.get("NUMBA_OPT", NUMBA_OPT)},
         results_xml=str(xml),
         log_file=log,
     )
@@ -249,30 +291,29 @@ def parse_results(name, xml):
     return results
 
 
-# Expected wall time in seconds of each build folder's build ("build:<folder>") and of each
-# bench's run on it, two at a time on two cores; only the order of the run depends on them.
-# Measured in a two-core run of .ci/run (integration guide, "Continuous integration") before the
-# wide configuration; the wide build's and benches' are estimates (its build is larger than
-# enterprise's, its main bench runs 15 test modules).
+# Expected wall time in seconds of each build folder's build ("build:<folder>", from the folder's
+# creation to its executable) and of each bench's run on it (its test cases' times and 5 s of
+# start), two at a time on two cores: the two-core run of .ci/run of the present suite
+# (integration guide, "Continuous integration"), before NUMBA_OPT and OPT_SHORT. The order of
+# the run depends on them, and which builds are short (SHORT_RUN_S).
 EXPECTED_S = {
-    "build:top_enterprise": 1090, "build:top_boot": 490, "build:top_wide": 1400,
-    "build:top_static": 40, "build:unit_cells_common": 50, "build:unit_cells_ram": 45,
-    "build:unit_csee_enterprise": 250, "build:unit_csee_boot": 70,
-    "build:unit_era_enterprise": 85, "build:unit_era_boot": 65,
-    "build:unit_kes_enterprise": 110, "build:unit_kes_boot": 70,
-    "build:unit_rbd_enterprise": 125, "build:unit_rbd_boot": 95,
-    "build:unit_syn_enterprise": 145, "build:unit_syn_boot": 55,
-    "top_enterprise_regs": 160, "top_enterprise_traffic": 170, "top_enterprise_perf": 165,
-    "top_enterprise_errors": 240, "top_enterprise_decode": 125, "top_enterprise_rebuild": 120,
-    "top_enterprise_dbg": 155,
-    "top_boot_regs": 150, "top_boot_traffic": 250, "top_boot_errors": 210, "top_boot_decode": 105,
-    "top_boot_rebuild": 115, "top_boot_dbg": 100,
-    "top_wide_main": 450, "top_wide_perf": 250, "top_wide_errors": 120,
-    "top_static": 75, "unit_cells_common": 70, "unit_cells_ram": 5,
-    "unit_csee_enterprise": 45, "unit_csee_boot": 40, "unit_era_enterprise": 10,
-    "unit_era_boot": 10, "unit_kes_enterprise": 45, "unit_kes_boot": 10,
-    "unit_rbd_enterprise": 145, "unit_rbd_boot": 35, "unit_syn_enterprise": 10,
-    "unit_syn_boot": 5,
+    "build:top_boot": 245, "build:top_enterprise": 713, "build:top_static": 9,
+    "build:top_wide": 1072, "build:unit_cells_common": 9, "build:unit_cells_ram": 11,
+    "build:unit_csee_boot": 62, "build:unit_csee_enterprise": 248, "build:unit_csee_wide": 432,
+    "build:unit_era_boot": 38, "build:unit_era_enterprise": 64, "build:unit_era_wide": 67,
+    "build:unit_kes_boot": 42, "build:unit_kes_enterprise": 66, "build:unit_kes_wide": 144,
+    "build:unit_rbd_boot": 51, "build:unit_rbd_enterprise": 115, "build:unit_rbd_wide": 149,
+    "build:unit_syn_boot": 37, "build:unit_syn_enterprise": 90, "build:unit_syn_wide": 189,
+    "top_boot_dbg": 115, "top_boot_decode": 124, "top_boot_errors": 175, "top_boot_rebuild": 133,
+    "top_boot_regs": 58, "top_boot_traffic": 145, "top_enterprise_dbg": 129,
+    "top_enterprise_decode": 86, "top_enterprise_errors": 210, "top_enterprise_perf": 124,
+    "top_enterprise_rebuild": 112, "top_enterprise_regs": 159, "top_enterprise_traffic": 145,
+    "top_static": 65, "top_wide_errors": 60, "top_wide_main": 173, "top_wide_perf": 83,
+    "unit_cells_common": 68, "unit_cells_ram": 8, "unit_csee_boot": 41, "unit_csee_enterprise": 57,
+    "unit_csee_wide": 77, "unit_era_boot": 12, "unit_era_enterprise": 14, "unit_era_wide": 10,
+    "unit_kes_boot": 14, "unit_kes_enterprise": 54, "unit_kes_wide": 61, "unit_rbd_boot": 34,
+    "unit_rbd_enterprise": 114, "unit_rbd_wide": 132, "unit_syn_boot": 10, "unit_syn_enterprise": 9,
+    "unit_syn_wide": 9,
 }
 
 
