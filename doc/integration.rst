@@ -174,12 +174,9 @@ used.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what the checks use and runs the targets of the README's test command
-(``make lint elab formal test coverage mutants``): ``make lint elab formal`` beside ``make test``
-(lint, elab and formal take one core, one after another; their output is kept in
-``build/static_checks.log`` and printed after the test run's; a failure of either stops the run
-before coverage and mutants, as make would), then ``make coverage mutants``. CI's limit is 120
-minutes, and a CI machine may have two cores; the aim is at most 90 minutes there.
+``.ci/run`` installs what the checks use and runs the README's test command, ``make lint elab
+formal test coverage mutants``, whose targets run one after another. CI's limit is 120 minutes,
+and a CI machine may have two cores; the aim is at most 90 minutes there.
 
 Two-core figure of the present suite (404 test cases, the wide configuration included), with
 the code before the changes below (lint, elab and formal before the test run): a clean clone
@@ -219,10 +216,6 @@ they were started with, these runs were kept on four of its cores at low priorit
 work (load average 20 to 25), so their wall times say little and CPU time (user and system) is
 given.
 
-* lint, elab and formal beside the test run: they took 557 s of one core before the first build
-  (the figure above), while the other core waited; beside the test run's two workers, whose
-  work takes both cores, they add their CPU time to it instead, so about half of it, 280 s, is
-  saved (an estimate; the venv's 36 s overlap with lint as well).
 * galois' numba code at LLVM ``-O0`` (``NUMBA_OPT=0`` in each simulator process,
   ``dv/run.py``): galois compiles its field arithmetic and Reed-Solomon functions for each field
   on first use in every process, and the first test case of each top-level bench took 30 to 60 s
@@ -258,9 +251,7 @@ given.
   96 test cases: 95 passed, the known failure ``AbortSolverTest``), ``top_wide_errors`` and
   ``top_wide_main`` on the wide build, ``unit_syn_boot``, ``unit_era_boot`` (a short build),
   ``unit_rbd_boot`` (its known failure reported, the run passing), and the mutants c06, c13, d02
-  and d03, each killed as before. The failure handling of ``.ci/run`` was checked with a
-  stand-in ``make`` failing in each step: a failure of the static checks or of the test run
-  ends the run with exit 1 after both, one of coverage or mutants with its own exit.
+  and d03, each killed as before.
 
 Already in place: a build folder is built once, by its first bench, under that bench's
 wall-clock limit, and the benches on it run side by side; builds and runs start longest
@@ -278,7 +269,8 @@ and the eqy proof first.
 
 Estimate of the two-core run with these changes, from the figures above (not measured as a
 whole run): of the 10,137 s of CPU time, about 740 s less for galois, 140 s for the short
-builds and 150 s for the mutants' shared objects, 9,100 s; and the 557 s during which one core
-waited for lint, elab and formal are filled. Both cores were otherwise busy (the run's CPU time
-is 186 % of its wall time, the static checks included), so the run takes about 9,100 s / 2 plus
-the packages' and venv's 50 s: about 77 minutes, against 90 minutes 43 s before.
+builds and 150 s for the mutants' shared objects, 1,030 s in all. The test run and the mutants
+kept both cores busy, so about half of that, 515 s, comes off the wall time: about 82 minutes,
+against 90 minutes 43 s before. Running lint, elab and formal beside the first builds would
+save about 280 s more (one core waited for them for 557 s); it is not done, since the targets
+of the README's test command run in the order written.
