@@ -295,7 +295,8 @@ def parse_results(name, xml):
 # creation to its executable) and of each bench's run on it (its test cases' times and 5 s of
 # start), two at a time on two cores: the two-core run of .ci/run of the present suite
 # (integration guide, "Continuous integration"), before NUMBA_OPT and OPT_SHORT. The order of
-# the run depends on them, and which builds are short (SHORT_RUN_S).
+# the run depends on them, and which builds are short (SHORT_RUN_S). The wide benches' figures
+# include an estimate for the cases added to them since (top_wide_dbg is new).
 EXPECTED_S = {
     "build:top_boot": 245, "build:top_enterprise": 713, "build:top_static": 9,
     "build:top_wide": 1072, "build:unit_cells_common": 9, "build:unit_cells_ram": 11,
@@ -308,7 +309,8 @@ EXPECTED_S = {
     "top_boot_regs": 58, "top_boot_traffic": 145, "top_enterprise_dbg": 129,
     "top_enterprise_decode": 86, "top_enterprise_errors": 210, "top_enterprise_perf": 124,
     "top_enterprise_rebuild": 112, "top_enterprise_regs": 159, "top_enterprise_traffic": 145,
-    "top_static": 65, "top_wide_errors": 60, "top_wide_main": 173, "top_wide_perf": 83,
+    "top_static": 65, "top_wide_dbg": 100, "top_wide_errors": 100, "top_wide_main": 180,
+    "top_wide_perf": 90,
     "unit_cells_common": 68, "unit_cells_ram": 8, "unit_csee_boot": 41, "unit_csee_enterprise": 57,
     "unit_csee_wide": 77, "unit_era_boot": 12, "unit_era_enterprise": 14, "unit_era_wide": 10,
     "unit_kes_boot": 14, "unit_kes_enterprise": 54, "unit_kes_wide": 61, "unit_rbd_boot": 34,
