@@ -78,8 +78,9 @@ Unbuilt features and checks
   the data mover's through its plain-port form ``ers_dm_flat`` are figures of the wide units;
   the packer and the profile unit refuse such a run at elaboration. The wide configuration is
   not laid out.
-* The two-core time of ``.ci/run`` with the wide benches has not been measured (80 minutes
-  before them, integration guide, "Continuous integration").
+* The two-core time of ``.ci/run`` was measured before the run-time cuts (90 minutes 43 s for
+  404 test cases, above the aim of 90); with the cuts it is an estimate (about 82 minutes,
+  integration guide, "Continuous integration"), not a timed run.
 * ``make pnr`` (boot, unit by unit) has not run end to end. Laid out and passing (every net
   routed, no DRC violation, setup and hold met at both corners): on the release 1.0 design
   before RAM parity the syndrome computer, the encoder and the erasure unit (unchanged since),

@@ -155,10 +155,10 @@ failures, listed in the known-issues list): RTL lines 99.2% (4,845 of 4,886), br
 (40,481 of 41,283; limit 90%), 92 cover points of the test plan met, three not met through the
 known failing tests. Measured by `make
 mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
-reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in 80
-minutes on the suite before the wide configuration (333 test cases); with the wide benches
-(404 test cases) it has been timed on eight cores only: 36 minutes (integration guide, "Continuous
-integration").
+reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in 90
+minutes 43 s on the suite of 404 test cases (the wide benches included), before the run-time
+cuts of the integration guide ("Continuous integration"), whose effect on the whole run is
+estimated at about 82 minutes and not yet timed; on eight cores the same suite took 36 minutes.
 
 ## Next-release features landed
 
