@@ -6,7 +6,9 @@
 // syn_step after every beat; P variable multipliers for the symbols, P for the scales. Pad
 // lanes (lane_vld = 0) are taken as zero. Stage 2 is one ers_syn_cell per syndrome: fixed
 // constant multipliers per field, XOR tree over the lanes, Horner accumulator and the result
-// register, loaded on the last beat so that the next codeword accumulates behind it.
+// register, loaded on the last beat so that the next codeword accumulates behind it. Beside
+// them the erased lanes (era and lane_vld) are counted: a population count per beat in stage 1,
+// a saturating sum per codeword in stage 2, in the result register as n_era.
 // Latency: the last beat accepted in cycle c gives out.valid in cycle c+2.
 // Throughput: one beat per cycle while the result register is read within B-1 cycles of
 // out.valid (B beats per codeword); otherwise the input stops after the next last beat until
@@ -32,6 +34,9 @@ module ers_syn
 );
   localparam int N_SYN = 2 * T_MAX;
   localparam int PIDX_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
+  localparam int PC_W = $clog2(P + 1);  // erased lanes of one beat
+  localparam int EA_W = ((PC_W > CNT_W) ? PC_W : CNT_W) + 1;  // sum before saturation
+  localparam logic [CNT_W-1:0] ERA_MAX = '1;
 
   if (P < 1) begin : g_bad_p
     $fatal(1, "ers_syn: P must be at least 1");
@@ -62,6 +67,12 @@ module ers_syn
   logic    [ CNT_W-1:0]            s1_nk;
   cw_ctx_t                         s1_ctx;
   logic    [     P-1:0][SYM_W-1:0] s1_u;
+  logic    [  PC_W-1:0]            s1_ecnt;  // erased lanes of the beat
+  logic    [  PC_W-1:0]            ecnt_nxt;
+  logic    [ CNT_W-1:0]            era_acc;  // erased lanes of the codeword so far
+  logic    [  EA_W-1:0]            era_sum;
+  logic    [ CNT_W-1:0]            era_sat;
+  logic    [ CNT_W-1:0]            res_nera;
 
   // Stage 2 control and result register occupancy.
   logic                            s1_hold;  // last beat waits for the result register
@@ -99,11 +110,20 @@ module ers_syn
     end
   end
 
+  // Erased lanes of the beat (the erasure unit counts the same lanes).
+  always_comb begin
+    ecnt_nxt = '0;
+    for (int l = 0; l < P; l++) begin
+      ecnt_nxt = ecnt_nxt + PC_W'(in.era[l] && in.lane_vld[l]);
+    end
+  end
+
   // Stage 1 datapath registers, loaded by every accepted beat.
   always_ff @(posedge clk) begin
     if (in_fire) begin
       scale_q <= scale_nxt;
       s1_u    <= u_nxt;
+      s1_ecnt <= ecnt_nxt;
       s1_sof  <= in.sof;
       s1_eof  <= in.eof;
       s1_fld  <= in_fld;
@@ -140,8 +160,17 @@ module ers_syn
     );
   end
 
+  // Erasure count: the first beat restarts the sum; it saturates (only equality with a job's
+  // count up to 2*T_MAX and the comparison with n-k are used).
+  assign era_sum = EA_W'(s1_sof ? '0 : era_acc) + EA_W'(s1_ecnt);
+  assign era_sat = (era_sum > EA_W'(ERA_MAX)) ? ERA_MAX : era_sum[CNT_W-1:0];
+
   always_ff @(posedge clk) begin
-    if (res_load) res_ctx <= s1_ctx;
+    if (s1_adv) era_acc <= era_sat;
+    if (res_load) begin
+      res_ctx  <= s1_ctx;
+      res_nera <= era_sat;
+    end
   end
 
   // ---------------------------------------------------------------- control state
@@ -165,4 +194,5 @@ module ers_syn
 
   assign out.valid = res_valid;
   assign out.ctx   = res_ctx;
+  assign out.n_era = res_nera;
 endmodule
