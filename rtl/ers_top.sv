@@ -420,6 +420,18 @@ module ers_top #(
       .clk(clk),
       .rst(rst)
   );
+  ers_synd_if #(
+      .T_MAX(T_MAX)
+  ) syn_era (
+      .clk(clk),
+      .rst(rst)
+  );
+  ers_synd_if #(
+      .T_MAX(T_MAX)
+  ) syn_rbd (
+      .clk(clk),
+      .rst(rst)
+  );
   ers_kes_if #(
       .T_MAX(T_MAX)
   ) era_out (
@@ -734,6 +746,39 @@ module ers_top #(
       .out (syn_out)
   );
 
+  // ---------------------------------------------------------------- syndrome fork
+  // The syndromes go to the erasure unit and, plain, to the rebuild unit, which computes the
+  // values of rebuild codewords from them. Both readies are registers, so the fork adds one AND
+  // gate to the syndrome computer's ready.
+  localparam int N_SYN_BRANCHES = 2;
+  localparam int SBR_ERA = 0;
+  localparam int SBR_RBD = 1;
+
+  logic [N_SYN_BRANCHES-1:0] syn_br_valid;
+  logic [N_SYN_BRANCHES-1:0] syn_br_ready;
+
+  ers_fork #(
+      .N(N_SYN_BRANCHES)
+  ) u_syn_fork (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (syn_out.valid),
+      .in_ready (syn_out.ready),
+      .out_valid(syn_br_valid),
+      .out_ready(syn_br_ready)
+  );
+
+  assign syn_era.valid = syn_br_valid[SBR_ERA];
+  assign syn_rbd.valid = syn_br_valid[SBR_RBD];
+  assign syn_br_ready[SBR_ERA] = syn_era.ready;
+  assign syn_br_ready[SBR_RBD] = syn_rbd.ready;
+  assign syn_era.synd = syn_out.synd;
+  assign syn_era.n_era = syn_out.n_era;
+  assign syn_era.ctx = syn_out.ctx;
+  assign syn_rbd.synd = syn_out.synd;
+  assign syn_rbd.n_era = syn_out.n_era;
+  assign syn_rbd.ctx = syn_out.ctx;
+
   // ---------------------------------------------------------------- erasure unit
   ers_era #(
       .P         (P),
@@ -743,15 +788,16 @@ module ers_top #(
       .clk (clk),
       .rst (rst),
       .in  (era_in),
-      .synd(syn_out),
+      .synd(syn_era),
       .prof(prof_tab),
       .out (era_out)
   );
 
   // ---------------------------------------------------------------- rebuild unit
-  // Every decode-path codeword passes it in stream order: rebuilt codewords leave as errata rows
-  // and a decision into the buffer and as a skip token to the solver bank; all others go on to
-  // the solver bank unchanged.
+  // Every decode-path codeword passes it in stream order, its syndromes on syn and the erasure
+  // unit's output on in: rebuilt codewords leave as errata rows and a decision into the buffer
+  // (from the syndromes, ahead of the erasure unit's output) and as a skip token to the solver
+  // bank; all others go on to the solver bank unchanged.
   ers_rbd #(
       .P         (P),
       .T_MAX     (T_MAX),
@@ -762,6 +808,7 @@ module ers_top #(
       .rst    (rst),
       .prof   (prof_tab),
       .plist  (rc_plist),
+      .syn    (syn_rbd),
       .in     (era_out),
       .kes    (kes_in),
       .errata (rbd_errata),

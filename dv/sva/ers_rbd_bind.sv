@@ -1,6 +1,7 @@
 // Binds the checkers into every ers_rbd instance: the valid/ready protocol of the position
 // list input and of the three outputs (solver bank, errata rows, decisions), and the unit's
-// own properties (order, skip tokens, rows, decisions, job fail, constants, value array).
+// own properties (order, verdicts, skip tokens, rows, decisions, job fail, constants, value
+// array).
 bind ers_rbd ers_chk_vr #(
     .W(ers_pkg::JOB_W + ers_pkg::PROF_W + NL * (ers_pkg::LIST_W + 1) + 1),
     .NAME("ers_rbd.plist")
@@ -56,6 +57,7 @@ bind ers_rbd ers_rbd_chk #(
     .in_ctx        (c_ctx),
     .in_tsyn       (c_tsyn),
     .in_n_era      (c_n_era),
+    .in_overflow   (c_overflow),
     .kes_valid     (kes.valid),
     .kes_ready     (kes.ready),
     .kes_ctx       (kes.ctx),
@@ -83,12 +85,20 @@ bind ers_rbd ers_rbd_chk #(
     .plist_last    (plist.last),
     .plist_slot    (plist.slot),
     .prof_beats    (prof.beats),
-    .rebuilt       (c_go && rebuilt),
+    .syn_ready     (syn.ready),
+    .s_ld          (s_ld),
+    .s_ctx         (s_ctx),
+    .rebuilt       (vq_push && vq_push_rb),
+    .rebuilt_ctx   (nochk ? s_ctx : fin_ctx),
+    .verdict       (vq_push),
+    .verdict_ctx   (nochk ? s_ctx : fin_ctx),
+    .vq_pop        (vq_pop),
+    .vq_rebuilt    (vq_h_rebuilt),
     .cst_ready     (cst_ready),
     .cst_slot      (cst_slot),
-    .mac_ld        (c_go && rebuilt),
+    .mac_ld        (s_ld),
     .mac_load_ok   (mac_ok && space == '0),
     .fin_v         (fin_v),
     .fin_take      (fin_take),
-    .rows_free     (rows_free)
+    .rows_free     (rows_free || !fin_rebuilt)
 );

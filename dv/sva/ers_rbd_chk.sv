@@ -1,15 +1,18 @@
 // ers_rbd_chk: properties of the rebuild unit, bound into every ers_rbd instance.
-// Handshakes: in.ready and plist.ready known. Order: one kes transfer per in transfer, in
-// order, one register stage (kes holds exactly the last codeword taken, unchanged but for
-// skip); skip only on a rebuild codeword that is not discarded, never on one of a failed
-// list. Rebuilt codewords: the decisions and the first errata rows come in the order of the
-// skip tokens, with the codeword's context; each codeword's rows strictly ascending, within
-// the codeword's beats and at most 2*T_MAX of them, with one context, the last one flagged.
-// Decisions: ok, UNC_NONE, n_err 0, rbd, n_era of the codeword. Job fail: status BAD_LIST,
-// one pulse per list, before any codeword of the job has left and never after a decision of
-// the job. Constants: a rebuild codeword is taken only with the constants of its job ready;
-// no list is taken while constants are held. Value array: loaded only when it can take a
-// codeword, results taken only when present, the row emitter loaded only when free.
+// Handshakes: syn.ready, in.ready and plist.ready known. Order: one kes transfer per in
+// transfer, in order, one register stage (kes holds exactly the last codeword taken, unchanged
+// but for skip); skip only on a rebuild codeword that is not discarded, never on one of a
+// failed list. Rebuilt codewords (verdicts of the value array, from the syndromes): the
+// decisions, the first errata rows and the skip tokens come in the order of the verdicts, with
+// the codeword's context; every rebuild codeword's in transfer finds the verdict of the same
+// codeword (the syndrome and in streams in one order); each codeword's rows strictly
+// ascending, within the codeword's beats and at most 2*T_MAX of them, with one context, the
+// last one flagged. Decisions: ok, UNC_NONE, n_err 0, rbd, n_era of the codeword. Job fail:
+// status BAD_LIST, one pulse per list, before any codeword of the job has left and never after
+// a decision of the job. Constants: a rebuild codeword's syndromes are loaded only with the
+// constants of its job ready; no list is taken while constants are held. Value array: loaded
+// only when it can take a codeword, results taken only when present, the row emitter loaded
+// only when free.
 module ers_rbd_chk
   import ers_pkg::*;
 #(
@@ -25,6 +28,7 @@ module ers_rbd_chk
     input cw_ctx_t                                  in_ctx,
     input logic        [   2*T_MAX-1:0][ SYM_W-1:0] in_tsyn,
     input logic        [     CNT_W-1:0]             in_n_era,
+    input logic                                     in_overflow,
     input logic                                     kes_valid,
     input logic                                     kes_ready,
     input cw_ctx_t                                  kes_ctx,
@@ -54,7 +58,15 @@ module ers_rbd_chk
     // profile table
     input logic        [N_PROFILES-1:0][BEAT_W-1:0] prof_beats,
     // internals
-    input logic                                     rebuilt,
+    input logic                                     syn_ready,
+    input logic                                     s_ld,
+    input cw_ctx_t                                  s_ctx,
+    input logic                                     rebuilt,         // a rebuilt verdict queued
+    input cw_ctx_t                                  rebuilt_ctx,
+    input logic                                     verdict,         // any verdict queued
+    input cw_ctx_t                                  verdict_ctx,
+    input logic                                     vq_pop,          // verdict taken by in
+    input logic                                     vq_rebuilt,
     input logic                                     cst_ready,
     input logic        [     JOB_W-1:0]             cst_slot,
     input logic                                     mac_ld,
@@ -63,7 +75,7 @@ module ers_rbd_chk
     input logic                                     fin_take,
     input logic                                     rows_free
 );
-  localparam int ORD_DEPTH = 8;  // rebuilt codewords between the in handshake and their outputs
+  localparam int ORD_DEPTH = 16;  // rebuilt codewords between their verdict and their outputs
   localparam int ORD_AW = $clog2(ORD_DEPTH);
   localparam int NE = 2 * T_MAX;
 
@@ -84,6 +96,7 @@ module ers_rbd_chk
   assign errata_fire = errata_valid && errata_ready;
   assign dec_fire    = dec_valid && dec_ready;
   assign pl_fire     = plist_valid && plist_ready;
+  assign tok_fire    = kes_fire && kes_skip && kes_ctx.rebuild;
 
   // Last codeword taken (the register stage holds it until kes takes it).
   cw_ctx_t last_ctx;
@@ -95,8 +108,16 @@ module ers_rbd_chk
   logic [ORD_AW-1:0] rb_wp;
   logic [ORD_AW-1:0] dec_rp;
   logic [ORD_AW-1:0] row_rp;
+  logic [ORD_AW-1:0] tok_rp;
   logic [ORD_AW:0] dec_cnt;
   logic [ORD_AW:0] row_cnt;
+  logic [ORD_AW:0] tok_cnt;
+  // Verdicts of every rebuild codeword, in order, for the in stream.
+  cw_ctx_t vd_q[ORD_DEPTH];
+  logic [ORD_AW-1:0] vd_wp;
+  logic [ORD_AW-1:0] vd_rp;
+  logic [ORD_AW:0] vd_cnt;
+  logic tok_fire;
   // Rows of the codeword being sent.
   logic in_cw;
   logic [BEAT_W-1:0] prev_row;
@@ -121,6 +142,11 @@ module ers_rbd_chk
       row_rp     <= '0;
       dec_cnt    <= '0;
       row_cnt    <= '0;
+      tok_rp     <= '0;
+      tok_cnt    <= '0;
+      vd_wp      <= '0;
+      vd_rp      <= '0;
+      vd_cnt     <= '0;
       in_cw      <= 1'b0;
       n_rows     <= '0;
       failed     <= '0;
@@ -130,15 +156,22 @@ module ers_rbd_chk
     end else begin
       if (in_fire) held <= 1'b1;
       else if (kes_fire) held <= 1'b0;
-      if (in_fire && rebuilt) begin
-        rb_q[rb_wp] <= in_ctx;
+      if (rebuilt) begin
+        rb_q[rb_wp] <= rebuilt_ctx;
         rb_wp       <= rb_wp + ORD_AW'(1);
       end
+      if (verdict) begin
+        vd_q[vd_wp] <= verdict_ctx;
+        vd_wp       <= vd_wp + ORD_AW'(1);
+      end
+      if (vq_pop) vd_rp <= vd_rp + ORD_AW'(1);
+      vd_cnt <= vd_cnt + (ORD_AW + 1)'(verdict) - (ORD_AW + 1)'(vq_pop);
       if (dec_fire) dec_rp <= dec_rp + ORD_AW'(1);
       if (errata_fire && errata_last) row_rp <= row_rp + ORD_AW'(1);
-      dec_cnt <= dec_cnt + (ORD_AW + 1)'(in_fire && rebuilt) - (ORD_AW + 1)'(dec_fire);
-      row_cnt <= row_cnt + (ORD_AW + 1)'(in_fire && rebuilt) -
-          (ORD_AW + 1)'(errata_fire && errata_last);
+      if (tok_fire) tok_rp <= tok_rp + ORD_AW'(1);
+      dec_cnt <= dec_cnt + (ORD_AW + 1)'(rebuilt) - (ORD_AW + 1)'(dec_fire);
+      row_cnt <= row_cnt + (ORD_AW + 1)'(rebuilt) - (ORD_AW + 1)'(errata_fire && errata_last);
+      tok_cnt <= tok_cnt + (ORD_AW + 1)'(rebuilt) - (ORD_AW + 1)'(tok_fire);
       if (errata_fire) begin
         in_cw    <= !errata_last;
         prev_row <= errata_row;
@@ -169,6 +202,10 @@ module ers_rbd_chk
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(in_ready))
   else $error("ers_rbd: in.ready is X");
 
+  a_syn_ready_known :
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(syn_ready))
+  else $error("ers_rbd: syn.ready is X");
+
   a_plist_ready_known :
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(plist_ready))
   else $error("ers_rbd: plist.ready is X");
@@ -193,8 +230,24 @@ module ers_rbd_chk
 
   a_rb_depth :
   assert property (@(posedge clk) disable iff (!armed) int'(dec_cnt) <= ORD_DEPTH &&
-                   int'(row_cnt) <= ORD_DEPTH)
+                   int'(row_cnt) <= ORD_DEPTH && int'(tok_cnt) <= ORD_DEPTH &&
+                   int'(vd_cnt) <= ORD_DEPTH)
   else $error("ers_rbd: more rebuilt codewords in flight than the order check holds");
+
+  // The head verdict may be the one pushed in the same cycle (queue empty).
+  a_verdict_match :
+  assert property (@(posedge clk) disable iff (!armed) vq_pop |->
+                   (vd_cnt != '0) ? (vd_q[vd_rp] == in_ctx) : (verdict && verdict_ctx == in_ctx))
+  else $error("ers_rbd: in transfer of a rebuild codeword meets another codeword's verdict");
+
+  a_tok_order :
+  assert property (@(posedge clk) disable iff (!armed) tok_fire |->
+                   tok_cnt != '0 && kes_ctx == rb_q[tok_rp])
+  else $error("ers_rbd: skip token out of the order of the rebuilt verdicts");
+
+  a_tok_rebuilt :
+  assert property (@(posedge clk) disable iff (!armed) vq_pop && vq_rebuilt |-> !in_overflow)
+  else $error("ers_rbd: rebuilt verdict for a codeword the erasure unit found overflowing");
 
   a_dec_order :
   assert property (@(posedge clk) disable iff (!armed) dec_valid |->
@@ -247,9 +300,9 @@ module ers_rbd_chk
   else $error("ers_rbd: decision for a job with a bad list");
 
   a_cst_wait :
-  assert property (@(posedge clk) disable iff (!armed) in_fire && in_ctx.rebuild |->
-                   cst_ready && cst_slot == in_ctx.slot)
-  else $error("ers_rbd: rebuild codeword taken without its job's constants");
+  assert property (@(posedge clk) disable iff (!armed) s_ld |->
+                   s_ctx.rebuild && cst_ready && cst_slot == s_ctx.slot)
+  else $error("ers_rbd: rebuild codeword loaded without its job's constants");
 
   a_list_after_release :
   assert property (@(posedge clk) disable iff (!armed) plist_ready |-> !cst_ready)
@@ -261,5 +314,5 @@ module ers_rbd_chk
 
   a_fin_take :
   assert property (@(posedge clk) disable iff (!armed) fin_take |-> fin_v && rows_free)
-  else $error("ers_rbd: values taken that are not there, or row emitter busy");
+  else $error("ers_rbd: values taken that are not there, or rebuilt with the row emitter busy");
 endmodule

@@ -1,20 +1,21 @@
 // ers_rbd_const: reconstruction-constants engine of the rebuild unit, once per rebuild job.
-// Adds the punctured positions 0..p-1 of the job's profile, takes the job's position list
-// (plist), converts every position to X_j and X_j^-1 (ers_rbd_pos) into lane j (punctured
-// positions first, then the list in its order), and then, in the 2*T_MAX lanes of the value
-// array (three of its multipliers per lane, shared):
-//   chain  D_j = prod_{k != j} (1 + X_k X_j^-1), one factor a cycle (X_k broadcast);
-//   power  (X_j^-1)^(fcr+n-k), square-and-multiply over the 11 exponent bits, alongside;
-//   Fermat D_j^-1 = D_j^(2^m-2), m-1 square/multiply steps; final c_j = power * D_j^-1
-//          and X_j^-3 = (X_j^-1)^2 * X_j^-1 alongside, X_j^-2 and X_j^-4 by squaring;
-//   rows   the distinct rows of the positions in ascending order (lowest set bit of the row
-//          mask a cycle, alongside) and each position's rank in that list.
+// Adds the punctured positions 0..p-1, takes the job's position list (plist), converts every
+// position to X_j and X_j^-1 (ers_rbd_pos) into lane j, and then, with the value array's five
+// multipliers per lane (shared):
+//   chain  D_j = prod_{k != j} (1 + X_k X_j^-1) and Gamma(x) = prod_k (1 + X_k x), two factors a
+//          cycle (a pair X_a, X_b broadcast as X_a + X_b and X_a X_b);
+//   Fermat D_j^-1 = D_j^(2^m-2), m-1 steps; alongside, the power (X_j^-1)^(fcr+e-1) and the
+//          division g_j = Gamma/(1+X_j x) from both ends, ceil(e/2) steps, into the rows
+//          w_j(u) = g_(j,e-1-u) and gr(u) = Gamma_(e-u);
+//   final  c_j = power * D_j^-1 (e_j = c_j * sum_u w_j(u) S_u);
+//   rows   the distinct rows of the positions, ascending (alongside), and each one's rank.
 // The list is bad (jobfail, CPL_BAD_LIST) with an entry out of range, more than n-k positions,
-// or a repeated position (D_j = 0). Constants stay until release (the job's last codeword has
-// passed the value array); only then is the next job's list taken (plist.ready).
+// or a repeated position (D_j = 0), pulsed once the chain is done (e = 0: at the lanes' end).
+// Constants stay until release (the job's last codeword has passed the value array); only then
+// is the next job's list taken (plist.ready).
 // Latency: the first transfer is taken 1+ceil(p/NL) cycles after it is offered. From the last
-// transfer in cycle c: lanes written by c+5; constants ready (cst_ready, jobfail) at
-// c+max(e+m+8, 8+L), L the bit length of fcr+n-k (at most 11); e = 0: c+7. At most e+18.
+// transfer in cycle c: lanes written by c+5; jobfail at c+ceil(e/2)+10; constants ready at
+// c+ceil(e/2)+9+max(m, ceil(e/2), L+1), L the bit length of fcr+e-1 (at most 11); e = 0: c+7.
 module ers_rbd_const
   import ers_pkg::*;
   import ers_rbd_pkg::*;
@@ -39,14 +40,11 @@ module ers_rbd_const
     // bad list report
            ers_jobfail_if.src                         jobfail,
     // shared multipliers of the value array (used while cst_busy)
-    output sym_t              [   NE-1:0]             ma_a,
-    output sym_t              [   NE-1:0]             ma_b,
-    output sym_t              [   NE-1:0]             mb_a,
-    output sym_t              [   NE-1:0]             mb_b,
-    output sym_t              [   NE-1:0]             mc_a,
+    output sym_t              [   NE-1:0][       3:0] m_a,            // step multipliers
+    output sym_t              [   NE-1:0][       3:0] m_b,
+    output sym_t              [   NE-1:0]             mc_a,           // multiplier C
     output sym_t              [   NE-1:0]             mc_b,
-    input  sym_t              [   NE-1:0]             ma_p,
-    input  sym_t              [   NE-1:0]             mb_p,
+    input  sym_t              [   NE-1:0][       3:0] m_p,
     input  sym_t              [   NE-1:0]             mc_p,
     // job constants, stable while cst_ready
     output logic                                      cst_busy,
@@ -57,14 +55,11 @@ module ers_rbd_const
     output field_e                                    cst_fld,
     output logic              [CNT_W-1:0]             cst_e,
     output logic                                      cst_unchecked,
-    output logic              [   NE-1:0]             cst_spare,      // Q_i of the spare check
-    output logic              [CNT_W-1:0]             cst_hsh,        // Horner alignment of Q
-    output logic              [CNT_W-1:0]             cst_hcnt,       // Horner steps R, >= 1
+    output logic              [CNT_W-1:0]             cst_hcnt,       // array steps R, >= 1
     output logic              [   NE-1:0]             cst_lmask,      // lanes holding a position
-    output sym_t              [   NE-1:0]             cst_xi,
-    output sym_t              [   NE-1:0]             cst_xi2,
-    output sym_t              [   NE-1:0]             cst_xi3,
-    output sym_t              [   NE-1:0]             cst_xi4,
+    output logic              [   NE-1:0]             cst_cmask,      // spare check lanes
+    output sym_t              [   NE-1:0][    NE-1:0] cst_w,          // coefficient rows
+    output sym_t              [   NE-1:0]             cst_gr,         // Gamma_(e-u)
     output sym_t              [   NE-1:0]             cst_c,
     output logic              [   NE-1:0][  RK_W-1:0] cst_rank,
     output logic              [   NE-1:0][LANE_W-1:0] cst_lane,
@@ -74,7 +69,7 @@ module ers_rbd_const
 );
   localparam int PRE_W = $clog2(NL + 1);
   localparam int E_W = 7;  // entry count, up to 63 listed plus 63 punctured
-  localparam int PW_W = N_W + 1;  // exponent fcr+n-k
+  localparam int PW_W = N_W + 1;  // exponent fcr+e-1
   localparam int FC_W = 4;  // Fermat step count
   localparam int PIDX_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
 
@@ -113,7 +108,7 @@ module ers_rbd_const
   logic [CNT_W-1:0] jb_p;
   logic [N_W-1:0] jb_nz1;
   logic [CNT_W-1:0] jb_nk;
-  logic [PW_W-1:0] jb_pexp;
+  logic [N_W-1:0] jb_fcr;
 
   // The punctured positions go first (lanes 0..p-1), before the list is taken, so that only
   // the converter latency lies between the last list transfer and the product chain.
@@ -134,7 +129,7 @@ module ers_rbd_const
       jb_p    <= pl_cfg.punct;
       jb_nz1  <= N_W'(pl_cfg.n + N_W'(prof.pad[pl_pidx]) - N_W'(1));
       jb_nk   <= prof.nk[pl_pidx];
-      jb_pexp <= PW_W'(pl_cfg.fcr) + PW_W'(prof.nk[pl_pidx]);
+      jb_fcr  <= pl_cfg.fcr;
     end
   end
 
@@ -256,10 +251,6 @@ module ers_rbd_const
   // ---------------------------------------------------------------- lane registers
   sym_t [NE-1:0] xr;  // X_j
   sym_t [NE-1:0] xi;  // X_j^-1
-  sym_t [NE-1:0] xi2;  // X_j^-2
-  sym_t [NE-1:0] xi3;  // X_j^-3
-  sym_t [NE-1:0] xi4;  // X_j^-4
-  sym_t [NE-1:0] xs;  // (X_j^-1)^2, combinational
   logic [NE-1:0][ROW_W-1:0] row;
   logic [NE-1:0][LANE_W-1:0] lane;
   logic [NE-1:0][RK_W-1:0] rank;
@@ -268,7 +259,13 @@ module ers_rbd_const
   sym_t [NE-1:0] pw;  // power accumulator
   sym_t [NE-1:0] pb;  // power base
   sym_t [NE-1:0] cc;  // c_j
+  sym_t [NE-1:0] gl;  // Gamma_(q+1) in lane q (Gamma_0 = 1)
+  sym_t [NE-1:0] gbu;  // upward division: g_(j,s)
+  sym_t [NE-1:0] gtd;  // downward division: g_(j,e-1-s)
+  sym_t [NE-1:0][NE-1:0] wr_c;  // coefficient rows w_j(u) = g_(j,e-1-u)
+  sym_t [NE-1:0] gr;  // Gamma_(e-u)
   logic [NE-1:0] lmask;
+  logic [NE-1:0] cmask;
 
   for (genvar j = 0; j < NE; j++) begin : g_lmask
     assign lmask[j] = (E_W'(j) < ec);
@@ -287,12 +284,24 @@ module ers_rbd_const
 
   // ---------------------------------------------------------------- chain, power, Fermat, final
   logic chain_go;  // DRAIN -> CHAIN: all lanes written
-  logic [E_W-1:0] ct;  // next factor index to broadcast
-  sym_t xb;  // broadcast X_k
-  logic [E_W-1:0] tb;  // its index
+  logic [E_W-1:0] ct;  // first factor index of the next pair to broadcast
+  // Broadcast of a pair of factors X_a, X_b (a = ct, b = ct+1; X_b = 0 past the last lane):
+  // stage A selects them, stage B forms s1 = X_a + X_b and s2 = X_a X_b (one multiplier for
+  // all lanes), so that (1 + X_a x)(1 + X_b x) = 1 + s1 x + s2 x^2.
+  sym_t xa_a;
+  sym_t xb_a;
+  logic [E_W-1:0] ta_a;
+  logic [E_W-1:0] tb_a;
+  logic av;
+  sym_t xa_b;
+  sym_t xb_b;
+  logic [E_W-1:0] ta_b;
+  logic [E_W-1:0] tb_b;
+  sym_t s1_b;
+  sym_t s2_b;
   logic xv;
   logic fv;
-  logic issue;  // broadcast factor ct this cycle
+  logic issue;  // broadcast the pair at ct this cycle
   logic chain_done;  // last product of the chain this cycle
   logic [PW_W-1:0] pe;  // power exponent bits still to apply
   logic [FC_W-1:0] fc;
@@ -301,14 +310,42 @@ module ers_rbd_const
   logic rl_busy;
   logic bad_dup;
   logic go_ready;
+  logic chk_go;  // the list verdict is known: jobfail and cst_bad
+  logic chk_bad;
+  // division
+  logic dv_run;  // issuing steps
+  logic dv_v;  // a step in the lanes
+  logic dv_first;
+  logic dv_end;  // last step issued this cycle
+  logic dv_iss;  // a step issued this cycle
+  logic [E_W-1:0] dv_idx;  // its index
+  logic [E_W-1:0] dv_i;  // next step
+  logic [E_W-1:0] dv_nd;  // steps ceil(e/2)
+  logic [E_W-1:0] dv_s;  // step in the lanes: upward coefficient s, downward e-1-s
+  logic [E_W-1:0] dv_su;  // e-1-s
+  logic [E_W-1:0] dv_sg;  // e-s
+  sym_t gb_bu;  // Gamma_s
+  sym_t gb_td;  // Gamma_(e-s)
+  sym_t gb_mid;  // Gamma_(e-floor(e/2)), the middle entry of gr
+  sym_t [NE-1:0] gbu_nx;
+  sym_t [NE-1:0] gtd_nx;
 
   assign chain_go = (st == C_DRAIN) && !cv_busy && (cnt != '0);
-  assign issue = (chain_go || st == C_CHAIN) && (ct != ec);
-  assign chain_done = (st == C_CHAIN) && (ct == ec) && !xv && fv;
+  assign issue = (chain_go || st == C_CHAIN) && (ct < ec);
+  assign chain_done = (st == C_CHAIN) && (ct >= ec) && !av && !xv && fv;
   assign ferm_last  = (st == C_FERM) && (fc == ((jb_fld == FIELD_GF10) ? FC_W'(GF10_M - 2) :
                                                                           FC_W'(GF8_M - 2)));
-  assign fin_go = (st == C_FIN) && (pe == '0) && !rl_busy;
+  // The division's first step is issued with the chain done (Gamma is final in that cycle).
+  assign dv_nd = (ec + E_W'(1)) >> 1;
+  assign dv_iss = chain_done || dv_run;
+  assign dv_idx = chain_done ? '0 : dv_i;
+  assign dv_end = dv_iss && (dv_idx + E_W'(1) >= dv_nd);
+  // The last division step may be in the lanes in the cycle of fin_go: its rows are written
+  // in that cycle, before the constants are used.
+  assign fin_go = (st == C_FIN) && (pe == '0) && !rl_busy && !dv_run;
   assign go_ready = fin_go || ((st == C_DRAIN) && !cv_busy && (cnt == '0));
+  // The chain's products are in dd in the first Fermat cycle: a repeated position is known.
+  assign chk_go = ((st == C_FERM) && (fc == '0)) || ((st == C_DRAIN) && !cv_busy && (cnt == '0));
 
   always_comb begin
     bad_dup = 1'b0;
@@ -316,36 +353,72 @@ module ers_rbd_const
       if (lmask[j] && dd[j] == '0) bad_dup = 1'b1;
     end
   end
+  assign chk_bad = bad_rng || (int'(cnt) > int'(jb_nk)) || ((st == C_FERM) && bad_dup);
 
-  // Multiplier operands: A = X_k * X_j^-1 (chain factor), then X_j^-3 = (X_j^-1)^2 * X_j^-1
-  // in the final cycle (the chain is done); B = D_j * factor, then the Fermat product;
-  // C = the power step, then c_j = power * D_j^-1.
+  // Chain factor of lane j for the pair (a, b): 1 + s1 y + s2 y^2, y = X_j^-1; the lane's own
+  // factor is left out: for j = a it is 1 + X_b y, for j = b 1 + X_a y.
+  sym_t [NE-1:0] f_s1;
+  sym_t [NE-1:0] f_s2;
+  sym_t [NE-1:0] g_m1;  // Gamma_q (lane q holds Gamma_(q+1))
+  sym_t [NE-1:0] g_m2;  // Gamma_(q-1)
+
   always_comb begin
     for (int j = 0; j < NE; j++) begin
-      xs[j]   = gf_sq(xi[j], jb_fld);
-      ma_a[j] = (st == C_FIN) ? xs[j] : xb;
-      ma_b[j] = xi[j];
-      mb_a[j] = dd[j];
-      mb_b[j] = (st == C_FERM) ? gf_sq(fm[j], jb_fld) : fm[j];
-      mc_a[j] = pw[j];
-      mc_b[j] = (st == C_FIN && pe == '0) ? dd[j] : pb[j];
+      if (ta_b == E_W'(j)) begin
+        f_s1[j] = xb_b;
+        f_s2[j] = '0;
+      end else if (tb_b == E_W'(j)) begin
+        f_s1[j] = xa_b;
+        f_s2[j] = '0;
+      end else begin
+        f_s1[j] = s1_b;
+        f_s2[j] = s2_b;
+      end
+      g_m1[j] = (j == 0) ? sym_t'(1) : gl[(j>0)?j-1 : 0];
+      g_m2[j] = (j == 0) ? sym_t'(0) : ((j == 1) ? sym_t'(1) : gl[(j>1)?j-2 : 0]);
     end
   end
 
-  // Chain control: broadcast index and pipeline valid bits.
+  // Multiplier operands. In the chain: 0 and 3 the two terms of the factor, s1 y and s2 y^2;
+  // 1 D_j * factor one stage later; 2 and C the locator build, Gamma_(q+1) + s1 Gamma_q +
+  // s2 Gamma_(q-1). After it: 0 the upward division X_j * g_(s-1), 3 the downward one
+  // X_j^-1 * (Gamma_(e-s) + g_(e-s)), 1 the Fermat product, C the power step, then
+  // c_j = power * D_j^-1.
+  always_comb begin
+    for (int j = 0; j < NE; j++) begin
+      m_a[j][0] = (st == C_CHAIN) ? f_s1[j] : xr[j];
+      m_b[j][0] = (st == C_CHAIN) ? xi[j] : (dv_first ? sym_t'(0) : gbu[j]);
+      m_a[j][1] = dd[j];
+      m_b[j][1] = (st == C_FERM) ? gf_sq(fm[j], jb_fld) : fm[j];
+      m_a[j][2] = s1_b;
+      m_b[j][2] = g_m1[j];
+      m_a[j][3] = (st == C_CHAIN) ? f_s2[j] : xi[j];
+      m_b[j][3] = (st == C_CHAIN) ?
+          gf_sq(xi[j], jb_fld) : (gb_td ^ (dv_first ? sym_t'(0) : gtd[j]));
+      mc_a[j] = (st == C_CHAIN) ? s2_b : pw[j];
+      mc_b[j] = (st == C_CHAIN) ? g_m2[j] : ((st == C_FIN && pe == '0) ? dd[j] : pb[j]);
+      gbu_nx[j] = gb_bu ^ m_p[j][0];
+      gtd_nx[j] = m_p[j][3];
+    end
+  end
+
+  // Chain control: broadcast index and pipeline valid bits. The power runs after the chain
+  // (its multiplier builds the locator during the chain).
   always_ff @(posedge clk) begin
     if (rst) begin
       ct <= '0;
+      av <= 1'b0;
       xv <= 1'b0;
       fv <= 1'b0;
       fc <= '0;
       pe <= '0;
     end else begin
       fv <= xv;
-      xv <= issue;
+      xv <= av;
+      av <= issue;
       if (first_fire) ct <= '0;
-      else if (issue) ct <= ct + E_W'(1);
-      if (chain_go) pe <= jb_pexp;
+      else if (issue) ct <= ct + E_W'(2);
+      if (chain_done) pe <= PW_W'(jb_fcr) + PW_W'(cnt) - PW_W'(1);
       else pe <= pe >> 1;
       if (st == C_FERM) fc <= fc + FC_W'(1);
       else fc <= '0;
@@ -354,27 +427,72 @@ module ers_rbd_const
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      xb <= xr[ct[RK_W-1:0]];
-      tb <= ct;
+      xa_a <= xr[ct[RK_W-1:0]];
+      xb_a <= (ct + E_W'(1) < ec) ? xr[RK_W'(ct+E_W'(1))] : sym_t'(0);
+      ta_a <= ct;
+      tb_a <= (ct + E_W'(1) < ec) ? ct + E_W'(1) : E_W'(NE);
+    end
+    if (av) begin
+      xa_b <= xa_a;
+      xb_b <= xb_a;
+      ta_b <= ta_a;
+      tb_b <= tb_a;
+      s1_b <= xa_a ^ xb_a;
+      s2_b <= gf_mul(xa_a, xb_a, jb_fld);
+    end
+  end
+
+  // Division control: a step issued in cycle d fetches Gamma_s and Gamma_(e-s) (registers);
+  // the lanes compute in d+1. ceil(e/2) steps cover the rows from both ends; the first also
+  // fetches the middle entry of gr, which an even e leaves to neither end.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dv_run <= 1'b0;
+      dv_v   <= 1'b0;
+    end else begin
+      dv_run <= dv_iss && !dv_end;
+      dv_v   <= dv_iss;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dv_iss) begin
+      dv_i     <= dv_idx + E_W'(1);
+      dv_s     <= dv_idx;
+      dv_su    <= ec - E_W'(1) - dv_idx;
+      dv_sg    <= ec - dv_idx;
+      dv_first <= (dv_idx == '0);
+      gb_bu    <= sym_t'(1);
+      gb_td    <= sym_t'(1);
+      gb_mid   <= sym_t'(1);
+      for (int t = 1; t <= NE; t++) begin
+        if (int'(dv_idx) == t) gb_bu <= gl[t-1];
+        if (int'(ec) - int'(dv_idx) == t) gb_td <= gl[t-1];
+        if (int'(ec) - (int'(ec) >> 1) == t) gb_mid <= gl[t-1];
+      end
     end
   end
 
   // Lane datapath registers.
   always_ff @(posedge clk) begin
     for (int j = 0; j < NE; j++) begin
-      if (chain_go) begin
-        dd[j] <= sym_t'(1);
+      if (first_fire) gl[j] <= '0;
+      else if (xv) gl[j] <= gl[j] ^ m_p[j][2] ^ mc_p[j];
+      if (chain_done) begin
         pw[j] <= sym_t'(1);
         pb[j] <= xi[j];
+      end
+      if (chain_go) begin
+        dd[j] <= sym_t'(1);
       end else begin
-        if (xv) fm[j] <= (tb == E_W'(j)) ? sym_t'(1) : (ma_p[j] ^ sym_t'(1));
-        if (fv) dd[j] <= mb_p[j];
+        if (xv) fm[j] <= sym_t'(1) ^ m_p[j][0] ^ m_p[j][3];
+        if (fv) dd[j] <= m_p[j][1];
         if (st == C_FERM) begin
           if (fc == '0) begin
             dd[j] <= gf_sq(dd[j], jb_fld);
             fm[j] <= gf_sq(dd[j], jb_fld);
           end else begin
-            dd[j] <= mb_p[j];
+            dd[j] <= m_p[j][1];
             fm[j] <= gf_sq(fm[j], jb_fld);
           end
         end
@@ -383,12 +501,27 @@ module ers_rbd_const
           pb[j] <= gf_sq(pb[j], jb_fld);
         end
       end
-      if (fin_go) begin
-        cc[j]  <= mc_p[j];
-        xi2[j] <= xs[j];
-        xi3[j] <= ma_p[j];
-        xi4[j] <= gf_sq(xs[j], jb_fld);
+      if (dv_v) begin
+        gbu[j] <= gbu_nx[j];
+        gtd[j] <= gtd_nx[j];
       end
+      if (fin_go) cc[j] <= mc_p[j];
+    end
+  end
+
+  // Coefficient rows and the check row: the downward step s writes w_j(s) and gr(s), the upward
+  // step writes w_j(e-1-s) and gr(e-s); where both meet they write the same value.
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < NE; u++) begin
+      if (dv_v && E_W'(u) == dv_s) begin
+        for (int j = 0; j < NE; j++) wr_c[j][u] <= gtd_nx[j];
+      end else if (dv_v && E_W'(u) == dv_su) begin
+        for (int j = 0; j < NE; j++) wr_c[j][u] <= gbu_nx[j];
+      end
+      if (go_ready && cnt == '0) gr[u] <= (u == 0) ? sym_t'(1) : sym_t'(0);
+      else if (dv_v && dv_first && E_W'(u) == (ec >> 1)) gr[u] <= gb_mid;
+      else if (dv_v && E_W'(u) == dv_s) gr[u] <= gb_td;
+      else if (dv_v && E_W'(u) == dv_sg) gr[u] <= gb_bu;
     end
   end
 
@@ -477,29 +610,34 @@ module ers_rbd_const
 
   // ---------------------------------------------------------------- outputs
   logic bad_r;
-  logic [CNT_W-1:0] ii_nx;  // codeword spacing: Horner steps or rows
-  logic [CNT_W-1:0] hcnt_nx;  // Horner steps R = max(1, ceil(e/4))
-  logic [1:0] hpad;  // zero coefficients above w_(e-1) in the top quad: 4R-e for e >= 1
+  logic [CNT_W-1:0] ii_nx;  // codeword spacing: array steps or rows
+  logic [CNT_W-1:0] hcnt_nx;  // array steps R
+  logic [E_W-1:0] terms;  // terms of the longest dot product: e, or e+1 with spare checks
+  logic jf_v;
 
-  assign hcnt_nx = (cnt < E_W'(5)) ? CNT_W'(1) : CNT_W'((cnt + E_W'(3)) >> 2);
-  assign hpad    = 2'd0 - cnt[1:0];
+  // Value lanes have e terms; check lanes (e < n-k) e+1; R = max(1, ceil(terms/4)).
+  assign terms   = (int'(ec) < int'(jb_nk)) ? ec + E_W'(1) : ec;
+  assign hcnt_nx = (terms < E_W'(5)) ? CNT_W'(1) : CNT_W'((terms + E_W'(3)) >> 2);
 
   always_comb begin
     ii_nx = CNT_W'(kk);
     if (hcnt_nx > ii_nx) ii_nx = hcnt_nx;
   end
-  logic jf_v;
+
+  // Check lane q holds the spare errata syndrome i = 2*T_MAX-1-q, i < n-k-e.
+  always_comb begin
+    for (int q = 0; q < NE; q++) begin
+      cmask[q] = (int'(ec) < int'(jb_nk)) && (q + int'(jb_nk) >= NE + int'(ec));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       bad_r <= 1'b0;
       jf_v  <= 1'b0;
     end else begin
-      jf_v <= 1'b0;
-      if (go_ready) begin
-        bad_r <= bad_rng || (int'(cnt) > int'(jb_nk)) || (fin_go && bad_dup);
-        jf_v  <= bad_rng || (int'(cnt) > int'(jb_nk)) || (fin_go && bad_dup);
-      end
+      jf_v <= chk_go && chk_bad;
+      if (chk_go) bad_r <= chk_bad;
     end
   end
 
@@ -507,13 +645,10 @@ module ers_rbd_const
     if (go_ready) begin
       cst_e         <= CNT_W'(cnt);
       cst_unchecked <= (CNT_W'(cnt) == jb_nk);
-      cst_hsh       <= CNT_W'(NE + 4) - jb_nk - CNT_W'(hpad);
       cst_hcnt      <= hcnt_nx;
+      cst_cmask     <= cmask;
       cst_nrows     <= (cnt == '0) ? NR_W'(1) : kk;
       cst_ii        <= (cnt == '0) ? CNT_W'(1) : ii_nx;
-      for (int i = 0; i < NE; i++) begin
-        cst_spare[i] <= (int'(i) + int'(cnt) < int'(jb_nk));
-      end
     end
   end
 
@@ -523,10 +658,8 @@ module ers_rbd_const
   assign cst_bad        = bad_r;
   assign cst_fld        = jb_fld;
   assign cst_lmask      = lmask;
-  assign cst_xi         = xi;
-  assign cst_xi2        = xi2;
-  assign cst_xi3        = xi3;
-  assign cst_xi4        = xi4;
+  assign cst_w          = wr_c;
+  assign cst_gr         = gr;
   assign cst_c          = cc;
   assign cst_rank       = rank;
   assign cst_lane       = lane;

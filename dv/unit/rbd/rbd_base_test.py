@@ -1,13 +1,15 @@
-"""Base test of the ers_rbd bench: sources on the position lists (plist) and the erasure unit's
-output (in), sinks on the solver-bank stream (kes), the errata rows (errata) and the decisions
-(dec), a monitor of the job failures (jobfail), in-order scoreboards and cycle bookkeeping.
+"""Base test of the ers_rbd bench: sources on the position lists (plist), the plain syndromes
+with the erasure count (syn) and the erasure unit's output (in), sinks on the solver-bank
+stream (kes), the errata rows (errata) and the decisions (dec), a monitor of the job failures
+(jobfail), in-order scoreboards and cycle bookkeeping.
 
 Jobs: a rebuild job sends its list (one or more plist transfers, the last with last) before its
-first codeword is offered on in; a job's list is offered only once the job before it has at
-most LOOKAHEAD codewords left to offer (the packer takes a list after the previous job's
-codewords, which are then still on their way through the syndrome and erasure units) and once
-the previous job of the same slot has all its outputs (a slot is reused after retire). Decode
-jobs (ctx.rebuild = 0) send no list.
+first codeword is offered on syn and in; a codeword's in transfer is offered only after its
+syn transfer (the erasure unit's output follows the syndromes); a job's list is offered only
+once the job before it has at most LOOKAHEAD codewords left to offer (the packer takes a list
+after the previous job's codewords, which are then still on their way through the syndrome and
+erasure units) and once the previous job of the same slot has all its outputs (a slot is reused
+after retire). Decode jobs (ctx.rebuild = 0) send no list.
 
 Checks (from the specification, "Rebuild path", and the interface headers):
   - kes: every in transfer gives exactly one kes transfer, in order; a rebuilt codeword a skip
@@ -106,6 +108,8 @@ class Cw:
     outcome: str  # rebuilt, fallback, bad_list, discard, pass
     not_before: int = 0
     h_in: object = None
+    h_syn: object = None
+    syn_payload: dict = field(default_factory=dict)
     kes_fv: object = None
     kes_cycle: object = None
     row_fv: list = field(default_factory=list)
@@ -188,6 +192,10 @@ class RbdBaseTest(UnitTestBase):
                               {"slot": "plist_slot", "prof": "plist_prof", "pos": "plist_pos",
                                "en": "plist_en", "last": "plist_last"}, stall=self.plist_stall)
         self.plist.gate = self._plist_gate
+        self.syn = VrSource(eng, "syn", "syn_valid", "syn_ready",
+                            {"synd": "syn_synd", "n_era": "syn_n_era", "ctx": "syn_ctx"},
+                            stall=self.in_stall)
+        self.syn.gate = self._syn_gate
         self.src = VrSource(eng, "in", "in_valid", "in_ready",
                             {"tsyn": "in_tsyn", "gamma": "in_gamma", "n_era": "in_n_era",
                              "overflow": "in_overflow", "skip": "in_skip", "ctx": "in_ctx"},
@@ -215,8 +223,9 @@ class RbdBaseTest(UnitTestBase):
         self.dec.on_recv.append(self.dec_sb.receive)
         self.plist.on_fire.append(self._on_plist)
         self.src.on_fire.append(self._on_in)
-        eng.watch_registered("plist_ready", "in_ready", "kes_valid", "errata_valid", "dec_valid",
-                             "jobfail_valid")
+        self.syn.on_fire.append(self._on_syn)
+        eng.watch_registered("plist_ready", "syn_ready", "in_ready", "kes_valid", "errata_valid",
+                             "dec_valid", "jobfail_valid")
         self.cover = Counter()
         self.reset_state()
 
@@ -232,6 +241,7 @@ class RbdBaseTest(UnitTestBase):
     def flush_all(self):
         """Before a reset: drop every expectation and every job (their lists are lost)."""
         self.plist.flush()
+        self.syn.flush()
         self.src.flush()
         for sb in (self.kes_sb, self.errata_sb, self.dec_sb, self.fail_sb):
             sb.flush()
@@ -252,7 +262,7 @@ class RbdBaseTest(UnitTestBase):
             return False
         return job.prev_job is None or job.prev_job.in_left <= LOOKAHEAD
 
-    def _in_gate(self, item):
+    def _syn_gate(self, item):
         cw = item["_cw"]
         job = cw.job
         if self.engine.cycle < cw.not_before:
@@ -260,6 +270,13 @@ class RbdBaseTest(UnitTestBase):
         if job.rebuild:
             return job.list_done is not None and self.engine.cycle > job.list_done
         return job.prev_same_slot is None or job.prev_same_slot.drained()
+
+    def _in_gate(self, item):
+        cw = item["_cw"]
+        return cw.h_syn is not None and self._syn_gate(item)
+
+    def _on_syn(self, cycle, item):
+        item["_cw"].h_syn = cycle
 
     def _on_plist(self, cycle, item):
         job = item["_job"]
@@ -337,6 +354,17 @@ class RbdBaseTest(UnitTestBase):
         return {"tsyn": pack_list(tsyn, SYM_W), "gamma": pack_list(gamma, SYM_W),
                 "n_era": e, "overflow": ovf, "skip": 0}
 
+    def random_syn(self, prof, n_era):
+        """ers_synd_if payload of a decode-path codeword that the rebuild unit only drops."""
+        t2 = 2 * self.params.t_max
+        synd = [self.rng.randrange(1 << prof.m) for _ in range(prof.nk)] + [0] * (t2 - prof.nk)
+        return {"synd": pack_list(synd, SYM_W), "n_era": n_era}
+
+    def case_syn(self, case):
+        t2 = 2 * self.params.t_max
+        synd = list(case.synd) + [0] * (t2 - case.prof.nk)
+        return {"synd": pack_list(synd, SYM_W), "n_era": case.e}
+
     def case_payload(self, case):
         t2 = 2 * self.params.t_max
         tsyn = list(case.tsyn) + [0] * (t2 - case.prof.nk)
@@ -355,6 +383,7 @@ class RbdBaseTest(UnitTestBase):
             if case is None:
                 case = make_case(prof, self.rng, job.erased, n_err)
             payload = self.case_payload(case)
+            syn_payload = self.case_syn(case)
             if job.kind is not None:
                 outcome = "bad_list"
             elif discard:
@@ -365,12 +394,14 @@ class RbdBaseTest(UnitTestBase):
                 outcome = "fallback"
         else:
             payload = self.random_payload(prof)
+            syn_payload = self.random_syn(prof, payload["n_era"])
             outcome = "pass"
         cw = Cw(job=job, ctx=ctx, case=case, payload=payload, rebuilt=outcome == "rebuilt",
-                outcome=outcome, not_before=not_before)
+                outcome=outcome, not_before=not_before, syn_payload=syn_payload)
         job.cws.append(cw)
         job.in_left += 1
         self.cws.append(cw)
+        self.syn.put(dict(syn_payload, ctx=ctx, _cw=cw))
         self.src.put(dict(payload, ctx=ctx, _cw=cw))
         self._expect_kes(cw)
         if cw.rebuilt:

@@ -1,5 +1,5 @@
 // tb_rbd: unit harness of ers_rbd (rebuild unit) with flat ports for the cocotb bench.
-// Instantiates the interfaces, the profile-table driver and the unit, and checks the five
+// Instantiates the interfaces, the profile-table driver and the unit, and checks the six
 // valid/ready interfaces with ers_chk_vr. par_* report the parameters to the bench.
 module tb_rbd
   import ers_pkg::*;
@@ -47,6 +47,12 @@ module tb_rbd
     input  logic [          NL*LIST_W-1:0] plist_pos,
     input  logic [                 NL-1:0] plist_en,
     input  logic                           plist_last,
+    // plain syndromes in (ers_synd_if)
+    input  logic                           syn_valid,
+    output logic                           syn_ready,
+    input  logic [      2*T_MAX*SYM_W-1:0] syn_synd,
+    input  logic [              CNT_W-1:0] syn_n_era,
+    input  logic [              CTX_W-1:0] syn_ctx,
     // erasure unit output in (ers_kes_if)
     input  logic                           in_valid,
     output logic                           in_ready,
@@ -114,6 +120,12 @@ module tb_rbd
       .clk(clk),
       .rst(dut_rst)
   );
+  ers_synd_if #(
+      .T_MAX(T_MAX)
+  ) syn_if (
+      .clk(clk),
+      .rst(dut_rst)
+  );
   ers_kes_if #(
       .T_MAX(T_MAX)
   ) in_if (
@@ -178,6 +190,12 @@ module tb_rbd
   assign plist_if.last   = plist_last;
   assign plist_ready     = plist_if.ready;
 
+  assign syn_if.valid    = syn_valid;
+  assign syn_if.synd     = syn_synd;
+  assign syn_if.n_era    = syn_n_era;
+  assign syn_if.ctx      = syn_ctx;
+  assign syn_ready       = syn_if.ready;
+
   assign in_if.valid     = in_valid;
   assign in_if.tsyn      = in_tsyn;
   assign in_if.gamma     = in_gamma;
@@ -227,6 +245,7 @@ module tb_rbd
       .rst    (dut_rst),
       .prof   (prof_if.user),
       .plist  (plist_if.dst),
+      .syn    (syn_if.dst),
       .in     (in_if.dst),
       .kes    (kes_if.src),
       .errata (errata_if.src),
@@ -243,6 +262,16 @@ module tb_rbd
       .valid  (plist_valid),
       .ready  (plist_ready),
       .payload({plist_slot, plist_prof, plist_pos, plist_en, plist_last})
+  );
+  ers_chk_vr #(
+      .W   (2 * T_MAX * SYM_W + CNT_W + CTX_W),
+      .NAME("rbd.syn")
+  ) u_chk_syn (
+      .clk    (clk),
+      .rst    (dut_rst),
+      .valid  (syn_valid),
+      .ready  (syn_ready),
+      .payload({syn_synd, syn_n_era, syn_ctx})
   );
   ers_chk_vr #(
       .W   (2 * T_MAX * SYM_W + NC * SYM_W + CNT_W + 2 + CTX_W),
