@@ -273,6 +273,7 @@ module ers_dm #(
       .ord_fire        (order.valid && order.ready),
       .ord_slot        (order.job.slot),
       .ord_encode      (order.job.opcode == OP_ENCODE),
+      .ord_rebuild     (order.job.opcode == OP_REBUILD),
       .ord_prof        (order.job.prof),
       .prof_cw_bytes   (prof.cw_bytes),
       .prof_msg_bytes  (prof.msg_bytes),

@@ -1,6 +1,7 @@
 // ers_dm_pace: read pacing of the data mover. Holds copy-0 bursts at the read scheduler while
 // the exact count of bytes between the scheduler and the write port reaches the limit of the
-// job being read: PACE_KX4 / 4 codewords of its input bytes, plus for a decode job whose n-k
+// job being read: PACE_KX4 / 4 codewords of its input bytes (PACE_KX4_RBD / 4 for a rebuild
+// job, whose pipeline has no solver and no Chien search), plus for a decode job whose n-k
 // exceeds NK_BASE the R port's bytes over the n-k-NK_BASE further solver iterations, plus the
 // read-ahead allowance.
 // Count per job slot: + command bytes of each granted copy-0 burst, - strobed bytes of each
@@ -35,6 +36,7 @@ module ers_dm_pace #(
     input logic ord_fire,
     input logic [JOB_W-1:0] ord_slot,
     input logic ord_encode,
+    input logic ord_rebuild,
     input logic [ers_pkg::PROF_W-1:0] ord_prof,
     input logic [N_PROFILES-1:0][CWB_W-1:0] prof_cw_bytes,
     input logic [N_PROFILES-1:0][CWB_W-1:0] prof_msg_bytes,
@@ -69,6 +71,11 @@ module ers_dm_pace #(
   // 6.75 at 256 bits (twice the rate in about the same cycles; more lets data queue at the write
   // port).
   localparam int PACE_KX4 = (AXI_DW >= 256) ? 27 : 14;
+  // A rebuild job's codewords leave the rebuild unit some 20 cycles before a decode codeword
+  // leaves the Chien search; the write port (data and records) is slower than the R port, so
+  // in a long job the bytes in flight reach the limit and its K part sets the latency of the
+  // later codewords. Three codewords at up to 128 bits keep the R port's rate.
+  localparam int PACE_KX4_RBD = (AXI_DW >= 256) ? 23 : 12;
   // K was chosen with RS(255,239), n-k = 16. A codeword of more parity spends one more cycle in
   // its solver per parity symbol (n-k iterations), so its job's limit grows by what the R port
   // takes at full rate in those cycles (AXI_DW/8 bytes each); a code of fewer keeps K alone.
@@ -228,7 +235,9 @@ module ers_dm_pace #(
 
   assign ord_pi = (int'(ord_prof) < N_PROFILES) ? PI_W'(ord_prof) : '0;
   assign ord_bytes = ord_encode ? prof_msg_bytes[ord_pi] : prof_cw_bytes[ord_pi];
-  assign {ord_lim, ord_lim_frac_unused} = (PC_W + 2)'(ord_bytes) * (PC_W + 2)'(PACE_KX4);
+  assign {ord_lim, ord_lim_frac_unused} = ord_rebuild ?
+      (PC_W + 2)'(ord_bytes) * (PC_W + 2)'(PACE_KX4_RBD) :
+      (PC_W + 2)'(ord_bytes) * (PC_W + 2)'(PACE_KX4);
   assign ord_nk = prof_nk[ord_pi];
   // Registered apart from the K part and added when the slot's K part is written, so that the
   // announcement cycle holds one constant multiply and no second adder.
