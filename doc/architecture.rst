@@ -125,8 +125,9 @@ ers_wrdata_if        dense byte streams of the three write channels
 ers_wrdone_if        write engine to queue manager, per command
 ers_evt_if           output merge to queue manager: last codeword of a job has passed
 ers_sym_if           symbol stream (packer, syndrome, erasure, buffer, encoder, merge)
-ers_synd_if          syndrome computer to erasure unit
-ers_kes_if           erasure unit to rebuild unit, rebuild unit to solver bank
+ers_synd_if          syndrome computer to erasure unit and rebuild unit (syndromes, erasure
+                     count)
+ers_kes_if           erasure unit to rebuild unit, rebuild unit to solver bank (``skip`` tokens)
 ers_loc_if           solver bank to Chien search
 ers_errata_if        Chien search and rebuild unit to buffer, error values per row
 ers_dec_if           Chien search and rebuild unit to buffer, decision per codeword
@@ -446,9 +447,11 @@ A feature of the next release (after 1.0). Storage rebuilds symbols that are kno
 failed die, plane or column): every codeword of a job misses the same positions and there are
 no errors to find. The rebuild opcode reconstructs up to ``n-k`` erased symbols per codeword
 from the syndromes with a multiply-accumulate array, without the solver bank and without the
-Chien search, at the decode rate and with a shorter latency. Its input is the erasure unit's
-output (errata syndromes and erasure count per codeword), so that a column syndrome
-accumulator can feed it later.
+Chien search, at the decode rate and with a shorter latency. It computes from the plain
+syndromes (the syndrome computer's, with each codeword's erasure count), so that a column
+syndrome accumulator can feed it later: the erasure locator of a rebuild job is a job
+constant, so no per-codeword pass of the erasure unit lies on the rebuilt path, and only
+fallback codewords take the erasure unit's output to the solver bank.
 
 Job. Opcode 4 (rebuild) takes the source, destination, profile and count of a decode job, and
 an erasure position list: ``n_list`` (descriptor bits 53:48) 16-bit little-endian entries at the
@@ -480,39 +483,54 @@ beat, the last marked; an empty list sends one empty transfer, and a beat of a f
 carries no entry, so the rebuild unit sees exactly one list per rebuild job),
 and flags the listed positions (in range) and the punctured positions as erasures in every
 codeword of the job (``ctx.rebuild`` = 1). The syndrome computer and the erasure unit treat the
-codeword as a decode codeword with those erasures. The rebuild unit sits between the erasure
-unit and the solver bank; every decode-path codeword passes it in stream order:
+codeword as a decode codeword with those erasures; the syndrome computer also counts the
+erased lanes of each codeword (``ers_synd_if.n_era``), and a fork gives its output to the
+erasure unit and to the rebuild unit. The rebuild unit takes both streams, the syndromes
+(``syn``) and the erasure unit's output (``in``), in stream order; every decode-path codeword
+passes it, and each ``in`` transfer leaves to the solver bank:
 
-* not a rebuild codeword: passed on to the solver bank unchanged;
-* a rebuild codeword of a job whose list is bad, or discarded (``ctx.discard``): passed on to
-  the solver bank (the codeword buffer discards it);
+* not a rebuild codeword: its syndromes are dropped; passed on to the solver bank unchanged;
+* a rebuild codeword of a job whose list is bad, discarded (``ctx.discard``), or with an
+  erasure count other than the job's ``e``: passed on to the solver bank (the codeword buffer
+  discards the first two);
 * a rebuild codeword whose spare errata syndromes ``Q_0..Q_(n-k-e-1)`` are not all zero (only
   possible when ``e < n-k``): it holds errors beyond the lost symbols and falls back to the
-  errors-and-erasures path: passed on to the solver bank with the same erasures; the Chien
-  search decides it (record flag ``fallback``), correcting ``2v+e <= n-k`` and marking the rest
-  uncorrectable;
-* otherwise it is rebuilt: the rebuild unit computes its ``e`` values, sends the codeword buffer
-  the errata rows that hold a listed or punctured position and a decision (``ok``, ``n_err`` 0,
-  ``n_era`` = e, ``rbd`` = 1, ``unchecked`` when ``e = n-k``: no redundancy was left to check),
-  and passes a ``skip`` token to the solver bank, which the bank passes through like an
-  erasure overflow (no iterations) and the Chien search uses only to drop the codeword's
-  erasure flags, in stream order, with no output.
+  errors-and-erasures path: passed on to the solver bank with the same erasures (the erasure
+  unit's output); the Chien search decides it (record flag ``fallback``), correcting
+  ``2v+e <= n-k`` and marking the rest uncorrectable;
+* otherwise it is rebuilt: from its syndromes the rebuild unit computes its ``e`` values, sends
+  the codeword buffer the errata rows that hold a listed or punctured position and a decision
+  (``ok``, ``n_err`` 0, ``n_era`` = e, ``rbd`` = 1, ``unchecked`` when ``e = n-k``: no
+  redundancy was left to check), and when the erasure unit's output of the codeword arrives it
+  passes a ``skip`` token to the solver bank, which the bank passes through like an erasure
+  overflow (no iterations) and the Chien search uses only to drop the codeword's erasure
+  flags, in stream order, with no output.
 
-Reconstruction. With ``Q_i`` the errata syndromes of the erasure unit (coefficient ``e+i`` of
-``S(x) Gamma(x)``), the erasure evaluator is ``omega(x) = sum_{m<e} Q_(n-k-e+m) x^m`` (the
-high-order evaluator of ``ers_loc_if`` with ``sigma = 1``). For the job's positions ``i_j``,
-``X_j = alpha^(i_j)``, the reconstruction constants, computed once per job, are
+The verdict of each rebuild codeword (rebuilt or not) comes from its syndromes and waits in
+the rebuild unit for the codeword's ``in`` transfer, so the rows and the decision of a rebuilt
+codeword reach the codeword buffer before the erasure unit's pass of it has ended.
 
-* ``X_j^-1``;
-* ``c_j = X_j^(-(fcr+n-k)) / D_j`` with ``D_j = prod_{k != j} (1 + X_k X_j^-1)``
-  (``D_j = Gamma_odd(X_j^-1)``, the odd part of the erasure locator at the root; it is zero
-  exactly when ``X_j`` is listed twice, which is how a repeated position is found);
+Reconstruction. For the job's positions ``i_j``, ``X_j = alpha^(i_j)``, the erasure locator
+``Gamma(x) = prod_k (1 + X_k x)`` and ``g_j(x) = Gamma(x) / (1 + X_j x)``, the syndromes of a
+codeword whose only errata are the values ``Y_k`` at those positions,
+``S_s = sum_k Y_k X_k^(fcr+s)``, give ``sum_t g_(j,t) S_(e-1-t) = Y_j X_j^(fcr+e-1) D_j``
+with ``D_j = g_j(X_j^-1) = prod_(k != j) (1 + X_k X_j^-1)``, since ``g_j(X_k^-1) = 0`` for
+``k != j``. The reconstruction constants, computed once per job, are
+
+* the coefficient rows ``w_j(u) = g_(j,e-1-u)``, ``u < e`` (the per-job ``e x e`` matrix, up
+  to the scale ``c_j``);
+* ``c_j = X_j^(-(fcr+e-1)) / D_j`` (``D_j`` is zero exactly when ``X_j`` is listed twice,
+  which is how a repeated position is found);
+* ``Gamma``'s coefficients for the spare check;
 * the row ``(n+z-1-i_j) / P`` and lane ``(n+z-1-i_j) mod P`` of the position.
 
-Per codeword the value of position ``i_j`` is ``e_j = c_j * omega(X_j^-1)``: ``e`` Horner
-evaluations of degree ``e-1``, at most ``e*e`` products, in ``2*T_MAX`` lanes of the array.
-Reconstructed values are XORed into the stored symbols at release, like any errata value, so
-the content of a lost symbol in memory does not matter.
+Per codeword the value of position ``i_j`` is ``e_j = c_j * sum_(u<e) w_j(u) S_u`` (``e``
+products per value) and the spare errata syndromes are
+``Q_i = sum_(u<=e) Gamma_(e-u) S_(i+u)``, ``i < n-k-e`` (coefficient ``e+i`` of
+``S(x) Gamma(x)``, as the erasure unit forms them), in ``2*T_MAX`` lanes of the unit's array
+(``e`` value lanes and ``n-k-e`` check lanes, at most ``n-k <= 2*T_MAX``). Reconstructed
+values are XORed into the stored symbols at release, like any errata value, so the content of
+a lost symbol in memory does not matter.
 
 Codeword buffer. Errata rows and decisions come from two sources (the Chien search and the
 rebuild unit), merged into one errata and one decision stream in front of the buffer

@@ -16,42 +16,25 @@ Failing tests
   in both configurations by ``AbortSolverHaltTest``, which starts each attempt from an idle
   engine, where the specification's latencies place the codeword in its solver exactly.
 
-* ``unit_rbd_boot.RbdPerfTest``, ``unit_rbd_enterprise.RbdPerfTest`` and
-  ``unit_rbd_wide.RbdPerfTest`` (rebuild unit bench, next release): two of the unit's own cycle
-  budgets are missed; no rate of the specification depends on them. With one erased position
-  the unit takes a rebuilt codeword every 3 cycles, the budget 2 (max(ceil(e/2), rows) + 1). In
-  the back-to-back case the bench offers codewords faster than the unit's initiation interval;
-  the input skid entry (which makes ``in.ready`` a register) takes the next codeword while the
-  previous one waits, so its latency counted from its handshake includes that wait: in to first
-  errata row 18 cycles for RS(255,239) with 16 positions (budget 12), 25 for RS(255,223) with
-  32 (budget 20), 17 for RS(528,514) with 14 (budget 11) in enterprise; 13, 18 and 15 cycles in
-  wide (budgets 12, 20, 11: RS(255,223) meets its budget there); an isolated codeword meets
-  each budget (7, 11, 7 in both). At the top level the erasure unit offers a codeword at most
-  every B beats, more than the interval, and the interval meets the decode stream's full rate
-  (at most B) in every configuration.
-
 Missed targets
 --------------
 
-* Rebuild path (next release), ``top_enterprise_perf.RbdPerfTest``: RS(255,239) with 16 erased
-  positions, last R to first W of a codeword 36 cycles isolated and 38 worst of 64 (the
-  specification's target: at most 32); its input rate, 15.56 B/cycle, meets the target of 14.
-  The values wait for the erasure unit's errata syndromes (ceil(e/2)+1 = 9 cycles after the
-  syndromes), then the value array (R+3 = 7 cycles to the first errata row); the write side
-  (merge, buffer, byte packer, write engine) is the decode path's. Two attempts: the release of
-  sparse errata rows from the first row on (47 to 40 cycles), then four Horner coefficients a
-  step in the value array (40 to 38). What is left: values from the plain syndromes (an e x e
-  matrix per job), so that the erasure unit's pass is no longer in the path.
-* Rebuild path, RS(255,223) with 32 erased positions (``RbdPerf223Test``): met since the read
-  pacing's limit grows with a decode job's solver iterations past n-k = 16 (15.50 input
-  B/cycle, target 14; 13.78 before, after the same two attempts as above).
+* None. Rebuild path (next release): the targets of ``top_enterprise_perf`` are met since the
+  values and the spare check come from the plain syndromes and a rebuild job's read pacing
+  limit is three codewords (``RbdPerfTest``: RS(255,239) with 16 erased positions, last R to
+  first W 30 cycles worst of 64 and 29 isolated, target 32, 15.53 input B/cycle; 36, 38 and
+  15.56 before; ``RbdPerf223Test``: 15.48 B/cycle, target 14; ``RbdPerfGf10Test``: 16.0,
+  target 12). The isolated codeword is a one-codeword job, so its first row waits for the job's
+  constants (25 cycles after its list; 3 cycles of margin under the target); the later
+  codewords of the 64-codeword job are set by the pacing limit, because the write port (data
+  and records) is slower than the R port.
 
-Apart from these, every target of the performance benches is met and every performance test
-fails on a miss (``make test``, benches ``top_enterprise_perf`` and ``top_wide_perf``; the wide
-figures are in the README): RS(255,239) decode at memory read
+Besides the rebuild targets, every target of the performance benches is met and every
+performance test fails on a miss (``make test``, benches ``top_enterprise_perf`` and
+``top_wide_perf``; the wide figures are in the README): RS(255,239) decode at memory read
 latencies of 2, 64 and 128 cycles (15.06, 15.43 and 14.61 input B/cycle, read busy 94.1, 96.4
-and 91.3%, worst latency of 64 codewords 41, 42 and 45 cycles, isolated 40, 41 and 41), encode and
-RS(528,514) decode at 2 and 128 cycles, the three-read combine, and the decode rate with the
+and 91.3%, worst latency of 64 codewords 41, 42 and 45 cycles, isolated 40, 41 and 41), encode
+and RS(528,514) decode at 2 and 128 cycles, the three-read combine, and the decode rate with the
 monitor running.
 
 Unbuilt features and checks
@@ -118,17 +101,29 @@ Known weaknesses
   header lacked) and the next build of the same folder passed; the cause was not found.
 
 * Rebuild path (next release): one set of reconstruction constants, so a rebuild job's first
-  codeword waits for its constants (about e+20 cycles after its list, and only once the
-  previous rebuild job's last codeword has left the value array); back-to-back rebuild jobs
-  pay that at each job start. A rebuild codeword whose erasure count differs from its job's
-  (possible only after a failed list read) is passed to the solver bank unchanged. A list
-  read that fails part-way hands the rebuild unit the entries of its good beats, so the unit
-  may also find the list bad; the job's first error (the read error) names it. The codeword
-  buffer waits for every row of each codeword from the source that decides it (asserted); the
-  solver bank takes a skip token per rebuilt codeword, two cycles of a solver's turn each. The
-  rebuild unit adds a register stage (and the errata merge another) to every decode codeword's
-  latency (README, performance table). ``make synth CONFIG=enterprise UNIT=ers_rbd`` was run
-  with the earlier two-coefficient value array only; the boot unit was not synthesized alone.
+  codeword waits for its constants (``ceil(e/2)+9+max(m, ceil(e/2))`` cycles after its list:
+  25 for e = 16, 41 for e = 32, and only once the previous rebuild job's last codeword has left
+  the value array); back-to-back rebuild jobs pay that at each job start. The coefficient
+  matrix is ``(2*T_MAX)^2`` symbols of flip-flops (10,240 bits in enterprise and wide; about
+  21,000 bits for the unit, counted from the RTL, not synthesized). A rebuild codeword whose
+  erasure count differs from its job's (possible only after a failed list read, or with
+  injected erasure flags) is passed to the solver bank unchanged; the count is the syndrome
+  computer's, which counts the lanes the erasure unit counts (not asserted across the two
+  units). A list read that fails part-way hands the rebuild unit the entries of its good beats,
+  so the unit may also find the list bad; the job's first error (the read error) names it. The
+  codeword buffer waits for every row of each codeword from the source that decides it
+  (asserted); the solver bank takes a skip token per rebuilt codeword, two cycles of a solver's
+  turn each. The rebuild unit adds a register stage (and the errata merge another) to every
+  decode codeword's latency (README, performance table), and while it spaces rebuild codewords
+  (``max(R, rows)`` cycles) it holds the syndromes of the next codeword, a decode codeword's
+  included, in the syndrome computer's result register. Its verdict queue (8 entries) is sized
+  by an argument (the erasure unit's depth between its syndrome input and its output), not a
+  proof. Two combinational paths end in the rebuild unit's kes register: the spare check (an
+  OR over the check lanes) through the verdict into it, and, for a job without spare check,
+  the syndrome input's load decision; neither has been timed. ``make synth CONFIG=enterprise
+  UNIT=ers_rbd`` was run with an earlier value array only; the present unit was not
+  synthesized. The rebuild job's pacing limit (three codewords at up to 128 bits, 5.75 at 256
+  bits) was measured in enterprise only.
 
 * RAM parity (next release): the status record of a codeword enters the record path when its
   release starts, so when a later row (row b > 0) of that codeword fails its check the record

@@ -705,9 +705,11 @@ Rebuild unit (``dv/unit/rbd``, harness ``tb_rbd``, next release), enterprise ``P
 of ``dv/tests/cases/unit_rbd_profiles.json`` (the specification's rebuild targets, punctured,
 shortened, both fields, ``fcr`` other than 0). The reference (``rbd_ref.py``) takes a reedsolo
 codeword, erases the listed and punctured positions, adds errors where the test asks, and forms
-with galois what the erasure unit sends (syndromes, ``Gamma``, errata syndromes ``Q``); the
-expected values are the codeword's own errata (received XOR transmitted; for ``e = n-k`` with
-errors, XOR the codeword that reedsolo's erasure decoding finds), the specification's
+with galois what the syndrome computer sends (syndromes and erasure count, on ``syn``) and what
+the erasure unit sends (``Gamma``, errata syndromes ``Q``, on ``in``, a codeword's after its
+``syn`` transfer); the expected values are the codeword's own errata (received XOR
+transmitted; for ``e = n-k`` with errors, XOR the codeword that reedsolo's erasure decoding
+finds), the specification's
 reconstruction formula being checked against them. Checks in every test: one ``kes`` transfer
 per ``in`` transfer in order (a skip token for a rebuilt codeword, else the payload
 unchanged); the rebuilt codeword's rows ascending, exactly those holding a listed or punctured

@@ -285,7 +285,11 @@ and the write port reach the limit of the job being read:
 
 with ``cw_bytes`` of its profile for decode and combine jobs, ``msg_bytes`` for encode jobs.
 ``K`` is ``PACE_KX4 / 4``, 3.5, chosen by measurement (Choice of ``K``, below); 6.75 at 256
-bits (Wide configuration, below). The middle term, for decode and combine jobs only, covers the
+bits (Wide configuration, below). A rebuild job takes ``PACE_KX4_RBD / 4``, 3 (5.75 at 256
+bits, not measured): its codewords leave the rebuild unit some 20 cycles before a decode
+codeword leaves the Chien search, and since the write port (data and records) is slower than
+the R port, the limit sets the latency of a long job's later codewords (``RbdPerfTest``, Known
+issues). The middle term, for decode and combine jobs only, covers the
 solver's n-k iterations past the 16 of RS(255,239), with which ``K`` was chosen: a codeword of
 more parity stays that many cycles longer between its read and its write. The allowance
 covers the bytes still in memory, which count against the limit: the bytes that the R port takes
