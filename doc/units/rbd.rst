@@ -231,7 +231,11 @@ them); the codewords of the long job are held by the read pacing, whose limit is
 codewords for a rebuild job (data mover chapter, "Read pacing"), because the write port carries
 the status records beside the data and is slower than the R port. ``top_enterprise_rebuild``:
 9 passed, ``top_boot_rebuild``: 9 passed; ``DecPerfTest`` (the hard path): worst of 64, best
-of 64 and isolated 41, 39 and 40 cycles, as before.
+of 64 and isolated 41, 39 and 40 cycles, as before; ``top_enterprise_decode``: 9 passed.
+``top_wide_perf`` (10 passed; the syndrome fork and the erasure count are on every decode
+codeword's path) gives the wide figures of the README unchanged (31.45, 31.32 and 28.04 input
+bytes per cycle, latency 37 isolated and 44, 46 and 48 worst of 64 at read latencies 2, 64 and
+128).
 
 Multipliers: ``5 * 2*T_MAX + 1`` variable GF multipliers (161 in the enterprise and wide
 configurations, 41 in boot): five per lane in the value array, all shared with the constants engine,
