@@ -203,12 +203,14 @@ keep their count.
 **Erasure-only rebuild path** (specification, "Rebuild path"). Opcode 4 (rebuild) rebuilds up
 to n-k symbols lost at the same positions of every codeword of a job: a list of 16-bit
 positions at the bitmap address, its length in descriptor bits 53:48, the punctured positions
-added by the engine. The rebuild unit (`rtl/rbd`), between the erasure unit and the solver
-bank, computes the job's reconstruction constants once (per position X^-1 and
-X^-(fcr+n-k) / D, D being the product that is zero exactly for a repeated position) and, per
-codeword, the erased values from the erasure unit's errata syndromes by Horner evaluation in
-2*T_MAX lanes (four coefficients a step, five variable multipliers a lane). A codeword whose
-spare errata syndromes are not zero falls back to the solver bank and the Chien search with the
+added by the engine. The rebuild unit (`rtl/rbd`), beside the erasure unit in front of the solver
+bank, computes the job's reconstruction constants once (per position X^-1, the coefficients of
+Gamma(x)/(1+X x) and X^-(fcr+e-1) / D, D being the product that is zero exactly for a repeated
+position) and, per codeword, the erased values and the spare errata syndromes from the
+syndrome computer's plain syndromes, as dot products in 2*T_MAX lanes (four terms a step, five
+variable multipliers a lane), so no erasure-unit pass lies on the rebuilt path; the codeword
+still passes the erasure unit, whose output carries it to the solver bank in order (as a skip
+token when rebuilt). A codeword whose spare errata syndromes are not zero falls back to the solver bank and the Chien search with the
 same erasures. The status record says which path decided (flags rebuilt, fallback, and
 unchecked for e = n-k); the counters `CW_REBUILT`, `CW_FALLBACK`, `CW_UNCHECKED` and the
 `CW_DECISION` trace event carry the same. A bad list ends its job with status `BAD_LIST` (9):
@@ -221,22 +223,25 @@ nine rebuild tests (`dv/tests/test_rbd_*.py`: every e from 1 to n-k in message, 
 punctured positions, fallback with one and several errors, e = n-k, e = 0, each kind of bad
 list, rebuild jobs mixed with decode, encode and combine jobs on other queues, abort, SLVERR and
 DECERR on the list and on the codewords, counters and trace) pass in both configurations
-against the model (reedsolo and galois), as do the descriptor-check test, 10 of the 11 tests of
-the unit bench `unit_rbd_boot` / `unit_rbd_enterprise` and the skip-token tests of the solver
+against the model (reedsolo and galois), as do the descriptor-check test, the 11 tests of the unit
+bench `unit_rbd_boot` / `unit_rbd_enterprise` / `unit_rbd_wide` and the skip-token tests of the solver
 bank and the Chien search. Targets (`top_enterprise_perf`, read latency 2):
 
 | figure | measured | requirement |
 |---|---|---|
-| RS(255,239), 16 erased positions, 64 codewords: input rate | 15.56 B/cycle | at least 14 B/cycle |
-| the same: last R to first W, isolated / worst of 64 | 36 / 38 cycles | at most 32 (missed) |
-| RS(255,223), 32 erased positions: input rate | 15.50 B/cycle | at least 14 B/cycle |
+| RS(255,239), 16 erased positions, 64 codewords: input rate | 15.53 B/cycle | at least 14 B/cycle |
+| the same: last R to first W, isolated / worst of 64 | 29 / 30 cycles | at most 32 |
+| RS(255,223), 32 erased positions: input rate | 15.48 B/cycle | at least 14 B/cycle |
 | RS(528,514) in GF(2^10), 14 erased positions: input rate | 16.0 B/cycle | at least 12 B/cycle |
 
-The latency miss is in the known-issues list with its cause. The RS(255,223) rate (13.78
-B/cycle before) is met since the read pacing's limit grows with a decode job's solver
-iterations past n-k = 16 (specification, "Read pacing"). Cost by `make synth
-CONFIG=enterprise UNIT=ers_rbd` (before placement, measured with the earlier two-coefficient
-value array, three multipliers a lane): 98,984 cells, 12,626 um2, worst setup slack +521.5 ps.
+The latency (36 / 38 cycles when the values came from the erasure unit's errata syndromes) is
+met with the values from the plain syndromes and a rebuild job's read pacing limit of three
+codewords (specification, "Read pacing"); the RS(255,223) rate (13.78 B/cycle once) since the
+limit grows with a decode job's solver iterations past n-k = 16. In the wide configuration
+RS(255,223) with 32 erased positions is rebuilt at 17.49 B/cycle against 28, set by the
+erasure unit's interval (`top_wide_perf`, a known failure). The rebuild unit on plain
+syndromes has not been synthesized alone; its cells in the whole-top boot synthesis of the
+design before it were 32,562 (README table above).
 
 **32-symbol-per-cycle configuration, wide** (architecture, "Configurations"; integration
 guide, "Wide configuration"). `rtl/cfg/wide.f`: P = 32, T_MAX = 16, four solvers, eight buffer
