@@ -82,39 +82,44 @@ latency, measured on copy-0 bursts and filtered, or fixed by register (`PACE_CTR
 job slots (queue manager chapter).
 
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
-corner for setup, both corners for hold, before placement), the present design (enterprise:
-`make synth CONFIG=enterprise`, 108 minutes of synthesis and timing on a shared machine; boot: the synthesis step
-of `make pnr`, timed by `make sta CONFIG=boot`):
+corner for setup, both corners for hold, before placement). Enterprise: the release 1.0 design
+before RAM parity and the rebuild path (`make synth CONFIG=enterprise`, 108 minutes of synthesis
+and timing on a shared machine). Boot: the design of commit b5776b9 (RAM parity and the rebuild
+path, the rebuild unit then taking the erasure unit's errata syndromes), the netlist that the
+layouts below come from (`make synth CONFIG=boot`, 67 minutes of synthesis on a loaded machine,
+the flow's synthesis step of `make pnr`):
 
 | | enterprise | boot |
 |---|---|---|
-| core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +590.0 ps (codeword buffer to the write engine's data channel) |
-| reg_clk 10 ns, worst setup slack | +6628.9 ps | +6656.5 ps |
+| core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +505.0 ps (monitor's halt release sequence to the write engine's data burst queue) |
+| reg_clk 10 ns, worst setup slack | +6628.9 ps | +6634.4 ps |
 | hold, slow / fast corner | -2.1 / -51.9 ps (queue manager's prefetch macro data input, before hold repair) | +17.6 / -42.5 ps (codeword buffer macro address input, before hold repair) |
-| cells, area | 854,023, 122,587 um2 | 255,391, 37,043 um2 |
+| cells, area | 854,023, 122,587 um2 | 323,849, 46,032 um2 |
 | RAM macros | fakeregfile_128x64 x16, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
 Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
 
 | unit | enterprise cells, um2 | boot cells, um2 |
 |---|---|---|
-| encoder (ers_enc) | 175,611, 22,122 | 14,708, 1,858 |
-| Chien search (ers_csee) | 188,579, 23,693 | 46,314, 5,732 |
-| monitor (ers_dbg) | 104,531, 20,265 | 40,823, 6,128 |
-| data mover (ers_dm) | 78,907, 12,627 | 56,936, 7,906 |
-| solver bank (ers_kes_bank) | 77,222, 9,616 | 10,897, 1,392 |
-| erasure unit (ers_era) | 66,523, 8,229 | 17,147, 2,181 |
-| queue manager (ers_qm) | 48,077, 7,010 | 38,398, 5,446 |
-| profile unit (ers_prof) | 37,824, 6,101 | 7,324, 1,061 |
-| syndrome (ers_syn) | 31,322, 4,387 | 4,515, 615 |
-| packer and combiner (ers_rc) | 33,032, 4,415 | 11,337, 1,572 |
-| codeword buffer (ers_cbuf) | 9,909, 3,746 | 4,679, 2,801 |
-| register block (ers_regs) | 2,451, 370 | 2,278, 346 |
-| top-level glue | 35, 5 | 31, 4 |
-The boot control units after their area cuts (unit chapters, "Area"), whole-top synthesis
-before and after: data mover 59,307 to 56,936 cells, monitor 41,995 to 40,823, queue manager
-43,068 to 38,398; the whole boot top 263,670 to 255,478 (255,391 after the profile engine's
-reset).
+| encoder (ers_enc) | 175,611, 22,122 | 14,653, 1,857 |
+| Chien search (ers_csee) | 188,579, 23,693 | 51,634, 6,437 |
+| monitor (ers_dbg) | 104,531, 20,265 | 48,179, 7,101 |
+| data mover (ers_dm) | 78,907, 12,627 | 61,825, 8,518 |
+| solver bank (ers_kes_bank) | 77,222, 9,616 | 10,941, 1,396 |
+| erasure unit (ers_era) | 66,523, 8,229 | 16,695, 2,157 |
+| queue manager (ers_qm) | 48,077, 7,010 | 43,015, 6,004 |
+| rebuild unit (ers_rbd) | not in that design | 32,562, 4,281 |
+| profile unit (ers_prof) | 37,824, 6,101 | 7,276, 1,058 |
+| syndrome (ers_syn) | 31,322, 4,387 | 4,501, 616 |
+| packer and combiner (ers_rc) | 33,032, 4,415 | 12,976, 1,829 |
+| codeword buffer (ers_cbuf) | 9,909, 3,746 | 12,619, 3,891 |
+| errata merge (ers_cbuf_arb) | not in that design | 362, 132 |
+| register block (ers_regs) | 2,451, 370 | 2,530, 378 |
+| top-level glue | 35, 5 | 4,081, 378 |
+
+The boot figures grew with RAM parity (parity bits in every RAM word, checks and reports) and
+the rebuild path (the rebuild unit, the errata merge, slot-addressed errata in the codeword
+buffer) from the release 1.0 design's 255,391 cells and 37,043 um2.
 
 `make pnr` (boot, unit by unit) has laid out nine of its twelve units; each passes (every net
 routed, no router DRC violation, setup and hold met at both corners). The syndrome computer,
