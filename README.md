@@ -155,10 +155,10 @@ gate GATE_START=x`, now the default: 5,615 core cycles, 1,083 s on a loaded mach
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
 same properties hold in Verilator. Measured by `make
-coverage` after `make test` (404 test cases, the wide benches included: 399 passed, five known
-failures, listed in the known-issues list): RTL lines 99.2% (4,845 of 4,886), branches 98.1%
-(40,481 of 41,283; limit 90%), 92 cover points of the test plan met, three not met through the
-known failing tests. Measured by `make
+coverage` after `make test` (420 test cases, the wide benches included: 418 passed, two known
+failures, listed in the known-issues list): RTL lines 99.2% (4,957 of 4,998), branches 99.1%
+(41,759 of 42,153; limit 90%), 92 cover points of the test plan, two of them short of a case
+through the known failing tests. Measured by `make
 mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
 reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in 90
 minutes 43 s on the suite of 404 test cases (the wide benches included), before the run-time
