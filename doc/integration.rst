@@ -267,8 +267,12 @@ compile the model at ``-O0`` without line coverage (108 s of user CPU time inste
 the boot top level; ``DecJobsTest`` simulated in 82 s instead of 51 s), the enterprise mutant
 and the eqy proof first.
 
-Estimate of the two-core run with these changes, from the figures above (not measured as a
-whole run): of the 10,137 s of CPU time, about 740 s less for galois, 140 s for the short
+Measured with these changes: ``.ci/run`` on a clean clone with an empty HOME, pinned to two
+cores (``taskset -c 6,7``) while other work kept the other cores busy, on the suite with the
+wide benches' added cases (420 test cases: 414 passed, 6 known failures of that design), took
+85 minutes 42 s of wall time (8,988 s of user and 696 s of system CPU time, 188 % of one core;
+``make mutants`` 1,461 s), against 90 minutes 43 s before. The estimate made before that run,
+from the figures above: of the 10,137 s of CPU time, about 740 s less for galois, 140 s for the short
 builds and 150 s for the mutants' shared objects, 1,030 s in all. The test run and the mutants
 kept both cores busy, so about half of that, 515 s, comes off the wall time: about 82 minutes,
 against 90 minutes 43 s before. Running lint, elab and formal beside the first builds would

@@ -54,9 +54,12 @@ Unbuilt features and checks
 * Next-release features not built yet: GMD soft-decision trials and cross-die product-code
   decoding (the architecture's next-release section). RAM parity, the erasure-only rebuild
   path and the 32-symbol-per-cycle configuration (wide) are built.
-* Wide configuration: ``make synth CONFIG=wide`` of the whole top has not been run (a design
-  of about twice the enterprise cells; the enterprise run took 108 minutes), so its 500 MHz
-  figure before placement and its cells and area by unit are not measured. ``make synth
+* Wide configuration: ``make synth CONFIG=wide`` of the whole top has not finished (a design
+  of about twice the enterprise cells; the enterprise run took 108 minutes on a quieter
+  machine): started once on a machine shared with layouts and two CI runs, it was stopped after
+  2 hours 36 minutes, still in Yosys' optimisation before technology mapping, so that the
+  landing's CI run had the machine. Its 500 MHz figure before placement and its cells and area
+  by unit are not measured. ``make synth
   CONFIG=wide UNIT=<module>`` elaborates a unit's interface ports at the interfaces' default
   parameters (16 lanes, 128-bit data): for every unit whose interfaces carry lanes or bus data
   the run removes what reaches only the lanes past those widths (the Chien search's run lost
@@ -64,24 +67,23 @@ Unbuilt features and checks
   the data mover's through its plain-port form ``ers_dm_flat`` are figures of the wide units;
   the packer and the profile unit refuse such a run at elaboration. The wide configuration is
   not laid out.
-* The two-core time of ``.ci/run`` was measured before the run-time cuts (90 minutes 43 s for
-  404 test cases, above the aim of 90); with the cuts it is an estimate (about 82 minutes,
-  integration guide, "Continuous integration"), not a timed run.
-* ``make pnr`` (boot, unit by unit) has not run end to end. Laid out and passing (every net
-  routed, no DRC violation, setup and hold met at both corners): on the release 1.0 design
-  before RAM parity the syndrome computer, the encoder and the erasure unit (unchanged since),
-  the packer and combiner and the profile unit; on the design with RAM parity (before the
-  rebuild path) the solver bank, the codeword buffer (with its 20 ps hold repair target,
-  ``syn/config.mk``; +8.8 ps of hold at the fast corner) and the register block (+4.5, +8.8 and
-  +3.6 ps of hold at the fast corner for the three). The monitor's detailed route (about 41,000
-  cells) was stopped by the out-of-memory killer at 11.6 GB, beside the data mover's route
-  (14.9 GB) and a CI run on the 23 GB machine; the data mover (about 57,000 cells) was in
-  detailed routing, the queue manager and the Chien search in routing when this was written
-  (an earlier data mover layout was stopped by the out-of-memory killer too; no layout has
-  failed on the design itself; the two large units need the machine to themselves). The release needs all
-  twelve; the units that the rebuild path changed (packer, solver bank, Chien search, codeword
-  buffer, queue manager, monitor, data mover's record gatherer) and the new rebuild unit have
-  not been laid out with it.
+* Release sign-off is not complete. ``make pnr`` (boot, unit by unit) has not run end to end:
+  its thirteen units (the rebuild unit included) are being laid out from the whole-top boot
+  netlist of commit b5776b9 (the design before the rebuild unit took the plain syndromes;
+  ``make synth CONFIG=boot``, README). Laid out and passing from that netlist: the syndrome
+  computer and the register block (hold +3.8 and +3.6 ps at the fast corner). The packer and
+  combiner was in detailed routing when this was written; the profile unit, the solver bank,
+  the rebuild unit, the encoder, the erasure unit and the codeword buffer had not started. The
+  earlier layouts (nine units on three earlier designs) do not count: their netlists were not
+  kept, so they cannot be compared with this synthesis. The four units past 40,000 cells (data
+  mover 61,825, Chien search 51,634, monitor 48,179, queue manager 43,015) each need 12 to 15
+  GB in detailed routing and the machine to themselves beside at most one small unit, and were
+  not started. The present design differs from b5776b9 in the syndrome computer (the
+  erased-lane count), the rebuild unit, the data mover's read pacing and the top level, so the
+  syndrome computer's layout is not of the present design. ``make gate`` passed on the b5776b9
+  netlist (README). ``make synth CONFIG=enterprise`` of b5776b9 was started and stopped after 2
+  hours 36 minutes, in ABC's mapping of the monitor, so that the landing's CI run had the
+  machine; the README's enterprise synthesis figures are of the release 1.0 design.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).

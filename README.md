@@ -121,36 +121,27 @@ The boot figures grew with RAM parity (parity bits in every RAM word, checks and
 the rebuild path (the rebuild unit, the errata merge, slot-addressed errata in the codeword
 buffer) from the release 1.0 design's 255,391 cells and 37,043 um2.
 
-`make pnr` (boot, unit by unit) has laid out nine of its twelve units; each passes (every net
-routed, no router DRC violation, setup and hold met at both corners). The syndrome computer,
-the encoder, the erasure unit, the packer and the profile unit were laid out on the release 1.0
-design (the RTL before RAM parity; the first three unchanged since); the solver bank, the
-codeword buffer and the register block on the release 1.0 design with RAM parity (the RTL
-before the rebuild path):
+`make pnr` (boot, unit by unit, thirteen units with the rebuild unit) is under way on the
+netlist of the boot synthesis above (commit b5776b9), its unit steps run one unit at a time
+(`syn/pnr/unit.tcl`, then the flow with `UNIT`, as the target runs them). Laid out and passing (every net
+routed, no router DRC violation, setup and hold met at both corners, every port with a delay;
+`syn/pnr/summary.py`):
 
 | unit | setup, slow / fast corner, ps | hold, slow / fast corner, ps |
 |---|---|---|
-| syndrome computer (ers_syn) | +520.8 / +987.3 | +61.0 / +4.8 |
-| encoder (ers_enc) | +414.2 / +599.2 | +53.6 / +0.9 |
-| erasure unit (ers_era) | +570.2 / +1022.0 | +57.8 / +3.6 |
-| packer and combiner (ers_rc) | +538.4 / +983.2 | +57.4 / +2.9 |
-| profile unit (ers_prof) | +664.4 / +1047.2 | +55.1 / +2.1 |
-| solver bank (ers_kes_bank), with parity | +328.8 / +874.0 | +60.6 / +4.5 |
-| codeword buffer (ers_cbuf), with parity | +626.7 / +984.3 | +89.1 / +8.8 |
-| register block (ers_regs), with parity | +987.7 / +1187.1 | +58.8 / +3.6 |
+| syndrome computer (ers_syn) | +543.8 / +986.9 | +59.2 / +3.8 |
+| register block (ers_regs) | +987.7 / +1187.1 | +58.8 / +3.6 |
 
-The codeword buffer's hold at its RAM macros' inputs is met with a 20 ps hold repair target
-for that unit (`syn/config.mk`, with its reason). The monitor's detailed route was stopped by
-the machine's out-of-memory killer (11.6 GB, beside the data mover's route and a CI run); the
-data mover was in detailed routing, the queue manager and the Chien search in routing, when
-this was written (known-issues list); the units that the rebuild path changed have not been
-laid out with it.
+The other units are not laid out from this netlist (known-issues list); the earlier layouts of
+nine units were of three earlier designs and do not count for the release. The present design
+changed the syndrome computer since b5776b9 (the erased-lane count for the rebuild unit), so
+its layout above is of that commit's syndrome computer.
 
-`make gate` passed on the boot netlist of the design before the rebuild path (whole-top boot
-synthesis with the profile unit's step counters reset): from X in Icarus the netlist leaves reset with every
-control output known (14 outputs, 400 cycles), and the top-level tests `DecSingleTest` and
-`EncSingleTest` (every byte, record and completion checked) pass on it started from X (`make
-gate GATE_START=x`, now the default: 5,615 core cycles, 1,083 s on a loaded machine).
+`make gate` passed on the same boot netlist (commit b5776b9): from X in Icarus the netlist
+leaves reset with every control output known (14 outputs, 400 cycles), and the top-level tests
+`DecSingleTest` and `EncSingleTest` (every byte, record and completion checked) pass on it
+started from X (5,615 core cycles, 1,060 s of simulation; 1,584 s for the target on a loaded
+machine).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
@@ -160,15 +151,17 @@ failures, listed in the known-issues list): RTL lines 99.2% (4,957 of 4,998), br
 (41,759 of 42,153; limit 90%), 92 cover points of the test plan, two of them short of a case
 through the known failing tests. Measured by `make
 mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
-reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in 90
-minutes 43 s on the suite of 404 test cases (the wide benches included), before the run-time
-cuts of the integration guide ("Continuous integration"), whose effect on the whole run is
-estimated at about 82 minutes and not yet timed; on eight cores the same suite took 36 minutes.
+reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in 85
+minutes 42 s on the suite of 420 test cases (the wide benches included) with the run-time cuts
+of the integration guide ("Continuous integration"); 90 minutes 43 s on 404 cases before them.
+On a shared eight-core machine the present design's run took 55 minutes.
 
 ## Next-release features landed
 
-These come after the release 1.0 scope above; the synthesis and layout figures above are of the
-design before them (the release 1.0 RTL), apart from the per-unit figures below.
+These come after the release 1.0 scope above. The enterprise synthesis figures above are of the
+design before them (the release 1.0 RTL); the boot synthesis, layout and gate-level figures are
+of commit b5776b9, which has RAM parity and the rebuild path (with the rebuild unit on the
+erasure unit's errata syndromes); the per-unit figures below say their design.
 
 **Parity on every internal RAM** (specification, "RAM parity"). Every `ers_ram_1r1w` and
 `ers_ram_1p` stores one even-parity bit per byte beside its word and checks it on read
