@@ -184,6 +184,10 @@ Known weaknesses
   then demand exact counters (``DiscardAbortTest``, ``DiscardReadErrorTest``).
 * Abort done and the CQ error state both raise ERR_CAUSE.JOB; there is no cause bit of their
   own.
+* Checkers: in one boot top-level build outside the suite (a probe of the packer's output, seed
+  5), the monitor checker's ``a_par_cnt_inc`` fired at 2 ns, before any traffic, and not with
+  seed 1; the suite's seeds never show it. It may be a property not held off until the first
+  synchronized reset under random initial state; not investigated.
 * A core-domain reset shorter than three reg_clk cycles may be missed by the register block's
   crossing (the access is then answered as without a reset).
 * A descriptor fetch burst can wait for a free reorder-buffer slot while the write channel is
