@@ -71,9 +71,10 @@ Unbuilt features and checks
   its thirteen units (the rebuild unit included) are being laid out from the whole-top boot
   netlist of commit b5776b9 (the design before the rebuild unit took the plain syndromes;
   ``make synth CONFIG=boot``, README). Laid out and passing from that netlist: the syndrome
-  computer and the register block (hold +3.8 and +3.6 ps at the fast corner). The packer and
-  combiner was in detailed routing when this was written; the profile unit, the solver bank,
-  the rebuild unit, the encoder, the erasure unit and the codeword buffer had not started. The
+  computer, the register block and the packer and combiner (hold +3.8, +3.6 and +3.6 ps at the
+  fast corner). The profile unit was in detailed routing when this was written; the solver
+  bank, the rebuild unit, the encoder, the erasure unit and the codeword buffer had not
+  started. The
   earlier layouts (nine units on three earlier designs) do not count: their netlists were not
   kept, so they cannot be compared with this synthesis. The four units past 40,000 cells (data
   mover 61,825, Chien search 51,634, monitor 48,179, queue manager 43,015) each need 12 to 15

@@ -131,6 +131,7 @@ routed, no router DRC violation, setup and hold met at both corners, every port 
 |---|---|---|
 | syndrome computer (ers_syn) | +543.8 / +986.9 | +59.2 / +3.8 |
 | register block (ers_regs) | +987.7 / +1187.1 | +58.8 / +3.6 |
+| packer and combiner (ers_rc) | +588.9 / +996.9 | +59.0 / +3.6 |
 
 The other units are not laid out from this netlist (known-issues list); the earlier layouts of
 nine units were of three earlier designs and do not count for the release. The present design
