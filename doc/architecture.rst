@@ -102,6 +102,9 @@ rtl/cbuf        ers_cbuf          codeword buffer, errata store, corrector, in-o
 rtl/dbg         ers_dbg           counters, histogram, trace, error injection, halt, readout
 ==============  ================  ============================================================
 
+``ers_clk_gate``: integrated clock gate; ``clk_out`` follows ``clk`` while ``en`` or
+``test_en`` was high at ``clk``'s last falling edge; no shipped configuration instantiates it.
+
 Interfaces
 ----------
 

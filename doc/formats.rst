@@ -106,7 +106,9 @@ bits      field            meaning
                            many entries, odd address, an entry out of range or
                            repeated; next release)
 26:24     queue            queue index
-47:32     sq_head          SQ head after this descriptor was fetched
+47:32     sq_head          (this descriptor's index + 1) mod SQ size; the queue's SQ
+                           head at dispatch when a byte holding it failed its parity
+                           check (architecture, "RAM parity")
 63:48     n_codewords      codewords processed
 95:64     n_symbols        symbols corrected (errors and erasures of correctable codewords)
 111:96    n_uncorrectable  uncorrectable codewords

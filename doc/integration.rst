@@ -32,10 +32,13 @@ m_axi_*             core_clk   AXI4 manager: ``AXI_DW`` data, 64-bit address, 4-
                                LOCK 0
 ==================  =========  =================================================================
 
-The two clocks are asynchronous to each other; every crossing is inside ``ers_regs`` through
-the common synchronizer cells (``ers_sync2``, ``ers_cdc_handshake``, ``ers_rst_sync``). Each
-reset input is synchronized in its own domain; assert both resets together, for at least three
-cycles of the slower clock.
+The two clocks are asynchronous to each other, at any ratio of their frequencies (timing is
+closed at 500 and 100 MHz); every crossing is inside ``ers_regs`` through the common
+synchronizer cells (``ers_sync2``, ``ers_cdc_handshake``, ``ers_rst_sync``). Each reset input is
+synchronized in its own domain; assert both resets together, for at least three cycles of the
+slower clock. Either reset may also be asserted alone, for at least three cycles of the slower
+clock, with the outcome that the register block's chapter gives. After ``reg_rst_n`` rises,
+raise no AXI4-Lite VALID before the second rising ``reg_clk`` edge with ``reg_rst_n`` high.
 
 Wide configuration
 ------------------
@@ -62,7 +65,8 @@ this configuration (known-issues list).
 Bring-up
 --------
 
-1. Release both resets. The shipped profiles are computed after reset: wait until their
+1. Release both resets; after ``reg_rst_n`` rises, raise no AXI4-Lite VALID before the second
+   rising ``reg_clk`` edge with ``reg_rst_n`` high. The shipped profiles are computed after reset: wait until their
    ``PROF_STATE`` reads valid.
 2. Program further profiles (``FIELD``, ``N``, ``K``, ``FCR``, ``PUNCT``, then ``COMMIT``) and
    wait for valid.

@@ -17,7 +17,8 @@ Access rules
   outside the listed fields read as zero and ignore writes; **W1C** status bits set by events
   and cleared by writing 1 (writing 0 changes nothing; an event in the same cycle as the clear
   wins); **WO** write-only, reads as zero; **doorbell** RW whose write starts work.
-* An address outside every listed register answers SLVERR (read and write) and changes nothing;
+* An address outside every listed register answers SLVERR (read and write; read data zero) and
+  changes nothing;
   so does an access to a unit's range that the unit refuses (a write to a locked profile).
 * Reset values hold after both resets; status registers then follow the engine's state.
 

@@ -296,7 +296,9 @@ test_dec_perf_gf10           ent.   RS(528,514) decode rate over 64 codewords wi
                                     2 (``DecPerfGf10Test``) and 128 (``DecPerfGf10Lat128Test``);
                                     a miss fails
 test_combine_perf            ent.   three-read combine-and-decode rate of RS(255,239) over 64
-                                    codewords (target >= 4.5 output B/cycle); a miss fails
+                                    codewords (target >= 4.5 output B/cycle: codeword bytes
+                                    written / cycles from the first data R to the last data W
+                                    handshake); a miss fails
 test_dec_perf_223            wide   RS(255,223) in profile 2, 64 codewords of 16 errors each back
                                     to back, memory read latency 2: input B/cycle over the
                                     first to last data R handshake (target >= 28), read busy,

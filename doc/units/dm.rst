@@ -104,7 +104,8 @@ stream issues no burst behind an unfilled dummy. Descriptor commands are never c
 the bursts already issued are delivered.
 
 Completion. ``rddone`` pulses one cycle after a command's last R beat, or after its dummy fills,
-with the worst RRESP of the command's beats (DECERR > SLVERR > EXOKAY > OKAY). A dummy fills
+with the worst RRESP of the command's R beats (DECERR > SLVERR > EXOKAY > OKAY; a dummy beat
+counts as OKAY). A dummy fills
 only in a cycle in which no real command completes, so at most one ``rddone`` is due per cycle.
 
 Output merge and byte packer

@@ -32,8 +32,8 @@ Queue registers
 ---------------
 
 The offsets are those of ``ers_reg_pkg`` (queue ``q`` at ``0x1000 + q*0x40``). The bus address
-is the full 16-bit offset; an address outside the queue range, of a queue ``>= N_QUEUES``,
-offset ``0x3C`` or not 32-bit aligned answers ``err``. Byte strobes apply to every write.
+is the full 16-bit offset; an address outside the queue range, of a queue ``>= N_QUEUES``
+or offset ``0x3C`` answers ``err``. Byte strobes apply to every write.
 
 * ``SQ_BASE_LO/HI``, ``SQ_SIZE``, ``CQ_BASE_LO/HI``, ``CQ_SIZE``: refused (``err``, no effect)
   while the queue is enabled or active. Writing ``SQ_SIZE`` clears the SQ tail and, with it, the
@@ -250,8 +250,9 @@ pulses when an entry with an error status lands, when an entry's own write had a
 response (it still counts as written, and its queue enters the CQ error state), and when a
 queue's abort is done.
 
-The entry (``CPL_*`` positions of ``ers_pkg``): tag, status, queue, SQ head after the
-descriptor's acceptance, codewords processed, symbols corrected, uncorrectable codewords,
+The entry (``CPL_*`` positions of ``ers_pkg``): tag, status, queue, SQ head ((this
+descriptor's index + 1) mod SQ size; with a failed parity check of its bytes, the queue's SQ
+head at dispatch), codewords processed, symbols corrected, uncorrectable codewords,
 and, for ``CPL_READ_ERROR`` and ``CPL_WRITE_ERROR`` only, the response, the stream (the read
 stream, or the write channel for a write error) and the write flag, for ``CPL_PARITY`` the RAM in
 bits 115:112; phase bit 127, 1 on the

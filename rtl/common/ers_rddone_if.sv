@@ -1,7 +1,8 @@
 // ers_rddone_if: a read command has received all its R beats, read engine to queue manager.
-// resp is the worst RRESP of the command's beats; stream and slot name the command. One pulse
-// per command; no ready: the queue manager takes every pulse. With the per-job count of issued
-// commands it tells the queue manager that no read of a job is outstanding.
+// resp is the worst RRESP of the command's R beats (a dummy beat counts as OKAY); stream and
+// slot name the command. One pulse per command; no ready: the queue manager takes every pulse.
+// With the per-job count of issued commands it tells the queue manager that no read of a job is
+// outstanding.
 interface ers_rddone_if (
     input logic clk,
     input logic rst

@@ -110,7 +110,7 @@ module ers_dm_flat #(
     input logic order_valid,
     output logic order_ready,
     input ers_pkg::job_t order_job,
-    // codeword streams: encoder (0) and decoder (1)
+    // codeword streams: index 0 the encoder's codewords, 1 the decoder's
     input logic [1:0] cw_valid,
     output logic [1:0] cw_ready,
     input logic [1:0][P-1:0][SYM_W-1:0] cw_sym,
