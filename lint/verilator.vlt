@@ -11,8 +11,10 @@ lint_off -rule UNUSEDPARAM -file "*ers_reg_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*ers_top.sv" -match "*s_axil_awprot*"
 lint_off -rule UNUSEDSIGNAL -file "*ers_top.sv" -match "*s_axil_arprot*"
 
-// The response crossing of the register bridge is always free when the core side answers
-// (one access in flight); its ready output is checked by the bound checker, not used.
+// The response crossing of the register bridge is free whenever the register file's answer is
+// passed on: one access is in flight, both halves of the crossing restart together on either
+// reset, and the answer of an access cut by reg_rst is dropped before the crossing. Its ready
+// output is asserted by the register block's bound checker, not used by the logic.
 lint_off -rule UNUSEDSIGNAL -file "*ers_regs_axil.sv" -match "*rsp_cdc_free*"
 
 // Every interface takes the clock and reset of its domain so that the valid/ready checkers

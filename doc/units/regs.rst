@@ -29,7 +29,7 @@ Structure
   and RVALID are registers set with the response state, and RDATA, BRESP and RRESP are the
   response registers, so every AXI4-Lite output of the block comes from a register and no
   path runs from an input port to an output port. A core-domain reset during an access
-  answers it SLVERR (hazards below).
+  answers it SLVERR; either reset restarts both halves of both crossings (hazards below).
 
 ``ers_regs_file`` (core_clk)
   Decodes the address: ``0x0000-0x0FFF`` global (answered the next cycle), ``0x1000`` queue
@@ -90,24 +90,39 @@ levels follow the core-domain status by one core cycle and two reg cycles.
 Hazards
 -------
 
-* Only one access is in flight, so the response crossing is always free when the core side
-  answers; the request payload stays stable for the whole crossing.
-* Core-domain reset. ``core_rst`` enters ``reg_clk`` through a reset synchronizer
-  (``ers_rst_sync``): it is seen one reg cycle after it rises, before any crossing toggle
-  cleared by the reset can arrive (a toggle takes two synchronizer flops and a register), and
-  released two reg cycles after it falls. While it is seen, the reg-side halves of both
-  crossings are held in reset, so both sides restart with their toggles cleared and no stale
-  response can appear. An access that is being sent or waits for its answer when the reset is
-  seen, or that arrives while it lasts, is answered SLVERR (read data zero); a write may or may
-  not have taken effect before the reset, and a register it reached is reset anyway. The port
-  never hangs. The core reset must be held for at least three ``reg_clk`` cycles (the reset
-  synchronizer's input rule); a shorter pulse may be missed by the register clock domain.
+* Only one access is in flight, and the answer of an access cut by ``reg_rst`` never enters
+  the response crossing, so the response crossing is free whenever an answer is passed (the
+  checker asserts it); the request payload stays stable for the whole crossing.
+* Resets of the crossings. Each reset enters the other domain through a reset synchronizer
+  (``ers_rst_sync``): ``core_rst`` into ``reg_clk``, ``reg_rst`` into ``core_clk``. A reset
+  is seen there one cycle of that clock after it rises, before any crossing toggle that it
+  clears can arrive (a toggle takes two synchronizer flops and a register), and released two
+  cycles after it falls. Each half of both crossings is reset by its own domain's reset or the
+  other reset seen in its domain, so on either reset both halves restart with their toggles
+  cleared and no half sees a toggle that no transfer made; the half of the domain that was
+  reset alone leaves reset first, and a request it sends meanwhile waits in its crossing until
+  the other half is released. Either reset, alone or with the other, must be held for at least
+  three cycles of the slower clock (the reset synchronizers' input rule, and the time the other
+  domain takes to clear its toggles); a shorter pulse may be missed by the other domain.
+* Core-domain reset. An access that is being sent or waits for its answer when ``core_rst``
+  is seen, or that arrives while it lasts, is answered SLVERR (read data zero); a write may or
+  may not have taken effect before the reset, and a register it reached is reset anyway. The
+  port never hangs. An access held in the entries while the core-domain reset is seen starts as
+  any other and is answered SLVERR.
 * ``reg_rst`` alone resets the AXI4-Lite side; an access in flight, or held in the entries, is
   dropped with it, as the AXI4-Lite manager is reset with the same reset. AWREADY, WREADY and
   ARREADY are high during and after the reset (the entries are empty; the manager holds its
-  VALIDs low in reset), BVALID and RVALID low.
-* An access held in the entries while the core-domain reset is seen starts as any other and is
-  answered SLVERR.
+  VALIDs low in reset), BVALID and RVALID low. A dropped access whose request reached the core
+  domain before the reset was seen there (at most one) is executed once, runs to its answer,
+  and the answer is dropped on the core side; one whose request had not reached it is never
+  executed. Until that answer the core half of the request crossing stays in reset, so the
+  first access after the release waits for it, is executed once and is answered with its own
+  data. After the release only accesses sent after it are executed.
+* Interrupt levels. Their synchronizers hold no event: ``reg_rst`` clears them and the
+  interrupt outputs, and two reg cycles after the release the outputs show the core-domain
+  levels again (interrupt status and enables are core-domain registers, which ``reg_rst`` does
+  not reset); ``core_rst`` clears the levels themselves, and the outputs follow two reg cycles
+  later.
 
 Checkers
 --------
@@ -117,7 +132,10 @@ checks on the signals of ``ers_regs_axil``): every access
 being sent or waiting for its answer is answered within 256 reg cycles (no hang, whatever the
 core domain does); while the core-domain reset is seen no request enters the crossing, and an
 access in flight is answered SLVERR in the next cycle; a response leaves the crossing only
-while an access waits for it. Of the handshake registers: each READY falls only at a handshake
+while an access waits for it. On the core side, a request enters the register file only while
+no access is in it or being dropped and ``reg_rst`` is not seen (but for a request pulse in the
+first cycle it is seen, which left the crossing before), and an answer that is passed on finds
+the response crossing free. Of the handshake registers: each READY falls only at a handshake
 that does not start its access in that cycle and rises only when its access starts; an access
 starts only while the block is idle, one at a time, with its requests held or arriving; BVALID
 and RVALID equal the response state of a write and of a read. The AXI4-Lite protocol checker

@@ -6,7 +6,9 @@
 // only taken while an access waits for it. Handshake registers: each READY falls only at a
 // handshake whose access is not taken in that cycle and rises only when its access is taken;
 // an access is taken only in ST_IDLE, one at a time, with its requests held or arriving;
-// BVALID and RVALID are exactly the response state of a write or a read. Parity error
+// BVALID and RVALID are exactly the response state of a write or a read. Core side of the
+// crossings: a request enters the register file only while no access is in it and neither reset
+// is seen, and an answer that is passed finds the response crossing free. Parity error
 // capture (core domain): a report sets ERR_CAUSE.PARITY and IRQ_STATUS.ERROR in the next cycle;
 // PAR_CAPTURE.VALID always equals ERR_CAUSE.PARITY; an empty capture (or one being cleared)
 // takes the lowest reporting RAM and its address, and a valid one not cleared holds.
@@ -36,6 +38,12 @@ module ers_regs_chk
     // parity error capture (core domain)
     input logic core_clk,
     input logic core_rst,
+    input logic core_req,  // request pulse into the register file
+    input logic core_rsp,  // answer pulse of the register file
+    input logic core_pend,  // an access is in the register file
+    input logic core_drop,  // its answer is dropped (reg_rst seen)
+    input logic reg_down,  // reg_rst seen in core_clk
+    input logic rsp_free,  // response crossing free (src_ready)
     input logic [N_PAR_RAMS-1:0] perr_valid,
     input logic [N_PAR_RAMS-1:0][PAR_ADDR_W-1:0] perr_addr,
     input logic pcap_valid,
@@ -125,6 +133,21 @@ module ers_regs_chk
   initial core_rst_seen = 1'b0;
   always @(posedge core_clk) if (core_rst) core_rst_seen <= 1'b1;
   assign core_off = core_rst || !core_rst_seen;
+
+  // A request pulse in the first cycle of reg_down comes from before that reset (the pulse is
+  // a register); later ones must wait for the release.
+  logic reg_down_q;
+  always_ff @(posedge core_clk) reg_down_q <= reg_down;
+
+  a_core_one_access :
+  assert property (@(posedge core_clk) disable iff (core_off)
+      core_req |-> !core_pend && !core_drop && !reg_down_q)
+  else $error("ers_regs: a request entered the register file during an access or a reset");
+
+  a_core_rsp_free :
+  assert property (@(posedge core_clk) disable iff (core_off)
+      core_rsp && !core_drop && !reg_down |-> rsp_free)
+  else $error("ers_regs: an answer was passed while the response crossing was busy");
 
   always_comb begin
     low_ram   = '0;

@@ -3,6 +3,9 @@
 // synchronizer; the destination captures it and pulses dst_valid, then sends the toggle back.
 // src_ready is high when no transfer is in flight. Latency: about 3 dst cycles forward and 3
 // src cycles back before the next transfer may start.
+// Reset: a half reset alone clears its toggle, which the other half takes for a transfer. Each
+// half must be in reset before the other's toggle changes and until it has been cleared: reset
+// each half with its own domain's reset OR the other's, taken in through ers_rst_sync.
 module ers_cdc_handshake #(
     parameter int W = 32
 ) (

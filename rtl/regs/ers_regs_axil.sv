@@ -6,10 +6,12 @@
 // ers_cdc_handshake (held stable, toggle through a two-flop synchronizer) and the response
 // {rdata, err} comes back the same way; err gives SLVERR, else OKAY. Every AXI4-Lite output
 // is a register (no path from an input port to an output port).
-// Core-domain reset: core_rst is taken into reg_clk by a reset synchronizer (one reg cycle to
-// assert, before any toggle the reset changes can cross). While it is seen, the reg-side halves
-// of both crossings are held in reset with the core-side halves, and an access being sent or
-// waiting for its answer, or arriving meanwhile, is answered SLVERR: the port never hangs.
+// Resets: each reset is taken into the other domain by a reset synchronizer, and each half of
+// both crossings is reset by its domain's reset OR the other's, so both restart with their
+// toggles cleared on either reset. While core_rst is seen, an access being sent or waiting for
+// its answer, or arriving meanwhile, is answered SLVERR: the port never hangs. An access that
+// reached the core domain before reg_rst is seen there finishes; its answer is dropped, and
+// the next request is held until then, so no answer is stale and none is executed twice.
 // Latency: the access starts in the cycle of its last request handshake; about 3 core cycles
 // forward, the register owner's time, 3 reg cycles back; BVALID or RVALID the cycle after.
 module ers_regs_axil (
@@ -72,8 +74,12 @@ module ers_regs_axil (
   logic rsp_cdc_free;
   logic [31:0] rsp_rdata_q;
   logic rsp_err_q;
-  logic core_down;  // core-domain reset seen in reg_clk
+  logic core_down;  // core_rst seen in reg_clk
+  logic reg_down;  // reg_rst seen in core_clk
   logic cdc_rst;  // reg-side reset of the crossings
+  logic core_cdc_rst;  // core-side reset of the crossings
+  logic core_pend;  // an access is in the register file (core_clk)
+  logic core_drop;  // its answer is dropped: reg_rst was seen since its request arrived
   logic acc_abort;  // the access in progress is answered SLVERR (core reset)
 
   // Request holding registers: READY is high exactly while the entry is empty.
@@ -222,23 +228,49 @@ module ers_regs_axil (
     end
   end
 
-  // Core-domain reset seen in reg_clk: it rises one reg cycle after core_rst (the crossing
-  // toggles need at least three), and falls two cycles after it, when the core side already
-  // idles with its toggles cleared, like the reg side held here.
+  // Each reset seen in the other domain: it rises one cycle of that domain after the reset
+  // (before a toggle that the reset clears can cross: that takes two synchronizer flops and a
+  // register) and falls two cycles after it. So each half enters reset before the other
+  // domain's toggles change and, each reset being held for three cycles of the slower clock,
+  // leaves it after they have been cleared: no half sees a toggle change that no transfer
+  // made. The half of the domain that was reset alone leaves reset first.
   ers_rst_sync u_core_rst_sync (
       .clk    (reg_clk),
       .rst_in (core_rst),
       .rst_out(core_down)
   );
 
-  assign cdc_rst = reg_rst || core_down;
+  ers_rst_sync u_reg_rst_sync (
+      .clk    (core_clk),
+      .rst_in (reg_rst),
+      .rst_out(reg_down)
+  );
+
+  assign cdc_rst      = reg_rst || core_down;
+  assign core_cdc_rst = core_rst || reg_down;
+
+  // An access whose request reached the register file before reg_rst was seen there (the
+  // request pulse may come in the first cycle of reg_down) runs to its answer, which is
+  // dropped: the AXI4-Lite side that asked for it has been reset. Until that answer the core
+  // half of the request crossing is held in reset, so a request sent after the release waits
+  // for it and then enters the register file once; the file takes one access at a time.
+  always_ff @(posedge core_clk) begin
+    if (core_rst) core_pend <= 1'b0;
+    else if (core_req_valid) core_pend <= 1'b1;
+    else if (core_rsp_valid) core_pend <= 1'b0;
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (core_rst || core_rsp_valid) core_drop <= 1'b0;
+    else if (reg_down && (core_pend || core_req_valid)) core_drop <= 1'b1;
+  end
 
   // The response codes are the error register itself (SLVERR 2'b10, OKAY 2'b00).
   assign s_axil_bvalid = bvalid_q;
   assign s_axil_rvalid = rvalid_q;
-  assign s_axil_bresp = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-  assign s_axil_rresp = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-  assign s_axil_rdata = rsp_rdata_q;
+  assign s_axil_bresp  = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign s_axil_rresp  = rsp_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign s_axil_rdata  = rsp_rdata_q;
 
   // Request crossing, reg_clk to core_clk.
   ers_cdc_handshake #(
@@ -250,19 +282,20 @@ module ers_regs_axil (
       .src_ready(req_ready),
       .src_data (req_data),
       .dst_clk  (core_clk),
-      .dst_rst  (core_rst),
+      .dst_rst  (core_cdc_rst || core_drop),
       .dst_valid(core_req_valid),
       .dst_data ({core_req_we, core_req_addr, core_req_wdata, core_req_wstrb})
   );
 
-  // Response crossing, core_clk to reg_clk. One access is in flight at a time, so the
-  // response handshake is always free when the core side answers.
+  // Response crossing, core_clk to reg_clk. One access is in flight at a time and a dropped
+  // answer never enters, so the crossing is free whenever an answer is passed (src_ready is
+  // not used; the bound checker asserts it).
   ers_cdc_handshake #(
       .W(RSP_W)
   ) u_rsp_cdc (
       .src_clk  (core_clk),
-      .src_rst  (core_rst),
-      .src_valid(core_rsp_valid),
+      .src_rst  (core_cdc_rst),
+      .src_valid(core_rsp_valid && !core_drop),
       .src_ready(rsp_cdc_free),
       .src_data ({core_rsp_rdata, core_rsp_err}),
       .dst_clk  (reg_clk),
