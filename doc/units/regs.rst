@@ -113,11 +113,11 @@ Hazards
   dropped with it, as the AXI4-Lite manager is reset with the same reset. AWREADY, WREADY and
   ARREADY are high during and after the reset (the entries are empty; the manager holds its
   VALIDs low in reset), BVALID and RVALID low. A dropped access whose request reached the core
-  domain before the reset was seen there (at most one) is executed once, runs to its answer,
-  and the answer is dropped on the core side; one whose request had not reached it is never
+  domain before the reset was seen there (at most one) is executed once and runs to its
+  answer, which is dropped on the core side; one whose request had not reached it is never
   executed. Until that answer the core half of the request crossing stays in reset, so the
   first access after the release waits for it, is executed once and is answered with its own
-  data. After the release only accesses sent after it are executed.
+  data. No access is executed twice.
 * Interrupt levels. Their synchronizers hold no event: ``reg_rst`` clears them and the
   interrupt outputs, and two reg cycles after the release the outputs show the core-domain
   levels again (interrupt status and enables are core-domain registers, which ``reg_rst`` does
@@ -157,7 +157,14 @@ read while a write waits for its other half (answered meanwhile), a W-first writ
 address (SLVERR, nothing written) and a W-first byte store with AWADDR bits 1:0 set (only the
 strobed byte written). The error bench's ``RegCoreResetTest`` resets the core domain during a read
 and a write in flight and issues accesses during the reset: each completes, with SLVERR where the
-reset caught it, and the port answers normally afterwards.
+reset caught it, and the port answers normally afterwards. ``RegResetAloneTest`` (register
+benches) resets ``reg_rst`` alone after an odd and an even number of accesses, the last a
+snapshot or a ``SCRATCH`` write, with the core clock faster and slower than the register clock,
+and during an access: the first access after the release answers with its own data and each
+access is executed once. With both halves of the crossings reset on either reset, the register
+benches of both configurations pass (every test, ``RegResetAloneTest`` included), as do
+``RegCoreResetTest`` and ``ResetTrafficTest`` of both configurations and the common cells' bench
+(``CdcRatiosTest``), all on quick builds.
 
 With ``PAR_CAPTURE``, the parity cause and the checker bound into ``ers_regs``, the register
 benches ``top_boot_regs`` and ``top_enterprise_regs`` pass (every test), as do the monitor
