@@ -107,9 +107,10 @@ synth:
 	$(MAKE) sta CONFIG=$(CONFIG)
 
 # Timing and area reports of the synthesized netlist, then their summary (fails when a report
-# or a section of one is missing).
+# or a section of one is missing, or on a warning of OpenSTA's constraint check).
 sta:
 	@mkdir -p $(SYN_WORK)/sta
+	@rm -f $(addprefix $(SYN_WORK)/sta/,timing.rpt paths.json area.rpt summary.txt)
 	cd $(SYN_WORK)/sta && ERS_ROOT=$(CURDIR) ERS_WORK=$(SYN_WORK) CONFIG=$(CONFIG) ERS_UNIT=$(UNIT) \
 	  ERS_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  ERS_BC_LIBS="$$($(SYN_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
@@ -118,14 +119,16 @@ sta:
 
 # Layout of the smallest configuration (boot) by the stock OpenROAD flow, unit by unit (the
 # design is past 40,000 cells): the flow's synthesis of the whole top (as make synth), then each
-# unit of PNR_UNITS, smallest first, taken from that hierarchical netlist (syn/pnr/unit.tcl) and
-# laid out from syn/config.mk (UNIT) and syn/ers.sdc, one at a time on PNR_JOBS cores; then the
-# summary of every unit's final reports (syn/pnr/summary.py: all nets routed, no DRC violation,
-# no negative setup or hold slack at WC and BC, every port with a delay; a unit that did not
-# finish fails), and the gate-level tests of the netlist (make gate).
+# unit of PNR_UNITS, smallest first, taken from that hierarchical netlist (syn/pnr/unit.tcl;
+# ers_top stands for the top's own logic, with the units cut out) and laid out from
+# syn/config.mk (UNIT) and syn/ers.sdc, one at a time on PNR_JOBS cores, each in a folder
+# emptied before its run and stamped with run.stamp; then the summary of every unit's final
+# reports (syn/pnr/summary.py: all nets routed, no DRC violation, no negative setup or hold
+# slack at WC and BC, no warning of the constraint check; a unit that did not finish in this
+# run fails), and the gate-level tests of the netlist (make gate).
 PNR_CONFIG := boot
-PNR_UNITS ?= ers_syn ers_prof ers_regs ers_rc ers_kes_bank ers_rbd ers_enc ers_era ers_csee \
-  ers_cbuf ers_qm ers_dm ers_dbg
+PNR_UNITS ?= ers_cbuf_arb ers_regs ers_top ers_syn ers_prof ers_kes_bank ers_cbuf ers_rc ers_enc \
+  ers_era ers_rbd ers_qm ers_dbg ers_csee ers_dm
 PNR_JOBS ?= 2
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_SYN = $(abspath $(BUILD))/syn/$(PNR_CONFIG)
@@ -137,7 +140,8 @@ pnr:
 	@mkdir -p $(PNR_WORK)
 	$(PNR_FLOW) WORK_HOME=$(PNR_SYN) synth
 	@for u in $(PNR_UNITS); do \
-	  echo "pnr: $$u"; mkdir -p $(PNR_WORK)/$$u; \
+	  echo "pnr: $$u"; rm -rf $(PNR_WORK)/$$u; mkdir -p $(PNR_WORK)/$$u; \
+	  touch $(PNR_WORK)/$$u/run.stamp; \
 	  ERS_NETLIST=$(PNR_NETLIST) ERS_UNIT=$$u ERS_UNIT_NETLIST=$(PNR_WORK)/$$u/$$u.v \
 	    yosys -q -l $(PNR_WORK)/$$u/unit.log -c syn/pnr/unit.tcl \
 	  && $(PNR_FLOW) WORK_HOME=$(PNR_WORK)/$$u UNIT=$$u UNIT_NETLIST=$(PNR_WORK)/$$u/$$u.v \

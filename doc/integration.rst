@@ -77,42 +77,61 @@ Layout (make pnr)
 -----------------
 
 ``make pnr`` runs outside the per-landing CI and needs the OpenROAD flow in ``$FLOW_HOME``. It
-takes the smallest shipped configuration (boot), which synthesizes to about 255,000 cells, and
-lays it out unit by unit:
+takes the smallest shipped configuration (boot), which synthesizes to about 324,000 cells, and
+lays it out in pieces, each unit and the top's own logic alone:
 
 1. The flow's synthesis of the whole top (the same run as ``make synth CONFIG=boot``), which
-   keeps the unit-sized modules of the hierarchy.
-2. For each unit of ``PNR_UNITS``, smallest first (``ers_syn``, ``ers_prof``, ``ers_regs``,
-   ``ers_rc``, ``ers_kes_bank``, ``ers_enc``, ``ers_era``, ``ers_csee``, ``ers_cbuf``, ``ers_qm``,
-   ``ers_dm``, ``ers_dbg``; the boot configuration has one solver, so the solver bank is laid
-   out once):
-   ``syn/pnr/unit.tcl`` takes the unit's module, with the configuration's parameters, out of
-   that netlist, and the stock flow lays it out from the one ``syn/config.mk`` (``UNIT``
-   selects the design) and the one ``syn/ers.sdc``, through floorplan, placement, clock tree,
-   global and detailed routing and the final report. The flow runs one unit at a time on
-   ``PNR_JOBS`` cores (default 2); a unit whose layout does not finish is reported and the
-   next one starts.
-3. ``syn/pnr/summary.py`` reads each unit's final reports (``6_ers_pnr.rpt``, written by the
+   keeps each unit a module of its own.
+2. For each piece of ``PNR_UNITS``, smallest first (``ers_cbuf_arb``, ``ers_regs``,
+   ``ers_top``, ``ers_syn``, ``ers_prof``, ``ers_kes_bank``, ``ers_cbuf``, ``ers_rc``,
+   ``ers_enc``, ``ers_era``, ``ers_rbd``, ``ers_qm``, ``ers_dbg``, ``ers_csee``, ``ers_dm``; the
+   boot configuration has one solver, so the solver bank is laid out once): the target empties
+   the piece's folder and writes the stamp ``run.stamp`` there; ``syn/pnr/unit.tcl`` takes the
+   unit's module, with the configuration's parameters, out of that netlist, or for
+   ``ers_top`` the top's own logic (the decode and syndrome forks, the reset synchronizers,
+   the error-cause gates and the wiring between the units) with every unit cut out, each unit
+   pin becoming a port ``u_<unit>.<pin>``; the stock flow lays the piece out from the one
+   ``syn/config.mk`` (``UNIT`` selects the design) and the one ``syn/ers.sdc``, through
+   floorplan, placement, clock tree, global and detailed routing and the final report. The
+   flow runs one piece at a time on ``PNR_JOBS`` cores (default 2); a piece whose layout does
+   not finish is reported and the next one starts.
+3. ``syn/pnr/summary.py`` reads each piece's final reports (``6_ers_pnr.rpt``, written by the
    final-report hook ``syn/pnr/final_report.tcl``, and the router's ``5_route_drc.rpt``) and
-   passes a unit only with every signal net routed, no detailed-router DRC violation, no
-   negative setup or hold slack at the slow (WC) or the fast (BC) corner, and no port without
-   an input or output delay. A missing report or section, or a unit not run, fails.
+   passes a piece only with every signal net routed, no detailed-router DRC violation, no
+   negative setup or hold slack at the slow (WC) or the fast (BC) corner, and no warning of
+   OpenSTA's constraint check (unclocked register or latch pins, ports without an input or
+   output delay, unconstrained endpoints, combinational loops). A piece without the stamp, or
+   with a report missing, older than the stamp or short of a section, fails.
 4. ``make gate``: the gate-level tests of the boot netlist (below).
 
-The constraints are those of the top: core_clk at 500 MHz, reg_clk at 100 MHz. A unit has its
-core clock on port ``clk``; only the register block has both clocks, so the other units skip
-the reg_clk constraints (the SDC says why). Every port of a unit but its clocks has an input or
-output delay of 30 % of its clock's period, the same budget as the top's ports: the AXI4-Lite,
-interrupt and register-reset ports of the register block on reg_clk, all others on core_clk.
-``make pnr`` fails unless every unit and the gate-level tests pass. A unit takes about an hour
-per 30,000 cells; run the target in the background.
+The clocks are those of the top: core_clk at 500 MHz, reg_clk at 100 MHz. A unit has its core
+clock on port ``clk``; only the register block has both clocks, so the other units skip the
+reg_clk constraints (the SDC says why). The ports of ``ers_top`` have an input or output delay
+of 30 % of their clock's period outside. Every path between two units runs through the top's
+piece, and the SDC gives each boundary budgets that add up to the period: the driving unit
+20 % from the clock edge to its output pin (a flop and wire), 15 % more for an output through
+logic or a feedthrough (the monitor's injection stage and release gate, the queue manager's
+monitor information and profile lock request, the encoder's input ready; the outputs that
+feed these take 20 % alone), 10 % for the top's piece on either side, and the rest, 45 % less
+the setup time, to the receiving unit from its input pin to its flop. The top's piece has at
+each unit pin the period less the unit's delay there. A unit pin wired to a port of ``ers_top``
+has the 30 % outside and the top's 10 %. The reset synchronizers of the top and their reset
+tree to the unit pins take 40 % of the period, the unit's reset tree and reset logic the rest;
+the reset is timed as every other path (the reset inputs of ``ers_top`` too: they reach their
+synchronizers through no other logic), and the only exceptions are the limits on the crossings
+between the clocks. The minimum delays are those of the fastest launch, a flop's clock-to-Q at
+the fast corner (32 ps), so that hold is checked across every boundary. The budgets assume that
+the top's clock tree reaches every unit's clock pin at one time; each piece counts the clock
+uncertainty (50 ps), which covers that skew. The AXI4-Lite, interrupt and register-reset pins
+of the register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every
+piece and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the
+target in the background.
 
-What has been run: the steps of ``make pnr`` one by one (not the target as a whole), on a boot
-netlist synthesized before every unit was kept as a module of its own, in which ``ers_regs``,
-``ers_dm``, ``ers_cbuf`` and ``ers_kes_bank`` were merged into the top. ``ers_syn`` (4,479
-cells) passed: 4,699 signal nets all routed, no DRC violation, worst setup slack +516.8 ps at
-WC and +985.5 ps at BC, worst hold slack +52.7 ps at WC and +0.4 ps at BC. The other units
-have not been laid out.
+What has been run with these constraints: ``syn/ers.sdc`` read by OpenSTA in ``make synth
+CONFIG=boot UNIT=ers_regs`` (no warning, the constraint check clean), and by OpenROAD on a small
+stand-in of the top's piece and of a unit. No piece has been laid out with them; the layouts
+of the README were made with the earlier budgets (30 % of the period outside every port of a
+unit) and count for no piece of the present flow.
 
 Gate-level tests (make gate)
 ----------------------------

@@ -12,8 +12,8 @@ foreach pass {proc_clean proc_rmdead proc_init proc_arst proc_mux proc_dlatch pr
 # Every unit of ers_top stays a module of its own (the flow keeps only modules past
 # SYNTH_MINIMUM_KEEP_SIZE otherwise, and a unit that is mostly macros or submodules falls
 # below it), so that make pnr can take each unit out of the netlist and lay it out.
-foreach unit {ers_regs ers_qm ers_prof ers_dm ers_rc ers_enc ers_syn ers_era ers_kes_bank
-  ers_csee ers_cbuf ers_dbg} {
+foreach unit {ers_regs ers_qm ers_prof ers_dm ers_rc ers_enc ers_syn ers_era ers_rbd
+  ers_kes_bank ers_csee ers_cbuf_arb ers_cbuf ers_dbg} {
   set unit_module "${unit}\$ers_top.u_[string range $unit 4 end]"
   if { [llength [tee -q -s result.string select -list-mod "=$unit_module"]] > 0 } {
     yosys setattr -mod -set keep_hierarchy 1 "=$unit_module"

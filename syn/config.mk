@@ -58,15 +58,26 @@ endif
 # platform allows this for fakeram alone; the codeword buffer's register-file macros need it).
 export GDS_ALLOW_EMPTY = fake.*
 
-# make pnr lays the configuration out one unit at a time: UNIT names the unit's module
-# (ers_enc, ...), DESIGN_NAME becomes that module, and the flow starts from UNIT_NETLIST, the
-# module and its submodules with the configuration's parameters, taken from the hierarchical
-# netlist of the whole top by syn/pnr/unit.tcl. The final report hook adds the figures per
-# corner, the routed nets and the port delays that syn/pnr/summary.py checks.
+# make pnr lays the configuration out one piece at a time: UNIT names the unit's module
+# (ers_enc, ...), or ers_top for the top's own logic with the units cut out, DESIGN_NAME becomes
+# that module, and the flow starts from UNIT_NETLIST, the module and its submodules with the
+# configuration's parameters, taken from the hierarchical netlist of the whole top by
+# syn/pnr/unit.tcl. The final report hook adds the figures per corner, the routed nets and the
+# constraint check that syn/pnr/summary.py checks.
 UNIT ?=
 ifneq ($(UNIT),)
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)_$(CONFIG)
 export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 export POST_FINAL_REPORT_TCL = $(ERS_ROOT)/syn/pnr/final_report.tcl
+endif
+# The top's own logic has about 4,000 cells but a port for each unit pin, about 20,000 in the
+# boot configuration (and a buffer for most of them, syn/pnr/unit.tcl): its pins go on two
+# layers in each direction, one track (48 nm) apart, which takes a die of at least 120 um a
+# side, and its core is sized by a low utilization.
+ifeq ($(UNIT),ers_top)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION = 5
 endif

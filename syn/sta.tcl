@@ -29,6 +29,7 @@ if { $fast } {
     read_liberty -corner BC $lib
   }
 }
+file delete -force timing.rpt paths.json area.rpt
 read_verilog $netlist
 link_design $top
 read_sdc $::env(ERS_ROOT)/syn/ers.sdc
@@ -40,19 +41,23 @@ proc mark { file name } {
 }
 
 # The netlist before placement has no buffer trees: the synchronized resets drive thousands
-# of flops from one cell. Their paths are reported apart (the layout buffers them) and left out
-# of the data-path reports.
+# of flops from one cell. Their paths are timed in a path group of their own, reported apart
+# from the data paths' groups (the layout buffers them and times them with the rest).
 set rst_cells [get_cells -hierarchical -quiet *rst_sync*rst_out*]
 if { $top ne "ers_top" } {
-  # A unit on its own: its reset input stands for the synchronizer's output.
-  set rst_cells [get_ports -quiet rst]
+  # A unit on its own: its reset inputs stand for the synchronizers' outputs.
+  set rst_cells [get_ports -quiet {rst core_rst reg_rst}]
 }
-file delete -force timing.rpt paths.json area.rpt
 mark timing.rpt reset_paths
 if { [llength $rst_cells] > 0 } {
-  report_checks -corner WC -from $rst_cells -path_delay max -format end -group_path_count 3 \
-    -endpoint_path_count 1 -digits 1 >> timing.rpt
-  set_false_path -from $rst_cells
+  group_path -name reset -from $rst_cells
+  foreach {check min_max} {setup max hold min} {
+    set fp [open timing.rpt a]
+    puts $fp "reset $check"
+    close $fp
+    report_checks -corner WC -path_group reset -path_delay $min_max -format end \
+      -group_path_count 3 -endpoint_path_count 1 -digits 1 >> timing.rpt
+  }
 } else {
   set fp [open timing.rpt a]
   puts $fp "no reset synchronizer found"
@@ -85,11 +90,22 @@ foreach g {core_clk reg_clk} {
 mark timing.rpt worst_paths_full
 report_checks -corner WC -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout capacitance slew} -digits 1 >> timing.rpt
+# Constraint check: unclocked registers, ports without a delay, unconstrained endpoints, loops;
+# syn/summary.py fails on any warning in this section.
+mark timing.rpt check_setup
+sta::redirect_file_append_begin timing.rpt
+check_setup -verbose -no_clock -no_input_delay -no_output_delay -unconstrained_endpoints \
+  -multiple_clock -loops -generated_clocks
+sta::redirect_file_end
 mark timing.rpt end
 
-# The 40 worst endpoints of each group, one path each, with start and end points.
-report_checks -corner WC -path_delay max -group_path_count 40 -endpoint_path_count 1 \
-  -unique_paths_to_endpoint -format json > paths.json
+# The 40 worst endpoints of each data path group, one path each, with start and end points.
+set data_groups {}
+foreach clk [get_clocks *] {
+  lappend data_groups [get_name $clk]
+}
+report_checks -corner WC -path_group $data_groups -path_delay max \
+  -group_path_count 40 -endpoint_path_count 1 -unique_paths_to_endpoint -format json > paths.json
 
 # Area: every leaf cell with its hierarchical name, library cell and area.
 mark area.rpt cells

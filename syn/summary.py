@@ -2,8 +2,10 @@
 
 Reads timing.rpt, paths.json and area.rpt written by syn/sta.tcl in the folder given as the
 argument; prints the worst slack per path group, the 20 worst paths grouped by unit (start and
-end points, slack in ps), and the cell count and area per unit with the RAM macros used. Writes
-the same text to summary.txt there. Fails when a report or a section of one is missing.
+end points, slack in ps), OpenSTA's constraint check, and the cell count and area per unit with
+the RAM macros used. Writes the same text to summary.txt there. Fails when a report or a section
+of one is missing, and on any warning of the constraint check (unclocked register or latch
+pins, ports without a delay, unconstrained endpoints, loops).
 """
 
 import json
@@ -12,7 +14,9 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-TIMING_SECTIONS = ["reset_paths", "worst_slack_per_group", "worst_paths_full", "end"]
+TIMING_SECTIONS = [
+    "reset_paths", "worst_slack_per_group", "worst_paths_full", "check_setup", "end"
+]
 AREA_SECTIONS = ["cells", "end"]
 
 
@@ -68,8 +72,16 @@ def main():
         sys.exit("summary: a path group is missing in timing.rpt")
     for g, v in worst_by_group.items():
         lines.append(f"  {g:16} {v}")
-    lines.append("paths from the reset synchronizers (unbuffered before placement), worst per group:")
-    lines += ["  " + ln for ln in timing["reset_paths"] if re.search(r"\d", ln)][:8]
+    # OpenSTA words its findings "Warning: There is 1 unclocked register/latch pin.", "Warning:
+    # There are 3 unconstrained endpoints." and so on; each fails the run.
+    warnings = [
+        ln.strip() for ln in timing["check_setup"] if ln.strip().startswith(("Warning", "Error"))
+    ]
+    lines.append("constraint check: " + ("; ".join(warnings) if warnings else "no warning"))
+    lines.append("paths from the reset synchronizers (unbuffered before placement), worst:")
+    lines += [
+        "  " + ln for ln in timing["reset_paths"] if re.match(r"reset |\S+ .*\d", ln)
+    ][:8]
     worst = sorted(paths, key=lambda p: float(p["slack"]))[:20]
     by_unit = defaultdict(list)
     for p in worst:
@@ -103,6 +115,9 @@ def main():
     text = "\n".join(lines) + "\n"
     (folder / "summary.txt").write_text(text)
     print(text, end="")
+    if warnings:
+        print("summary: FAIL, the constraint check warns")
+        return 1
     return 0
 
 

@@ -179,7 +179,7 @@ every constant of four of them (32 lanes of ``SYN_SCALE0`` and ``FORNEY0``, 33 c
 
 Timing at ``P = 32``: the stock flow's synthesis of the unit through a flat-port wrapper (``make
 synth CONFIG=wide UNIT=ers_prof`` stops at elaboration, see "Parameters"), timed as ``make sta``
-times a unit (2.0 ns, 30% of the period outside each port): setup met at the slow corner, worst
+then timed a unit (2.0 ns, 30% of the period outside each port): setup met at the slow corner, worst
 slack +564 ps (a register write from the bus address to a profile field), hold met at both
 corners. 46,965 cells, 12,182 flip-flops, 7,549 um^2 before placement; the same wrapper and
 flow in the enterprise configuration give 37,779 cells and 9,630 flip-flops (the growth is the

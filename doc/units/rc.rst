@@ -298,7 +298,7 @@ and GF(2^10) cases (``top_wide_main``: ``DecCombineTest``, ``DecPunctureTest``,
 
 Timing at ``P = 32``: the stock flow's synthesis of the unit through the same flat-port wrapper
 (``make synth CONFIG=wide UNIT=ers_rc`` stops at elaboration, see "Parameters"), timed as
-``make sta`` times a unit (2.0 ns, 30% of the period outside each port): setup met at the slow
+``make sta`` then timed a unit (2.0 ns, 30% of the period outside each port): setup met at the slow
 corner, worst slack +171 ps, on the path from a read stream's ``valid`` (an input, 600 ps
 external delay) through the ring's ``avail``, the sequencer's ``go``, its fanout to the rings'
 address updates, to a ring's ``rd_ready`` register. The read-out path (slot select, 32:1 byte

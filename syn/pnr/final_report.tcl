@@ -1,8 +1,9 @@
 # Hook of the flow's final report (POST_FINAL_REPORT_TCL) for make pnr. Runs in OpenROAD on
 # the routed and filled design with its parasitics, and writes 6_ers_pnr.rpt next to the flow's
 # reports: the routed and unrouted signal nets, the worst setup and hold slack at each corner
-# (scene) of CORNERS, and OpenSTA's check of unclocked registers, ports without a delay and
-# unconstrained endpoints. syn/pnr/summary.py reads it with the router's DRC report.
+# (scene) of CORNERS, and OpenSTA's check of unclocked registers, ports without a delay,
+# unconstrained endpoints, loops and clocks. syn/pnr/summary.py reads it with the router's DRC
+# report.
 set ers_rpt [file join $::env(REPORTS_DIR) 6_ers_pnr.rpt]
 set ers_out [open $ers_rpt w]
 
@@ -47,7 +48,8 @@ set ers_chk [open $ers_rpt a]
 puts $ers_chk "check_setup begin"
 close $ers_chk
 sta::redirect_file_append_begin $ers_rpt
-check_setup -verbose -no_clock -no_input_delay -no_output_delay -unconstrained_endpoints
+check_setup -verbose -no_clock -no_input_delay -no_output_delay -unconstrained_endpoints \
+  -multiple_clock -loops -generated_clocks
 sta::redirect_file_end
 set ers_chk [open $ers_rpt a]
 puts $ers_chk "check_setup end"

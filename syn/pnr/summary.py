@@ -3,12 +3,15 @@
 
 Usage: summary.py WORK CONFIG UNIT...
 
-For each unit, WORK/UNIT holds the flow's work area (reports/asap7/UNIT_CONFIG/base). Read
+For each unit, WORK/UNIT holds the flow's work area (reports/asap7/UNIT_CONFIG/base) and the
+stamp file run.stamp, which make pnr writes into the emptied folder before the unit's run. Read
 there: 6_ers_pnr.rpt (written by syn/pnr/final_report.tcl: routed and unrouted nets, worst
 setup and hold slack per corner, OpenSTA's constraint check) and 5_route_drc.rpt (the
 detailed router's violations). A unit passes with every net routed, no DRC violation, no
-negative slack at WC or BC and no port without a delay. A unit whose reports or sections are
-missing did not finish its layout (or was not run) and fails. Exit status 1 unless all pass.
+negative slack at WC or BC and no warning of the constraint check (unclocked register or latch
+pins, ports without a delay, unconstrained endpoints, loops). A unit without the stamp was not
+run, and one whose reports or sections are missing, or older than its stamp, did not finish
+its layout in that run: both fail. Exit status 1 unless all pass.
 """
 
 import re
@@ -17,17 +20,19 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-# OpenSTA's check_setup warnings that mean a port or register without constraints.
-PORT_WARNINGS = re.compile(r"missing set_input_delay|missing set_output_delay|no clock")
+STAMP = "run.stamp"
 
 
-def read_unit(base):
-    """Figures of one unit as a dict; 'error' names what is missing."""
+def read_unit(base, stamp):
+    """Figures of one unit as a dict; 'error' names what is missing or stale."""
     figs = {}
     rpt = base / "6_ers_pnr.rpt"
     drc = base / "5_route_drc.rpt"
-    if not rpt.is_file():
-        return {"error": "no final report (layout not finished)"}
+    for path, what in ((rpt, "final report"), (drc, "detailed route report")):
+        if not path.is_file():
+            return {"error": f"no {what} {path.name} (layout not finished)"}
+        if path.stat().st_mtime < stamp.stat().st_mtime:
+            return {"error": f"{path.name} older than the run's start (layout not finished)"}
     text = rpt.read_text()
     for key in ("routed", "unrouted"):
         m = re.search(rf"^nets {key} (\d+)$", text, re.M)
@@ -43,13 +48,14 @@ def read_unit(base):
     m = re.search(r"^check_setup begin$(.*?)^check_setup end$", text, re.M | re.S)
     if not m:
         return {"error": f"no constraint check section in {rpt.name}"}
-    figs["port warnings"] = [
-        line.strip() for line in m.group(1).splitlines() if PORT_WARNINGS.search(line)
+    # Every warning or error of the section fails the unit, OpenSTA's "Warning: There is 1
+    # unclocked register/latch pin.", "Warning: There are 3 unconstrained endpoints." and the
+    # ports "missing set_input_delay" or "missing set_output_delay" among them.
+    figs["constraint warnings"] = [
+        line.strip()
+        for line in m.group(1).splitlines()
+        if line.strip().startswith(("Warning", "Error"))
     ]
-    unconstrained = re.search(r"There (?:is|are) (\d+) unconstrained endpoint", m.group(1))
-    figs["unconstrained endpoints"] = int(unconstrained.group(1)) if unconstrained else 0
-    if not drc.is_file():
-        return {"error": f"no {drc.name} (detailed route not finished)"}
     figs["drc"] = len(re.findall(r"^\s*violation type", drc.read_text(), re.M))
     return figs
 
@@ -65,7 +71,7 @@ def failures(figs):
         for check in CHECKS:
             if figs[f"{corner} {check}"] < 0:
                 out.append(f"negative {check} slack at {corner}")
-    out.extend(figs["port warnings"])
+    out.extend(figs["constraint warnings"])
     return out
 
 
@@ -79,10 +85,11 @@ def main():
     passed = 0
     for unit in units:
         base = work / unit / "reports" / "asap7" / f"{unit}_{config}" / "base"
-        if not (work / unit).is_dir():
-            print(f"{unit:<16}FAIL: not run")
+        stamp = work / unit / STAMP
+        if not stamp.is_file():
+            print(f"{unit:<16}FAIL: not run (no {STAMP})")
             continue
-        figs = read_unit(base)
+        figs = read_unit(base, stamp)
         if "error" in figs:
             print(f"{unit:<16}FAIL: {figs['error']}")
             continue
@@ -92,8 +99,6 @@ def main():
         )
         bad = failures(figs)
         print(row + ("  FAIL: " + "; ".join(bad) if bad else "  pass"))
-        if figs["unconstrained endpoints"]:
-            print(f"{'':<16}({figs['unconstrained endpoints']} unconstrained endpoints)")
         passed += not bad
     print(f"pnr: {passed} of {len(units)} units pass (slack in ps)")
     return 0 if passed == len(units) else 1
