@@ -111,8 +111,10 @@ Hazards
   any other and is answered SLVERR.
 * ``reg_rst`` alone resets the AXI4-Lite side; an access in flight, or held in the entries, is
   dropped with it, as the AXI4-Lite manager is reset with the same reset. AWREADY, WREADY and
-  ARREADY are high during and after the reset (the entries are empty; the manager holds its
-  VALIDs low in reset), BVALID and RVALID low. A dropped access whose request reached the core
+  ARREADY are high, BVALID and RVALID low, from the second rising ``reg_clk`` edge with
+  ``reg_rst_n`` low (the entries are empty; the manager holds its VALIDs low in reset). After
+  ``reg_rst_n`` rises, raise no AXI4-Lite VALID before the second rising ``reg_clk`` edge with
+  ``reg_rst_n`` high. A dropped access whose request reached the core
   domain before the reset was seen there (at most one) is executed once and runs to its
   answer, which is dropped on the core side; one whose request had not reached it is never
   executed. Until that answer the core half of the request crossing stays in reset, so the
