@@ -473,8 +473,9 @@ failed (data and status channels), the channel issues no further burst. A burst 
 for the AW arbiter when the failure is seen still goes; the channel does not wait for it, since
 the arbiter may hold it back behind writes outstanding whose W beats are the failed command's
 own unwritten beats (a data burst is issued ahead of its data under the packer's promise).
-Issued beats not yet written, those of the queued burst included, are written as zero beats,
-and beats written beyond the issued ones are taken back from the buffer. The stream is drained up to
+Issued beats not yet written, and those of the queued burst not yet written, are written as
+zero beats; the queued burst's beats already written stay in the buffer, and beats written
+beyond those of the issued and queued bursts are taken back from it. The stream is drained up to
 its last beat. If the command's last burst was not issued, a marker closes the command in the
 tracker, and ``wrdone`` follows the B responses of its issued bursts. Completion commands are
 never cut: the queue manager writes a failed job's completion after clearing its failed state.
@@ -531,9 +532,9 @@ read from the RAM and is not checked. Only the data channel's beats take this pa
 are queued on the packer's promise, ahead of their beats. The status and completion channels
 queue a burst only once its beats are written (up to 128 bits their commands are 16-byte
 aligned, so no closing beat follows; at 256 bits a status command's closing beat is written
-once its bytes are in, before the burst that holds it is decided), so their beats are always
-read from the RAM; the bound checker asserts
-that no other channel bypasses. An injection into the data channel's buffer
+once its bytes are in, before the burst that holds it is decided), and the cut of a failed job
+keeps the written beats of a burst queued for the AW arbiter (Failed jobs, above), so their
+beats are always read from the RAM; the bound checker asserts that no other channel bypasses. An injection into the data channel's buffer
 (``PAR_INJ``) therefore fails only the injected beats that are read from the RAM: a beat
 written into an empty buffer while the W engine waits for it is sent from the bypass, good, and
 not reported. With W back-pressured (the W FIFO full), every beat is read from the RAM.

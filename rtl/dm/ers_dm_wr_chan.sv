@@ -8,9 +8,9 @@
 // producer has promised, which reach the channel without waiting for the AXI write side. A burst
 // below the limit goes once MIN_BURST beats are guaranteed, or at the end of the command. So W
 // never waits for data that depend on W, and AW may run ahead of the data.
-// Failed job (KILL): no more bursts (a queued one still goes); issued beats not yet written are
-// written as zero beats, written beats beyond the issued ones are taken back, the rest of the
-// stream is drained, and a marker closes the command when its last burst was not issued.
+// Failed job (KILL): no more bursts (a queued one goes, its written beats kept); issued beats
+// not yet written are written as zero beats, written beats beyond the issued and queued ones are
+// taken back, the stream is drained, and a marker closes the command if its last burst was not.
 // ONE_BURST: each command is one burst, its address never advanced. KILL, PROMISE and ONE_BURST
 // select their logic at elaboration. CL_W: command length bits kept (commands below 2^CL_W B).
 // Latency: a command starts one cycle after it reaches the FIFO head; a beat is in the buffer
@@ -438,7 +438,8 @@ module ers_dm_wr_chan #(
   end
 
   // ---------------------------------------------------------------- kill and pointers
-  // Buffer pointers and the issue lag; a kill takes back the beats written beyond the issued.
+  // Buffer pointers and the issue lag; a kill takes back the beats written beyond the issued
+  // and queued ones.
   // The kill logic, the next state and the write pointer and lag follow, by KILL.
   logic signed [LAG_W-1:0] lag_step;
   assign lag_step = lag_q + LAG_W'(iss_beats) - LAG_W'(go);
@@ -451,15 +452,22 @@ module ers_dm_wr_chan #(
   if (KILL) begin : g_kill
     // A kill does not wait for a queued burst: the burst may wait for the AW arbiter behind
     // writes outstanding whose W beats are the ones the kill writes as zero beats. A burst
-    // taken in ST_KILL raises the lag, and its beats are written as zero beats too.
+    // taken in ST_KILL raises the lag, and its beats not yet written are written as zero beats.
+    // The beats already written for the queued burst stay in the buffer (the W engine reads
+    // them from there when it is taken: a status burst's beats never bypass the buffer); only
+    // the written beats beyond it (excess) are taken back.
     logic kill_enter;
     logic kill_done;  // issued beats written, stream drained
-    assign kill_now   = failed[slot_q];
-    assign kill_enter = (st_q == ST_RUN) && !cmd_end && kill_now;
-    assign kill_done  = (st_q == ST_KILL) && (lag_q == '0) && in_done_q && !iss_pend_q;
-    assign mark_push  = kill_done && (ileft_q != '0);
-    assign wr_kill    = (st_q == ST_KILL) && (lag_q > 0) && can_write;
-    assign drain      = (st_q == ST_KILL) && !in_done_q;
+    logic signed [LAG_W-1:0] kill_keep;  // beats of the queued burst (none for a marker)
+    logic signed [LAG_W-1:0] kill_excess;  // written beats beyond the issued and queued ones
+    assign kill_keep   = LAG_W'(iss_blen_q & {5{iss_pend_q && !iss_mark_q}});
+    assign kill_excess = -lag_q - kill_keep;
+    assign kill_now    = failed[slot_q];
+    assign kill_enter  = (st_q == ST_RUN) && !cmd_end && kill_now;
+    assign kill_done   = (st_q == ST_KILL) && (lag_q == '0) && in_done_q && !iss_pend_q;
+    assign mark_push   = kill_done && (ileft_q != '0);
+    assign wr_kill     = (st_q == ST_KILL) && (lag_q > 0) && can_write;
+    assign drain       = (st_q == ST_KILL) && !in_done_q;
 
     always_ff @(posedge clk) begin
       if (rst) iss_mark_q <= 1'b0;
@@ -486,9 +494,9 @@ module ers_dm_wr_chan #(
       if (rst) begin
         wp_q  <= '0;
         lag_q <= '0;
-      end else if (kill_enter && lag_q < 0) begin
-        wp_q  <= wp_q + PW'(lag_q);
-        lag_q <= LAG_W'(iss_beats);
+      end else if (kill_enter && kill_excess > 0) begin
+        wp_q  <= wp_q - PW'(kill_excess);
+        lag_q <= LAG_W'(iss_beats) - kill_keep;
       end else begin
         wp_q  <= wp_q + PW'(go);
         lag_q <= lag_step;
