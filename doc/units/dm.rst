@@ -519,7 +519,11 @@ failed as one answered SLVERR: the W engine ORs the flags of the beats of each c
 (one burst per entry) and hands the result to the B tracking with the burst's last beat, into a
 FIFO of one bit per completion burst in W order (``AXI_MAX_WR`` deep); W follows AW order, so
 the completion channel's B responses (``BID`` = 2) come in the same order, and each takes its
-bit: a burst with a failing beat is answered at least SLVERR (DECERR stays DECERR). The entry's
+bit: a burst with a failing beat is answered at least SLVERR (DECERR stays DECERR). Once a beat
+of a completion burst has failed, its later beats leave with WSTRB = 0 too: the entry's phase
+bit is in its last bytes, so an entry lands whole or without its phase bit, which leaves it not
+owned by software (at 32 bits beats before the failing one may land; at 128 and 256 bits the
+entry is one beat). The entry's
 ``wrdone`` then carries that response, and the queue manager (``ers_qm_cpl``, which reads
 ``wrdone.resp[1]``) takes it as a failed entry write and enters the queue's CQ error state. The
 bit is written in the cycle the last beat enters the W FIFO, before that beat's W handshake, so

@@ -133,6 +133,8 @@ bind ers_dm ers_dm_chk #(
     .rd_perr({copy2_rd.perr, copy1_rd.perr, copy0_rd.perr, bmp_rd.perr, desc_rd.perr}),
     .wf_push(u_wr.p_valid),
     .wf_push_perr(u_wr.p_perr),
+    .wf_push_cpl(u_wr.p_chan == 2'(ers_pkg::WC_CPL)),
+    .wf_push_last(u_wr.p_last),
     .wf_count(u_wr.wf_count),
     .wb_perr_valid(u_wr.perr_valid),
     .cpl_b(u_wr.u_resp.b_push[ers_pkg::WC_CPL]),

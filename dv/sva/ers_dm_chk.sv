@@ -15,9 +15,9 @@
 // lower value of this cycle and the one before); the allowance never exceeds its cap. Merge: the
 // valid lanes of an input beat are contiguous. After a data beat with an error response no burst of
 // that job is issued. Every internal stream is checked with ers_chk_vr, every arbiter grant with
-// ers_chk_onehot. Parity: a W beat read from a burst buffer with a failing word has WSTRB = 0; one
-// burst-buffer report a cycle at most; each completion B finds its parity flag; only data beats
-// bypass their buffer.
+// ers_chk_onehot. Parity: a W beat read from a burst buffer with a failing word, and each later
+// beat of its completion burst, has WSTRB = 0; one burst-buffer report a cycle at most; each
+// completion B finds its parity flag; only data beats bypass their buffer.
 module ers_dm_chk #(
     parameter int AXI_DW = 128,
     parameter int AXI_MAX_RD = 16,
@@ -156,6 +156,8 @@ module ers_dm_chk #(
     // parity of the W beats: a beat enters the W FIFO, its buffer word failed, the FIFO's fill
     input logic                  wf_push,
     input logic                  wf_push_perr,
+    input logic                  wf_push_cpl,       // the beat is a completion beat
+    input logic                  wf_push_last,      // the last beat of its burst
     input logic [           1:0] wf_count,
     input logic [       N_C-1:0] wb_perr_valid,     // burst-buffer reports
     input logic                  cpl_b,             // a B of the completion channel
@@ -631,8 +633,18 @@ module ers_dm_chk #(
   // stream is allocated for a slot marked by an error beat.
   // ---------------------------------------------------------------- parity
   // A model of the W FIFO's parity flags (entry 0 the head): a beat whose buffer word failed
-  // its check never leaves with strobes.
+  // its check never leaves with strobes, nor does a later beat of a completion burst (one
+  // entry) with such a beat.
   logic [3:0] wf_perr_q;
+  logic       cpl_failed_q;  // an earlier beat of the completion burst being pushed failed
+  logic       wf_push_zero;  // the pushed beat must leave with WSTRB = 0
+
+  assign wf_push_zero = wf_push_perr || (wf_push_cpl && cpl_failed_q);
+
+  always_ff @(posedge clk) begin
+    if (rst) cpl_failed_q <= 1'b0;
+    else if (wf_push && wf_push_cpl) cpl_failed_q <= !wf_push_last && wf_push_zero;
+  end
 
   always_ff @(posedge clk) begin
     logic [3:0] m;
@@ -646,14 +658,14 @@ module ers_dm_chk #(
         m = m >> 1;
         n = n - 3'd1;
       end
-      if (wf_push) m[n[1:0]] = wf_push_perr;
+      if (wf_push) m[n[1:0]] = wf_push_zero;
       wf_perr_q <= m;
     end
   end
 
   a_perr_wstrb :
   assert property (@(posedge clk) disable iff (chk_off) wvalid && wf_perr_q[0] |-> wstrb == '0)
-  else $error("ers_dm: a W beat with a burst-buffer parity error leaves with strobes");
+  else $error("ers_dm: a W beat with a burst-buffer parity error (or after one) has strobes");
 
   a_perr_wb_one :
   assert property (@(posedge clk) disable iff (chk_off) $onehot0(wb_perr_valid))

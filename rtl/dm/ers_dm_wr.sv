@@ -14,10 +14,10 @@
 // Latency: a queued burst is in the AW register two cycles later; a beat written into an empty
 // burst buffer is on W two cycles after the write (three through the buffer's read port).
 // Throughput: one W beat per cycle, bursts back to back; one AW per cycle.
-// Parity: a beat read from a burst buffer (not one bypassed from the channel's write) whose
-// word fails its check enters the W FIFO with WSTRB = 0; perr_valid[c] pulses one cycle later
-// with the buffer word address and the job slot (job = 0 on the completion channel, whose
-// command's wrdone then carries SLVERR).
+// Parity: a beat read from a burst buffer (not bypassed from the channel's write) whose word
+// fails its check, and every later beat of a completion burst with such a beat, leaves with
+// WSTRB = 0; perr_valid[c] pulses one cycle later with the buffer word address and the job slot
+// (job = 0 on the completion channel, whose command's wrdone then carries SLVERR).
 module ers_dm_wr #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_WR = 8,  // writes outstanding
@@ -140,7 +140,7 @@ module ers_dm_wr #(
   logic [N_C-1:0] buf_perr;  // buf_data failed its parity check
   logic [PAR_ADDR_W-1:0] buf_raddr[N_C];  // buffer word read by rd_beat
   logic cpl_beat;  // a completion channel beat enters the W FIFO
-  logic cpl_acc_q;  // a beat of the completion burst under way failed its parity check
+  logic cpl_acc_q;  // an earlier beat of the completion burst under way failed its parity check
   logic cpl_par_push;  // the completion burst's last beat enters the W FIFO
   logic cpl_par_fail;  // a beat of that burst failed its parity check
 
@@ -505,8 +505,11 @@ module ers_dm_wr #(
   // Parity: a beat read from its buffer is checked as it enters the W FIFO (the wrappers' byte
   // flags ORed per channel, the channel's picked); a failing beat never leaves with strobes.
   // A bypassed beat is taken from the channel's write, not read from the RAM: no check.
+  // A completion entry is one burst whose last bytes hold the phase bit: once one of its beats
+  // has failed, its later beats leave with WSTRB = 0 too, so the entry is either whole or
+  // without its phase bit (not owned by software).
   assign p_perr = !p_byp && buf_perr[p_chan];
-  assign p_zero = p_kill || p_perr;
+  assign p_zero = p_kill || p_perr || ((p_chan == WCHAN_W'(WC_CPL)) && cpl_acc_q);
 
   // Each beat carries its channel (data or not) and job slot, for the read pacing.
   ers_fifo #(
