@@ -122,7 +122,7 @@ ers_rddata_if        read engine to each stream's consumer
 ers_rddone_if        read engine to queue manager, per command
 ers_wrcmd_if         write commands of the three write channels
 ers_wrdata_if        dense byte streams of the three write channels
-ers_wrdone_if        write engine to queue manager, per command
+ers_wrdone_if        write engine to queue manager, per command; write errors per burst
 ers_evt_if           output merge to queue manager: last codeword of a job has passed
 ers_sym_if           symbol stream (packer, syndrome, erasure, buffer, encoder, merge)
 ers_synd_if          syndrome computer to erasure unit and rebuild unit (syndromes, erasure

@@ -468,7 +468,11 @@ command pulses ``wrdone`` with the worst BRESP of its bursts, in command order p
 Failed jobs. A job slot counts as failed in the write engine while ``jobstat.failed`` is high
 for it, and from the cycle after one of its data or status bursts answered SLVERR or DECERR
 (``err`` of the B tracking, before the command's ``wrdone``) until the queue manager's
-``failed`` of the slot falls; completion entries never mark a slot. While the command's slot is
+``failed`` of the slot falls; completion entries never mark a slot. The same pulse goes to the
+queue manager on ``wrdone``'s error fields (``err``, ``err_chan``, ``err_slot``, ``err_resp``),
+which fails the job there in the same cycle: ``jobstat.failed`` rises in the next, and the read
+engine, the read pacing (the slot's count held at zero) and the packer cut the job as after a
+read error, so the stream that the cut channel drains ends. While the command's slot is
 failed (data and status channels), the channel issues no further burst. A burst already queued
 for the AW arbiter when the failure is seen still goes; the channel does not wait for it, since
 the arbiter may hold it back behind writes outstanding whose W beats are the failed command's

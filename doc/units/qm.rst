@@ -214,7 +214,8 @@ enterprise): a job has at most ``2^16 - 1`` codewords and a correctable codeword
 <= 2 x T_MAX`` corrected symbols; the entry's 32-bit field is the count zero-extended.
 
 The completion inputs (``out_done``, ``rddone`` except ``RS_DESC``, ``wrdone`` except
-``WC_CPL``, handshakes on ``rec``) pass one register stage together, so their order is kept:
+``WC_CPL``, handshakes on ``rec``; not the write error reports, ``wrdone.err``, which act in
+their own cycle) pass one register stage together, so their order is kept:
 a job's last status record is counted before the status write's ``wrdone``, which follows it.
 A slot is finished when it is characterised, no read or write command is outstanding,
 ``out_done`` has come (jobs with traffic) and the status record of its last codeword
@@ -266,14 +267,19 @@ Errors and abort
   when none is outstanding. A job's completion entry is therefore written only after every
   B response of its data and status writes and the end of every read it issued.
 * ``rddone`` with SLVERR or DECERR marks the slot failed (``jobstat.failed``) and, if its
-  status is still OK, records ``CPL_READ_ERROR`` with the response and the stream; ``wrdone``
-  likewise records ``CPL_WRITE_ERROR`` with the channel and the write flag; a parity error
-  report records ``CPL_PARITY`` with the RAM ("RAM parity"); a job fail of the datapath
-  records its status (below). The first error or abort of a job wins; read before write
-  before parity before job fail before abort in one cycle. The read engine does not
-  wait for ``rddone``: it stops the job's bursts from the cycle after the first data beat with
-  an error response, and the write engine from the cycle after a data or status burst's B
-  response with an error (data mover chapter), so an error in mid-command cuts the job at once.
+  status is still OK, records ``CPL_READ_ERROR`` with the response and the stream. A write
+  error report (``wrdone.err``: a data or status burst answered SLVERR or DECERR, given by the
+  write engine at the burst's B response, before its command's ``wrdone``) acts in its own
+  cycle, like a parity report: the slot is failed from the next cycle, and ``CPL_WRITE_ERROR``
+  is recorded with that burst's response, the channel and the write flag; a ``wrdone`` with an
+  error response records the same from the command. A parity error report records
+  ``CPL_PARITY`` with the RAM ("RAM parity"); a job fail of the datapath records its status
+  (below). The first error or abort of a job wins; read before write before parity before
+  job fail before abort in one cycle. The read engine does not wait for ``rddone``: it stops
+  the job's bursts from the cycle after the first data beat with an error response, and the
+  write engine from the cycle after a data or status burst's B response with an error (data
+  mover chapter); with ``jobstat.failed`` the read engine, the read pacing and the packer cut
+  the job as well, so an error in mid-command cuts the job at once.
 * Failed descriptor fetches and commands cut short, as above: the descriptor is accepted and
   completes as ``CPL_READ_ERROR``, stream ``RS_DESC``, tag 0; the queue keeps running.
 * Once a job has passed its checks all its commands are issued, even if it fails or is aborted

@@ -9,16 +9,16 @@
 // consume an entry, seen in memory, before its B response lands); prefetch entries held and in
 // flight never exceed the buffer; a descriptor fetch command of 1 to PF_DEPTH descriptors
 // that crosses neither the ring wrap nor a 4 KB boundary; descriptor data and completion landings
-// only with a matching outstanding command;
-// the profile lock raised only for a valid profile; failed only on busy slots; eng_idle only
-// with no busy slot. Parity: a report that fails a job names a busy slot with traffic that
-// is not yet finished (the report precedes the job's retire), and the slot is failed with an
-// error status in the next cycle; the prefetch report follows, once, each dispatch result
-// CPL_PARITY of RAM PAR_PREFETCH and nothing else, with job = 0; an entry taken with status
-// CPL_PARITY carries a RAM number in bits 115:112, zero write flag, zero counts. Job fails of
-// the datapath: like a parity report, for a busy slot with traffic not yet finished, with an
-// error status, failing the slot in the next cycle; an entry taken with CPL_BAD_LIST has zero
-// bits 117:112 and zero counts.
+// only with a matching outstanding command; the profile lock raised only for a valid profile;
+// failed only on busy slots; eng_idle only with no busy slot. Parity: a report that fails a job
+// names a busy slot with traffic that is not yet finished (the report precedes the job's
+// retire), and the slot is failed with an error status in the next cycle; the prefetch report
+// follows, once, each dispatch result CPL_PARITY of RAM PAR_PREFETCH and nothing else, with
+// job = 0; an entry taken with status CPL_PARITY carries a RAM number in bits 115:112, zero
+// write flag, zero counts. Job fails of the datapath: like a parity report, for a busy slot
+// with traffic not yet finished, with an error status, failing the slot in the next cycle; an
+// entry taken with CPL_BAD_LIST has zero bits 117:112 and zero counts. Write error reports
+// likewise, with a write command outstanding, never on the completion channel.
 module ers_qm_chk
   import ers_pkg::*;
   import ers_qm_pkg::*;
@@ -47,6 +47,10 @@ module ers_qm_chk
     input logic        [N_PAR_RAMS-1:0][   JOB_W-1:0] perr_slot,
     input logic                                       jf_valid,
     input logic        [     JOB_W-1:0]               jf_slot,
+    // write error reports of data and status bursts (wrdone.err)
+    input logic                                       wb_err_valid,
+    input logic        [     JOB_W-1:0]               wb_err_slot,
+    input wr_chan_e                                   wb_err_chan,
     input cpl_status_e                                jf_status,
     input logic                                       pf_rep_valid,
     input logic                                       pf_rep_job,
@@ -127,9 +131,12 @@ module ers_qm_chk
   logic pf_expect_q;  // a dispatch result of CPL_PARITY, RAM PAR_PREFETCH, last cycle
   logic [N_JOBS-1:0] jf_hit;  // a job fail names the slot
   logic [N_JOBS-1:0] jf_hit_q;
+  logic [N_JOBS-1:0] wb_hit;  // a write error report names the slot
+  logic [N_JOBS-1:0] wb_hit_q;
 
   always_comb begin
     for (int s = 0; s < N_JOBS; s++) jf_hit[s] = jf_valid && jf_slot == JOB_W'(s);
+    for (int s = 0; s < N_JOBS; s++) wb_hit[s] = wb_err_valid && wb_err_slot == JOB_W'(s);
   end
 
   always_comb begin
@@ -145,10 +152,12 @@ module ers_qm_chk
     if (rst) begin
       par_hit_q   <= '0;
       jf_hit_q    <= '0;
+      wb_hit_q    <= '0;
       pf_expect_q <= 1'b0;
     end else begin
       par_hit_q   <= par_hit;
       jf_hit_q    <= jf_hit;
+      wb_hit_q    <= wb_hit;
       pf_expect_q <= info_valid && info_status == CPL_PARITY && info_ram == PAR_PREFETCH;
     end
   end
@@ -372,6 +381,25 @@ module ers_qm_chk
         jf_hit_q[s] |-> failed[s] && status[s] != CPL_OK)
     else $error("ers_qm: job fail did not fail the job of slot %0d", s);
   end
+
+  // ---------------------------------------------------------------- write error reports
+  // A data or status burst's error comes before its command's wrdone: the job is live, with a
+  // write command outstanding, and fails in the next cycle.
+  for (genvar s = 0; s < N_JOBS; s++) begin : g_wb_slot
+    a_wb_err_live :
+    assert property (@(posedge clk) disable iff (chk_off)
+        wb_hit[s] |-> busy[s] && acquired[s] && !finished[s] && wr_pend[s] != '0)
+    else $error("ers_qm: write error report for slot %0d without a live write command", s);
+
+    a_wb_err_fails :
+    assert property (@(posedge clk) disable iff (chk_off)
+        wb_hit_q[s] |-> failed[s] && status[s] != CPL_OK)
+    else $error("ers_qm: write error report did not fail the job of slot %0d", s);
+  end
+
+  a_wb_err_chan :
+  assert property (@(posedge clk) disable iff (chk_off) wb_err_valid |-> wb_err_chan != WC_CPL)
+  else $error("ers_qm: write error report on the completion channel");
 
   a_jf_status :
   assert property (@(posedge clk) disable iff (chk_off) jf_valid |-> jf_status != CPL_OK)

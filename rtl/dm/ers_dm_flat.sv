@@ -99,11 +99,15 @@ module ers_dm_flat #(
     input logic [AXI_DW-1:0] cpl_wdata_data,
     input logic [NB_W-1:0] cpl_wdata_nbytes,
     input logic cpl_wdata_last,
-    // write completions
+    // write completions and write errors
     output logic wrdone_valid,
     output ers_pkg::wr_chan_e wrdone_chan,
     output logic [J_W-1:0] wrdone_slot,
     output logic [1:0] wrdone_resp,
+    output logic wrdone_err,
+    output ers_pkg::wr_chan_e wrdone_err_chan,
+    output logic [J_W-1:0] wrdone_err_slot,
+    output logic [1:0] wrdone_err_resp,
     // failed job slots
     input logic [ers_pkg::N_JOBS-1:0] failed,
     // job order
@@ -255,6 +259,10 @@ module ers_dm_flat #(
   assign wrdone_chan = wrdone.chan;
   assign wrdone_slot = wrdone.slot;
   assign wrdone_resp = wrdone.resp;
+  assign wrdone_err = wrdone.err;
+  assign wrdone_err_chan = wrdone.err_chan;
+  assign wrdone_err_slot = wrdone.err_slot;
+  assign wrdone_err_resp = wrdone.err_resp;
 
   assign jobstat.failed = failed;
 

@@ -8,9 +8,9 @@
 // first W beat waits for its own AW handshake; w_data and w_slot tag the beat on W (a data
 // channel beat, its job slot). A burst of a job that has failed goes out with WSTRB = 0; every
 // command gets its wrdone (a cut command through its marker). Completion entries are never cut.
-// A job counts as failed here from the queue manager's jobstat or from the cycle after one of
-// its data or status bursts answered SLVERR or DECERR (kept until the queue manager's failed
-// flag of the slot falls), so a write error stops the job's further bursts at once.
+// A data or status burst answered SLVERR or DECERR is reported at once on wrdone's error fields
+// (the queue manager fails the job); here the job counts as failed from the cycle after (and by
+// jobstat until the queue manager's failed flag of the slot falls), so its bursts stop at once.
 // Latency: a queued burst is in the AW register two cycles later; a beat written into an empty
 // burst buffer is on W two cycles after the write (three through the buffer's read port).
 // Throughput: one W beat per cycle, bursts back to back; one AW per cycle.
@@ -54,7 +54,7 @@ module ers_dm_wr #(
     // bytes promised on the data channel by the byte packer
     input logic data_prom_valid,
     input logic [ers_pkg::CWB_W-1:0] data_prom_bytes,
-    // command completions
+    // command completions and write errors (queue manager)
     ers_wrdone_if.src wrdone,
     // failed job slots (queue manager)
     input logic [ers_pkg::N_JOBS-1:0] failed,
@@ -77,9 +77,10 @@ module ers_dm_wr #(
   logic [N_JOBS-1:0] failed_q;  // failed, one cycle late: its fall clears b_err_fail
   logic [N_JOBS-1:0] cut_slot;
 
-  // The error's wrdone follows its B response, and the queue manager frees the slot (its failed
-  // flag falls) only after every write of the job has completed, so the mark lives from the
-  // error to the fall of failed and never reaches the slot's next job.
+  // The error also reaches the queue manager (wrdone.err), whose failed flag of the slot rises
+  // with this mark; the mark keeps the cut local, whatever the queue manager's timing. The queue
+  // manager frees the slot (the flag falls) only after every write of the job has completed, so
+  // the mark lives from the error to the fall of failed and never reaches the slot's next job.
   always_ff @(posedge clk) begin
     if (rst) begin
       b_err_fail <= '0;

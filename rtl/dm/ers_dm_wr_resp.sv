@@ -4,11 +4,13 @@
 // order), a marker of a dropped command needs none. BREADY is always high: each B finds its
 // response FIFO entry. One tracked entry completes per cycle (round robin over the channels);
 // the last burst of a command pulses wrdone with the worst BRESP of the command's bursts; a
-// data or status burst with an error response also pulses err at once, for its job slot.
+// data or status burst with an error response also pulses err at once, for its job slot, and
+// gives the same pulse (channel, slot, response) to the queue manager on wrdone's error fields.
 // Parity: a completion burst (one per command) with a beat that failed its buffer's parity
 // check is answered as SLVERR at least: par_push/par_fail give each completion burst's flag
 // in W order, with its last beat, before its B can arrive; its B takes the flag.
-// Latency: wrdone one cycle after the completing entry, at least two after its B handshake.
+// Latency: wrdone and err one cycle after the completing entry, at least two after its B
+// handshake.
 module ers_dm_wr_resp #(
     parameter int MAX_WR = 8,  // writes outstanding
     localparam int N_C = ers_pkg::N_WR_CHANS,
@@ -29,9 +31,10 @@ module ers_dm_wr_resp #(
     output logic m_axi_bready,
     input logic [ers_pkg::AXI_ID_W-1:0] m_axi_bid,
     input logic [1:0] m_axi_bresp,
-    // command completions
+    // command completions and write errors (queue manager)
     ers_wrdone_if.src wrdone,
-    // a data or status burst answered SLVERR or DECERR (registered pulse, its job slot)
+    // a data or status burst answered SLVERR or DECERR (registered pulse, its job slot; the
+    // same pulse as wrdone.err)
     output logic err_valid,
     output logic [ers_pkg::JOB_W-1:0] err_slot,
     // completion bursts' parity flags, in W order (the last beat of each)
@@ -180,8 +183,15 @@ module ers_dm_wr_resp #(
   end
 
   always_ff @(posedge clk) begin
-    if (cgo) err_slot <= g_slot;
+    if (cgo) begin
+      err_slot <= g_slot;
+      wrdone.err_chan <= wr_chan_e'(cg);
+      wrdone.err_resp <= r_data[cg];
+    end
   end
+
+  assign wrdone.err      = err_valid;
+  assign wrdone.err_slot = err_slot;
 
   always_ff @(posedge clk) begin
     if (cgo && g_cmd_last) begin

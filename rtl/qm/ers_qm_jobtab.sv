@@ -4,7 +4,8 @@
 // (read and write commands to complete, whether out_done and status records are expected),
 // then tracks its completions: read and write command completions count down, out_done and the
 // record of the last codeword are noted, records add up the completion counts. An error
-// response marks the slot failed and records the first error; a queue abort marks every
+// response (of a command, or of a write burst: wrdone.err) marks the slot failed and records
+// the first error; a queue abort marks every
 // unfinished slot of the queue failed and aborted. A finished slot whose earlier same-queue
 // jobs have all had their completion entries issued is ready for the completion writer; the
 // take frees the slot and releases its profile lock (registered pulse). A parity error report
@@ -12,8 +13,8 @@
 // CPL_PARITY and the RAM number; a job fail of the datapath (jf_*, the rebuild unit's bad
 // position list) likewise, with the status it gives.
 // Latency: completion inputs are registered once before they update the table, so cpl_ready
-// follows the last completion event by two cycles; parity reports and job fails act in their
-// own cycle.
+// follows the last completion event by two cycles; write burst errors, parity reports and job
+// fails act in their own cycle.
 // Handshakes: none (pulses, monitor).
 module ers_qm_jobtab
   import ers_pkg::*;
@@ -143,6 +144,7 @@ module ers_qm_jobtab
   logic [N_JOBS-1:0] s_rec;
   logic [N_JOBS-1:0] s_rd_err;
   logic [N_JOBS-1:0] s_wr_err;
+  logic [N_JOBS-1:0] s_wb_err;  // a data or status burst of the slot's job had an error response
   logic [N_JOBS-1:0] s_abort;
   logic [N_JOBS-1:0] s_par;  // a parity error report fails the slot's job
   par_ram_e [N_JOBS-1:0] s_par_ram;  // the lowest RAM reporting for the slot
@@ -225,6 +227,15 @@ module ers_qm_jobtab
           s_par_ram[s] = par_ram_e'(r);
         end
       end
+    end
+  end
+
+  // Write burst errors (wrdone.err) act in their own cycle, before the command's wrdone, so that
+  // the job fails everywhere at once (the write engine's cut alone would wait for the stream).
+  // They come with or before their command's wrdone, so the slot is always busy with traffic.
+  always_comb begin
+    for (int s = 0; s < N_JOBS; s++) begin
+      s_wb_err[s] = wrdone.err && (wrdone.err_slot == JOB_W'(s)) && busy[s] && acquired[s];
     end
   end
 
@@ -311,7 +322,7 @@ module ers_qm_jobtab
           failed[s]  <= 1'b0;
           aborted[s] <= 1'b0;
         end else begin
-          if (s_rd_err[s] || s_wr_err[s] || s_par[s] || s_jf[s] || s_abort[s]) begin
+          if (s_rd_err[s] || s_wr_err[s] || s_wb_err[s] || s_par[s] || s_jf[s] || s_abort[s]) begin
             failed[s] <= 1'b1;
           end
           if (s_abort[s]) aborted[s] <= 1'b1;
@@ -321,9 +332,10 @@ module ers_qm_jobtab
   end
 
   // ---------------------------------------------------------------- status
-  // The dispatch check sets the status; the first read error, write error, parity error, job
-  // fail of the datapath or abort of a job that is still CPL_OK replaces it (in that order in
-  // one cycle). A job fail has no response, stream, write side or RAM.
+  // The dispatch check sets the status; the first read error, write error (a write burst's
+  // error response, then a command's), parity error, job fail of the datapath or abort of a job
+  // that is still CPL_OK replaces it (in that order in one cycle). A job fail has no response,
+  // stream, write side or RAM.
   always_comb begin
     for (int s = 0; s < N_JOBS; s++) begin
       status_n[s] = s_info[s] ? info.status : status[s];
@@ -336,6 +348,11 @@ module ers_qm_jobtab
         status_n[s] = CPL_READ_ERROR;
         err_resp_n[s] = ev_rd_resp;
         err_stream_n[s] = STREAM_W'(ev_rd_stream);
+      end else if (status_n[s] == CPL_OK && s_wb_err[s]) begin
+        status_n[s] = CPL_WRITE_ERROR;
+        err_resp_n[s] = wrdone.err_resp;
+        err_stream_n[s] = STREAM_W'(wrdone.err_chan);
+        err_wr_n[s] = 1'b1;
       end else if (status_n[s] == CPL_OK && s_wr_err[s]) begin
         status_n[s] = CPL_WRITE_ERROR;
         err_resp_n[s] = ev_wr_resp;
