@@ -5,9 +5,9 @@
 // their stream in command order; rddone per command. Write: three channels (AWID = data,
 // status, completion) realigned to the destination; a burst is issued once its beats are
 // written or promised by the packer, at most AXI_MAX_WR outstanding, wrdone per command after
-// its B responses. Output: codewords of each job from enc_in or dec_in in the job order given
-// by `order`, packed to bytes on the data channel; status records gathered on the status
-// channel; out_done per job.
+// its B responses, a data or status burst's error response on wrdone at once. Output:
+// codewords of each job from enc_in or dec_in in the job order given by `order`, packed to bytes
+// on the data channel; status records gathered on the status channel; out_done per job.
 // Latency (cycles): R handshake to consumer beat 3; merge input beat to the W beat it completes
 // 3. Copy-0 reads are paced by the data not yet written out (read pacing below).
 // Throughput: R and W one beat per cycle each, one AR and one AW per cycle, P (GF(2^8)) or

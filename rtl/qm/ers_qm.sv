@@ -11,7 +11,7 @@
 // every two cycles, one read command per cycle.
 // Handshakes: valid/ready on rdcmd, desc_rd, data_wcmd, status_wcmd, cpl_wcmd, cpl_wdata and
 // job, all outputs from registers; rddone, wrdone, out_done and rec are monitored pulses, and
-// so are the job failures on perr and jobfail.
+// so are the job failures on perr, jobfail and wrdone (a write burst's error response).
 module ers_qm
   import ers_pkg::*;
   import ers_qm_pkg::*;
