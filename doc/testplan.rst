@@ -306,6 +306,11 @@ test_err_read                both   SLVERR/DECERR on copy-0, bitmap and encode s
                                     other jobs correct
 test_err_write               both   SLVERR/DECERR on data and status-record writes: write-error
                                     status after the B responses, other jobs correct
+test_err_write_hang          both   SLVERR/DECERR on the second data burst or the first record
+                                    burst of 10-codeword decode and encode jobs (reads 2 cycles
+                                    after AR, B 2 after WLAST): one write-error completion within
+                                    a round budget, no copy-0 AR after the error's B, the entry
+                                    after every B and R of the job; the other queue's job correct
 test_err_desc                both   SLVERR/DECERR on descriptor fetches: the descriptor accepted
                                     and completed in ring order with tag 0, no data moved
 test_err_mid_burst           both   a read error in mid-burst: the codeword finished with dummy
@@ -524,6 +529,8 @@ top_wide_errors    test_err_read                SLVERR and DECERR on copy-0, bit
                                                 encode source reads
 \                  test_err_write               SLVERR and DECERR on data and status-record
                                                 write bursts of 256-bit beats
+\                  test_err_write_hang          a write error in mid-job: the 10-codeword
+                                                job cut at the error response, no read after it
 \                  test_abort_inflight          a queue abort with traffic in flight
 \                  test_par_rob_data            parity, reorder buffer: a 256-bit data beat
 \                  test_par_wbuf_data           parity, write burst buffer, data channel

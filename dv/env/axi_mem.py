@@ -5,7 +5,8 @@ range, by AXI ID (the read stream or write channel) and burst number, on chosen 
 burst, or at random with a seed. Every error given is logged, so that a test can tell which job
 and stream it hit. A fixed read latency (set_read_latency) replaces AxiRam's read process with a
 pipelined one: every read burst answers a set number of cycles after its AR, many bursts in
-flight at once."""
+flight at once; a fixed write response latency (set_write_latency) answers every write burst a
+set number of cycles after its WLAST, without holding the bursts behind it."""
 
 import random
 from collections import deque
@@ -94,10 +95,15 @@ class ErsMemory:
         self.ram = AxiRam(bus, dut.core_clk, dut.core_rst_n, reset_active_level=False,
                           mem=self.mem)
         self.nb = len(dut.m_axi_wdata) // 8
+        self._rst_n = dut.core_rst_n
         self.rules = []
         self.random_rules = []
         self.errors_given = []  # ErrorGiven, in the order given
         self.read_latency = None  # set_read_latency's cycles; None: AxiRam's read process
+        self.write_latency = None  # set_write_latency's cycles; None: AxiRam's B at once
+        self._b_due = deque()  # (due falling edge, B) of set_write_latency, in WLAST order
+        self._b_now = 0  # falling edges counted by the B process of set_write_latency
+        self._b_cr = None
         self._rd = None  # read burst being served: [id, addr, len, beat, {beat: resp}]
         self._wr = None  # write burst being served: [id, addr, len, resp or None]
         rd, wr = self.ram.read_if, self.ram.write_if
@@ -139,7 +145,11 @@ class ErsMemory:
                 self.errors_given.append(ErrorGiven("w", cur[0], cur[1], cur[2], -1,
                                                     self._word(cur[1]), cur[3]))
             self._wr = None
-            await b_send(b)
+            if self.write_latency is None:
+                await b_send(b)
+            else:
+                # Called in the cycle of the burst's WLAST handshake (edge now + 1).
+                self._b_due.append((self._b_now + self.write_latency - 1, b))
 
         rd.ar_channel.recv = ar_recv_err
         wr.aw_channel.recv = aw_recv_err
@@ -211,6 +221,44 @@ class ErsMemory:
             # An instance attribute: the read interface's reset handler restarts this one.
             rd._process_read = self._process_read_fixed
         rd._process_read_cr = cocotb.start_soon(rd._process_read())
+
+    # -------------------------------------------------------------- write response latency
+    def set_write_latency(self, cycles):
+        """Fixed write response latency of `cycles` core_clk cycles (at least 2), or None for
+        AxiRam's own (the B response queued as soon as the burst's last beat is taken, its
+        handshake one or two cycles after WLAST's).
+
+        The number is counted from the core_clk edge of a burst's WLAST handshake to the edge
+        of its B handshake: the B response is valid from edge a + cycles - 1, so its handshake
+        is at edge a + cycles when BREADY is high and no B stall or earlier response holds it;
+        later otherwise; never earlier. The responses are pipelined: the memory takes the next
+        burst's AW and W beats while earlier responses wait, and the responses leave in WLAST
+        order. Error injection and B stalls (set_stalls) work as without it."""
+        if cycles is not None and int(cycles) < 2:
+            raise ValueError("the fixed write response latency is at least 2 cycles")
+        self.write_latency = None if cycles is None else int(cycles)
+        if self.write_latency is not None and self._b_cr is None:
+            self._b_cr = cocotb.start_soon(self._process_b_fixed())
+
+    async def _process_b_fixed(self):
+        """The B process of set_write_latency, at the falling edge of core_clk (numbered as
+        the rising edge before it): a response due at falling edge f is driven from rising edge
+        f + 1. Responses still waiting are dropped while the reset is asserted, as AxiRam drops
+        its channels' contents."""
+        wr = self.ram.write_if
+        b_ch = wr.b_channel
+        edge = FallingEdge(wr.clock)
+        while True:
+            await edge
+            self._b_now += 1
+            if not self._rst_n.value:
+                self._b_due.clear()
+                continue
+            while self._b_due and self._b_due[0][0] <= self._b_now and not b_ch.full():
+                b_ch.send_nowait(self._b_due.popleft()[1])
+            if self.write_latency is None and not self._b_due:
+                self._b_cr = None
+                return
 
     async def _process_read_fixed(self):
         """The read process of set_read_latency. It runs at the falling edge of core_clk: an

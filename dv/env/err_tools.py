@@ -169,3 +169,78 @@ async def check_err_cause(env, bits, when, clear=True):
     if clear:
         await env.regs.wr(R["ERS_R_ERR_CAUSE"], cause)
         await env.regs.wr(R["ERS_R_IRQ_STATUS"], R["ERS_IRQ_ERROR"])
+
+
+# A job failed by a write error issues no read burst from the cycle after the error's B
+# handshake (queue manager chapter, "Errors and abort"; data mover chapter, "Failed jobs"): a
+# burst granted up to that cycle leaves the AR skid buffer within two cycles while ARREADY is
+# high, and the job's mark may pass one more register between the engines.
+ERR_READ_ALLOWANCE = 3
+
+
+def job_bursts(env, job, side):
+    """The job's AR (side "r": bursts of its read streams over its read areas) or AW (side
+    "w": data and status-record bursts over its write areas) bursts, each with its index in
+    the AXI monitor's list, in handshake order."""
+    mon = env.monitor
+    size = env.mem.size
+    lst = mon.ar if side == "r" else mon.aw
+    areas = read_areas(job) if side == "r" else write_areas(job)
+    areas = [(sid, a % size, b % size) for sid, a, b in areas]
+    out = []
+    for i, bu in enumerate(lst):
+        lo = (bu.addr % size) // mon.nb * mon.nb
+        hi = lo + (bu.len + 1) * mon.nb
+        if any(bu.id == sid and a < hi and b > lo for sid, a, b in areas):
+            out.append((i, bu))
+    return out
+
+
+def first_error_b(env, job):
+    """The cycle of the first B handshake with an error response (SLVERR, DECERR) of one of
+    the job's write bursts, or None."""
+    mon = env.monitor
+    b_cycles = mon.b_cycle_of()
+    bad = {(b.id, b.cycle) for b in mon.b if b.resp >= 2}
+    hits = [b_cycles[i] for i, bu in job_bursts(env, job, "w") if (bu.id, b_cycles[i]) in bad]
+    return min(hits) if hits else None
+
+
+def check_write_error_cut(env, job, cpl_addr, allow=ERR_READ_ALLOWANCE):
+    """A job failed by a write error (the architecture's error table: no new reads or writes
+    for it, completion after the drain): no AR of its read streams later than `allow` cycles
+    after the first B handshake with an error among its bursts, and its completion entry (the
+    AW of the completion channel at `cpl_addr`) issued after the B response of every write
+    burst of the job and the last R beat of every read burst of it. Returns mismatches."""
+    mon = env.monitor
+    size = env.mem.size
+    errs = []
+    tag = f"job 0x{job.tag:04x}"
+    err_cycle = first_error_b(env, job)
+    if err_cycle is None:
+        return [f"{tag}: no B response with an error among its write bursts"]
+    late = [bu for _, bu in job_bursts(env, job, "r") if bu.cycle > err_cycle + allow]
+    if late:
+        bu = late[0]
+        errs.append(f"{tag}: {len(late)} read bursts after the write error's B response in "
+                    f"cycle {err_cycle} (first: ARID {bu.id} at 0x{bu.addr:x} in cycle "
+                    f"{bu.cycle})")
+    cpl = [bu for bu in mon.aw if bu.id == WC_CPL and bu.addr % size == cpl_addr % size]
+    if not cpl:
+        return errs + [f"{tag}: no completion entry write at 0x{cpl_addr % size:x}"]
+    c = cpl[0].cycle
+    b_cycles = mon.b_cycle_of()
+    for i, bu in job_bursts(env, job, "w"):
+        if b_cycles[i] is None or b_cycles[i] >= c:
+            errs.append(f"{tag}: completion entry AW in cycle {c}, before the B response of "
+                        f"its write burst AWID {bu.id} at 0x{bu.addr:x} (cycle "
+                        f"{b_cycles[i]})")
+            break
+    areas = [(sid, a % size, b % size) for sid, a, b in read_areas(job)]
+    last_r = max((b.cycle for b in mon.r if any(
+        b.id == sid and a < b.hi % size and bb > b.lo % size for sid, a, bb in areas)),
+        default=0)
+    if last_r >= c:
+        errs.append(f"{tag}: completion entry AW in cycle {c}, before its last read beat in "
+                    f"cycle {last_r}")
+    return errs

@@ -133,6 +133,10 @@ ERROR_TESTS += [
 ERROR_TESTS += [
     "tests.test_err_late",
 ]
+# A write error in the middle of a 10-codeword job: the job cut at the error response.
+ERROR_TESTS += [
+    "tests.test_err_write_hang",
+]
 # Coverage of the datapath units: read errors with other streams still open.
 DP_COVER_ERROR_TESTS = [
     "tests.test_err_stream_drain",
@@ -308,6 +312,7 @@ WIDE_MAIN_TESTS = [
 WIDE_ERROR_TESTS = [
     "tests.test_err_read",
     "tests.test_err_write",
+    "tests.test_err_write_hang",
     "tests.test_abort_inflight",
 ]
 # RAM parity, one injection in each RAM whose word the width changes: the reorder buffer
