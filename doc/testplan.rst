@@ -311,6 +311,11 @@ test_err_write_hang          both   SLVERR/DECERR on the second data burst or th
                                     after AR, B 2 after WLAST): one write-error completion within
                                     a round budget, no copy-0 AR after the error's B, the entry
                                     after every B and R of the job; the other queue's job correct
+test_err_status_bypass       both   SLVERR on the first data burst of 2-codeword decode jobs, B
+                                    20 to 40 cycles after WLAST, so that a record burst waits
+                                    for AW at the error: one write-error completion a job, no
+                                    byte wrong, the data mover's checker silent (status beats
+                                    never bypass their buffer)
 test_err_desc                both   SLVERR/DECERR on descriptor fetches: the descriptor accepted
                                     and completed in ring order with tag 0, no data moved
 test_err_mid_burst           both   a read error in mid-burst: the codeword finished with dummy

@@ -137,6 +137,11 @@ ERROR_TESTS += [
 ERROR_TESTS += [
     "tests.test_err_write_hang",
 ]
+# A write error while the failed job's status records wait for the AW arbiter (B answered 20 to
+# 40 cycles after WLAST): status beats always read from their burst buffer.
+ERROR_TESTS += [
+    "tests.test_err_status_bypass",
+]
 # Coverage of the datapath units: read errors with other streams still open.
 DP_COVER_ERROR_TESTS = [
     "tests.test_err_stream_drain",
