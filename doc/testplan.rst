@@ -847,6 +847,12 @@ test_par_wbuf_cpl      b e   completion write burst buffer, COUNT = an entry's b
                              failed entry write: CQ_TAIL past it, the ring slot untouched,
                              ``Q_STATUS.CQ_ERROR``, ENABLE held clear, J's data and records
                              exact; software skips it, clears CQ_ERROR, runs on
+test_par_cpl_partial   b e   completion write burst buffer, COUNT = 1 up to an entry's beats
+                             (boot: the failing beats end at entry byte 3, 7, 11, 15), a
+                             finished job's entry before J's: failing beats with WSTRB = 0,
+                             CQ error state, ``PAR_ERR[3]`` = COUNT; J's ring slot whole or not
+                             owned by software (phase bit), never a current-phase entry with
+                             bytes unwritten
 test_par_cbuf          b e   codeword buffer: row 0 of J's first codeword fails at its release
 test_par_errata        b e   errata store: row 0 of J's first (correctable) codeword's errata
                              fails at its release

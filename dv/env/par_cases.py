@@ -28,7 +28,8 @@ from env.parity import (PAR, ParityAccess, ReadGate, check_parity_report, first_
                         wait_until)
 from env.regmap import M, R, q_reg, trace_addr
 from env.stimulus import decode_job, encode_job, stream_job
-from model.top_model import (CPL_ABORTED, CPL_PARITY, PKGC, Outcome, parity_outcome,
+from model.top_model import (CPL_ABORTED, CPL_PARITY, PKGC, Completion, Outcome,
+                             completion_mismatch, parity_outcome,
                              parity_ram)
 
 
@@ -299,6 +300,91 @@ class ParityCase:
         await drv.submit(0, [j2])
         await self.others()
         await self.end([PAR["WBUF_CPL"]], counts={PAR["WBUF_CPL"]: beats})
+
+    async def wbuf_cpl_partial(self):
+        """Write burst buffer of the completion entries, some beats of an entry failing: a
+        completion entry is one burst of ceil(16 / bus bytes) beats (four at 32 bits, the
+        phase bit 127 in the last); PAR_INJ inverts byte 0's parity of the RAM's next COUNT
+        writes, and an entry's beats are written in order, so with the engine idle COUNT = c
+        fails beats 0..c-1 of the next entry, the last of them holding entry bytes
+        4(c-1)..4c-1 at 32 bits. One case for each c up to the entry's beats, each with queue
+        0 holding a finished job's entry before J's: J's failing beats go out with WSTRB = 0
+        (one report each), the entry's write counts as failed (the queue manager chapter,
+        "Completion entry write error"): CQ_TAIL past it, Q_STATUS.CQ_ERROR, ENABLE held clear,
+        PAR_ERR[3] = c, the capture, ERR_CAUSE.PARITY and .JOB, the error interrupt; no job
+        fails (J's data and records exact). The ring slot is either J's whole entry or not
+        owned by software (its phase bit not the current pass's: the memory formats chapter):
+        never an entry of the current phase with bytes left unwritten; a slot not owned may
+        hold any bytes (the entry "may be missing"). Software skips it, clears CQ_ERROR,
+        enables the queue again and runs the next job, whose entry is the next case's finished
+        one; the other queue's jobs run at the end."""
+        env = self.env
+        regs = env.regs
+        drv = env.drv
+        mon = env.monitor
+        await self.setup()
+        qm = drv.queues[0]
+        beats = -(-PKGC["CPL_BYTES"] // env.mem.nb)
+        phase_beat = (PKGC["CPL_BYTES"] - 1) // env.mem.nb
+        status = q_reg(0, R["ERS_Q_STATUS"])
+        ctrl = q_reg(0, R["ERS_Q_CTRL"])
+        cq_error = R["ERS_QSTATUS_CQ_ERROR"]
+        await drv.submit(0, [self.dec(0, 0x138, 1)])
+        await drv.run_until_done([0])
+        for c in range(1, beats + 1):
+            what = f"COUNT {c} (entry bytes 0..{c * env.mem.nb - 1} failing)"
+            j = self.dec(0, 0x140 + 2 * c, 2)
+            idx = qm.cq_head
+            slot = qm.cq_entry_addr() % env.mem.size
+            phase = qm.phase
+            _, armed = await self.par.arm(PAR["WBUF_CPL"], count=c)
+            await drv.submit(0, [j])
+            for _ in range(200):
+                st = await regs.rd(status)
+                if st & cq_error:
+                    break
+                await ClockCycles(env.dut.core_clk, 100)
+            else:
+                raise AssertionError(f"{what}: Q_STATUS 0x{st:x}: no CQ error after the entry's "
+                                     f"parity error")
+            got = [b for b in mon.w if b.id == WC_CPL and b.cycle > armed][:beats]
+            if len(got) != beats or any(b.strb for b in got[:c]):
+                self.errs.append(f"{what}: J's entry beats {got}: the first {c} with WSTRB 0 "
+                                 f"expected")
+            landed = [k for k, b in enumerate(got) if b.strb]
+            raw = env.mem.read(slot, PKGC["CPL_BYTES"])
+            env.logger.info(f"{what}: entry beats with strobes {landed} (phase in beat "
+                            f"{phase_beat}); CQ slot {idx} holds {raw.hex()}")
+            if raw[-1] >> 7 == phase:
+                bad, _ = completion_mismatch(j, Completion.unpack(raw))
+                if bad:
+                    self.errs.append(f"{what}: CQ entry {idx} is owned by software (phase bit "
+                                     f"{phase}) but is not J's whole entry: {raw.hex()} "
+                                     f"({'; '.join(bad)})")
+            else:
+                # Not owned by software: what the slot holds is not an entry.
+                env.sb.expected[slot:slot + len(raw)] = raw
+            if await regs.rd(ctrl) & R["ERS_QCTRL_ENABLE"]:
+                self.errs.append(f"{what}: Q_CTRL.ENABLE set in the CQ error state")
+            tail = await regs.rd(q_reg(0, R["ERS_Q_CQ_TAIL"]))
+            if tail != (idx + 1) % qm.cq_size:
+                self.errs.append(f"{what}: CQ_TAIL {tail}: the failed entry {idx} not counted "
+                                 f"as written")
+            env.sb.check_job_memory(j)
+            self.errs += [f"{what}: {e}" for e in await check_parity_report(
+                env, self.par, [PAR["WBUF_CPL"]], counts={PAR["WBUF_CPL"]: c})]
+            qm.pop()
+            self.jobs.remove(j)
+            await regs.wr(q_reg(0, R["ERS_Q_CQ_HEAD"]), qm.cq_head)
+            await regs.wr(status, cq_error)
+            await regs.wr(ctrl, R["ERS_QCTRL_ENABLE"])
+            await drv.submit(0, [self.dec(0, 0x141 + 2 * c, 1)])
+            await drv.run_until_done([0])
+        await self.others()
+        await self.test.finish()
+        check_completed(env, self.jobs)
+        if self.errs:
+            raise AssertionError(f"{len(self.errs)} mismatches: " + "; ".join(self.errs))
 
     async def decoder_ram(self, name):
         """Codeword buffer, errata store or Chien erasure flags: armed with the engine idle, so

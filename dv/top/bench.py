@@ -248,6 +248,7 @@ PAR_TESTS = [
     "tests.test_par_wbuf_data",
     "tests.test_par_wbuf_rec",
     "tests.test_par_wbuf_cpl",
+    "tests.test_par_cpl_partial",
     "tests.test_par_cbuf",
     "tests.test_par_errata",
     "tests.test_par_eflags",
