@@ -137,11 +137,6 @@ ERROR_TESTS += [
 ERROR_TESTS += [
     "tests.test_err_write_hang",
 ]
-# A write error while the failed job's status records wait for the AW arbiter (B answered 20 to
-# 40 cycles after WLAST): status beats always read from their burst buffer.
-ERROR_TESTS += [
-    "tests.test_err_status_bypass",
-]
 # Coverage of the datapath units: read errors with other streams still open.
 DP_COVER_ERROR_TESTS = [
     "tests.test_err_stream_drain",
@@ -152,6 +147,12 @@ ERROR_TESTS += DP_COVER_ERROR_TESTS
 ERROR_TESTS += [
     "tests.test_discard_abort",
     "tests.test_discard_read_error",
+]
+# A write error while the failed job's status records wait for the AW arbiter (B answered 20 to
+# 40 cycles after WLAST): status beats always read from their burst buffer. Its check is a bound
+# assertion, whose failure stops the bench's simulation: last, so that it stops no other test.
+ERROR_TESTS += [
+    "tests.test_err_status_bypass",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
