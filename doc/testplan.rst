@@ -306,6 +306,16 @@ test_err_read                both   SLVERR/DECERR on copy-0, bitmap and encode s
                                     other jobs correct
 test_err_write               both   SLVERR/DECERR on data and status-record writes: write-error
                                     status after the B responses, other jobs correct
+test_err_write_hang          both   SLVERR/DECERR on the second data burst or the first record
+                                    burst of 10-codeword decode and encode jobs (reads 2 cycles
+                                    after AR, B 2 after WLAST): one write-error completion within
+                                    a round budget, no copy-0 AR after the error's B, the entry
+                                    after every B and R of the job; the other queue's job correct
+test_err_status_bypass       both   SLVERR on the first data burst of 2-codeword decode jobs, B
+                                    20 to 40 cycles after WLAST, so that a record burst waits
+                                    for AW at the error: one write-error completion a job, no
+                                    byte wrong, the data mover's checker silent (status beats
+                                    never bypass their buffer)
 test_err_desc                both   SLVERR/DECERR on descriptor fetches: the descriptor accepted
                                     and completed in ring order with tag 0, no data moved
 test_err_mid_burst           both   a read error in mid-burst: the codeword finished with dummy
@@ -524,6 +534,8 @@ top_wide_errors    test_err_read                SLVERR and DECERR on copy-0, bit
                                                 encode source reads
 \                  test_err_write               SLVERR and DECERR on data and status-record
                                                 write bursts of 256-bit beats
+\                  test_err_write_hang          a write error in mid-job: the 10-codeword
+                                                job cut at the error response, no read after it
 \                  test_abort_inflight          a queue abort with traffic in flight
 \                  test_par_rob_data            parity, reorder buffer: a 256-bit data beat
 \                  test_par_wbuf_data           parity, write burst buffer, data channel
@@ -835,6 +847,12 @@ test_par_wbuf_cpl      b e   completion write burst buffer, COUNT = an entry's b
                              failed entry write: CQ_TAIL past it, the ring slot untouched,
                              ``Q_STATUS.CQ_ERROR``, ENABLE held clear, J's data and records
                              exact; software skips it, clears CQ_ERROR, runs on
+test_par_cpl_partial   b e   completion write burst buffer, COUNT = 1 up to an entry's beats
+                             (boot: the failing beats end at entry byte 3, 7, 11, 15), a
+                             finished job's entry before J's: failing beats with WSTRB = 0,
+                             CQ error state, ``PAR_ERR[3]`` = COUNT; J's ring slot whole or not
+                             owned by software (phase bit), never a current-phase entry with
+                             bytes unwritten
 test_par_cbuf          b e   codeword buffer: row 0 of J's first codeword fails at its release
 test_par_errata        b e   errata store: row 0 of J's first (correctable) codeword's errata
                              fails at its release
