@@ -469,13 +469,18 @@ command pulses ``wrdone`` with the worst BRESP of its bursts, in command order p
 Failed jobs. A job slot counts as failed in the write engine while ``jobstat.failed`` is high
 for it, and from the cycle after one of its data or status bursts answered SLVERR or DECERR
 (``err`` of the B tracking, before the command's ``wrdone``) until the queue manager's
-``failed`` of the slot falls; completion entries never mark a slot. While the command's slot is
+``failed`` of the slot falls; completion entries never mark a slot. The same pulse goes to the
+queue manager on ``wrdone``'s error fields (``err``, ``err_chan``, ``err_slot``, ``err_resp``),
+which fails the job there in the same cycle: ``jobstat.failed`` rises in the next, and the read
+engine, the read pacing (the slot's count held at zero) and the packer cut the job as after a
+read error, so the stream that the cut channel drains ends. While the command's slot is
 failed (data and status channels), the channel issues no further burst. A burst already queued
 for the AW arbiter when the failure is seen still goes; the channel does not wait for it, since
 the arbiter may hold it back behind writes outstanding whose W beats are the failed command's
 own unwritten beats (a data burst is issued ahead of its data under the packer's promise).
-Issued beats not yet written, those of the queued burst included, are written as zero beats,
-and beats written beyond the issued ones are taken back from the buffer. The stream is drained up to
+Issued beats not yet written, and those of the queued burst not yet written, are written as
+zero beats; the queued burst's beats already written stay in the buffer, and beats written
+beyond those of the issued and queued bursts are taken back from it. The stream is drained up to
 its last beat. If the command's last burst was not issued, a marker closes the command in the
 tracker, and ``wrdone`` follows the B responses of its issued bursts. Completion commands are
 never cut: the queue manager writes a failed job's completion after clearing its failed state.
@@ -519,7 +524,11 @@ failed as one answered SLVERR: the W engine ORs the flags of the beats of each c
 (one burst per entry) and hands the result to the B tracking with the burst's last beat, into a
 FIFO of one bit per completion burst in W order (``AXI_MAX_WR`` deep); W follows AW order, so
 the completion channel's B responses (``BID`` = 2) come in the same order, and each takes its
-bit: a burst with a failing beat is answered at least SLVERR (DECERR stays DECERR). The entry's
+bit: a burst with a failing beat is answered at least SLVERR (DECERR stays DECERR). Once a beat
+of a completion burst has failed, its later beats leave with WSTRB = 0 too: the entry's phase
+bit is in its last bytes, so an entry lands whole or without its phase bit, which leaves it not
+owned by software (at 32 bits beats before the failing one may land; at 128 and 256 bits the
+entry is one beat). The entry's
 ``wrdone`` then carries that response, and the queue manager (``ers_qm_cpl``, which reads
 ``wrdone.resp[1]``) takes it as a failed entry write and enters the queue's CQ error state. The
 bit is written in the cycle the last beat enters the W FIFO, before that beat's W handshake, so
@@ -532,9 +541,9 @@ read from the RAM and is not checked. Only the data channel's beats take this pa
 are queued on the packer's promise, ahead of their beats. The status and completion channels
 queue a burst only once its beats are written (up to 128 bits their commands are 16-byte
 aligned, so no closing beat follows; at 256 bits a status command's closing beat is written
-once its bytes are in, before the burst that holds it is decided), so their beats are always
-read from the RAM; the bound checker asserts
-that no other channel bypasses. An injection into the data channel's buffer
+once its bytes are in, before the burst that holds it is decided), and the cut of a failed job
+keeps the written beats of a burst queued for the AW arbiter (Failed jobs, above), so their
+beats are always read from the RAM; the bound checker asserts that no other channel bypasses. An injection into the data channel's buffer
 (``PAR_INJ``) therefore fails only the injected beats that are read from the RAM: a beat
 written into an empty buffer while the W engine waits for it is sent from the bypass, good, and
 not reported. With W back-pressured (the W FIFO full), every beat is read from the RAM.

@@ -137,6 +137,10 @@ ERROR_TESTS += [
 ERROR_TESTS += [
     "tests.test_err_late",
 ]
+# A write error in the middle of a 10-codeword job: the job cut at the error response.
+ERROR_TESTS += [
+    "tests.test_err_write_hang",
+]
 # Coverage of the datapath units: read errors with other streams still open.
 DP_COVER_ERROR_TESTS = [
     "tests.test_err_stream_drain",
@@ -147,6 +151,12 @@ ERROR_TESTS += DP_COVER_ERROR_TESTS
 ERROR_TESTS += [
     "tests.test_discard_abort",
     "tests.test_discard_read_error",
+]
+# A write error while the failed job's status records wait for the AW arbiter (B answered 20 to
+# 40 cycles after WLAST): status beats always read from their burst buffer. Its check is a bound
+# assertion, whose failure stops the bench's simulation: last, so that it stops no other test.
+ERROR_TESTS += [
+    "tests.test_err_status_bypass",
 ]
 PERF_TESTS = [
     "tests.test_enc_perf",
@@ -243,6 +253,7 @@ PAR_TESTS = [
     "tests.test_par_wbuf_data",
     "tests.test_par_wbuf_rec",
     "tests.test_par_wbuf_cpl",
+    "tests.test_par_cpl_partial",
     "tests.test_par_cbuf",
     "tests.test_par_errata",
     "tests.test_par_eflags",
@@ -312,6 +323,7 @@ WIDE_MAIN_TESTS = [
 WIDE_ERROR_TESTS = [
     "tests.test_err_read",
     "tests.test_err_write",
+    "tests.test_err_write_hang",
     "tests.test_abort_inflight",
 ]
 # RAM parity, one injection in each RAM whose word the width changes: the reorder buffer

@@ -8,16 +8,16 @@
 // first W beat waits for its own AW handshake; w_data and w_slot tag the beat on W (a data
 // channel beat, its job slot). A burst of a job that has failed goes out with WSTRB = 0; every
 // command gets its wrdone (a cut command through its marker). Completion entries are never cut.
-// A job counts as failed here from the queue manager's jobstat or from the cycle after one of
-// its data or status bursts answered SLVERR or DECERR (kept until the queue manager's failed
-// flag of the slot falls), so a write error stops the job's further bursts at once.
+// A data or status burst answered SLVERR or DECERR is reported at once on wrdone's error fields
+// (the queue manager fails the job); here the job counts as failed from the cycle after (and by
+// jobstat until the queue manager's failed flag of the slot falls), so its bursts stop at once.
 // Latency: a queued burst is in the AW register two cycles later; a beat written into an empty
 // burst buffer is on W two cycles after the write (three through the buffer's read port).
 // Throughput: one W beat per cycle, bursts back to back; one AW per cycle.
-// Parity: a beat read from a burst buffer (not one bypassed from the channel's write) whose
-// word fails its check enters the W FIFO with WSTRB = 0; perr_valid[c] pulses one cycle later
-// with the buffer word address and the job slot (job = 0 on the completion channel, whose
-// command's wrdone then carries SLVERR).
+// Parity: a beat read from a burst buffer (not bypassed from the channel's write) whose word
+// fails its check, and every later beat of a completion burst with such a beat, leaves with
+// WSTRB = 0; perr_valid[c] pulses one cycle later with the buffer word address and the job slot
+// (job = 0 on the completion channel, whose command's wrdone then carries SLVERR).
 module ers_dm_wr #(
     parameter int DW = 128,  // AXI data width
     parameter int MAX_WR = 8,  // writes outstanding
@@ -54,7 +54,7 @@ module ers_dm_wr #(
     // bytes promised on the data channel by the byte packer
     input logic data_prom_valid,
     input logic [ers_pkg::CWB_W-1:0] data_prom_bytes,
-    // command completions
+    // command completions and write errors (queue manager)
     ers_wrdone_if.src wrdone,
     // failed job slots (queue manager)
     input logic [ers_pkg::N_JOBS-1:0] failed,
@@ -77,9 +77,10 @@ module ers_dm_wr #(
   logic [N_JOBS-1:0] failed_q;  // failed, one cycle late: its fall clears b_err_fail
   logic [N_JOBS-1:0] cut_slot;
 
-  // The error's wrdone follows its B response, and the queue manager frees the slot (its failed
-  // flag falls) only after every write of the job has completed, so the mark lives from the
-  // error to the fall of failed and never reaches the slot's next job.
+  // The error also reaches the queue manager (wrdone.err), whose failed flag of the slot rises
+  // with this mark; the mark keeps the cut local, whatever the queue manager's timing. The queue
+  // manager frees the slot (the flag falls) only after every write of the job has completed, so
+  // the mark lives from the error to the fall of failed and never reaches the slot's next job.
   always_ff @(posedge clk) begin
     if (rst) begin
       b_err_fail <= '0;
@@ -140,7 +141,7 @@ module ers_dm_wr #(
   logic [N_C-1:0] buf_perr;  // buf_data failed its parity check
   logic [PAR_ADDR_W-1:0] buf_raddr[N_C];  // buffer word read by rd_beat
   logic cpl_beat;  // a completion channel beat enters the W FIFO
-  logic cpl_acc_q;  // a beat of the completion burst under way failed its parity check
+  logic cpl_acc_q;  // an earlier beat of the completion burst under way failed its parity check
   logic cpl_par_push;  // the completion burst's last beat enters the W FIFO
   logic cpl_par_fail;  // a beat of that burst failed its parity check
 
@@ -505,8 +506,11 @@ module ers_dm_wr #(
   // Parity: a beat read from its buffer is checked as it enters the W FIFO (the wrappers' byte
   // flags ORed per channel, the channel's picked); a failing beat never leaves with strobes.
   // A bypassed beat is taken from the channel's write, not read from the RAM: no check.
+  // A completion entry is one burst whose last bytes hold the phase bit: once one of its beats
+  // has failed, its later beats leave with WSTRB = 0 too, so the entry is either whole or
+  // without its phase bit (not owned by software).
   assign p_perr = !p_byp && buf_perr[p_chan];
-  assign p_zero = p_kill || p_perr;
+  assign p_zero = p_kill || p_perr || ((p_chan == WCHAN_W'(WC_CPL)) && cpl_acc_q);
 
   // Each beat carries its channel (data or not) and job slot, for the read pacing.
   ers_fifo #(
