@@ -169,6 +169,14 @@ test_regs_parity             both   RAM parity registers: PAR_CAPTURE, PAR_INJ, 
                                     counters 0; the clear of ERR_CAUSE.PARITY clears
                                     PAR_CAPTURE.VALID; a one-shot ALL fails the next entry,
                                     captured with its index
+test_regs_reg_reset          both   reg_rst alone (4 cycles; also 3, 5, 8, 16) after an odd and
+                                    an even count of accesses, the last MON_CTRL = 1 or a SCRATCH
+                                    write: the first read after it (ARVALID 2, 3 or 40 edges
+                                    after the release) answers SCRATCH's value, the next ones
+                                    their own data, MON_SNAP_COUNT +1 per snapshot; a snapshot
+                                    and a read in flight at the reset dropped (snapshot at most
+                                    once); a reg_rst between two decode jobs keeps the engine's
+                                    state
 test_desc_checks             both   bad opcode (0, 5, 15), count 0, combine with 0 or 1 copies,
                                     profile past the table (boot) or INVALID (enterprise):
                                     error status, zero counts, no AXI error detail, no data

@@ -82,6 +82,10 @@ MUTANT_REG_TESTS = [
     "tests.test_regs_w1c_strobes",
 ]
 REG_TESTS += MUTANT_REG_TESTS
+# reg_rst alone: each access executed once, the first access after it answered with its own data.
+REG_TESTS += [
+    "tests.test_regs_reg_reset",
+]
 TRAFFIC_TESTS = [
     "tests.test_desc_checks",
     "tests.test_enc_single",
