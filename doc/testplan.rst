@@ -172,8 +172,9 @@ test_regs_parity             both   RAM parity registers: PAR_CAPTURE, PAR_INJ, 
 test_regs_reg_reset          both   reg_rst alone (4 cycles; also 3, 5, 8, 16) after an odd and
                                     an even count of accesses, the last MON_CTRL = 1 or a SCRATCH
                                     write: the first read after it (ARVALID 2, 3 or 40 edges
-                                    after the release) answers SCRATCH's value, the next ones
-                                    their own data, MON_SNAP_COUNT +1 per snapshot; a snapshot
+                                    after the release; also with core_clk 0.71x and 0.25x)
+                                    answers SCRATCH's value, the next ones their own data,
+                                    MON_SNAP_COUNT +1 per snapshot; a snapshot
                                     and a read in flight at the reset dropped (snapshot at most
                                     once); a reg_rst between two decode jobs keeps the engine's
                                     state

@@ -12,11 +12,12 @@ Expected in every case: that read answers OKAY with SCRATCH's value, the accesse
 with their own data (ID, VERSION, a SCRATCH write and its read-back), and MON_SNAP_COUNT rose by
 exactly the snapshots written: each access executed once. Cases: an odd and an even count of
 accesses before the reset, the snapshot and a SCRATCH write as the last access, reset lengths of
-3, 4, 5, 8 and 16 cycles, the first access 2, 3 or 40 edges after the release. Then accesses in
-flight at the reset (a snapshot write and a read whose address handshake is taken when reg_rst_n
-falls): they are dropped with the reset (the snapshot taken at most once) and the next access
-answers with its own data. Last, with a queue configured, a reg_rst alone between two decode
-jobs: the core-domain state is kept and the second job runs (scoreboard)."""
+3, 4, 5, 8 and 16 cycles, the first access 2, 3 or 40 edges after the release, and two cases
+with core_clk slower than reg_clk (0.71x and 0.25x). Then accesses in flight at the reset (a
+snapshot write and a read whose address handshake is taken when reg_rst_n falls): they are
+dropped with the reset (the snapshot taken at most once) and the next access answers with its
+own data. Last, with a queue configured, a reg_rst alone between two decode jobs: the
+core-domain state is kept and the second job runs (scoreboard)."""
 
 import cocotb
 import pyuvm
@@ -41,6 +42,13 @@ CASES = [
     (True, "snap", 16, 2),
     (True, "write", 3, 40),
     (False, "snap", 5, 40),
+]
+# Core clock slower than the register clock (test_regs_clock_ratio's settings: core 0.71x and
+# 0.25x): (core_clk period, reg_clk period, reg_clk phase) in ps, then a case as above, the
+# reset held for at least three cycles of the slower clock.
+RATIO_CASES = [
+    ((14000, 10000, 0), (True, "snap", 5, 2)),
+    ((40000, 10000, 2000), (True, "write", 12, 2)),
 ]
 BOUND_NS = 40_000  # an access answered within 4,000 reg cycles, far above any crossing
 
@@ -85,6 +93,7 @@ class RegResetAloneTest(ErsBaseTest):
         self.port = PortCount(env.dut)
         self.errs = []
         cases = [(self.idle_case, c) for c in CASES]
+        cases += [(self.ratio_case, c) for c in RATIO_CASES]
         cases += [(self.inflight_case, (k, o)) for k in ("snap", "read") for o in (False, True)]
         cases += [(self.engine_case, ())]
         for case, args in cases:
@@ -171,10 +180,10 @@ class RegResetAloneTest(ErsBaseTest):
             self.fail(f"{where}: MON_SNAP_COUNT rose by {snaps - snaps_before} (resp "
                              f"{resp}), expected {' or '.join(map(str, snaps_added))}")
 
-    async def idle_case(self, odd, last, hold, gap):
+    async def idle_case(self, odd, last, hold, gap, where=""):
         env = self.env
         regs = env.regs
-        where = (f"{'odd' if odd else 'even'} count, last access "
+        where += (f"{'odd' if odd else 'even'} count, last access "
                  f"{'MON_CTRL = 1' if last == 'snap' else 'SCRATCH write'}, reg_rst_n low "
                  f"{hold} cycles, access {gap} edges after the release")
         env.logger.info(f"case: {where}")
@@ -200,6 +209,16 @@ class RegResetAloneTest(ErsBaseTest):
         await self.reg_reset(hold)
         await self.wait_edges_high(gap)
         await self.check_after(where, scratch, snaps_before, (added,), gap)
+
+    async def ratio_case(self, clocks, case):
+        """An idle case at other clock periods; the nominal clocks again after it."""
+        env = self.env
+        env.logger.info(f"clocks: core {clocks[0]} ps, reg {clocks[1]} ps, phase {clocks[2]} ps")
+        await env.clk.start(*clocks)
+        try:
+            await self.idle_case(*case, where=f"core {clocks[0]} ps, reg {clocks[1]} ps: ")
+        finally:
+            await env.clk.start()
 
     async def inflight_case(self, kind, odd):
         """An access whose address handshake is taken at the edge where reg_rst_n falls, then
