@@ -250,6 +250,13 @@ test_dec_perf                ent.   64-codeword RS(255,239) job, at most 8 error
                                     ``perf_dec.json``, ``perf_dec_lat64.json`` and
                                     ``perf_dec_lat128.json``; a missed target fails (after the
                                     figures are written); wrong data fails
+test_dec_perf_lat_rise       ent.   two 64-codeword RS(255,239) decode jobs (at most 8 errors a
+                                    codeword), memory read latency 2 then, with no reset, 128:
+                                    each job >= 14 input B/cycle, read busy >= 85 %, latency
+                                    <= 48 cycles worst of 64, measured as test_dec_perf
+test_enc_perf_lat_rise       ent.   two 64-codeword RS(255,239) encode jobs at memory read
+                                    latency 2 then, with no reset, 128: each job >= 15 B/cycle
+                                    written, measured as test_enc_perf
 test_dec_erasures            both   bitmap erasures with random errors (2v+e up to n-k), 2v+e =
                                     n-k and n-k+1, erasures at the first and last transmitted
                                     symbols and on correct symbols, e = n-k, overflow (e = n-k+1
@@ -989,6 +996,10 @@ test_rbd_perf              e     RS(255,239), 16 positions, 64 codewords, read l
 test_rbd_perf_223          e     RS(255,223) (profile 2 through the registers), 32 positions:
                                  >= 14 input B/cycle
 test_rbd_perf_gf10         e     RS(528,514), 14 positions: >= 12 input B/cycle
+test_rbd_list_4k           e     RS(255,239), 16 positions, 8-codeword jobs, read latency 2,
+                                 the 32-byte list 2, 6, 12, 16, 20 and 26 bytes below a 4 KB
+                                 boundary (and 32, 64 inside one page): last R to first W
+                                 <= 32 cycles for every codeword
 =========================  ====  ==============================================================
 
 Not covered by these tests: the reconstruction engine's own timing budget (constants ready,

@@ -221,6 +221,11 @@ PERF_TESTS = PERF_TESTS + DEC_PERF_TESTS
 PERF_TESTS += [
     "tests.test_dec_job_rate",
 ]
+# The decode and encode targets for the first job after the memory's read latency rises.
+PERF_TESTS += [
+    "tests.test_dec_perf_lat_rise",
+    "tests.test_enc_perf_lat_rise",
+]
 
 # Rebuild path (Architecture, "Rebuild path"): erasure-only rebuild jobs from a position list,
 # their fallback to the errors-and-erasures path, bad lists, errors and abort, counters and
@@ -242,6 +247,10 @@ RBD_PERF_TESTS = [
     "tests.test_rbd_perf_gf10",
 ]
 PERF_TESTS += RBD_PERF_TESTS
+# The rebuild latency target with the position list across a 4 KB boundary.
+PERF_TESTS += [
+    "tests.test_rbd_list_4k",
+]
 
 # RAM parity (Architecture, "RAM parity"): an injected parity error in each RAM, in two RAMs of
 # one job, in the last codeword, during an abort, and the injection's cancel; small jobs (a few
