@@ -64,6 +64,18 @@ a 4 KB page, never beyond the command. The next burst follows in the cycle it is
 Scheduling. One burst a cycle is granted round robin among the streams whose burst is ready, of
 the current job (or the descriptor stream; copy 0 only while the read pacing does not hold it),
 whose list is below its cap, with a free reorder-buffer slot and room in the AR skid buffer.
+A rebuild job's position list is granted whole before the job's copy streams: the list is the
+only data command that the queue manager issues ahead of its job's copy-0 command, the packer
+takes the whole list before the job's first codeword and the rebuild unit computes the job's
+constants from it, so while the order list's head is a bitmap-stream command with bursts still
+to grant, the copy streams request nothing (from the cycle after the list's last burst is
+granted they do). A list that crosses a 4 KB page is two bursts, both granted ahead of copy 0.
+At boot (one slot per stream) the second waits for the first to be taken by the packer's list
+intake, which needs no read of the job. An erasure bitmap is issued after the copies and read in
+step with them, so it reaches the head only after every copy command of its job has ended and
+holds nothing back. No search is involved (a compare of the head's stream), and no other job
+waits: the descriptor stream is scheduled meanwhile, and later jobs are read after the current
+one in any case.
 The grant allocates the lowest free slot and pushes the entry on the stream's list. The burst
 leaves on AR with ``ARID`` = stream number, ``ARSIZE`` = bus width and ``ARBURST`` = INCR. AR
 goes through a skid buffer, so ``ARREADY`` reaches no scheduling logic.

@@ -5,7 +5,8 @@
 // current job, and only data bursts of the current job are scheduled (a later job starts when every
 // burst of the earlier job's commands is issued). The bursts of the current job's streams (and the
 // descriptor stream, at any time) are interleaved round robin, one per cycle at most, each needing
-// a free slot and room under the stream's cap. A command of a failed job is cut: no more bursts,
+// a free slot and room under the stream's cap; a rebuild job's position list (at the order list's
+// head) is granted whole before its copy streams. A command of a failed job is cut: no more bursts,
 // one dummy entry closes it (data consumers see their last beat, QM its rddone). A job is failed
 // here from the queue manager's jobstat or from the cycle after one of its data beats answered
 // SLVERR or DECERR (kept until the queue manager's failed flag of the slot falls), so a read error
@@ -234,17 +235,31 @@ module ers_dm_rd #(
   logic sgo;
   logic s_cut;
   logic c0_paced;  // the copy-0 stream's next burst is held by the read pacing
+  logic list_first;  // the current job's position list is not yet all granted
+
+  // A rebuild job's position list is the only data command that the queue manager issues ahead
+  // of its job's copy-0 command, and the job's first codeword needs the whole list: while the
+  // order list's head is a bitmap-stream command whose bursts are not all granted (done_q of
+  // the bitmap stream still 0), the copy streams of the job request nothing. A bitmap command
+  // that follows the copies (an erasure bitmap) reaches the head only after every copy command
+  // of its job has ended, so it holds nothing back. The list's last burst is granted in the
+  // cycle its done pulses; the copies may be granted from the next cycle.
+  assign list_first = ord_valid && (ord_stream == STREAM_W'(RS_BITMAP))
+                      && (done_q[RS_BITMAP] == '0);
 
   always_comb begin
     for (int s = 0; s < N_S; s++) begin
       logic is_data;
+      logic is_copy;
       logic in_job;
       is_data = (s != int'(RS_DESC));
+      is_copy = (s == int'(RS_COPY0)) || (s == int'(RS_COPY1)) || (s == int'(RS_COPY2));
       in_job = !is_data || (ord_valid && (g_slot[s] == cur_slot));
       g_cut[s] = is_data && cut_slot[g_slot[s]];
       sreq[s] = g_valid[s] && in_job && !list_full[s] && ar_ready
                 && (g_cut[s] || (free_any && !dummy_pend[s]))
-                && !(s == int'(RS_COPY0) && c0_paced);
+                && !(s == int'(RS_COPY0) && c0_paced)
+                && !(is_copy && list_first);
     end
   end
 
