@@ -241,6 +241,13 @@ test_dec_perf                ent.   64-codeword RS(255,239) job, at most 8 error
                                     ``perf_dec.json``, ``perf_dec_lat64.json`` and
                                     ``perf_dec_lat128.json``; a missed target fails (after the
                                     figures are written); wrong data fails
+test_dec_perf_lat_rise       ent.   two 64-codeword RS(255,239) decode jobs (at most 8 errors a
+                                    codeword), memory read latency 2 then, with no reset, 128:
+                                    each job >= 14 input B/cycle, read busy >= 85 %, latency
+                                    <= 48 cycles worst of 64, measured as test_dec_perf
+test_enc_perf_lat_rise       ent.   two 64-codeword RS(255,239) encode jobs at memory read
+                                    latency 2 then, with no reset, 128: each job >= 15 B/cycle
+                                    written, measured as test_enc_perf
 test_dec_erasures            both   bitmap erasures with random errors (2v+e up to n-k), 2v+e =
                                     n-k and n-k+1, erasures at the first and last transmitted
                                     symbols and on correct symbols, e = n-k, overflow (e = n-k+1

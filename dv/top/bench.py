@@ -207,6 +207,11 @@ PERF_TESTS = PERF_TESTS + DEC_PERF_TESTS
 PERF_TESTS += [
     "tests.test_dec_job_rate",
 ]
+# The decode and encode targets for the first job after the memory's read latency rises.
+PERF_TESTS += [
+    "tests.test_dec_perf_lat_rise",
+    "tests.test_enc_perf_lat_rise",
+]
 
 # Rebuild path (Architecture, "Rebuild path"): erasure-only rebuild jobs from a position list,
 # their fallback to the errors-and-erasures path, bad lists, errors and abort, counters and
