@@ -967,6 +967,10 @@ test_rbd_perf              e     RS(255,239), 16 positions, 64 codewords, read l
 test_rbd_perf_223          e     RS(255,223) (profile 2 through the registers), 32 positions:
                                  >= 14 input B/cycle
 test_rbd_perf_gf10         e     RS(528,514), 14 positions: >= 12 input B/cycle
+test_rbd_list_4k           e     RS(255,239), 16 positions, 8-codeword jobs, read latency 2,
+                                 the 32-byte list 2, 6, 12, 16, 20 and 26 bytes below a 4 KB
+                                 boundary (and 32, 64 inside one page): last R to first W
+                                 <= 32 cycles for every codeword
 =========================  ====  ==============================================================
 
 Not covered by these tests: the reconstruction engine's own timing budget (constants ready,

@@ -233,6 +233,10 @@ RBD_PERF_TESTS = [
     "tests.test_rbd_perf_gf10",
 ]
 PERF_TESTS += RBD_PERF_TESTS
+# The rebuild latency target with the position list across a 4 KB boundary.
+PERF_TESTS += [
+    "tests.test_rbd_list_4k",
+]
 
 # RAM parity (Architecture, "RAM parity"): an injected parity error in each RAM, in two RAMs of
 # one job, in the last codeword, during an abort, and the injection's cancel; small jobs (a few
