@@ -197,8 +197,9 @@ strobed bytes), never below zero; a slot's count is cleared when its job is disp
 at zero while its job has failed. There is no idle timeout. A hold never outlasts the data ahead
 of it: every byte counted belongs to a codeword whose earlier bytes are all granted, so the
 count falls below the limit once those codewords are written, and the limit exceeds one
-codeword of the job being read. Encode jobs write more bytes than they read, so their count
-stays near zero.
+codeword of the job being read. Encode jobs write more bytes than they read, so their bytes
+inside the engine stay few; their copy-0 bytes still in memory count like a decode job's, so at
+a long memory read latency they reach the limit, and the allowance below covers them.
 
 Read-ahead allowance. Bytes granted but still in memory count against the limit, so at a memory
 read latency of ``L`` cycles a limit of a few codewords alone would give up the read rate. The
@@ -211,12 +212,20 @@ pipeline), plus an allowance:
 the bytes that the R port takes at full rate over the memory's read latency, ``L x AXI_DW/8``,
 capped at what ``AXI_MAX_RD`` bursts of 16 beats hold (``AXI_MAX_RD x 16 x AXI_DW/8`` bytes).
 ``L`` is measured in hardware on copy-0 bursts, from the AR handshake to the burst's first R
-beat, and filtered by shifts (no divider) so that one slow burst moves it little and a slower
-memory raises it within a few bursts. Register ``PACE_STATUS`` reads the filtered latency and
-the allowance in use; ``PACE_CTRL.FIXED`` replaces the measured allowance with
-``PACE_CTRL.BYTES`` (capped the same way; a fixed 0 is the limit without an allowance). The
-count itself is unchanged. The specification's decode figures hold at any memory latency that
-the reads outstanding cover, and are measured at read latencies of 2, 64 and 128 cycles.
+beat, with no divider and no averaging. A burst whose first beat follows an idle R cycle gives
+the memory's latency and sets ``L`` (up or down). A burst still waiting for its first beat while
+R carries nothing waits for the memory alone, so its age raises ``L`` as it grows: a slower memory
+raises the allowance cycle by cycle from the first burst that waits longer, before that burst's
+data arrive, so the reads of the job being read keep pace with the R port over the new latency.
+A burst that waited behind others on R took at least the memory's latency, so it lowers ``L``
+when it took less and never raises it: while R is saturated a faster memory still lowers ``L``
+burst by burst, and an allowance above the memory's latency does not outlast the bursts that it
+lets wait in memory.
+Register ``PACE_STATUS`` reads the measured latency and the allowance in use;
+``PACE_CTRL.FIXED`` replaces the measured allowance with ``PACE_CTRL.BYTES`` (capped the same
+way; a fixed 0 is the limit without an allowance). The count itself is unchanged. The
+specification's decode figures hold at any memory latency that the reads outstanding cover, and
+are measured at read latencies of 2, 64 and 128 cycles.
 
 A status-record burst never delays a data burst whose first beat is ready:
 its AW is not issued ahead of a data AW that can go.

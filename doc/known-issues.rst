@@ -242,18 +242,19 @@ Known weaknesses
   fixed read latency is at least 2 cycles and answers bursts in AR order only; the
   random-error test uses rings that do not wrap; the paired-solver test cannot observe that
   both solvers were busy at once.
-* Read pacing: the read-ahead allowance follows the copy-0 read latency measured only on bursts
-  whose first beat follows an idle R cycle, so while R is saturated it is not re-measured; after
-  reset the first job is read under the limit of three and a half codewords alone until its
-  first burst returns; its cap (``AXI_MAX_RD`` bursts) is above copy 0's reorder-buffer list cap
-  (11 bursts in enterprise), so at memory latencies beyond what 11 bursts cover the reads
-  outstanding set the rate; only read latencies of 2, 64 and 128 cycles are measured
-  (``DecPerfTest``, ``DecPerfLat64Test``, ``DecPerfLat128Test``); the smallest margin is RS(255,239)
-  at 128 cycles, 14.64 B/cycle against 14. A fixed allowance (``PACE_CTRL.FIXED``) larger than
+* Read pacing: the read-ahead allowance follows the latest copy-0 burst whose first beat
+  follows an idle R cycle, lowered by any later burst that took less and raised by the wait of a
+  burst while R is idle, so while R is saturated it can fall but not rise, with a memory whose
+  latency varies from burst to burst it varies with it (no averaging), and a memory that queues
+  the engine's reads inside itself with R idle counts that queueing as latency; its cap
+  (``AXI_MAX_RD`` bursts) is above copy 0's reorder-buffer list cap (11 bursts in enterprise), so
+  at memory latencies beyond what 11 bursts cover the reads outstanding set the rate; only read
+  latencies of 2, 64 and 128 cycles are measured (``DecPerfTest``, ``DecPerfLat64Test``,
+  ``DecPerfLat128Test``), and a rise from 2 to 128 between two jobs (``DecPerfLatRiseTest``,
+  ``EncPerfLatRiseTest``); the smallest margin is RS(255,239) at 2 cycles, 15.06 B/cycle against
+  14. A fixed allowance (``PACE_CTRL.FIXED``) larger than
   needed lets data queue inside the engine: at 128 cycles with the cap, the worst latency of a
-  64-codeword job was 69 cycles (measured once with a local test, not in the suite). Encode jobs
-  write more bytes than they read, so their count stays near zero and their reads are in effect
-  not paced.
+  64-codeword job was 69 cycles (measured once with a local test, not in the suite).
 * Monitor tests: counter saturation is proved (``make formal``, the counter bank at narrow
   widths) but not simulated, and holds at the shipped widths by reasoning only; no test drops a
   trace event in boot (its event rates never produce a drop); stall counters other than

@@ -61,9 +61,13 @@ offset   name             access  reset            fields
 0x001C   PACE_STATUS      RO      0x0              15:0 ALLOW: read-ahead allowance in use, in
                                                    bytes; 31:16 LAT: measured memory read
                                                    latency of copy-0 bursts, AR handshake to
-                                                   first R beat, in core cycles (filtered;
-                                                   saturates at AXI_MAX_RD x 16, the
-                                                   latency whose allowance is the cap)
+                                                   first R beat, in core cycles (the latest
+                                                   burst whose first beat followed an idle
+                                                   R cycle, lowered by any later burst that
+                                                   took less, raised by the wait of a burst
+                                                   while R is idle; saturates at AXI_MAX_RD
+                                                   x 16, the latency whose allowance is the
+                                                   cap)
 0x0020   IRQ_STATUS       W1C     0x0              0 ERROR: an ERR_CAUSE bit was set;
                                                    1 HALT: the pipeline halted
 0x0024   IRQ_ENABLE       RW      0x0              0 ERROR, 1 HALT

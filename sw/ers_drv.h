@@ -150,7 +150,7 @@ int ers_par_capture(struct ers_dev *dev, unsigned *ram, unsigned *addr);
  * that the R port takes over it (ers_pace_measured returns to that mode). ers_pace_fixed sets
  * the allowance to `bytes` instead (0: no allowance, the pacing limit alone); the engine
  * caps it at ers_pace_cap bytes. A value past the 16-bit field returns ERS_ERR_INVAL and
- * writes nothing. ers_pace_status reads the allowance in use (bytes) and the filtered read
+ * writes nothing. ers_pace_status reads the allowance in use (bytes) and the measured read
  * latency (core cycles); either pointer may be NULL. */
 void ers_pace_measured(struct ers_dev *dev);
 int ers_pace_fixed(struct ers_dev *dev, unsigned bytes);

@@ -30,7 +30,7 @@ ers_dm_wr          write engine: three channels, AW arbiter, W engine
 ers_dm_wr_chan     one write channel: command FIFO, realigner, burst buffer, burst issuer
 ers_dm_wr_resp     B tracking per channel, wrdone per command
 ers_dm_pace        read pacing: exact count of bytes ahead of the W port, copy-0 read latency
-                   measurement and filter, read-ahead allowance, limit per job slot
+                   measurement, read-ahead allowance, limit per job slot
 =================  ===========================================================================
 
 Read engine
@@ -340,38 +340,54 @@ one ID in order, so a FIFO of ``AXI_MAX_RD`` entries in AR order pairs them: the
 writes an entry, each entry counts the cycles since (reading 1 in the cycle after its AR) and
 saturates at the cap's latency, ``CAP_LAT`` = ``AXI_MAX_RD x 16`` cycles (256 at the enterprise
 and wide sets, 64 at boot); the copy-0 R beat that starts a burst (the first after reset or after a
-copy-0 ``RLAST``) pops the head entry. It is a sample only if the R channel carried no beat (of
-any ID) in the cycle before: a first beat that follows another beat at once may have waited
-behind earlier bursts on R, and that wait is queueing at the R port, not memory latency (counted,
-it would raise the allowance, so the reads outstanding, so the wait: the allowance would run to
-the cap). A sample ``x`` is the popped entry's count (so ``x`` <= ``CAP_LAT``). At a memory
-that answers every burst ``L`` cycles after its AR, at the earliest, and then as fast as R
-allows, every sample is ``L``; with the R channel saturated no sample is taken, and the
-filtered latency keeps its value.
+copy-0 ``RLAST``) pops the head entry. A sample ``x`` is the popped entry's count (so ``x`` <=
+``CAP_LAT``). A first beat that follows an idle R cycle (no beat of any ID in the cycle before)
+gives a direct sample: nothing on R was ahead of it, so its count is the memory's latency. A
+first beat that follows another beat at once may have waited behind earlier bursts on R; that
+wait is queueing at the R port, not memory latency, so such a sample bounds the memory's latency
+from above only. At a memory that answers every burst ``L`` cycles after its AR, at the
+earliest, and then as fast as R allows, every direct sample is ``L`` and every other sample at
+least ``L``.
 
-Filter. The filtered latency ``lf`` is kept in 1/16 cycles (4 fractional bits), reset to 0. The
-first sample after reset loads it: ``lf = 16 x``. Every later sample moves it a quarter of the
-way, the division an arithmetic shift that rounds down: ``lf = lf + floor((16 x - lf) / 4)``.
-``PACE_STATUS.LAT`` reads ``lf`` rounded to whole cycles, ``floor((lf + 8) / 16)``. So with
-every burst answered after ``L`` cycles, ``LAT`` reads ``L`` from the first sample on (the
-first copy-0 burst after reset is one: no other R beat precedes it at once, unless another
-stream's burst ends in the cycle before); after a
-change of the samples to ``L`` the difference shrinks to 3/4 at each sample (above ``L`` it
-reaches ``L`` exactly; from below it ends within 3/16 cycle under it, which reads ``L``): a
-difference of ``D`` cycles is within 2 cycles after ``ceil(log(D/2) / log(4/3))`` samples (8
-for 20 cycles, 13 for 64). One burst of ``CAP_LAT`` raises ``LAT`` by at most a quarter of
-``CAP_LAT - LAT``.
+Measured latency. The measured latency (``PACE_STATUS.LAT``, below) is kept in whole cycles,
+reset to 0, and is updated once per sample, with no averaging:
+
+* a direct sample replaces it, up or down;
+* any other sample replaces it only when lower. Counted as a rise, the wait on R would raise the
+  allowance, so the reads outstanding, so the wait: the allowance would run to the cap;
+* in a cycle with no R beat (of any ID) while a copy-0 burst awaits its first beat (the FIFO's
+  head entry; the FIFO never fills, copy 0's list cap being below ``AXI_MAX_RD``), the head's
+  count replaces it when higher. R is free, so that burst waits for the memory alone, and its
+  direct sample will be at least its count.
+
+A sample is at least 1, so the first copy-0 burst after reset sets ``LAT`` (it is a direct sample:
+no other R beat precedes it at once, unless another stream's burst ends in the cycle before).
+So with every burst answered after ``L`` cycles, ``LAT`` reads ``L`` from the first sample on.
+A slower memory is in ``LAT`` from the first cycle in which a burst has waited longer than
+``LAT`` with R idle, and rises with that burst's wait, one cycle a cycle, until its direct sample
+arrives; each step is in the allowance four cycles later and in the limit five cycles later
+(below). While the first bursts of a job wait, the allowance therefore grows by ``AXI_DW/8``
+bytes a cycle, what the R port will take, and the bursts granted against it keep pace with R:
+in a job read after the latency has risen, or after reset, R does not idle after the first data
+for want of reads granted. A faster memory is in ``LAT`` from its first direct sample too, and
+while R is saturated from the first burst that took less than ``LAT``.
+This matters because an allowance above the memory's latency keeps that many bytes waiting in
+memory, which keeps R busy: a measurement from direct samples alone would keep the allowance
+(no direct sample comes), while the surplus drifts into the engine at the difference between the
+R port's rate and the write port's and lengthens the latency of a long job's codewords. One
+slow burst raises ``LAT`` to its wait until the next direct sample or faster burst.
 
 Allowance. In measured mode (``PACE_CTRL.FIXED`` = 0) it is ``LAT x AXI_DW/8`` bytes (a shift),
 which never exceeds the cap ``AXI_MAX_RD x 16 x AXI_DW/8`` (4096 bytes at the enterprise set,
 8192 at the wide set, 256 at boot) since ``LAT`` <= ``CAP_LAT``; with ``PACE_CTRL.FIXED`` = 1 it is
 ``min(PACE_CTRL.BYTES, cap)``. ``PACE_STATUS.ALLOW`` reads the allowance in use, ``LAT`` the
-filtered latency (Registers, ``PACE_CTRL`` and ``PACE_STATUS``); both are registers. Until the
+measured latency (Registers, ``PACE_CTRL`` and ``PACE_STATUS``); both are registers. Until the
 first sample after reset the allowance is 0 in measured mode: the limit is ``K`` codewords.
 
-Registered steps of the limit. The sample is registered in the cycle after its R beat, ``lf`` in
-the next, ``LAT`` in the next (PACE_STATUS.LAT changes three cycles after the R beat), the
-allowance in the next (four cycles; ``PACE_CTRL`` is registered once before it, so a new
+Registered steps of the limit. The sample is registered in the cycle after its R beat (a
+waiting burst's count in the cycle after the wait cycle), the
+measured latency in the next, ``LAT`` (a copy of it) in the next (PACE_STATUS.LAT changes three
+cycles after the R beat), the allowance in the next (four cycles; ``PACE_CTRL`` is registered once before it, so a new
 ``PACE_CTRL`` value is in the allowance two cycles after it reaches the unit). The limit of each
 job slot is a register, the ``K`` part plus the allowance, formed in the cycle after the
 allowance changes: a sample is in the limit in use from the fifth cycle after its R beat. The
@@ -379,12 +395,14 @@ allowance changes: a sample is in the limit in use from the fifth cycle after it
 profile: ``K`` times ``cw_bytes`` or ``msg_bytes``, a constant factor), registered and written to
 the slot in the next cycle, and kept until the job's last codeword has passed the merge
 (``out_done``); the slot's limit is in use from the third cycle after the announcement, and until
-then the job's copy-0 bursts are held. The longest paths of the pacing are the filter's step (a
-subtraction and an addition of 13 bits in series at the enterprise set) and, as before, the
-comparison of the sum with the limit of the presented slot into the scheduler's hold.
+then the job's copy-0 bursts are held. The longest path of the pacing is the comparison of the
+sum with the limit of the presented slot into the scheduler's hold; the measured latency's step
+is one compare of 9 bits (enterprise) and a multiplexer.
 
-Encode jobs write more bytes than they read (``cw_bytes`` for ``msg_bytes``), so their count
-stays near zero and they are held only by the counts of other jobs.
+Encode jobs write more bytes than they read (``cw_bytes`` for ``msg_bytes``), so their bytes
+inside the engine stay few. Their copy-0 bursts are counted and sampled like a decode job's:
+at a long memory read latency the bytes granted and still in memory reach the limit, and the
+allowance covers them.
 
 Freedom from deadlock of the pacing. A hold needs the sum at the limit in use of the job being
 read, ``J``, the current job of the read scheduler; every earlier job's bursts are all granted,
@@ -451,25 +469,29 @@ to the W handshake of its first byte; ``PACE_STATUS`` read after the job:
 memory   input B/cycle  read busy  latency (64)  latency (64)  isolated    PACE_STATUS
 latency  (>= 14)        (>= 85%)   worst, cyc    median, cyc   codeword    LAT, ALLOW
 =======  =============  =========  ============  ============  ==========  =================
-2        15.44          96.5%      39            37.5          38          2, 32
-64       15.50          96.9%      40            39            39          64, 1024
-128      14.64          91.5%      43            41            39          128, 2048
+2        15.06          94.1%      41            39            40          2, 32
+64       15.48          96.8%      42            40            41          64, 1024
+128      15.56          97.2%      44            41            41          128, 2048
 =======  =============  =========  ============  ============  ==========  =================
 
-The memory's own figures on the job's 64 copy-0 bursts (AXI monitor): AR to first R at least
-the latency set and at most 41, 103 and 219 cycles (bursts that waited behind earlier ones on
-R); ``RREADY`` never low. With the limit of ``K`` codewords alone the rate would fall to about
+Each test starts from reset, so the job's first bursts are granted under the limit of ``K``
+codewords alone (892 bytes: four bursts of 256). While they wait for the memory, R carries
+nothing and the first burst's wait raises ``LAT`` a cycle at a time (Measured latency, above),
+so the allowance grows by 16 bytes a cycle and further bursts are granted at about the R port's
+rate before the first data arrive: R does not idle inside the measured window for want of
+reads. The memory's own figures on the job's 64 copy-0 bursts (AXI monitor): AR to first R at
+least the latency set, and longer for bursts that waited behind earlier ones on R; ``RREADY``
+never low. With the limit of ``K`` codewords alone the rate would fall to about
 ``892 / (38 + L)`` bytes per cycle, 8.7 at ``L`` = 64 (an estimate; not measured with this
-memory). At 128 cycles the longest latencies come among the job's first 20 codewords (43 at the
-16th) and the later ones are 41 or 42 cycles. The rate at 128 cycles is below the one at 64 as
-the reset value predicts (reasoned, not traced): each test starts from reset, so the job's first
-bursts are granted under the limit of ``K`` codewords alone (892 bytes: four bursts of 256, 64
-R beats), the first sample arrives with the first data, ``L`` cycles after its AR, and the
-bursts granted once the allowance is in the limit (five cycles later) deliver their first data
-``L`` cycles after that: R idles for about ``L - 58`` cycles inside the measured window, about 6
-at 64 cycles and 70 at 128. Later jobs start with the filter at the memory's latency.
-In the same run of the bench (all 11 of its tests pass): ``EncPerfTest`` 15.95 and
-``EncPerfLat128Test`` 15.48 bytes per cycle, ``DecPerfGf10Test`` and ``DecPerfGf10Lat128Test``
+memory). The same with no reset between two jobs, the memory's latency raised from 2 to 128
+cycles after the first (``DecPerfLatRiseTest``): the second job 15.54 input bytes per cycle,
+read busy 97.1%, worst latency 45 cycles; ``EncPerfLatRiseTest`` (two encode jobs, the same
+latencies): the second job 15.95 bytes per cycle. And the other way (a local test, not in the
+suite): a job at 128 cycles, then two at 2: the second and third 15.03 and 15.00 input bytes
+per cycle, worst latency 41 each, ``LAT`` 2 after each (the first burst of the second job is a
+direct sample).
+In the same run of the bench (a quick build; all 17 of its tests pass): ``EncPerfTest`` 15.95 and
+``EncPerfLat128Test`` 15.95 bytes per cycle, ``DecPerfGf10Test`` and ``DecPerfGf10Lat128Test``
 (RS(528,514)) 16.0 input bytes per cycle, ``CombinePerfTest`` 5.18 output bytes per cycle.
 
 B tracking. Per channel, a FIFO holds every arbitrated burst or marker in order, and a FIFO holds
@@ -954,9 +976,12 @@ Checkers
 Known limitations
 -----------------
 
-* The read-ahead allowance follows the copy-0 read latency measured on bursts whose first beat
-  comes after an idle R cycle; while R is saturated no sample is taken, and a memory whose
-  latency varies from burst to burst is followed a quarter of the way per sample. Its cap
+* The read-ahead allowance follows the latest copy-0 burst whose first beat came after an idle
+  R cycle, lowered by any later burst that took less and raised by the wait of a burst while R
+  is idle; while R is saturated it can fall but not rise, and a memory whose latency varies from
+  burst to burst is followed burst by burst, with no averaging, so the allowance varies with
+  it; a memory that queues the engine's own reads inside itself, with R idle between bursts,
+  counts that queueing as latency. Its cap
   (``AXI_MAX_RD`` bursts) is above copy 0's list cap (11 bursts of 16 at the enterprise set), so
   at read latencies beyond what 11 bursts cover the reads outstanding, not the allowance, set
   the rate; only 2, 64 and 128 cycles were measured (above). A fixed allowance

@@ -41,7 +41,7 @@ package ers_reg_pkg;
   localparam int STATUS_HALTED = 1;
   // PACE_CTRL: 15:0 fixed allowance in bytes, 16 FIXED (1: the fixed allowance replaces the
   // measured one). PACE_STATUS: 15:0 allowance in use in bytes, 31:16 measured read latency in
-  // core cycles (the filter's integer part).
+  // core cycles.
   localparam int PACE_BYTES_LSB = 0;
   localparam int PACE_BYTES_W = 16;
   localparam int PACE_FIXED_BIT = 16;

@@ -6,11 +6,14 @@
 // read-ahead allowance.
 // Count per job slot: + command bytes of each granted copy-0 burst, - strobed bytes of each
 // data W beat of the slot, never below zero, cleared by the slot's copy-0 read command, zero
-// while the slot has failed. Allowance: min(cap, L_f x AXI_DW/8) bytes, L_f the filtered
-// copy-0 read latency (AR handshake to a first R beat after an idle R cycle, EWMA of weight
-// 1/4), or min(cap, pace_fixed_bytes) with pace_fixed; cap = AXI_MAX_RD x 16 x AXI_DW/8.
+// while the slot has failed. Allowance: min(cap, L x AXI_DW/8) bytes, L the measured copy-0
+// read latency (AR handshake to a burst's first R beat: the last burst whose first beat
+// followed an idle R cycle, lowered by any later burst that took less, raised by the age of a
+// burst still waiting with R idle), or min(cap, pace_fixed_bytes) with pace_fixed;
+// cap = AXI_MAX_RD x 16 x AXI_DW/8.
 // Latency (cycles): a grant is in the sum from the third cycle after it, a W beat from the
-// fourth; a latency sample is in the limit in use from the fifth cycle after its R beat.
+// fourth; a latency sample is in the limit in use from the fifth cycle after its R beat (or
+// after its wait cycle).
 // Handshakes: none of its own; it observes the AXI AR and R handshakes and the W handshakes.
 module ers_dm_pace #(
     parameter int AXI_DW = 128,  // AXI data width
@@ -88,8 +91,6 @@ module ers_dm_pace #(
   localparam int PC_W = $clog2(KLIM_MAX + CAP + 16 * (AXI_DW / 8) + 1);  // counts and limits
   localparam int AL_W = ers_reg_pkg::PACE_BYTES_W;  // allowance, bytes
   localparam int LAT_W = $clog2(CAP_LAT + 1);  // latency sample, cycles (saturated)
-  localparam int LF_FRAC = 4;  // fractional bits of the filtered latency
-  localparam int LF_W = LAT_W + LF_FRAC;
   localparam int SB_W = BEAT_LG + 1;  // strobed bytes of one W beat
   localparam int TS_N = AXI_MAX_RD;  // copy-0 bursts outstanding, at most
   localparam int TS_PW = (TS_N > 1) ? $clog2(TS_N) : 1;
@@ -110,7 +111,8 @@ module ers_dm_pace #(
   logic                        r_first_q;  // the next copy-0 R beat starts a burst
   logic                        r_first;  // first R beat of a copy-0 burst
   logic                        r_any_q;  // an R handshake (any ID) in the cycle before
-  logic                        smp;  // a first beat after an R cycle without a beat: a sample
+  logic                        smp_idle;  // the first beat follows an R cycle without a beat
+  logic                        r_wait;  // no R beat while a copy-0 burst awaits its first beat
   logic [TS_PW-1:0]            ts_wp_q;
   logic [TS_PW-1:0]            ts_rp_q;
   logic [ TS_N-1:0][LAT_W-1:0] age_q;  // cycles since each entry's AR handshake
@@ -118,9 +120,16 @@ module ers_dm_pace #(
   assign ar_c0 = arvalid && arready && (arid == AXI_ID_W'(RS_COPY0));
   assign r_c0 = rvalid && rready && (rid == AXI_ID_W'(RS_COPY0));
   assign r_first = r_c0 && r_first_q;
-  // A burst whose first beat follows another beat at once may have waited behind it on R:
-  // that wait is not memory latency, so only a first beat after an idle R cycle is a sample.
-  assign smp = r_first && !r_any_q;
+  // Every first beat is a sample. A burst whose first beat follows another beat at once may have
+  // waited behind it on R: that wait is not memory latency, so such a sample bounds the
+  // latency from above only, and it may lower the measured latency but never raise it
+  // (counted as a rise it would raise the allowance, so the reads outstanding, so the wait).
+  assign smp_idle = !r_any_q;
+  // A burst that awaits its first beat while R carries no beat waits for the memory alone, so
+  // its age is a lower bound of the memory's latency: it raises the measured latency while the
+  // burst waits, before its data arrive. The entries never fill (copy 0's reorder-buffer cap
+  // is below AXI_MAX_RD), so equal pointers mean none is outstanding.
+  assign r_wait = !(rvalid && rready) && (ts_wp_q != ts_rp_q);
 
   function automatic logic [TS_PW-1:0] ts_next(input logic [TS_PW-1:0] p);
     return (int'(p) == TS_N - 1) ? '0 : p + TS_PW'(1);
@@ -147,52 +156,48 @@ module ers_dm_pace #(
     end
   end
 
-  // Filter, one registered step per sample: lf = lf + (x - lf) / 4, in 1/16 cycles, the
-  // division an arithmetic shift (rounds down). The first sample after reset loads lf = x.
-  logic                    smp_q;
-  logic        [LAT_W-1:0] smp_x_q;  // the sample, cycles
-  logic                    seen_q;  // a sample was taken since reset
-  logic        [ LF_W-1:0] lf_q;  // filtered latency, LF_FRAC fractional bits
-  logic signed [ LF_W+1:0] lf_diff;
-  logic        [ LF_W-1:0] lf_next;
-  logic        [   LF_W:0] lf_round;
-  logic        [LAT_W-1:0] lat_q;  // filtered latency rounded to whole cycles
-
-  always_ff @(posedge clk) begin
-    if (rst) smp_q <= 1'b0;
-    else smp_q <= smp;
-  end
-
-  always_ff @(posedge clk) begin
-    if (smp) smp_x_q <= age_q[ts_rp_q];
-  end
-
-  assign lf_diff = $signed({2'b00, smp_x_q, LF_FRAC'(0)}) - $signed({2'b00, lf_q});
-  assign lf_next = seen_q ? LF_W'($signed(
-      {2'b00, lf_q}
-  ) + (lf_diff >>> 2)) : {smp_x_q, LF_FRAC'(0)};
+  // Measured latency, one registered step per sample or wait cycle: a sample after an idle R
+  // cycle is the memory's latency and replaces it (up or down); a sample after a beat replaces
+  // it only when lower, so while R is saturated a faster memory still lowers it, burst by burst;
+  // the age of a burst waiting with R idle replaces it when higher, so a slower memory raises
+  // it cycle by cycle from the first burst that waits longer. Reset to 0.
+  logic             smp_q;  // a first beat one cycle ago: x is its sample
+  logic             smp_idle_q;
+  logic             wait_q;  // a wait cycle one cycle ago: x is the waiting burst's age
+  logic [LAT_W-1:0] smp_x_q;  // the sample or the age, cycles
+  logic [LAT_W-1:0] lat_meas_q;  // measured latency, cycles
+  logic [LAT_W-1:0] lat_q;  // the same, one cycle later (PACE_STATUS.LAT)
+  logic             lat_take;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      seen_q <= 1'b0;
-      lf_q   <= '0;
-    end else if (smp_q) begin
-      seen_q <= 1'b1;
-      lf_q   <= lf_next;
+      smp_q  <= 1'b0;
+      wait_q <= 1'b0;
+    end else begin
+      smp_q  <= r_first;
+      wait_q <= r_wait;
     end
   end
 
-  // Whole cycles, rounded to nearest; lf never exceeds CAP_LAT, so neither does the result.
-  logic [  LAT_W-1:0] lat_d;
-  logic               lat_d_unused;  // carry of the rounding: never set
-  logic [LF_FRAC-1:0] lat_frac_unused;  // fraction below the rounding
+  // The head entry is the burst whose first beat comes next: at a first beat its sample, in a
+  // wait cycle the waiting burst's age (r_first and r_wait never hold together).
+  always_ff @(posedge clk) begin
+    if (r_first || r_wait) begin
+      smp_idle_q <= smp_idle;
+      smp_x_q    <= age_q[ts_rp_q];
+    end
+  end
 
-  assign lf_round = {1'b0, lf_q} + (LF_W + 1)'(1 << (LF_FRAC - 1));
-  assign {lat_d_unused, lat_d, lat_frac_unused} = lf_round;
+  assign lat_take = smp_q ? (smp_idle_q || smp_x_q < lat_meas_q) : (wait_q && smp_x_q > lat_meas_q);
+
+  always_ff @(posedge clk) begin
+    if (rst) lat_meas_q <= '0;
+    else if (lat_take) lat_meas_q <= smp_x_q;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) lat_q <= '0;
-    else lat_q <= lat_d;
+    else lat_q <= lat_meas_q;
   end
 
   // ---------------------------------------------------------------- allowance in use

@@ -58,12 +58,15 @@ answering every read burst a fixed number of cycles after its AR (the read laten
 | figure | read latency | measured | requirement |
 |---|---|---|---|
 | RS(255,239) decode input, 64 codewords, at most 8 errors each | 2 | 15.06 B/cycle, AXI read busy 94.1% | at least 14 B/cycle, 85% |
-| | 64 | 15.43 B/cycle, 96.4% | |
-| | 128 | 14.61 B/cycle, 91.3% | |
+| | 64 | 15.48 B/cycle, 96.8% | |
+| | 128 | 15.56 B/cycle, 97.2% | |
+| | 2, then 128 (second job, no reset) | 15.54 B/cycle, 97.1% | |
 | RS(255,239) last R to first W of a codeword, isolated / worst of 64 (median) | 2 | 40 / 41 cycles (39) | at most 48 |
 | | 64 | 41 / 42 cycles (40) | |
-| | 128 | 41 / 45 cycles (41) | |
-| RS(255,239) encode, 64 codewords | 2 / 128 | 15.95 / 15.48 B/cycle | at least 15 B/cycle |
+| | 128 | 41 / 44 cycles (41) | |
+| | 2, then 128 (second job, worst of 64) | 45 cycles | |
+| RS(255,239) encode, 64 codewords | 2 / 128 | 15.95 / 15.95 B/cycle | at least 15 B/cycle |
+| | 2, then 128 (second job, no reset) | 15.95 B/cycle | |
 | RS(528,514) decode input, 64 codewords, at most 7 errors each | 2 / 128 | 16.0 / 16.0 B/cycle, AXI read busy 100% | at least 12 B/cycle |
 | three-read combine-and-decode of RS(255,239), output | AxiRam's own | 5.18 B/cycle | at least 4.5 B/cycle |
 | RS(255,239) decode with every trace event and counter snapshots running | AxiRam's own | 15.07 B/cycle either way | unchanged |
@@ -77,7 +80,8 @@ scan of the error locator alone at 2P positions a cycle (8 pair rows for RS(255,
 from the value scan that fills the errata store. The read pacing counts the bytes between the
 read scheduler and the write port per job slot, exactly, against a limit of three and a half
 codewords plus a read-ahead allowance: the bytes the R port takes over the memory's read
-latency, measured on copy-0 bursts and filtered, or fixed by register (`PACE_CTRL`,
+latency, measured on copy-0 bursts (a slower or faster memory from the first burst that
+shows it), or fixed by register (`PACE_CTRL`,
 `PACE_STATUS`; specification, "Read pacing"). The job rate of short jobs is bounded by the four
 job slots (queue manager chapter).
 
