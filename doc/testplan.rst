@@ -152,7 +152,7 @@ test_regs_pace               both   PACE_CTRL and PACE_STATUS (cap AXI_MAX_RD x 
                                     cycles enterprise, 32 boot) and at the cap's, AXI_MAX_RD x
                                     16 (256, 64), LAT = L; at a slower memory (320, 80) ALLOW
                                     the cap and LAT the cap's latency (the data mover chapter's
-                                    measurement and filter); always ALLOW = min(cap, LAT x
+                                    measured latency); always ALLOW = min(cap, LAT x
                                     AXI_DW/8); a phase with FIXED = 1 keeps ALLOW at BYTES
                                     under traffic
 test_regs_parity             both   RAM parity registers: PAR_CAPTURE, PAR_INJ, ERR_CAUSE and

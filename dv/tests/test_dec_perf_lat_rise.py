@@ -1,7 +1,7 @@
 """RS(255,239) decode rate after the memory's read latency rises (Architecture, "Read-ahead
-allowance": the filtered latency rises "within a few bursts" of a slower memory, and the
-specification's decode figures hold at any memory latency that the reads outstanding cover;
-the targets as the specification's targets table measures them, env.perf.TARGETS). The test
+allowance": a slower memory raises the allowance "cycle by cycle from the first burst that
+waits longer", and the specification's decode figures hold at any memory latency that the
+reads outstanding cover; the targets as the specification's targets table measures them, env.perf.TARGETS). The test
 memory answers every read burst 2 cycles after its AR (the test memory's fixed read latency);
 a 64-codeword decode job of at most 8 errors a codeword runs; then, with no reset, the memory
 answers 128 cycles after AR and a second such job runs. For each job, and the second is the one

@@ -1,5 +1,6 @@
 """RS(255,239) encode rate after the memory's read latency rises (Architecture, "Read-ahead
-allowance": the filtered latency rises "within a few bursts" of a slower memory; the encode
+allowance": a slower memory raises the allowance "cycle by cycle from the first burst that
+waits longer"; the encode
 target as the specification's targets table measures it, env.perf.TARGETS). The test memory
 answers every read burst 2 cycles after its AR (the test memory's fixed read latency); a
 64-codeword encode job runs; then, with no reset, the memory answers 128 cycles after AR and a

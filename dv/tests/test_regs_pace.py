@@ -10,7 +10,7 @@ pacing" and "Read-ahead allowance"). The cap is AXI_MAX_RD x 16 x AXI_DW/8 bytes
   read burst (boot: bursts one at a time), with the test memory answering every read burst a
   fixed number of cycles after its AR (checked on the bus: every copy-0 burst of the phase has
   that latency). After each phase, at FIXED = 0, ALLOW = min(cap, LAT x AXI_DW/8), and LAT
-  reads that latency (the data mover chapter's filter reads a constant latency exactly): the
+  reads that latency (the data mover chapter's measurement reads a constant latency exactly): the
   latency whose allowance is half the cap, then the one whose allowance is the cap
   (AXI_MAX_RD x 16 cycles); then a slower memory, past the cap: ALLOW is the cap and LAT reads
   the cap's latency (the chapter's sample saturates there).
@@ -26,9 +26,9 @@ from env.reg_checks import RegCheckError
 from env.regmap import R, field
 from env.stimulus import decode_job
 
-# Bursts of each measuring phase: the specification's filter raises the latency "within a few
-# bursts" (the data mover chapter's: a difference of 128 cycles within 2 after 15 samples); the
-# phase gives it this many at the new latency.
+# Bursts of each measuring phase: the specification's measurement takes a new latency from the
+# phase's first bursts (the data mover chapter, "Measured latency"); the phase gives it this many
+# at the new latency.
 PHASE_BURSTS = 32
 
 
@@ -143,9 +143,9 @@ class RegsPaceTest(ErsBaseTest):
 
         # A latency whose allowance is half the cap, the latency whose allowance is the cap,
         # then a slower memory past it. The data mover chapter ("Latency measurement",
-        # "Filter"): a sample counts the cycles from the AR handshake to the first R handshake,
-        # saturating at the cap's latency AXI_MAX_RD x 16; the filter at constant samples L
-        # reads L (from below it ends within 3/16 cycle under L, rounded to L).
+        # "Measured latency"): a sample counts the cycles from the AR handshake to the first R
+        # handshake, saturating at the cap's latency AXI_MAX_RD x 16; at constant samples L the
+        # measurement reads L.
         cap_lat = cap // nb
         slow = [cap_lat // 2, cap_lat, 5 * cap_lat // 4]
         await phase(slow[0], "first latency")
