@@ -80,9 +80,12 @@ Unbuilt features and checks
   40,000 cells (data mover 61,825, Chien search 51,634, monitor 48,179, queue manager 43,015)
   each need 12 to 15 GB in detailed routing and the machine to themselves beside at most one
   small unit, and were not started. The present design differs from b5776b9 in the syndrome
-  computer (the erased-lane count), the rebuild unit, the data mover's read pacing and the top
-  level, so the syndrome computer's layout is not of the present design. ``make gate`` passed
-  on the b5776b9 netlist (README). ``make synth CONFIG=enterprise`` of b5776b9 was started and
+  computer, the rebuild unit, the data mover (read scheduling, read pacing, the write engine's
+  error cut and completion strobes), the queue manager's job table, the register crossing and
+  the top level, so no synthesis, layout or gate-level figure in the README is of the present
+  design. ``make gate`` passed on the b5776b9 netlist (README). The constraints' table of unit
+  feedthroughs (``syn/ers.sdc``) comes from a cone check of the boot RTL, not of a netlist, and
+  the top's own piece (about 20,000 unit pins at 5 % utilization) has not been placed. ``make synth CONFIG=enterprise`` of b5776b9 was started and
   stopped after 2 hours 36 minutes, in ABC's mapping of the monitor, so that the landing's CI
   run had the machine; the README's enterprise synthesis figures are of the release 1.0 design.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
@@ -191,6 +194,27 @@ Known weaknesses
   synchronized reset under random initial state; not investigated.
 * A core-domain reset shorter than three reg_clk cycles may be missed by the register block's
   crossing (the access is then answered as without a reset).
+* Reset synchronizer (``ers_rst_sync``): its output flop takes the raw reset input as well as
+  the synchronized one (fast assertion with synchronous-reset flops), so the output can go
+  metastable in the cycle the reset input rises asynchronously; not analysed.
+* Register block: the dropped answer of ``reg_rst`` alone (an access whose request reached the
+  core domain before the reset was seen there) is reached by no test case of the suite; the
+  bound checker's assertions on the crossing hold whenever it happens, and a harness outside the
+  suite (random resets of either side at nine clock ratios) exercised it.
+* RAM parity tests: ``PAR_INJ`` has no beat select, so a completion entry whose later beat alone
+  fails is not tested (``ParCplPartialTest`` fails the first one to four beats of an entry), and
+  the half-beat entry of the wide configuration is run by no parity test.
+* Write errors: the bound on reads after a job's write error response (no copy-0 AR more than 3
+  cycles after the failing B handshake, ``WriteErrorHangTest``) is the test's reading of "from the
+  cycle after" with the AR skid buffer; the specification gives no figure.
+* Test runner: a bound assertion that fails stops the simulation of its bench, so the bench's
+  later test cases are reported failed without a message of their own (``StatusBypassTest`` is
+  placed last in the error benches for this). ``test_dec_perf.py`` and ``test_enc_perf.py`` hold
+  several test classes each (one per memory latency), against one test per file.
+* Read scheduling: a decode job's erasure bitmap is issued after its copy-0 command, so its first
+  codeword may wait about one copy-0 burst for the bitmap; not measured. The first job after
+  reset writes its first W beat about 35 cycles later after its first R than later jobs do; not
+  investigated.
 * A descriptor fetch burst can wait for a free reorder-buffer slot while the write channel is
   stopped (the slots are shared by all read streams, as the architecture specifies).
 * Solver: an e = 0 codeword loaded in the cycle of the previous codeword's last iteration takes

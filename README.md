@@ -90,7 +90,7 @@ corner for setup, both corners for hold, before placement). Enterprise: the rele
 before RAM parity and the rebuild path (`make synth CONFIG=enterprise`, 108 minutes of synthesis
 and timing on a shared machine). Boot: the design of commit b5776b9 (RAM parity and the rebuild
 path, the rebuild unit then taking the erasure unit's errata syndromes), the netlist that the
-layouts below come from (`make synth CONFIG=boot`, 67 minutes of synthesis on a loaded machine,
+earlier layouts below came from (`make synth CONFIG=boot`, 67 minutes of synthesis on a loaded machine,
 the flow's synthesis step of `make pnr`):
 
 | | enterprise | boot |
@@ -125,24 +125,18 @@ The boot figures grew with RAM parity (parity bits in every RAM word, checks and
 the rebuild path (the rebuild unit, the errata merge, slot-addressed errata in the codeword
 buffer) from the release 1.0 design's 255,391 cells and 37,043 um2.
 
-`make pnr` (boot, unit by unit, thirteen units with the rebuild unit) is under way on the
-netlist of the boot synthesis above (commit b5776b9), its unit steps run one unit at a time
-(`syn/pnr/unit.tcl`, then the flow with `UNIT`, as the target runs them). Laid out and passing (every net
-routed, no router DRC violation, setup and hold met at both corners, every port with a delay;
-`syn/pnr/summary.py`):
+`make pnr` lays out the boot configuration in fifteen pieces from one whole-top synthesis: the
+thirteen units, the errata merge (`ers_cbuf_arb`) and the top's own logic (`ers_top` with the
+units cut out), each from `syn/config.mk` and `syn/ers.sdc`, whose boundary budgets add up to
+the period along every path between units and whose minimum delays are a flop's launch
+(integration guide, "Layout"). No piece has been laid out with these constraints, so no layout
+figure stands for the present design (known-issues list). With the earlier constraints (30 % of
+the period outside every port of a unit, one value for minimum and maximum), from the boot
+netlist of commit b5776b9, the syndrome computer, the register block and the packer and
+combiner were laid out and met their clocks at both corners; those runs do not count for the
+release.
 
-| unit | setup, slow / fast corner, ps | hold, slow / fast corner, ps |
-|---|---|---|
-| syndrome computer (ers_syn) | +543.8 / +986.9 | +59.2 / +3.8 |
-| register block (ers_regs) | +987.7 / +1187.1 | +58.8 / +3.6 |
-| packer and combiner (ers_rc) | +588.9 / +996.9 | +59.0 / +3.6 |
-
-The other units are not laid out from this netlist (known-issues list); the earlier layouts of
-nine units were of three earlier designs and do not count for the release. The present design
-changed the syndrome computer since b5776b9 (the erased-lane count for the rebuild unit), so
-its layout above is of that commit's syndrome computer.
-
-`make gate` passed on the same boot netlist (commit b5776b9): from X in Icarus the netlist
+`make gate` passed on the boot netlist of commit b5776b9: from X in Icarus the netlist
 leaves reset with every control output known (14 outputs, 400 cycles), and the top-level tests
 `DecSingleTest` and `EncSingleTest` (every byte, record and completion checked) pass on it
 started from X (5,615 core cycles, 1,060 s of simulation; 1,584 s for the target on a loaded
