@@ -212,8 +212,8 @@ Known weaknesses
   placed last in the error benches for this). ``test_dec_perf.py`` and ``test_enc_perf.py`` hold
   several test classes each (one per memory latency), against one test per file.
 * Read scheduling: a decode job's erasure bitmap is issued after its copy-0 command, so its first
-  codeword may wait about one copy-0 burst for the bitmap; not measured. The first job after
-  reset writes its first W beat about 35 cycles later after its first R than later jobs do; not
+  codeword may wait about one copy-0 burst for the bitmap; not measured. In the first job after
+  reset the first W beat follows the first R beat about 35 cycles later than in later jobs; not
   investigated.
 * A descriptor fetch burst can wait for a free reorder-buffer slot while the write channel is
   stopped (the slots are shared by all read streams, as the architecture specifies).
