@@ -67,27 +67,22 @@ Unbuilt features and checks
   the data mover's through its plain-port form ``ers_dm_flat`` are figures of the wide units;
   the packer and the profile unit refuse such a run at elaboration. The wide configuration is
   not laid out.
-* Release sign-off is not complete. ``make pnr`` (boot, in pieces) has not run end to end with
-  the present constraints: its fifteen pieces (the errata merge and the top's own logic
-  included; integration guide, "Layout") have not been laid out with the boundary budgets of
-  ``syn/ers.sdc``, and no whole-top boot synthesis has kept the errata merge as a module of
-  its own. With the earlier budgets (30 % of the period outside every port
-  of a unit), from the whole-top boot netlist of commit b5776b9 (``make synth CONFIG=boot``,
-  README), the syndrome computer, the register block and the packer and combiner were laid out
-  and passed (hold +3.8, +3.6 and +3.6 ps at the fast corner); those layouts count for no piece
-  now. The earlier layouts (nine units on three earlier designs) do not count either: their
-  netlists were not kept, so they cannot be compared with this synthesis. The four units past
-  40,000 cells (data mover 61,825, Chien search 51,634, monitor 48,179, queue manager 43,015)
-  each need 12 to 15 GB in detailed routing and the machine to themselves beside at most one
-  small unit, and were not started. The present design differs from b5776b9 in the syndrome
-  computer, the rebuild unit, the data mover (read scheduling, read pacing, the write engine's
-  error cut and completion strobes), the queue manager's job table, the register crossing and
-  the top level, so no synthesis, layout or gate-level figure in the README is of the present
-  design. ``make gate`` passed on the b5776b9 netlist (README). The constraints' table of unit
-  feedthroughs (``syn/ers.sdc``) comes from a cone check of the boot RTL, not of a netlist, and
-  the top's own piece (about 20,000 unit pins at 5 % utilization) has not been placed. ``make synth CONFIG=enterprise`` of b5776b9 was started and
-  stopped after 2 hours 36 minutes, in ABC's mapping of the monitor, so that the landing's CI
-  run had the machine; the README's enterprise synthesis figures are of the release 1.0 design.
+* Release sign-off is not complete. ``make pnr`` (boot, in fifteen pieces: the thirteen units,
+  the errata merge and the top's own logic; integration guide, "Layout") has not been run with
+  the present constraints (``syn/ers.sdc``: boundary budgets that add up to the period, a flop's
+  launch as the minimum delays, the reset distribution timed). Its netlist, the whole-top boot
+  synthesis of the present design, is measured (README); no piece is laid out from it. The
+  five units past 40,000 cells in it (data mover 61,529, Chien search 51,565, monitor 45,915,
+  rebuild unit 43,657, queue manager 42,488) each need 12 to 15 GB in detailed routing and the
+  machine to themselves beside at most one small unit. The earlier layouts (the syndrome
+  computer, the register block and the packer and combiner from the netlist of commit b5776b9,
+  with the earlier budgets of 30 % of the period outside every unit port; nine units of three
+  earlier designs before them) count for no piece. The constraints' table of unit feedthroughs
+  comes from a cone check of the boot RTL, not of a netlist, and the top's own piece (about
+  20,000 unit pins at 5 % utilization) has never been placed. ``make synth CONFIG=enterprise``
+  of b5776b9 was stopped after 2 hours 36 minutes, in ABC's mapping of the monitor, so that a
+  CI run had the machine; the README's enterprise synthesis figures are of the release 1.0
+  design.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).

@@ -554,7 +554,9 @@ top_wide_errors    test_err_read                SLVERR and DECERR on copy-0, bit
                                                 write bursts of 256-bit beats
 \                  test_err_write_hang          a write error in mid-job: the 10-codeword
                                                 job cut at the error response, no read after it
-\                  test_abort_inflight          a queue abort with traffic in flight
+\                  test_abort_inflight          a queue abort with traffic in flight (jobs
+                                                of 16 codewords, so that the pacing limit
+                                                at 256 bits holds a job in mid-read)
 \                  test_par_rob_data            parity, reorder buffer: a 256-bit data beat
 \                  test_par_wbuf_data           parity, write burst buffer, data channel
                                                 (256-bit beats)

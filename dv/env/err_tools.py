@@ -225,10 +225,16 @@ def check_write_error_cut(env, job, cpl_addr, allow=ERR_READ_ALLOWANCE):
         errs.append(f"{tag}: {len(late)} read bursts after the write error's B response in "
                     f"cycle {err_cycle} (first: ARID {bu.id} at 0x{bu.addr:x} in cycle "
                     f"{bu.cycle})")
-    cpl = [bu for bu in mon.aw if bu.id == WC_CPL and bu.addr % size == cpl_addr % size]
+    # The entry's burst starts in the bus beat that holds the entry's first byte (in the wide
+    # configuration an entry is half a beat, and its AW may name the beat's first byte). Called
+    # once the job has completed and before any later entry of its queue: the last such AW is
+    # the job's (an earlier entry may share the beat).
+    nb = env.mem.nb
+    cpl = [bu for bu in mon.aw
+           if bu.id == WC_CPL and (bu.addr % size) // nb == (cpl_addr % size) // nb]
     if not cpl:
         return errs + [f"{tag}: no completion entry write at 0x{cpl_addr % size:x}"]
-    c = cpl[0].cycle
+    c = cpl[-1].cycle
     b_cycles = mon.b_cycle_of()
     for i, bu in job_bursts(env, job, "w"):
         if b_cycles[i] is None or b_cycles[i] >= c:

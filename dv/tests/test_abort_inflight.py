@@ -33,7 +33,12 @@ class AbortInflightTest(ErsBaseTest):
         await self.bring_up(queues=(0, q1))
         env.mem.set_stalls(prob=0.15, max_run=4)
         t = env.profiles[0].t
-        q0_jobs = [decode_job(env, 0, 0x700 + i, 0, [rng.randint(0, t) for _ in range(6)])
+        # At 256 bits the read pacing's limit (6.75 codewords and the read-ahead allowance over
+        # the memory's latency) covers a 6-codeword job whole, so that all its reads may be
+        # granted before its first beat returns: longer jobs there keep a job in mid-read when
+        # the abort lands.
+        n_cw = 6 if env.mem.nb < 32 else 16
+        q0_jobs = [decode_job(env, 0, 0x700 + i, 0, [rng.randint(0, t) for _ in range(n_cw)])
                    for i in range(12)]
         q1_jobs = [(encode_job(env, q1, 0x780 + i, 0, 2) if i % 2 else
                     decode_job(env, q1, 0x780 + i, 0, [rng.randint(0, t)] * 2))

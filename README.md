@@ -88,38 +88,37 @@ job slots (queue manager chapter).
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
 corner for setup, both corners for hold, before placement). Enterprise: the release 1.0 design
 before RAM parity and the rebuild path (`make synth CONFIG=enterprise`, 108 minutes of synthesis
-and timing on a shared machine). Boot: the design of commit b5776b9 (RAM parity and the rebuild
-path, the rebuild unit then taking the erasure unit's errata syndromes), the netlist that the
-earlier layouts below came from (`make synth CONFIG=boot`, 67 minutes of synthesis on a loaded machine,
-the flow's synthesis step of `make pnr`):
+and timing on a shared machine). Boot: the present design (`make synth CONFIG=boot`, 40 minutes
+of synthesis and timing beside a CI run, the flow's synthesis step of `make pnr`; the
+constraints of `syn/ers.sdc` with a flop's launch as every port's minimum delay):
 
 | | enterprise | boot |
 |---|---|---|
-| core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +505.0 ps (monitor's halt release sequence to the write engine's data burst queue) |
-| reg_clk 10 ns, worst setup slack | +6628.9 ps | +6634.4 ps |
-| hold, slow / fast corner | -2.1 / -51.9 ps (queue manager's prefetch macro data input, before hold repair) | +17.6 / -42.5 ps (codeword buffer macro address input, before hold repair) |
-| cells, area | 854,023, 122,587 um2 | 323,849, 46,032 um2 |
+| core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +530.6 ps (codeword buffer's output to the write engine's data burst queue) |
+| reg_clk 10 ns, worst setup slack | +6628.9 ps | +6610.2 ps |
+| hold, slow / fast corner | -2.1 / -51.9 ps (queue manager's prefetch macro data input, before hold repair) | -21.1 ps (the core reset synchronizer's first flop from its port) / -42.5 ps (codeword buffer macro address input), before hold repair |
+| cells, area | 854,023, 122,587 um2 | 330,084, 47,114 um2 |
 | RAM macros | fakeregfile_128x64 x16, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
 Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
 
 | unit | enterprise cells, um2 | boot cells, um2 |
 |---|---|---|
-| encoder (ers_enc) | 175,611, 22,122 | 14,653, 1,857 |
-| Chien search (ers_csee) | 188,579, 23,693 | 51,634, 6,437 |
-| monitor (ers_dbg) | 104,531, 20,265 | 48,179, 7,101 |
-| data mover (ers_dm) | 78,907, 12,627 | 61,825, 8,518 |
+| encoder (ers_enc) | 175,611, 22,122 | 14,760, 1,885 |
+| Chien search (ers_csee) | 188,579, 23,693 | 51,565, 6,439 |
+| monitor (ers_dbg) | 104,531, 20,265 | 45,915, 6,949 |
+| data mover (ers_dm) | 78,907, 12,627 | 61,529, 8,530 |
 | solver bank (ers_kes_bank) | 77,222, 9,616 | 10,941, 1,396 |
-| erasure unit (ers_era) | 66,523, 8,229 | 16,695, 2,157 |
-| queue manager (ers_qm) | 48,077, 7,010 | 43,015, 6,004 |
-| rebuild unit (ers_rbd) | not in that design | 32,562, 4,281 |
-| profile unit (ers_prof) | 37,824, 6,101 | 7,276, 1,058 |
-| syndrome (ers_syn) | 31,322, 4,387 | 4,501, 616 |
-| packer and combiner (ers_rc) | 33,032, 4,415 | 12,976, 1,829 |
-| codeword buffer (ers_cbuf) | 9,909, 3,746 | 12,619, 3,891 |
-| errata merge (ers_cbuf_arb) | not in that design | 362, 132 |
-| register block (ers_regs) | 2,451, 370 | 2,530, 378 |
-| top-level glue | 35, 5 | 4,081, 378 |
+| erasure unit (ers_era) | 66,523, 8,229 | 16,856, 2,169 |
+| queue manager (ers_qm) | 48,077, 7,010 | 42,488, 5,972 |
+| rebuild unit (ers_rbd) | not in that design | 43,657, 5,637 |
+| profile unit (ers_prof) | 37,824, 6,101 | 7,437, 1,080 |
+| syndrome (ers_syn) | 31,322, 4,387 | 4,574, 625 |
+| packer and combiner (ers_rc) | 33,032, 4,415 | 13,267, 1,862 |
+| codeword buffer (ers_cbuf) | 9,909, 3,746 | 12,694, 3,915 |
+| errata merge (ers_cbuf_arb) | not in that design | 1,689, 261 |
+| register block (ers_regs) | 2,451, 370 | 2,656, 388 |
+| top-level glue | 35, 5 | 56, 8 (forks and reset synchronizers) |
 
 The boot figures grew with RAM parity (parity bits in every RAM word, checks and reports) and
 the rebuild path (the rebuild unit, the errata merge, slot-addressed errata in the codeword
@@ -158,9 +157,10 @@ On a shared eight-core machine the present design's run took 55 minutes.
 ## Next-release features landed
 
 These come after the release 1.0 scope above. The enterprise synthesis figures above are of the
-design before them (the release 1.0 RTL); the boot synthesis, layout and gate-level figures are
-of commit b5776b9, which has RAM parity and the rebuild path (with the rebuild unit on the
-erasure unit's errata syndromes); the per-unit figures below say their design.
+design before them (the release 1.0 RTL); the boot synthesis figures are of the present design,
+the earlier layouts and the gate-level figures of commit b5776b9 (RAM parity and the rebuild
+path, with the rebuild unit on the erasure unit's errata syndromes); the per-unit figures below
+say their design.
 
 **Parity on every internal RAM** (specification, "RAM parity"). Every `ers_ram_1r1w` and
 `ers_ram_1p` stores one even-parity bit per byte beside its word and checks it on read
@@ -238,7 +238,7 @@ limit grows with a decode job's solver iterations past n-k = 16. In the wide con
 RS(255,223) with 32 erased positions is rebuilt at 17.49 B/cycle against 28, set by the
 erasure unit's interval (`top_wide_perf`, a known failure). The rebuild unit on plain
 syndromes has not been synthesized alone; its cells in the whole-top boot synthesis of the
-design before it were 32,562 (README table above).
+present design are 43,657 (table above).
 
 **32-symbol-per-cycle configuration, wide** (architecture, "Configurations"; integration
 guide, "Wide configuration"). `rtl/cfg/wide.f`: P = 32, T_MAX = 16, four solvers, eight buffer
