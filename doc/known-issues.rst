@@ -83,6 +83,14 @@ Unbuilt features and checks
   of b5776b9 was stopped after 2 hours 36 minutes, in ABC's mapping of the monitor, so that a
   CI run had the machine; the README's enterprise synthesis figures are of the release 1.0
   design.
+* ``make gate`` fails on the boot netlist of the present design: its top-level tests started
+  from X (``GATE_START=x``) fail when ``m_axi_wlast`` turns X in the first data burst. The
+  write engine's count of beats left in the burst being read (``cur_left_q`` of ``ers_dm_wr``)
+  has no reset, and the flop of its bit 0 stays X after its first load in the gate-level
+  simulation (its next-state logic in the netlist keeps an X that the RTL would resolve); the
+  count is control state without a reset, against the coding standard. Whether other
+  registers do the same was not checked. The same tests pass on the same netlist from a random
+  power-up state, and the reset test passes from X.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).

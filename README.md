@@ -135,11 +135,13 @@ netlist of commit b5776b9, the syndrome computer, the register block and the pac
 combiner were laid out and met their clocks at both corners; those runs do not count for the
 release.
 
-`make gate` passed on the boot netlist of commit b5776b9: from X in Icarus the netlist
-leaves reset with every control output known (14 outputs, 400 cycles), and the top-level tests
-`DecSingleTest` and `EncSingleTest` (every byte, record and completion checked) pass on it
-started from X (5,615 core cycles, 1,060 s of simulation; 1,584 s for the target on a loaded
-machine).
+`make gate` on the boot netlist of the present design fails: the reset test passes (from X in
+Icarus the netlist leaves reset with every control output known, 14 outputs, 400 cycles), but
+the top-level tests `DecSingleTest` and `EncSingleTest` started from X fail when `m_axi_wlast`
+turns X in the first data burst (known-issues list). Started from a random power-up state
+(`make gate GATE_START=random`, `dv/gate/run_gate.py --start random`) both pass on the same
+netlist, every byte, record and completion checked (5,615 core cycles, 1,239 s). On the netlist
+of commit b5776b9 `make gate` passed.
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
