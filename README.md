@@ -139,7 +139,7 @@ release.
 Icarus the netlist leaves reset with every control output known, 14 outputs, 400 cycles), but
 the top-level tests `DecSingleTest` and `EncSingleTest` started from X fail when `m_axi_wlast`
 turns X in the first data burst (known-issues list). Started from a random power-up state
-(`make gate GATE_START=random`, `dv/gate/run_gate.py --start random`) both pass on the same
+(`dv/gate/run_gate.py --start random`, the top-level step of `make gate GATE_START=random`) both pass on the same
 netlist, every byte, record and completion checked (5,615 core cycles, 1,239 s). On the netlist
 of commit b5776b9 `make gate` passed.
 
