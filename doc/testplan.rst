@@ -839,10 +839,11 @@ whole memory at the end; ``PAR_ERR[r]`` = 1 and every other RAM's counter 0 (sna
 ``PAR_CAPTURE`` valid with RAM r; ``ERR_CAUSE.PARITY`` and ``.JOB``, ``IRQ_STATUS.ERROR`` and
 ``irq_error``; the cause's W1C clears ``PAR_CAPTURE.VALID``, the interrupt's W1C drops
 ``irq_error``. Jobs are one to six codewords of profile 0, a few seconds of simulation per test
-in either configuration, so every case runs in both (b e below): the 15 tests took 59 s of
+in either configuration, so every case runs in both (b e below): 15 of the tests took 59 s of
 simulator wall time in ``top_enterprise_traffic`` (about 2 s each after a 27 s start-up) and
 about 125 s in ``top_boot_traffic`` (``dv/run.py --only top_<cfg>_traffic --test Par`` on a
-loaded machine, the build not counted). Last run: 15 passed in each configuration.
+loaded machine, the build not counted). Last run (``make test``): all 16 passed in each
+configuration.
 
 =====================  ====  ==================================================================
 test                   cfg   what it covers

@@ -173,9 +173,10 @@ error; a failing write beat leaves with WSTRB = 0; a failing completion entry pu
 in the CQ error state; a failing trace entry reads back with its PERR flag. `ERR_CAUSE.PARITY`
 raises the error interrupt, `PAR_CAPTURE` holds the first error's RAM and address, the monitor
 counts each RAM's errors (`PAR_ERR[r]`), and `PAR_INJ` inverts the stored parity of a RAM's
-next writes (one shot or a count) without stalling anything. Measured by `make test`: the 15
+next writes (one shot or a count) without stalling anything. Measured by `make test`: the 16
 parity tests (`dv/tests/test_par_*.py`: an injected error in each of the nine RAMs while other
-queues run, two RAMs of one job, the last codeword, an abort race) pass in both
+queues run, two RAMs of one job, the last codeword, an abort race, a completion entry with
+failing beats) pass in both
 configurations with every other job's bytes, records and completions checked against the
 model; the register test `RegsParityTest`, the wrapper bench `unit_cells_ram`, and a bound
 checker that fails any test in which a parity report rises without an injection armed. Every
