@@ -146,15 +146,15 @@ of commit b5776b9 `make gate` passed.
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
 same properties hold in Verilator. Measured by `make
-coverage` after `make test` (420 test cases, the wide benches included: 418 passed, two known
-failures, listed in the known-issues list): RTL lines 99.2% (4,957 of 4,998), branches 99.1%
-(41,759 of 42,153; limit 90%), 92 cover points of the test plan, two of them short of a case
+coverage` after `make test` (432 test cases, the wide benches included: 430 passed, two known
+failures, listed in the known-issues list): RTL lines 99.1% (4,972 of 5,018), branches 99.0%
+(41,774 of 42,187; limit 90%), 92 cover points of the test plan, two of them short of a case
 through the known failing tests. Measured by `make
 mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
-reason. `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in 85
-minutes 42 s on the suite of 420 test cases (the wide benches included) with the run-time cuts
-of the integration guide ("Continuous integration"); 90 minutes 43 s on 404 cases before them.
-On a shared eight-core machine the present design's run took 55 minutes.
+reason. `.ci/run` on a clean clone with an empty HOME passed in 43 minutes 54 s on an
+eight-core machine (the present suite of 432 cases). Pinned to two cores it passed in 85
+minutes 42 s on the earlier suite of 420 cases with the run-time cuts of the integration guide
+("Continuous integration"); the present suite has not been timed on two cores.
 
 ## Next-release features landed
 
