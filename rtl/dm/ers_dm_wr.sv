@@ -470,8 +470,13 @@ module ers_dm_wr #(
     end
   end
 
+  // The burst under way (channel, beats left, slot) is control state: reset with its valid.
   always_ff @(posedge clk) begin
-    if (nx_take) begin
+    if (rst) begin
+      cur_chan_q <= '0;
+      cur_left_q <= '0;
+      cur_slot_q <= '0;
+    end else if (nx_take) begin
       cur_chan_q <= nx_chan;
       cur_left_q <= use_head ? nx_blen - 5'd1 : nx_blen;
       cur_slot_q <= nx_slot;
