@@ -205,8 +205,7 @@ Known weaknesses
   bound checker's assertions on the crossing hold whenever it happens, and a harness outside the
   suite (random resets of either side at nine clock ratios) exercised it.
 * RAM parity tests: ``PAR_INJ`` has no beat select, so a completion entry whose later beat alone
-  fails is not tested (``ParCplPartialTest`` fails the first one to four beats of an entry), and
-  the half-beat entry of the wide configuration is run by no parity test.
+  fails is not tested (``ParCplPartialTest`` fails the first one to four beats of an entry).
 * Write errors: the bound on reads after a job's write error response (no copy-0 AR more than 3
   cycles after the failing B handshake, ``WriteErrorHangTest``) is the test's reading of "from the
   cycle after" with the AR skid buffer; the specification gives no figure.

@@ -562,6 +562,16 @@ top_wide_errors    test_err_read                SLVERR and DECERR on copy-0, bit
                                                 (256-bit beats)
 \                  test_par_wbuf_rec            parity, write burst buffer, records gathered
                                                 into 256-bit beats
+\                  test_par_cpl_partial         parity, write burst buffer, completion
+                                                channel: an entry half a beat, at byte 0 or
+                                                16 of its beat, the failing byte in the
+                                                entry's half, in the other half (the landed
+                                                entry before it) or, with ALL, in both; the
+                                                beat leaves with WSTRB = 0, CQ error state,
+                                                ``PAR_ERR[3]`` = 1, the bus word unchanged
+                                                (J's slot not owned by software, the other
+                                                half as before); every completion beat
+                                                strobes exactly its entry's 16 bytes
 \                  test_par_cbuf                parity, codeword buffer: a row of 32 lanes
                                                 (320 bits, 40 parity bits)
 \                  test_par_errata              parity, errata store: a row of 32 lanes
@@ -621,7 +631,9 @@ case, ``top_wide_perf.RbdPerf223Test`` (known failures), measured 17.49 input B/
 rebuild of RS(255,223) with 32 erased positions against 28 (a read window of 933 cycles for 64
 codewords of 8 beats). The erasure unit takes a codeword in ``max(B, ceil(e/2))`` cycles
 (erasure unit chapter, "Initiation interval"), 16 for e = 32 against B = 8, and the rebuild path
-takes the erasure unit's output.
+takes the erasure unit's output. ``ParCplPartialTest`` in ``top_wide_errors`` (its half-beat
+completion entry cases), added after that run, passed on its own (``dv/run.py --only
+top_wide_errors --test ParCplPartialTest --quick``).
 
 Formal (``make formal``): SymbiYosys proofs (abc pdr) of the FIFO (depths 1, 3 and 4), the
 skid buffer and the round-robin and weighted round-robin arbiters (3 and 4 requesters): count
@@ -873,7 +885,8 @@ test_par_cpl_partial   b e   completion write burst buffer, COUNT = 1 up to an e
                              finished job's entry before J's: failing beats with WSTRB = 0,
                              CQ error state, ``PAR_ERR[3]`` = COUNT; J's ring slot whole or not
                              owned by software (phase bit), never a current-phase entry with
-                             bytes unwritten
+                             bytes unwritten; its half-beat cases in the wide configuration
+                             (Wide configuration, above)
 test_par_cbuf          b e   codeword buffer: row 0 of J's first codeword fails at its release
 test_par_errata        b e   errata store: row 0 of J's first (correctable) codeword's errata
                              fails at its release

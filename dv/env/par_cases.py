@@ -41,6 +41,11 @@ PF_ENTRY_BITS = 269
 RAM_FLOP_BITS = 4096
 
 
+# Cases of the completion entry that is half a bus beat (ParityCase.cpl_half_beat): the entry's
+# byte offset in its beat and whether PAR_INJ inverts every byte's parity (ALL) or byte 0's.
+CPL_HALF_CASES = ((0, False), (16, False), (16, True), (0, True))
+
+
 def prefetch_one_word(params):
     """Whether the configuration's prefetch array stores each entry as one RAM word."""
     return params["N_QUEUES"] * PF_DEPTH * PF_ENTRY_BITS > RAM_FLOP_BITS
@@ -317,74 +322,201 @@ class ParityCase:
         never an entry of the current phase with bytes left unwritten; a slot not owned may
         hold any bytes (the entry "may be missing"). Software skips it, clears CQ_ERROR,
         enables the queue again and runs the next job, whose entry is the next case's finished
-        one; the other queue's jobs run at the end."""
+        one; the other queue's jobs run at the end. Where an entry is half a beat (256 bits),
+        the cases are those of cpl_half_beat."""
         env = self.env
-        regs = env.regs
         drv = env.drv
         mon = env.monitor
         await self.setup()
         qm = drv.queues[0]
         beats = -(-PKGC["CPL_BYTES"] // env.mem.nb)
         phase_beat = (PKGC["CPL_BYTES"] - 1) // env.mem.nb
-        status = q_reg(0, R["ERS_Q_STATUS"])
-        ctrl = q_reg(0, R["ERS_Q_CTRL"])
-        cq_error = R["ERS_QSTATUS_CQ_ERROR"]
         await drv.submit(0, [self.dec(0, 0x138, 1)])
         await drv.run_until_done([0])
-        for c in range(1, beats + 1):
-            what = f"COUNT {c} (entry bytes 0..{c * env.mem.nb - 1} failing)"
-            j = self.dec(0, 0x140 + 2 * c, 2)
-            idx = qm.cq_head
-            slot = qm.cq_entry_addr() % env.mem.size
-            phase = qm.phase
-            _, armed = await self.par.arm(PAR["WBUF_CPL"], count=c)
-            await drv.submit(0, [j])
-            for _ in range(200):
-                st = await regs.rd(status)
-                if st & cq_error:
-                    break
-                await ClockCycles(env.dut.core_clk, 100)
-            else:
-                raise AssertionError(f"{what}: Q_STATUS 0x{st:x}: no CQ error after the entry's "
-                                     f"parity error")
-            got = [b for b in mon.w if b.id == WC_CPL and b.cycle > armed][:beats]
-            if len(got) != beats or any(b.strb for b in got[:c]):
-                self.errs.append(f"{what}: J's entry beats {got}: the first {c} with WSTRB 0 "
-                                 f"expected")
-            landed = [k for k, b in enumerate(got) if b.strb]
-            raw = env.mem.read(slot, PKGC["CPL_BYTES"])
-            env.logger.info(f"{what}: entry beats with strobes {landed} (phase in beat "
-                            f"{phase_beat}); CQ slot {idx} holds {raw.hex()}")
-            if raw[-1] >> 7 == phase:
-                bad, _ = completion_mismatch(j, Completion.unpack(raw))
-                if bad:
-                    self.errs.append(f"{what}: CQ entry {idx} is owned by software (phase bit "
-                                     f"{phase}) but is not J's whole entry: {raw.hex()} "
-                                     f"({'; '.join(bad)})")
-            else:
-                # Not owned by software: what the slot holds is not an entry.
-                env.sb.expected[slot:slot + len(raw)] = raw
-            if await regs.rd(ctrl) & R["ERS_QCTRL_ENABLE"]:
-                self.errs.append(f"{what}: Q_CTRL.ENABLE set in the CQ error state")
-            tail = await regs.rd(q_reg(0, R["ERS_Q_CQ_TAIL"]))
-            if tail != (idx + 1) % qm.cq_size:
-                self.errs.append(f"{what}: CQ_TAIL {tail}: the failed entry {idx} not counted "
-                                 f"as written")
-            env.sb.check_job_memory(j)
-            self.errs += [f"{what}: {e}" for e in await check_parity_report(
-                env, self.par, [PAR["WBUF_CPL"]], counts={PAR["WBUF_CPL"]: c})]
-            qm.pop()
-            self.jobs.remove(j)
-            await regs.wr(q_reg(0, R["ERS_Q_CQ_HEAD"]), qm.cq_head)
-            await regs.wr(status, cq_error)
-            await regs.wr(ctrl, R["ERS_QCTRL_ENABLE"])
-            await drv.submit(0, [self.dec(0, 0x141 + 2 * c, 1)])
-            await drv.run_until_done([0])
+        half = PKGC["CPL_BYTES"] < env.mem.nb
+        if half:
+            await self.cpl_half_beat()
+        else:
+            for c in range(1, beats + 1):
+                what = f"COUNT {c} (entry bytes 0..{c * env.mem.nb - 1} failing)"
+                j = self.dec(0, 0x140 + 2 * c, 2)
+                idx = qm.cq_head
+                slot = qm.cq_entry_addr() % env.mem.size
+                phase = qm.phase
+                _, armed = await self.par.arm(PAR["WBUF_CPL"], count=c)
+                await drv.submit(0, [j])
+                await self.wait_cq_error(what)
+                got = [b for b in mon.w if b.id == WC_CPL and b.cycle > armed][:beats]
+                if len(got) != beats or any(b.strb for b in got[:c]):
+                    self.errs.append(f"{what}: J's entry beats {got}: the first {c} with WSTRB 0 "
+                                     f"expected")
+                landed = [k for k, b in enumerate(got) if b.strb]
+                raw = env.mem.read(slot, PKGC["CPL_BYTES"])
+                env.logger.info(f"{what}: entry beats with strobes {landed} (phase in beat "
+                                f"{phase_beat}); CQ slot {idx} holds {raw.hex()}")
+                if raw[-1] >> 7 == phase:
+                    bad, _ = completion_mismatch(j, Completion.unpack(raw))
+                    if bad:
+                        self.errs.append(f"{what}: CQ entry {idx} is owned by software (phase bit "
+                                         f"{phase}) but is not J's whole entry: {raw.hex()} "
+                                         f"({'; '.join(bad)})")
+                else:
+                    # Not owned by software: what the slot holds is not an entry.
+                    env.sb.expected[slot:slot + len(raw)] = raw
+                await self.skip_failed_entry(what, j, idx, c, 0x141 + 2 * c)
         await self.others()
         await self.test.finish()
+        if half:
+            self.check_cpl_strobes()
         check_completed(env, self.jobs)
         if self.errs:
             raise AssertionError(f"{len(self.errs)} mismatches: " + "; ".join(self.errs))
+
+    async def wait_cq_error(self, what):
+        """Poll Q_STATUS of queue 0 until CQ_ERROR is set (the failed entry write's response)."""
+        env = self.env
+        status = q_reg(0, R["ERS_Q_STATUS"])
+        for _ in range(200):
+            st = await env.regs.rd(status)
+            if st & R["ERS_QSTATUS_CQ_ERROR"]:
+                return
+            await ClockCycles(env.dut.core_clk, 100)
+        raise AssertionError(f"{what}: Q_STATUS 0x{st:x}: no CQ error after the entry's "
+                             f"parity error")
+
+    async def skip_failed_entry(self, what, j, idx, reports, next_tag):
+        """After the failed write of J's entry at CQ index idx: Q_CTRL.ENABLE held clear,
+        CQ_TAIL past the entry, J's data and records exact, the parity report (PAR_ERR[3] =
+        reports, the capture, ERR_CAUSE.PARITY and .JOB, the error interrupt); then software
+        skips the entry, clears CQ_ERROR, enables the queue again and runs a one-codeword job
+        (tag next_tag) to completion."""
+        env = self.env
+        regs = env.regs
+        drv = env.drv
+        qm = drv.queues[0]
+        ctrl = q_reg(0, R["ERS_Q_CTRL"])
+        if await regs.rd(ctrl) & R["ERS_QCTRL_ENABLE"]:
+            self.errs.append(f"{what}: Q_CTRL.ENABLE set in the CQ error state")
+        tail = await regs.rd(q_reg(0, R["ERS_Q_CQ_TAIL"]))
+        if tail != (idx + 1) % qm.cq_size:
+            self.errs.append(f"{what}: CQ_TAIL {tail}: the failed entry {idx} not counted "
+                             f"as written")
+        env.sb.check_job_memory(j)
+        self.errs += [f"{what}: {e}" for e in await check_parity_report(
+            env, self.par, [PAR["WBUF_CPL"]], counts={PAR["WBUF_CPL"]: reports})]
+        qm.pop()
+        self.jobs.remove(j)
+        await regs.wr(q_reg(0, R["ERS_Q_CQ_HEAD"]), qm.cq_head)
+        await regs.wr(q_reg(0, R["ERS_Q_STATUS"]), R["ERS_QSTATUS_CQ_ERROR"])
+        await regs.wr(ctrl, R["ERS_QCTRL_ENABLE"])
+        await drv.submit(0, [self.dec(0, next_tag, 1)])
+        await drv.run_until_done([0])
+
+    async def cpl_half_beat(self):
+        """The completion entry that is half a bus beat (256 bits: 16 bytes at a 16-byte
+        aligned address, byte 0 or 16 of its beat). The entry is one burst of one beat; its
+        WSTRB covers exactly the entry's 16 bytes (data mover chapter, "Writer": the strobes
+        cover the bytes delivered), so the beat's other half is never written, whether it is
+        the ring slot of another entry (the one before, landed) or of none yet (the one after).
+        The burst buffer's check takes the word whole (data mover chapter, "RAM parity": the
+        channel ORs its buffer's byte flags), so a failing byte in either half fails the beat:
+        it leaves with WSTRB = 0, one report, the entry's write counts as failed (CQ error
+        state, as in every case of wbuf_cpl_partial) and nothing of the entry lands: the bus
+        word holding J's slot reads afterwards as before the arm (J's slot as software left it,
+        so not owned by software; the other half unchanged). PAR_INJ with COUNT 1, armed with
+        the engine idle, fails the next word written, J's entry; byte 0 of the word is byte 0
+        of the beat. Cases (CPL_HALF_CASES), each with a finished entry before J's, one-codeword
+        jobs first where needed to put J's slot at the case's offset: J's entry at byte 0 with
+        byte 0 failing (the entry's half: its tag's low byte); at byte 16 with byte 0 failing
+        (the other half: the finished entry before J's); at byte 16 and at byte 0 with ALL
+        (both halves). After each case the next job's entry lands beside J's failed one (after
+        the cases at byte 0, in the other half of J's beat) and is the model's. The memory
+        compare at the end of the test finds any write into a failed entry's slot, and
+        check_cpl_strobes checks every completion burst of the test."""
+        env = self.env
+        drv = env.drv
+        mon = env.monitor
+        qm = drv.queues[0]
+        nb = env.mem.nb
+        size = env.mem.size
+        cb = PKGC["CPL_BYTES"]
+        filler = 0x160
+        self.cpl_failed = []
+        for k, (off, all_bytes) in enumerate(CPL_HALF_CASES, 1):
+            while qm.cq_entry_addr() % nb != off:
+                await drv.submit(0, [self.dec(0, filler, 1)])
+                filler += 1
+                await drv.run_until_done([0])
+            idx = qm.cq_head
+            slot = qm.cq_entry_addr() % size
+            word = slot - off
+            halves = "both halves" if all_bytes else (
+                "the entry's half" if off == 0 else "the other half")
+            neighbour = (f"entry {(idx - 1) % qm.cq_size} (landed)" if off else
+                         f"slot {(idx + 1) % qm.cq_size} (no entry yet)")
+            what = (f"entry {idx} at byte {off} of its beat, {'ALL' if all_bytes else 'byte 0'} "
+                    f"failing ({halves}; the other half {neighbour})")
+            before = env.mem.read(word, nb)
+            j = self.dec(0, 0x150 + 2 * k, 2)
+            _, armed = await self.par.arm(PAR["WBUF_CPL"], count=1, all_bytes=all_bytes)
+            await drv.submit(0, [j])
+            await self.wait_cq_error(what)
+            aws = [a for a in mon.aw if a.id == WC_CPL and a.cycle > armed]
+            ws = [b for b in mon.w if b.id == WC_CPL and b.cycle > armed]
+            if len(aws) != 1 or aws[0].addr % size // nb * nb != word or aws[0].len != 0:
+                self.errs.append(f"{what}: J's entry bursts {aws}: one burst of one beat into "
+                                 f"bus word 0x{word:x} expected")
+            if len(ws) != 1 or ws[0].lo % size != word or ws[0].strb:
+                self.errs.append(f"{what}: J's entry beats {ws}: one beat of bus word "
+                                 f"0x{word:x} with WSTRB 0 expected")
+            self.cpl_failed += [b.cycle for b in ws[:1]]
+            after = env.mem.read(word, nb)
+            raw = after[off:off + cb]
+            env.logger.info(f"{what}: beat strobes {[hex(b.strb) for b in ws]}; CQ slot {idx} "
+                            f"holds {raw.hex()}")
+            if after != before:
+                self.errs.append(f"{what}: bus word 0x{word:x} {before.hex()} before the arm, "
+                                 f"{after.hex()} after the failed entry (unchanged expected)")
+            if raw[-1] >> 7 == qm.phase:
+                self.errs.append(f"{what}: CQ entry {idx} is owned by software (phase bit "
+                                 f"{qm.phase}) after its failed write: {raw.hex()}")
+            await self.skip_failed_entry(what, j, idx, 1, 0x151 + 2 * k)
+
+    def check_cpl_strobes(self):
+        """Half-beat entries: every completion burst of the test is one beat whose WSTRB is
+        exactly its entry's 16 bytes (data mover chapter, "Writer": the strobes cover the bytes
+        delivered), or 0 for the failed entries of cpl_half_beat, so that no completion beat
+        writes a byte of the other half of its beat. No ring slot is written twice in the test
+        and a queue's entries are written in ring order, so the n-th completion beat into a bus
+        word carries the entry of the n-th ring slot of that word."""
+        env = self.env
+        mon = env.monitor
+        nb = env.mem.nb
+        size = env.mem.size
+        cb = PKGC["CPL_BYTES"]
+        slots = {}
+        for qm in env.drv.queues.values():
+            for i in range(qm.cq_size):
+                a = (qm.cq_base + i * cb) % size
+                slots.setdefault(a // nb * nb, []).append(a)
+        seen = {}
+        aws = [a for a in mon.aw if a.id == WC_CPL]
+        ws = [b for b in mon.w if b.id == WC_CPL]
+        if len(aws) != len(ws):
+            self.errs.append(f"{len(aws)} completion bursts, {len(ws)} completion W beats")
+        for a, b in zip(aws, ws):
+            word = b.lo % size
+            n = seen.get(word, 0)
+            seen[word] = n + 1
+            ring = sorted(slots.get(word, []))
+            if a.len != 0 or n >= len(ring):
+                self.errs.append(f"completion burst {a}, beat {b}: not one beat into a CQ slot "
+                                 f"not yet written")
+                continue
+            want = 0 if b.cycle in self.cpl_failed else ((1 << cb) - 1) << (ring[n] - word)
+            if b.strb != want:
+                self.errs.append(f"completion burst {a}, beat {b}: WSTRB 0x{want:x} expected "
+                                 f"(the entry at 0x{ring[n]:x})")
 
     async def decoder_ram(self, name):
         """Codeword buffer, errata store or Chien erasure flags: armed with the engine idle, so

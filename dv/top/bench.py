@@ -336,13 +336,15 @@ WIDE_ERROR_TESTS = [
     "tests.test_abort_inflight",
 ]
 # RAM parity, one injection in each RAM whose word the width changes: the reorder buffer
-# (256-bit beats), the write burst buffer's data and record channels (256-bit beats), the
-# codeword buffer and errata store (rows of 32 lanes), the Chien erasure flags (2P+1 bits) and
-# the descriptor prefetch (one descriptor a beat, no assembly register).
+# (256-bit beats), the write burst buffer's data and record channels (256-bit beats), its
+# completion channel (an entry half a beat, at byte 0 or 16, the failing byte in either half),
+# the codeword buffer and errata store (rows of 32 lanes), the Chien erasure flags (2P+1 bits)
+# and the descriptor prefetch (one descriptor a beat, no assembly register).
 WIDE_ERROR_TESTS += [
     "tests.test_par_rob_data",
     "tests.test_par_wbuf_data",
     "tests.test_par_wbuf_rec",
+    "tests.test_par_cpl_partial",
     "tests.test_par_cbuf",
     "tests.test_par_errata",
     "tests.test_par_eflags",
