@@ -201,7 +201,8 @@ with its zero beats, take-back, drain and marker (``KILL``, data and status), an
 cutting with its address advance and 4 KB carry, which the completion channel does without
 (``ONE_BURST``): a completion entry is 16 bytes at a 16-byte aligned address (the CQ base is
 16-byte aligned), so it never crosses 4 KB and is one burst of at most four beats, whose
-address is the command's. A channel has none of the logic of a feature it does not use.
+address is the command's aligned down to the bus word (every channel's ``AWADDR`` is bus-word
+aligned; the strobes select the entry's bytes, half a beat at 256 bits). A channel has none of the logic of a feature it does not use.
 Measured with the boot register, traffic and error benches (``top_boot_regs``,
 ``top_boot_traffic``, ``top_boot_errors``; their line coverage merged): the completion channel's
 instance has 71 line and branch points, of which 2 are never reached (the closing-beat branch
