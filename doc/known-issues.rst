@@ -200,10 +200,6 @@ Known weaknesses
 * Reset synchronizer (``ers_rst_sync``): its output flop takes the raw reset input as well as
   the synchronized one (fast assertion with synchronous-reset flops), so the output can go
   metastable in the cycle the reset input rises asynchronously; not analysed.
-* Register block: the dropped answer of ``reg_rst`` alone (an access whose request reached the
-  core domain before the reset was seen there) is reached by no test case of the suite; the
-  bound checker's assertions on the crossing hold whenever it happens, and a harness outside the
-  suite (random resets of either side at nine clock ratios) exercised it.
 * RAM parity tests: ``PAR_INJ`` has no beat select, so a completion entry whose later beat alone
   fails is not tested (``ParCplPartialTest`` fails the first one to four beats of an entry), and
   the half-beat entry of the wide configuration is run by no parity test.

@@ -178,6 +178,20 @@ test_regs_reg_reset          both   reg_rst alone (4 cycles; also 3, 5, 8, 16) a
                                     and a read in flight at the reset dropped (snapshot at most
                                     once); a reg_rst between two decode jobs keeps the engine's
                                     state
+test_regs_reset_dropped      both   reg_rst alone (the minimum hold) aimed at an access in
+                                    flight: a SCRATCH write of a new value, MON_CTRL = 1 or a
+                                    VERSION read, reg_rst_n falling at each reg_clk and each
+                                    core_clk edge from its request handshake to past its round
+                                    trip (ten cycles of each clock), with core_clk 5x, 1.67x,
+                                    0.71x and 0.25x reg_clk; then a read of ID or SCRATCH or a
+                                    SCRATCH write (VALID after the second edge with reg_rst_n
+                                    high): no answer on the port for a dropped access, BVALID and
+                                    RVALID low and the READYs high in the reset, the next access
+                                    answered with its own data, SCRATCH the old or the written
+                                    value, MON_SNAP_COUNT up by at most one; counts the writes
+                                    and snapshots that took effect without their B (the dropped
+                                    answer), at least one of each per clock setting; a decode job
+                                    through the sweep and one after it complete
 test_desc_checks             both   bad opcode (0, 5, 15), count 0, combine with 0 or 1 copies,
                                     profile past the table (boot) or INVALID (enterprise):
                                     error status, zero counts, no AXI error detail, no data

@@ -167,6 +167,14 @@ access is executed once. With both halves of the crossings reset on either reset
 benches of both configurations pass (every test, ``RegResetAloneTest`` included), as do
 ``RegCoreResetTest`` and ``ResetTrafficTest`` of both configurations and the common cells' bench
 (``CdcRatiosTest``), all on quick builds.
+``RegResetDroppedTest`` (register benches) aims ``reg_rst`` alone, for the minimum hold, at a
+``SCRATCH`` write, a snapshot and a read in flight, at each ``reg_clk`` and each ``core_clk`` edge
+from the request handshake to past the access's round trip, with the core clock 5x, 1.67x, 0.71x
+and 0.25x the register clock: in each configuration 170 of its 672 attempts are writes or
+snapshots that took effect although their answer was never given (the dropped answer), and all
+its checks hold (no answer on the port for a dropped access, the next access answered with its own
+data, each access executed at most once, decode jobs through and after the sweep complete), on
+quick builds.
 
 With ``PAR_CAPTURE``, the parity cause and the checker bound into ``ers_regs``, the register
 benches ``top_boot_regs`` and ``top_enterprise_regs`` pass (every test), as do the monitor

@@ -86,6 +86,11 @@ REG_TESTS += MUTANT_REG_TESTS
 REG_TESTS += [
     "tests.test_regs_reg_reset",
 ]
+# reg_rst alone aimed at an access in flight: the dropped answer of an access already in the
+# core domain.
+REG_TESTS += [
+    "tests.test_regs_reset_dropped",
+]
 TRAFFIC_TESTS = [
     "tests.test_desc_checks",
     "tests.test_enc_single",
