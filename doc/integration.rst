@@ -124,9 +124,12 @@ tree to the unit pins take 40 % of the period, the unit's reset tree and reset l
 the reset is timed as every other path (the reset inputs of ``ers_top`` too: they reach their
 synchronizers through no other logic), and the only exceptions are the limits on the crossings
 between the clocks. The minimum delays are those of the fastest launch, a flop's clock-to-Q at
-the fast corner (32 ps), so that hold is checked across every boundary. The budgets assume that
-the top's clock tree reaches every unit's clock pin at one time; each piece counts the clock
-uncertainty (50 ps), which covers that skew. The AXI4-Lite, interrupt and register-reset pins
+the fast corner (32 ps): every input's data changes no earlier than that, and every output's
+hold check demands that launch and no more (its minimum output delay is the clock uncertainty
+less the launch), so that hold is checked across every boundary once, at the flop that
+captures the data, with the uncertainty. The budgets assume that the top's clock tree reaches
+every unit's clock pin at one time; each piece counts the clock uncertainty (50 ps), which
+covers that skew, for setup at every boundary and for hold at its capturing flops. The AXI4-Lite, interrupt and register-reset pins
 of the register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every
 piece and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the
 target in the background.

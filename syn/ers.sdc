@@ -19,7 +19,9 @@ if { $ers_has_reg_clk } {
   # clock alone: reg_clk is not created, and the clock group and the crossing limits below,
   # which only exist between the two clocks, are skipped.
 }
-set_clock_uncertainty 50 [all_clocks]
+# Clock uncertainty: jitter, and the skew between the clock pins of separately laid-out pieces.
+set ers_clock_unc 50
+set_clock_uncertainty $ers_clock_unc [all_clocks]
 
 # The clocks are asynchronous, but their crossing paths stay timed (-allow_paths) so that the
 # max-delay limits below apply to them; a crossing outside the common cells would show as a
@@ -117,8 +119,12 @@ set ers_rst_ports {rst core_rst reg_rst}
 set ers_rst_frac 0.4
 # Minimum delays: the fastest launch, clock-to-Q of DFFHQNx1_ASAP7_75t_R at the fast corner
 # (asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib, CLK to QN falling, 32.2 ps at the smallest slew and
-# load of its table). Every input has it as its minimum input delay; every output the minimum
-# output delay -ers_launch_min, so that its data changes no earlier than that launch.
+# load of its table). Every input has it as its minimum input delay: its data changes no
+# earlier than that launch, which the flop that captures it checks, with the clock uncertainty.
+# Every output has the minimum output delay ers_clock_unc - ers_launch_min, so that its hold
+# check (uncertainty included) demands that launch and no more: along a path through several
+# pieces the uncertainty is counted once for hold, at the capturing flop, and every output
+# driven by a flop, or by an input through logic, meets it without delay cells.
 set ers_launch_min 32
 
 proc ers_match { name patterns } {
@@ -167,14 +173,14 @@ proc ers_pin_clock { pin } {
   return core_clk
 }
 proc ers_delay { port frac clk dir } {
-  global core_period reg_period ers_launch_min
+  global core_period reg_period ers_launch_min ers_clock_unc
   set period [expr {$clk eq "reg_clk" ? $reg_period : $core_period}]
   if { $dir eq "in" } {
     set_input_delay -max [expr {$frac * $period}] -clock $clk $port
     set_input_delay -min $ers_launch_min -clock $clk $port
   } else {
     set_output_delay -max [expr {$frac * $period}] -clock $clk $port
-    set_output_delay -min [expr {-$ers_launch_min}] -clock $clk $port
+    set_output_delay -min [expr {$ers_clock_unc - $ers_launch_min}] -clock $clk $port
   }
 }
 

@@ -2,8 +2,9 @@
 // Each branch holds valid until its own handshake; a branch that has taken the current beat is
 // masked until every branch has taken it, then the source beat is retired (in_ready).
 // Latency: zero cycles (payload is broadcast by the parent). in_ready depends combinationally on
-// the branches' ready; each consumer must drive ready from a register, so the path is one AND
-// of registered signals. Branch valid never drops before its handshake.
+// the branches' ready and the fork's own register, not on in_valid; each consumer must drive
+// ready from a register, so the path is one AND of registered signals and no path runs from
+// in_valid to in_ready. Branch valid never drops before its handshake.
 module ers_fork #(
     parameter int N = 2
 ) (
@@ -25,7 +26,9 @@ module ers_fork #(
 
   assign out_valid = {N{in_valid}} & ~taken;
   assign done = taken | (out_valid & out_ready);
-  assign in_ready = &done;
+  // With in_valid high, taken | out_ready is done; with it low there is no handshake, so the
+  // source's ready need not see its valid.
+  assign in_ready = &(taken | out_ready);
 
   always_ff @(posedge clk) begin
     if (rst) begin
