@@ -329,6 +329,13 @@ test_err_write_hang          both   SLVERR/DECERR on the second data burst or th
                                     after AR, B 2 after WLAST): one write-error completion within
                                     a round budget, no copy-0 AR after the error's B, the entry
                                     after every B and R of the job; the other queue's job correct
+test_err_write_kinds         both   SLVERR/DECERR in mid-job on 10-codeword jobs of the kinds
+                                    that read more than copy 0 (combine of three copies, decode
+                                    with a bitmap, rebuild) and of decode jobs whose last data
+                                    burst, or two data bursts, fail; B 2 and 30 cycles after
+                                    WLAST: one write-error completion within a round budget, no
+                                    read after the error's B, the entry after every B and R of the
+                                    job; the other queue's job correct
 test_err_status_bypass       both   SLVERR on the first data burst of 2-codeword decode jobs, B
                                     20 to 40 cycles after WLAST, so that a record burst waits
                                     for AW at the error: one write-error completion a job, no
@@ -554,6 +561,9 @@ top_wide_errors    test_err_read                SLVERR and DECERR on copy-0, bit
                                                 write bursts of 256-bit beats
 \                  test_err_write_hang          a write error in mid-job: the 10-codeword
                                                 job cut at the error response, no read after it
+\                  test_err_write_kinds         write errors in mid-job of combine, bitmap
+                                                and rebuild jobs, on a last burst and on two
+                                                bursts: each job cut at its first error
 \                  test_abort_inflight          a queue abort with traffic in flight (jobs
                                                 of 16 codewords, so that the pacing limit
                                                 at 256 bits holds a job in mid-read)

@@ -141,6 +141,11 @@ ERROR_TESTS += [
 ERROR_TESTS += [
     "tests.test_err_write_hang",
 ]
+# Write errors in mid-job of the job kinds that read several streams, on a job's last data burst
+# and on two of its bursts.
+ERROR_TESTS += [
+    "tests.test_err_write_kinds",
+]
 # Coverage of the datapath units: read errors with other streams still open.
 DP_COVER_ERROR_TESTS = [
     "tests.test_err_stream_drain",
@@ -333,6 +338,7 @@ WIDE_ERROR_TESTS = [
     "tests.test_err_read",
     "tests.test_err_write",
     "tests.test_err_write_hang",
+    "tests.test_err_write_kinds",
     "tests.test_abort_inflight",
 ]
 # RAM parity, one injection in each RAM whose word the width changes: the reorder buffer
