@@ -257,6 +257,10 @@ test_dec_perf_lat_rise       ent.   two 64-codeword RS(255,239) decode jobs (at 
 test_enc_perf_lat_rise       ent.   two 64-codeword RS(255,239) encode jobs at memory read
                                     latency 2 then, with no reset, 128: each job >= 15 B/cycle
                                     written, measured as test_enc_perf
+test_dec_perf_lat_cover      ent.   the 64-codeword RS(255,239) decode job of test_dec_perf at
+                                    memory read latency 192 (``DecPerfLat192Test``), which
+                                    AXI_MAX_RD bursts of 16 beats cover: the same targets,
+                                    figures written to ``perf_dec_lat192.json``; a miss fails
 test_dec_erasures            both   bitmap erasures with random errors (2v+e up to n-k), 2v+e =
                                     n-k and n-k+1, erasures at the first and last transmitted
                                     symbols and on correct symbols, e = n-k, overflow (e = n-k+1

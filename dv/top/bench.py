@@ -231,6 +231,10 @@ PERF_TESTS += [
     "tests.test_dec_perf_lat_rise",
     "tests.test_enc_perf_lat_rise",
 ]
+# The decode targets at a memory read latency that AXI_MAX_RD bursts cover (192 cycles).
+PERF_TESTS += [
+    "tests.test_dec_perf_lat_cover",
+]
 
 # Rebuild path (Architecture, "Rebuild path"): erasure-only rebuild jobs from a position list,
 # their fallback to the errors-and-erasures path, bad lists, errors and abort, counters and
