@@ -271,6 +271,10 @@ test_dec_perf_lat_rise       ent.   two 64-codeword RS(255,239) decode jobs (at 
 test_enc_perf_lat_rise       ent.   two 64-codeword RS(255,239) encode jobs at memory read
                                     latency 2 then, with no reset, 128: each job >= 15 B/cycle
                                     written, measured as test_enc_perf
+test_dec_perf_lat_cover      ent.   the 64-codeword RS(255,239) decode job of test_dec_perf at
+                                    memory read latency 192 (``DecPerfLat192Test``), which
+                                    AXI_MAX_RD bursts of 16 beats cover: the same targets,
+                                    figures written to ``perf_dec_lat192.json``; a miss fails
 test_dec_erasures            both   bitmap erasures with random errors (2v+e up to n-k), 2v+e =
                                     n-k and n-k+1, erasures at the first and last transmitted
                                     symbols and on correct symbols, e = n-k, overflow (e = n-k+1
@@ -343,6 +347,13 @@ test_err_write_hang          both   SLVERR/DECERR on the second data burst or th
                                     after AR, B 2 after WLAST): one write-error completion within
                                     a round budget, no copy-0 AR after the error's B, the entry
                                     after every B and R of the job; the other queue's job correct
+test_err_write_kinds         both   SLVERR/DECERR in mid-job on 10-codeword jobs of the kinds
+                                    that read more than copy 0 (combine of three copies, decode
+                                    with a bitmap, rebuild) and of decode jobs whose last data
+                                    burst, or two data bursts, fail; B 2 and 30 cycles after
+                                    WLAST: one write-error completion within a round budget, no
+                                    read after the error's B, the entry after every B and R of the
+                                    job; the other queue's job correct
 test_err_status_bypass       both   SLVERR on the first data burst of 2-codeword decode jobs, B
                                     20 to 40 cycles after WLAST, so that a record burst waits
                                     for AW at the error: one write-error completion a job, no
@@ -568,6 +579,9 @@ top_wide_errors    test_err_read                SLVERR and DECERR on copy-0, bit
                                                 write bursts of 256-bit beats
 \                  test_err_write_hang          a write error in mid-job: the 10-codeword
                                                 job cut at the error response, no read after it
+\                  test_err_write_kinds         write errors in mid-job of combine, bitmap
+                                                and rebuild jobs, on a last burst and on two
+                                                bursts: each job cut at its first error
 \                  test_abort_inflight          a queue abort with traffic in flight (jobs
                                                 of 16 codewords, so that the pacing limit
                                                 at 256 bits holds a job in mid-read)
