@@ -227,8 +227,9 @@ lets wait in memory.
 Register ``PACE_STATUS`` reads the measured latency and the allowance in use;
 ``PACE_CTRL.FIXED`` replaces the measured allowance with ``PACE_CTRL.BYTES`` (capped the same
 way; a fixed 0 is the limit without an allowance). The count itself is unchanged. The
-specification's decode figures hold at any memory latency that the reads outstanding cover, and
-are measured at read latencies of 2, 64 and 128 cycles.
+specification's decode figures hold at any memory latency that ``AXI_MAX_RD`` bursts can cover,
+and are measured at read latencies of 2, 64, 128 and 192 cycles (192 is missed: known-issues
+list).
 
 A status-record burst never delays a data burst whose first beat is ready:
 its AW is not issued ahead of a data AW that can go.

@@ -26,6 +26,15 @@ Failing tests
   B/cycle). Enterprise is not affected (B = 16 = ceil(32/2)). What is left: a rebuilt codeword
   that bypasses the erasure unit's engine.
 
+* ``top_enterprise_perf.DecPerfLat192Test``: RS(255,239) decode of 64 codewords at a memory
+  read latency of 192 cycles, which ``AXI_MAX_RD`` (16) bursts of 16 beats cover, runs at 13.71
+  input B/cycle (read busy 85.7%) against 14: copy 0 may hold at most 11 of the 16 read
+  slots (the reorder buffer's list cap, which keeps slots for the other streams), so above
+  about 176 cycles the reads outstanding, not the read-ahead allowance, set the rate (measured
+  in a review run: 15.57 at 160 cycles, 13.27 at 200, 11.41 at 240). The specification's
+  decode figures hold at any latency that ``AXI_MAX_RD`` bursts can cover. What is left: a
+  copy-0 cap that follows the streams a job reads.
+
 Missed targets
 --------------
 
@@ -40,13 +49,16 @@ Missed targets
   codewords of the 64-codeword job are set by the pacing limit, because the write port (data
   and records) is slower than the R port.
 
-Besides the rebuild targets, every target of the performance benches is met and every
+* RS(255,239) decode at memory read latencies above about 176 cycles, which ``AXI_MAX_RD``
+  bursts cover (the failing ``DecPerfLat192Test`` above).
+
+Besides these, every target of the performance benches is met and every
 performance test fails on a miss (``make test``, benches ``top_enterprise_perf`` and
 ``top_wide_perf``; the wide figures are in the README): RS(255,239) decode at memory read
-latencies of 2, 64 and 128 cycles (15.06, 15.43 and 14.61 input B/cycle, read busy 94.1, 96.4
-and 91.3%, worst latency of 64 codewords 41, 42 and 45 cycles, isolated 40, 41 and 41), encode
-and RS(528,514) decode at 2 and 128 cycles, the three-read combine, and the decode rate with the
-monitor running.
+latencies of 2, 64 and 128 cycles (15.06, 15.48 and 15.56 input B/cycle, read busy 94.1, 96.8
+and 97.2%, worst latency of 64 codewords 41, 42 and 44 cycles, isolated 40, 41 and 41) and after
+a rise from 2 to 128 between two jobs, encode and RS(528,514) decode at 2 and 128 cycles, the
+three-read combine, and the decode rate with the monitor running.
 
 Unbuilt features and checks
 ---------------------------
