@@ -120,7 +120,9 @@ feed these take 20 % alone), 10 % for the top's piece on either side, and the re
 the setup time, to the receiving unit from its input pin to its flop. The top's piece has at
 each unit pin the period less the unit's delay there. A unit pin wired to a port of ``ers_top``
 has the 30 % outside and the top's 10 %. The reset synchronizers of the top and their reset
-tree to the unit pins take 40 % of the period, the unit's reset tree and reset logic the rest;
+tree to the unit pins take 40 % of the core clock's period, the unit's reset tree and reset
+logic the rest; the register block's reg_rst pin, on reg_clk, has the same 800 ps, for the block
+takes reg_rst into a core-clock synchronizer, a crossing limited to one core-clock period;
 the reset is timed as every other path (the reset inputs of ``ers_top`` too: they reach their
 synchronizers through no other logic), and the only exceptions are the limits on the crossings
 between the clocks. The minimum delays are those of the fastest launch, a flop's clock-to-Q at

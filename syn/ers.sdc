@@ -111,8 +111,11 @@ set ers_to_thru {ers_rc {dec_out.* enc_out.*} ers_cbuf {out.* in.*} ers_dm {dec_
 set ers_top_io {ers_dm {m_axi_*} ers_regs {s_axil_* irq_*} ers_dbg {axi_*}}
 set ers_top_tap {ers_dbg {axi_*}}
 # Reset inputs of a unit: driven by the reset synchronizers of the top, whose clock-to-Q and
-# reset tree to the unit pins take ers_rst_frac of the period; the unit's reset tree and the
-# reset logic of its flops take the rest.
+# reset tree to the unit pins take ers_rst_frac of the core clock's period; the unit's reset
+# tree and the reset logic of its flops take the rest. The register block's reg_rst pin, on
+# reg_clk, has the same time (not a fraction of reg_clk's period): the block takes reg_rst into
+# a core-clock reset synchronizer, a crossing limited to cdc_limit from the launching flop in
+# the top to that synchronizer, so the top's part must fit the core clock's budget.
 set ers_rst_ports {rst core_rst reg_rst}
 set ers_rst_frac 0.4
 # Minimum delays: the fastest launch, clock-to-Q of DFFHQNx1_ASAP7_75t_R at the fast corner
@@ -137,11 +140,11 @@ proc ers_in_table { table unit pin } {
 # input, the output delay of an output.
 proc ers_unit_frac { unit pin dir } {
   global ers_launch_frac ers_wire_frac ers_thru_frac io_frac ers_top_io ers_top_tap
-  global ers_thru_in ers_to_thru ers_rst_ports ers_rst_frac
+  global ers_thru_in ers_to_thru ers_rst_ports ers_rst_frac core_period
   set io [ers_in_table $ers_top_io $unit $pin]
   if { $dir eq "in" } {
     if { [ers_match $pin $ers_rst_ports] } {
-      return $ers_rst_frac
+      return [expr {$ers_rst_frac * $core_period / [ers_pin_period $pin]}]
     } elseif { [ers_in_table $ers_top_tap $unit $pin] } {
       return [expr {1.0 - $io_frac}]
     } elseif { $io } {
@@ -165,6 +168,10 @@ proc ers_pin_clock { pin } {
     return reg_clk
   }
   return core_clk
+}
+proc ers_pin_period { pin } {
+  global core_period reg_period
+  return [expr {[ers_pin_clock $pin] eq "reg_clk" ? $reg_period : $core_period}]
 }
 proc ers_delay { port frac clk dir } {
   global core_period reg_period ers_launch_min
