@@ -105,7 +105,10 @@ lays it out in pieces, each unit and the top's own logic alone:
    negative setup or hold slack at the slow (WC) or the fast (BC) corner, and no warning of
    OpenSTA's constraint check (unclocked register or latch pins, ports without an input or
    output delay, unconstrained endpoints, combinational loops). A piece without the stamp, or
-   with a report missing, older than the stamp or short of a section, fails.
+   with a report missing, older than the stamp or short of a section, fails; so does the
+   run when its pieces leave out ``ers_top`` or a unit cut out of it (a ``PNR_UNITS`` given
+   on the command line that lacks a piece). The slacks are written unrounded, so that a
+   slack just below zero fails.
 4. ``make gate``: the gate-level tests of the boot netlist (below).
 
 The clocks are those of the top: core_clk at 500 MHz, reg_clk at 100 MHz. A unit has its core

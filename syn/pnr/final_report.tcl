@@ -27,7 +27,8 @@ foreach net [[ord::get_db_block] getNets] {
 puts $ers_out "nets routed $ers_routed"
 puts $ers_out "nets unrouted $ers_unrouted"
 
-# Worst slack per corner: setup on the max paths, hold on the min paths (ps).
+# Worst slack per corner: setup on the max paths, hold on the min paths (ps), in full precision
+# (%g): rounded to 0.1 ps, a slack between -0.05 and 0 would read as zero and pass.
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
     set paths [find_timing_paths -path_delay $min_max -scenes $corner -sort_by_slack \
@@ -36,7 +37,7 @@ foreach corner $::env(CORNERS) {
       puts $ers_out "slack $corner $check none"
     } else {
       set path [lindex $paths 0]
-      puts $ers_out [format "slack %s %s %.1f %s" $corner $check [get_property $path slack] \
+      puts $ers_out [format "slack %s %s %g %s" $corner $check [get_property $path slack] \
         [get_full_name [get_property $path endpoint]]]
     }
   }

@@ -11,7 +11,10 @@ detailed router's violations). A unit passes with every net routed, no DRC viola
 negative slack at WC or BC and no warning of the constraint check (unclocked register or latch
 pins, ports without a delay, unconstrained endpoints, loops). A unit without the stamp was not
 run, and one whose reports or sections are missing, or older than its stamp, did not finish
-its layout in that run: both fail. Exit status 1 unless all pass.
+its layout in that run: both fail. The pieces must cover the design: the top's own logic
+(ers_top) and every unit cut out of it (each unit with a port u_<unit>.<pin> in the top's piece
+netlist WORK/ers_top/ers_top.v) must be among the units given, else the run fails. Exit status
+1 unless all pass.
 """
 
 import re
@@ -21,6 +24,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 STAMP = "run.stamp"
+TOP = "ers_top"
 
 
 def read_unit(base, stamp):
@@ -58,6 +62,21 @@ def read_unit(base, stamp):
     ]
     figs["drc"] = len(re.findall(r"^\s*violation type", drc.read_text(), re.M))
     return figs
+
+
+def missing_pieces(work, units):
+    """What the pieces given leave out of the design, as a list of messages."""
+    if TOP not in units:
+        return [f"{TOP} (the top's own logic) is not among the pieces"]
+    netlist = work / TOP / f"{TOP}.v"
+    if not netlist.is_file():
+        return [f"no netlist {netlist} of the top's piece: the units cut out are unknown"]
+    cut = set(re.findall(r"^\s*(?:input|output)\s+(?:\[[^\]]*\]\s*)?\\u_([a-z_0-9]+)\.",
+                         netlist.read_text(), re.M))
+    if not cut:
+        return [f"no unit pin (u_<unit>.<pin>) in {netlist}"]
+    return [f"ers_{u} (cut out of the top) is not among the pieces"
+            for u in sorted(cut) if f"ers_{u}" not in units]
 
 
 def failures(figs):
@@ -100,8 +119,11 @@ def main():
         bad = failures(figs)
         print(row + ("  FAIL: " + "; ".join(bad) if bad else "  pass"))
         passed += not bad
+    missing = missing_pieces(work, units)
+    for msg in missing:
+        print(f"pnr: FAIL: {msg}")
     print(f"pnr: {passed} of {len(units)} units pass (slack in ps)")
-    return 0 if passed == len(units) else 1
+    return 0 if passed == len(units) and not missing else 1
 
 
 if __name__ == "__main__":
