@@ -129,9 +129,16 @@ takes reg_rst into a core-clock synchronizer, a crossing limited to one core-clo
 the reset is timed as every other path (the reset inputs of ``ers_top`` too: they reach their
 synchronizers through no other logic), and the only exceptions are the limits on the crossings
 between the clocks. The minimum delays are those of the fastest launch, a flop's clock-to-Q at
-the fast corner (32 ps), so that hold is checked across every boundary. The budgets assume that
-the top's clock tree reaches every unit's clock pin at one time; each piece counts the clock
-uncertainty (50 ps), which covers that skew. The AXI4-Lite, interrupt and register-reset pins
+the fast corner (32 ps), so that hold is checked across every boundary. Each piece takes its clock
+port as the edge, every unit's clock pin at the same time. What the pieces do not show: no
+piece builds the clock tree from core_clk to the units' clock pins (the top's piece leaves them
+out), and each piece counting the clock uncertainty (50 ps) leaves room for skew in that tree
+of at most 50 ps between a unit's clock pin and the top's own flops (the reset distribution,
+the forks' state) and 100 ps between two units, at both corners; that tree's insertion delay
+also adds to the paths from and to the ports of ``ers_top``, whose budgets take the unit's
+clock pin at the port's edge. The wire between the top's piece and the units is in no piece:
+the top's piece is laid out as a die of its own with its pins at its edge, and every piece
+sees a BUFx2 driving its inputs and 2 fF on its outputs. The AXI4-Lite, interrupt and register-reset pins
 of the register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every
 piece and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the
 target in the background.
