@@ -138,10 +138,10 @@ the forks' state) and 100 ps between two units, at both corners; that tree's ins
 also adds to the paths from and to the ports of ``ers_top``, whose budgets take the unit's
 clock pin at the port's edge. The wire between the top's piece and the units is in no piece:
 the top's piece is laid out as a die of its own with its pins at its edge, and every piece
-sees a BUFx2 driving its inputs and 2 fF on its outputs. The AXI4-Lite, interrupt and register-reset pins
-of the register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every
-piece and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the
-target in the background.
+sees a BUFx2 driving its inputs and 2 fF on its outputs. The AXI4-Lite, interrupt and
+register-reset pins of the register block are on reg_clk, all others on core_clk. ``make pnr``
+fails unless every piece and the gate-level tests pass. A piece takes about an hour per 30,000
+cells; run the target in the background.
 
 What has been run with these constraints: ``syn/ers.sdc`` read by OpenSTA in ``make synth
 CONFIG=boot UNIT=ers_regs`` (no warning, the constraint check clean), and by OpenROAD on a small
