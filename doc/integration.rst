@@ -105,7 +105,10 @@ lays it out in pieces, each unit and the top's own logic alone:
    negative setup or hold slack at the slow (WC) or the fast (BC) corner, and no warning of
    OpenSTA's constraint check (unclocked register or latch pins, ports without an input or
    output delay, unconstrained endpoints, combinational loops). A piece without the stamp, or
-   with a report missing, older than the stamp or short of a section, fails.
+   with a report missing, older than the stamp or short of a section, fails; so does the
+   run when its pieces leave out ``ers_top`` or a unit cut out of it (a ``PNR_UNITS`` given
+   on the command line that lacks a piece). The slacks are written unrounded, so that a
+   slack just below zero fails.
 4. ``make gate``: the gate-level tests of the boot netlist (below).
 
 The clocks are those of the top: core_clk at 500 MHz, reg_clk at 100 MHz. A unit has its core
@@ -120,19 +123,28 @@ feed these take 20 % alone), 10 % for the top's piece on either side, and the re
 the setup time, to the receiving unit from its input pin to its flop. The top's piece has at
 each unit pin the period less the unit's delay there. A unit pin wired to a port of ``ers_top``
 has the 30 % outside and the top's 10 %. The reset synchronizers of the top and their reset
-tree to the unit pins take 40 % of the period, the unit's reset tree and reset logic the rest;
+tree to the unit pins take 40 % of the core clock's period, the unit's reset tree and reset
+logic the rest; the register block's reg_rst pin, on reg_clk, has the same 800 ps, for the block
+takes reg_rst into a core-clock synchronizer, a crossing limited to one core-clock period;
 the reset is timed as every other path (the reset inputs of ``ers_top`` too: they reach their
 synchronizers through no other logic), and the only exceptions are the limits on the crossings
 between the clocks. The minimum delays are those of the fastest launch, a flop's clock-to-Q at
 the fast corner (32 ps): every input's data changes no earlier than that, and every output's
 hold check demands that launch and no more (its minimum output delay is the clock uncertainty
 less the launch), so that hold is checked across every boundary once, at the flop that
-captures the data, with the uncertainty. The budgets assume that the top's clock tree reaches
-every unit's clock pin at one time; each piece counts the clock uncertainty (50 ps), which
-covers that skew, for setup at every boundary and for hold at its capturing flops. The AXI4-Lite, interrupt and register-reset pins
-of the register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every
-piece and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the
-target in the background.
+captures the data, with the uncertainty. Each piece takes its clock port as the edge, every
+unit's clock pin at the same time. What the pieces do not show: no piece builds the clock tree
+from core_clk to the units' clock pins (the top's piece leaves them out), and each piece
+counting the clock uncertainty (50 ps) leaves room for skew in that tree of at most 50 ps
+between a unit's clock pin and the top's own flops (the reset distribution, the forks' state)
+and 100 ps between two units, at both corners; that tree's insertion delay also adds to the
+paths from and to the ports of ``ers_top``, whose budgets take the unit's clock pin at the
+port's edge. The wire between the top's piece and the units is in no piece: the top's piece is
+laid out as a die of its own with its pins at its edge, and every piece sees a BUFx2 driving
+its inputs and 2 fF on its outputs. The AXI4-Lite, interrupt and register-reset pins of the
+register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every piece
+and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the target in
+the background.
 
 What has been run with these constraints: ``syn/ers.sdc`` read by OpenSTA in ``make synth
 CONFIG=boot UNIT=ers_regs`` (no warning, the constraint check clean), and by OpenROAD on a small
