@@ -13,10 +13,16 @@ RS_COPY = (PKGC["RS_COPY0"], PKGC["RS_COPY1"], PKGC["RS_COPY2"])
 WC_DATA = PKGC["WC_DATA"]
 WC_STATUS = PKGC["WC_STATUS"]
 WC_CPL = PKGC["WC_CPL"]
+# A descriptor that fails its checks completes with one of these and reads and writes nothing
+# (its buffers may overlap another job's).
+DESC_CHECK_FAILS = tuple(PKGC[k] for k in ("CPL_BAD_OPCODE", "CPL_BAD_COUNT", "CPL_BAD_COPIES",
+                                          "CPL_BAD_PROFILE"))
 
 
 def read_areas(job):
     """(stream, lo, hi) byte ranges the job reads."""
+    if getattr(job, "status", None) in DESC_CHECK_FAILS:
+        return []
     d = job.desc
     p = job.prof
     out = []
@@ -34,6 +40,8 @@ def read_areas(job):
 
 def write_areas(job):
     """(channel, lo, hi) byte ranges the job writes (data, status records)."""
+    if getattr(job, "status", None) in DESC_CHECK_FAILS:
+        return []
     d = job.desc
     out = [(WC_DATA, job.dst, job.dst + d.count * job.prof.cw_bytes)]
     if job.records:
