@@ -181,11 +181,12 @@ netlist, cell model, tool or result line is a failure.
 
 X start: in the four-state simulation the synthesized logic keeps registers without reset at
 X, and the flow's optimisation turns a hold or load multiplexer into forms such as AND(q, NOT q)
-or NOR(q, NOT q), which are the same for either value of q in hardware but X for an X q. Every
-control register that reaches such a gate has a reset (the Chien search's root count, the
-profile generator's root index and the profile constant engine's step counters were given one
-for this reason), so the top-level tests pass from X on the present boot netlist (5,615 core
-cycles).
+or NOR(q, NOT q), which are the same for either value of q in hardware but X for an X q. The
+control registers that showed this in a gate-level run have a reset (the Chien search's root
+count, the profile generator's root index, the profile constant engine's step counters and the
+write engine's beat count of the burst being read), and the top-level tests pass from X on the
+present boot netlist (5,615 core cycles); other control registers without a reset (known-issues
+list) do not show it on this netlist, and a later synthesis could map one of them so.
 
 Not covered: the bound SystemVerilog checkers (protocol checkers on the ports of ``ers_top``,
 each unit's checker) cannot bind into a netlist, so the top-level test runs without them and

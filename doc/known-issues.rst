@@ -95,14 +95,6 @@ Unbuilt features and checks
   of b5776b9 was stopped after 2 hours 36 minutes, in ABC's mapping of the monitor, so that a
   CI run had the machine; the README's enterprise synthesis figures are of the release 1.0
   design.
-* ``make gate`` fails on the boot netlist of the present design: its top-level tests started
-  from X (``GATE_START=x``) fail when ``m_axi_wlast`` turns X in the first data burst. The
-  write engine's count of beats left in the burst being read (``cur_left_q`` of ``ers_dm_wr``)
-  has no reset, and the flop of its bit 0 stays X after its first load in the gate-level
-  simulation (its next-state logic in the netlist keeps an X that the RTL would resolve); the
-  count is control state without a reset, against the coding standard. Whether other
-  registers do the same was not checked. The same tests pass on the same netlist from a random
-  power-up state, and the reset test passes from X.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).
@@ -209,9 +201,34 @@ Known weaknesses
   synchronized reset under random initial state; not investigated.
 * A core-domain reset shorter than three reg_clk cycles may be missed by the register block's
   crossing (the access is then answered as without a reset).
+* Coding standard, control state without a reset: a review of every register without a
+  synchronous reset in ``rtl/`` (reading each block; no tool) found 112 that hold control
+  state by a strict reading (counts of beats, codewords, rows or steps left, pointers, selects
+  and job constants held across a job), mostly loaded before use under a reset valid, busy flag
+  or state: 54 in the packer and combiner's control (``ers_rc_ctrl``: beats left in the
+  codeword, codewords left in the job, the next beats' lane counts), 16 in the data mover (the
+  read command's beats left and address, ``ers_dm_rd_gen``; the write channel's burst
+  address), 13 in the queue manager, 10 in the rebuild unit (the step and row counters of
+  ``ers_rbd_mac`` and ``ers_rbd_const``), 5 in the codeword buffer, 4 each in the erasure unit
+  (``room_q`` and the group count ``mod_cnt``, which its chapter lists as datapath) and the
+  Chien search, 2 each in the monitor, the register block and the RAM wrappers (their read
+  valid). In each case a reset would change no behaviour after reset; where the next value
+  depends on the register itself (the form of the write engine's beat count, which did keep an
+  X in the gate-level netlist and has a reset now), the netlist can keep an X after the first
+  load in a four-state simulation from X. The gate-level tests from X pass on the present
+  netlist (README), so none of the others shows it there; they are not reset, and several unit
+  chapters list such registers as datapath "written before read".
 * Reset synchronizer (``ers_rst_sync``): its output flop takes the raw reset input as well as
-  the synchronized one (fast assertion with synchronous-reset flops), so the output can go
-  metastable in the cycle the reset input rises asynchronously; not analysed.
+  the synchronized one (``rst_out <= meta || rst_in``, assertion in one edge), so at the edge
+  where the reset input rises while ``meta`` is 0 the output flop samples an asynchronous input
+  and can go metastable; it drives the synchronous reset of its whole domain, so for that one
+  cycle part of the domain may be reset and part not. Release is synchronized (``meta`` hides
+  the input). With the reset held for three cycles of the slower clock, as the integration
+  guide demands, the next edge resets every flop, so the effect is one cycle of partial reset
+  during the reset; a reset input that glitches for less than a cycle could leave a partial
+  reset with no follow-up. A plain two-flop synchronizer (``rst_out <= meta``) removes the
+  hazard at the cost of one more edge of assertion latency; not made (it changes the top's
+  and the register block's netlists).
 * RAM parity tests: ``PAR_INJ`` has no beat select, so a completion entry whose later beat alone
   fails is not tested (``ParCplPartialTest`` fails the first one to four beats of an entry).
 * Write errors: the bound on reads after a job's write error response (no copy-0 AR more than 3

@@ -88,16 +88,16 @@ job slots (queue manager chapter).
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
 corner for setup, both corners for hold, before placement). Enterprise: the release 1.0 design
 before RAM parity and the rebuild path (`make synth CONFIG=enterprise`, 108 minutes of synthesis
-and timing on a shared machine). Boot: the present design (`make synth CONFIG=boot`, 40 minutes
-of synthesis and timing beside a CI run, the flow's synthesis step of `make pnr`; the
+and timing on a shared machine). Boot: the present design (`make synth CONFIG=boot`, 27 minutes
+of synthesis and timing beside a layout, the flow's synthesis step of `make pnr`; the
 constraints of `syn/ers.sdc` with a flop's launch as every port's minimum delay):
 
 | | enterprise | boot |
 |---|---|---|
-| core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +530.6 ps (codeword buffer's output to the write engine's data burst queue) |
+| core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +453.3 ps (codeword buffer's output to the write engine's data burst queue) |
 | reg_clk 10 ns, worst setup slack | +6628.9 ps | +6610.2 ps |
 | hold, slow / fast corner | -2.1 / -51.9 ps (queue manager's prefetch macro data input, before hold repair) | -21.1 ps (the core reset synchronizer's first flop from its port) / -42.5 ps (codeword buffer macro address input), before hold repair |
-| cells, area | 854,023, 122,587 um2 | 330,084, 47,114 um2 |
+| cells, area | 854,023, 122,587 um2 | 330,563, 47,109 um2 |
 | RAM macros | fakeregfile_128x64 x16, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
 
 Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
@@ -106,19 +106,19 @@ Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
 |---|---|---|
 | encoder (ers_enc) | 175,611, 22,122 | 14,760, 1,885 |
 | Chien search (ers_csee) | 188,579, 23,693 | 51,565, 6,439 |
-| monitor (ers_dbg) | 104,531, 20,265 | 45,915, 6,949 |
-| data mover (ers_dm) | 78,907, 12,627 | 61,529, 8,530 |
+| monitor (ers_dbg) | 104,531, 20,265 | 46,067, 6,962 |
+| data mover (ers_dm) | 78,907, 12,627 | 61,725, 8,543 |
 | solver bank (ers_kes_bank) | 77,222, 9,616 | 10,941, 1,396 |
 | erasure unit (ers_era) | 66,523, 8,229 | 16,856, 2,169 |
 | queue manager (ers_qm) | 48,077, 7,010 | 42,488, 5,972 |
 | rebuild unit (ers_rbd) | not in that design | 43,657, 5,637 |
 | profile unit (ers_prof) | 37,824, 6,101 | 7,437, 1,080 |
 | syndrome (ers_syn) | 31,322, 4,387 | 4,574, 625 |
-| packer and combiner (ers_rc) | 33,032, 4,415 | 13,267, 1,862 |
-| codeword buffer (ers_cbuf) | 9,909, 3,746 | 12,694, 3,915 |
+| packer and combiner (ers_rc) | 33,032, 4,415 | 13,506, 1,867 |
+| codeword buffer (ers_cbuf) | 9,909, 3,746 | 12,596, 3,879 |
 | errata merge (ers_cbuf_arb) | not in that design | 1,689, 261 |
 | register block (ers_regs) | 2,451, 370 | 2,656, 388 |
-| top-level glue | 35, 5 | 56, 8 (forks and reset synchronizers) |
+| top-level glue | 35, 5 | 46, 7 (forks and reset synchronizers) |
 
 The boot figures grew with RAM parity (parity bits in every RAM word, checks and reports) and
 the rebuild path (the rebuild unit, the errata merge, slot-addressed errata in the codeword
@@ -135,13 +135,10 @@ netlist of commit b5776b9, the syndrome computer, the register block and the pac
 combiner were laid out and met their clocks at both corners; those runs do not count for the
 release.
 
-`make gate` on the boot netlist of the present design fails: the reset test passes (from X in
-Icarus the netlist leaves reset with every control output known, 14 outputs, 400 cycles), but
-the top-level tests `DecSingleTest` and `EncSingleTest` started from X fail when `m_axi_wlast`
-turns X in the first data burst (known-issues list). Started from a random power-up state
-(`dv/gate/run_gate.py --start random`, the top-level step of `make gate GATE_START=random`) both pass on the same
-netlist, every byte, record and completion checked (5,615 core cycles, 1,239 s). On the netlist
-of commit b5776b9 `make gate` passed.
+`make gate` on the boot netlist of the present design passes (846 s): the reset test (from X
+in Icarus the netlist leaves reset with every control output known, 14 outputs, 400 cycles)
+and the top-level tests `DecSingleTest` and `EncSingleTest` started from X, every byte, record
+and completion checked (5,615 core cycles).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
