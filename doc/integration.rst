@@ -81,7 +81,7 @@ Layout (make pnr)
 -----------------
 
 ``make pnr`` runs outside the per-landing CI and needs the OpenROAD flow in ``$FLOW_HOME``. It
-takes the smallest shipped configuration (boot), which synthesizes to about 324,000 cells, and
+takes the smallest shipped configuration (boot), which synthesizes to about 330,000 cells, and
 lays it out in pieces, each unit and the top's own logic alone:
 
 1. The flow's synthesis of the whole top (the same run as ``make synth CONFIG=boot``), which
