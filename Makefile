@@ -94,7 +94,9 @@ formal:
 # Synthesis of one configuration (CONFIG=enterprise or boot) by the stock OpenROAD flow, then
 # static timing and area (setup at the slow corner, hold at both); results under
 # $(BUILD)/syn/<config>. UNIT=<module> (ers_enc, ers_dm, ...) synthesizes and times one unit on
-# its own from the same configuration and SDC, under $(BUILD)/syn/<config>/<module>.
+# its own from the same configuration and SDC, under $(BUILD)/syn/<config>/<module>, with the
+# pin budgets of the file that the environment variable ERS_BUDGET names (make pnr writes one
+# for the boot configuration; the SDC stops without it).
 CONFIG ?= enterprise
 SYN_JOBS ?= 2
 SYN_WORK = $(abspath $(BUILD))/syn/$(CONFIG)$(if $(UNIT),/$(UNIT))
@@ -118,11 +120,13 @@ sta:
 	$(PYTHON_SYS) syn/summary.py $(SYN_WORK)/sta
 
 # Layout of the smallest configuration (boot) by the stock OpenROAD flow, unit by unit (the
-# design is past 40,000 cells): the flow's synthesis of the whole top (as make synth), then each
-# unit of PNR_UNITS, smallest first, taken from that hierarchical netlist (syn/pnr/unit.tcl;
-# ers_top stands for the top's own logic, with the units cut out) and laid out from
-# syn/config.mk (UNIT) and syn/ers.sdc, one at a time on PNR_JOBS cores, each in a folder
-# emptied before its run and stamped with run.stamp; then the summary of every unit's final
+# design is past 40,000 cells): the flow's synthesis of the whole top (as make synth), the
+# budget of every unit pin from the whole top's timing (syn/pnr/budget.tcl, PNR_BUDGET; the
+# target stops if it fails), then each unit of PNR_UNITS, smallest first, taken from that
+# hierarchical netlist (syn/pnr/unit.tcl; ers_top stands for the top's own logic, with the units
+# cut out) and laid out from syn/config.mk (UNIT) and syn/ers.sdc with those budgets, one at a
+# time on PNR_JOBS cores, each in a folder emptied before its run and stamped with run.stamp;
+# then the summary of every unit's final
 # reports (syn/pnr/summary.py: all nets routed, no DRC violation, no negative setup or hold
 # slack at WC and BC, no warning of the constraint check; a unit that did not finish in this
 # run fails), and the gate-level tests of the netlist (make gate).
@@ -135,16 +139,28 @@ PNR_SYN = $(abspath $(BUILD))/syn/$(PNR_CONFIG)
 PNR_NETLIST = $(PNR_SYN)/results/asap7/ers_$(PNR_CONFIG)/base/1_2_yosys.v
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   CONFIG=$(PNR_CONFIG) NUM_CORES=$(PNR_JOBS)
+PNR_BUDGET = $(PNR_WORK)/budget.txt
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	$(PNR_FLOW) WORK_HOME=$(PNR_SYN) synth
+	@rm -f $(PNR_BUDGET) $(PNR_WORK)/budget.rpt
+	@echo "pnr: budget"
+	@cd $(PNR_WORK) && ERS_ROOT=$(CURDIR) ERS_NETLIST=$(PNR_NETLIST) ERS_UNITS="$(PNR_UNITS)" \
+	  ERS_BUDGET=$(PNR_BUDGET) ERS_BUDGET_RPT=$(PNR_WORK)/budget.rpt \
+	  ERS_LIBS="$$($(PNR_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  ERS_BC_LIBS="$$($(PNR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	  sta -no_init -exit $(CURDIR)/syn/pnr/budget.tcl > budget.log 2>&1 \
+	  || { grep '^budget:' budget.log | tail -20; echo "pnr: the budget failed (see budget.log)"; \
+	  exit 1; }
+	@grep '^budget:' $(PNR_WORK)/budget.log | tail -4
 	@for u in $(PNR_UNITS); do \
 	  echo "pnr: $$u"; rm -rf $(PNR_WORK)/$$u; mkdir -p $(PNR_WORK)/$$u; \
 	  touch $(PNR_WORK)/$$u/run.stamp; \
 	  ERS_NETLIST=$(PNR_NETLIST) ERS_UNIT=$$u ERS_UNIT_NETLIST=$(PNR_WORK)/$$u/$$u.v \
 	    yosys -q -l $(PNR_WORK)/$$u/unit.log -c syn/pnr/unit.tcl \
-	  && $(PNR_FLOW) WORK_HOME=$(PNR_WORK)/$$u UNIT=$$u UNIT_NETLIST=$(PNR_WORK)/$$u/$$u.v \
+	  && ERS_BUDGET=$(PNR_BUDGET) $(PNR_FLOW) WORK_HOME=$(PNR_WORK)/$$u UNIT=$$u \
+	    UNIT_NETLIST=$(PNR_WORK)/$$u/$$u.v \
 	    > $(PNR_WORK)/$$u/flow.log 2>&1 \
 	  || echo "pnr: $$u: not laid out (see unit.log and flow.log in $(PNR_WORK)/$$u)"; \
 	done

@@ -114,43 +114,54 @@ lays it out in pieces, each unit and the top's own logic alone:
 The clocks are those of the top: core_clk at 500 MHz, reg_clk at 100 MHz. A unit has its core
 clock on port ``clk``; only the register block has both clocks, so the other units skip the
 reg_clk constraints (the SDC says why). The ports of ``ers_top`` have an input or output delay
-of 30 % of their clock's period outside. Every path between two units runs through the top's
-piece, and the SDC gives each boundary budgets that add up to the period: the driving unit
-20 % from the clock edge to its output pin (a flop and wire), 15 % more for an output through
-logic or a feedthrough (the monitor's injection stage and release gate, the queue manager's
-monitor information and profile lock request, the encoder's input ready; the outputs that
-feed these take 20 % alone), 10 % for the top's piece on either side, and the rest, 45 % less
-the setup time, to the receiving unit from its input pin to its flop. The top's piece has at
-each unit pin the period less the unit's delay there. A unit pin wired to a port of ``ers_top``
-has the 30 % outside and the top's 10 %. The reset synchronizers of the top and their reset
-tree to the unit pins take 40 % of the core clock's period, the unit's reset tree and reset
-logic the rest; the register block's reg_rst pin, on reg_clk, has the same 800 ps, for the block
-takes reg_rst into a core-clock synchronizer, a crossing limited to one core-clock period;
+of 30 % of their clock's period outside.
+
+The unit pins have budgets taken from the timing of the whole top. After the synthesis,
+``syn/pnr/budget.tcl`` times the whole top's netlist with ``syn/ers.sdc`` (ideal clocks, the slow
+corner) and gives every pin p of every unit, but its clock pins, a due time t(p) after the
+ideal edge of the pin's clock: t(p) = rho * a(p) + W * c(p). a(p) is the latest arrival (the
+worse of rise and fall) at the cell pin that drives p's net in the whole top. rho = 1.2 lets
+the logic of every piece grow by a fifth in its layout (placement, wire, buffers), so that each
+piece gets a share of a path in proportion to its logic. c(p) is the number of times the paths
+to p cross the top's piece: 0 at an output that the unit's flops launch, at an input 1 plus the
+largest c of the unit outputs that reach it through the top's own logic, at an output that
+inputs of its unit reach through the unit's logic (a feedthrough) the largest c of those
+inputs; it is counted on the netlist's timing graph. W = 100 ps is the top's allowance at each
+crossing for its wire and buffers, which the whole top before layout does not have. A pin that
+only a constant reaches counts as valid at the edge (a = 0). The budget file (``budget.txt`` in
+the pnr folder) holds a line per pin; the piece that drives the pin has the output delay
+period - 50 ps - t(p) there, the piece that receives it the input delay t(p), and the top's
+piece has the same t at its port ``u_<unit>.<pin>``, so that the two sides of every boundary add
+up to the period and the clock uncertainty (50 ps) is counted once along a path, at the flop
+that captures the data. Each pin's capture margin is r(p) - t(p), r(p) the whole top's required
+time at the driving pin: every path from p meets its capture when every piece meets its
+budgets. The step fails if a pin has no budget or a margin below zero, and the target stops;
+its report (``budget.rpt``) lists each pin's a, c, r and margin. The reset pins are pins of
+their clock as any other (the register block's reg_rst on reg_clk, the others on core_clk):
 the reset is timed as every other path (the reset inputs of ``ers_top`` too: they reach their
 synchronizers through no other logic), and the only exceptions are the limits on the crossings
 between the clocks. The minimum delays are those of the fastest launch, a flop's clock-to-Q at
 the fast corner (32 ps): every input's data changes no earlier than that, and every output's
 hold check demands that launch and no more (its minimum output delay is the clock uncertainty
 less the launch), so that hold is checked across every boundary once, at the flop that
-captures the data, with the uncertainty. Each piece takes its clock port as the edge, every
-unit's clock pin at the same time. What the pieces do not show: no piece builds the clock tree
-from core_clk to the units' clock pins (the top's piece leaves them out), and each piece
-counting the clock uncertainty (50 ps) leaves room for skew in that tree of at most 50 ps
-between a unit's clock pin and the top's own flops (the reset distribution, the forks' state)
-and 100 ps between two units, at both corners; that tree's insertion delay also adds to the
-paths from and to the ports of ``ers_top``, whose budgets take the unit's clock pin at the
-port's edge. The wire between the top's piece and the units is in no piece: the top's piece is
-laid out as a die of its own with its pins at its edge, and every piece sees a BUFx2 driving
-its inputs and 2 fF on its outputs. The AXI4-Lite, interrupt and register-reset pins of the
-register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every piece
-and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the target in
-the background.
+captures the data, with the uncertainty.
 
-What has been run with these constraints: ``syn/ers.sdc`` read by OpenSTA in ``make synth
-CONFIG=boot UNIT=ers_regs`` (no warning, the constraint check clean), and by OpenROAD on a small
-stand-in of the top's piece and of a unit. No piece has been laid out with them; the layouts
-of the README were made with the earlier budgets (30 % of the period outside every port of a
-unit) and count for no piece of the present flow.
+What the budgets assume: that the top's clock tree reaches the flops of every unit and of the
+top's piece at one time, each piece's own tree from its clock port included. No piece builds
+that tree (the top's piece leaves the units' clock pins out, and each piece takes its clock port
+as the edge); the one clock uncertainty at each capture is all the room for its skew and the
+clock's jitter. The wire between the top's piece and the units is in no piece but W: the top's
+piece is laid out as a die of its own with its pins at its edge, and every piece sees a BUFx2
+driving its inputs and 2 fF on its outputs. The AXI4-Lite, interrupt and register-reset pins
+of the register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every
+piece and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the
+target in the background.
+
+What has been run with these constraints: the budget step on the boot netlist of the whole
+top's synthesis, and each of the fifteen pieces cut from it by ``syn/pnr/unit.tcl`` and timed
+by OpenSTA with its budgets before layout (ideal clocks, no wire); the figures are below. No
+piece has been laid out with them; the layouts of the README were made with earlier budgets
+and count for no piece of the present flow.
 
 Gate-level tests (make gate)
 ----------------------------

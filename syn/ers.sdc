@@ -73,53 +73,16 @@ foreach {from to} [expr {$ers_has_reg_clk ? {core_clk reg_clk reg_clk core_clk} 
 set io_frac 0.3
 # make pnr lays the design out in pieces: each unit alone, and the top's own logic (the forks,
 # the reset synchronizers, the wiring between the units) alone, with the units cut out and their
-# pins as its ports ("u_<unit>.<pin>"). Every path between two units runs through the top's
-# piece, and the budgets along a path add up to the period:
-#   launch  from the clock edge to a unit's output pin: clock-to-Q and wire, for an output that
-#           a flop drives (a unit boundary is valid/ready with registered outputs);
-#   thru    a unit's logic between flops and an output pin, or between an input pin and an
-#           output pin (a feedthrough), on top of launch;
-#   wire    the top's piece between two unit pins: wire, buffers and the forks' gates;
-#   capture from a unit's input pin to the flop that takes it, what is left:
-#           period - launch - thru - 2 wire.
-# So an input pin has the input delay launch + thru + 2 wire, and an output pin the output delay
-# period - launch - thru - wire (an output may take launch + thru). A feedthrough's input pin
-# (ers_thru_in) has launch + wire, and the output pins that reach such an input (ers_to_thru)
-# the output delay period - launch: they take launch alone, for the feedthrough takes thru. The
-# top's piece has at each unit pin the period less the unit's delay there, so that the two
-# sides of every pin add up to the period. The budgets hold when the top's clock tree reaches
-# every unit's clock pin at one time; each piece counts the clock uncertainty once, for the
-# clock and for the skew between the units' clock pins.
-set ers_launch_frac 0.2
-set ers_thru_frac 0.15
-set ers_wire_frac 0.1
-# The feedthroughs of the boot netlist's units (input pins on a combinational path to an output
-# pin): the monitor's injection stage and release gate (and its injection's profile field), the
-# queue manager's monitor information and profile lock request from the profile table, the
-# encoder's ready from the context of its input beat. Any input pin of such an interface may
-# take the budget.
-set ers_thru_in {ers_dbg {pk_dec.* dec_out.* rel_in.* rel_out.* prof.*} ers_qm {prof.*}
-  ers_enc {in.*}}
-# The unit outputs that reach those inputs, each driven by a flop or through a gate or two: the
-# packer's decode and encode streams, the codeword buffer's output, the data mover's ready of
-# released codewords, the readies of the decode fork's branches (syndrome computer, erasure
-# unit, codeword buffer, Chien search), the profile table.
-set ers_to_thru {ers_rc {dec_out.* enc_out.*} ers_cbuf {out.* in.*} ers_dm {dec_in.*}
-  ers_syn {in.*} ers_era {in.*} ers_csee {era_flags.*} ers_prof {prof.*}}
-# A unit's pins wired to ports of ers_top: the outside logic and the top's wire on either side
-# (the AXI4 manager of the data mover, the AXI4-Lite and interrupt ports of the register
-# block). The monitor's taps of the AXI4 handshake also see the data mover's outputs, which
-# reach the top's ports io_frac of the period before the edge.
-set ers_top_io {ers_dm {m_axi_*} ers_regs {s_axil_* irq_*} ers_dbg {axi_*}}
-set ers_top_tap {ers_dbg {axi_*}}
-# Reset inputs of a unit: driven by the reset synchronizers of the top, whose clock-to-Q and
-# reset tree to the unit pins take ers_rst_frac of the core clock's period; the unit's reset
-# tree and the reset logic of its flops take the rest. The register block's reg_rst pin, on
-# reg_clk, has the same time (not a fraction of reg_clk's period): the block takes reg_rst into
-# a core-clock reset synchronizer, a crossing limited to cdc_limit from the launching flop in
-# the top to that synchronizer, so the top's part must fit the core clock's budget.
-set ers_rst_ports {rst core_rst reg_rst}
-set ers_rst_frac 0.4
+# pins as its ports ("u_<unit>.<pin>"). Each unit pin has a due time t in the budget file that
+# make pnr writes from the whole top's timing (syn/pnr/budget.tcl, which says how t is found),
+# named by the environment variable ERS_BUDGET: the time after its clock's ideal edge by which
+# the pin's data is valid. The piece that drives the pin has it as its output's budget, the
+# piece that receives it starts there: a piece's input has the input delay t, its output the
+# output delay period - ers_clock_unc - t, so that along a path through several pieces the clock
+# uncertainty is counted once, at the flop that captures the data. A unit's output is an input
+# of the top's piece and a unit's input an output of it, so both pieces of a boundary see the
+# same t. The reset pins are pins of their clock as any other. The budgets hold when the top's
+# clock tree reaches every unit's flops at one time.
 # Minimum delays: the fastest launch, clock-to-Q of DFFHQNx1_ASAP7_75t_R at the fast corner
 # (asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib, CLK to QN falling, 32.2 ps at the smallest slew and
 # load of its table). Every input has it as its minimum input delay: its data changes no
@@ -130,68 +93,63 @@ set ers_rst_frac 0.4
 # driven by a flop, or by an input through logic, meets it without delay cells.
 set ers_launch_min 32
 
-proc ers_match { name patterns } {
-  foreach p $patterns {
-    if { [string match $p $name] } {
-      return 1
-    }
-  }
-  return 0
-}
-# Whether a table above lists the pin of the unit.
-proc ers_in_table { table unit pin } {
-  return [expr {[dict exists $table $unit] && [ers_match $pin [dict get $table $unit]]}]
-}
-# The maximum delay of a unit's pin as a fraction of its clock's period: the input delay of an
-# input, the output delay of an output.
-proc ers_unit_frac { unit pin dir } {
-  global ers_launch_frac ers_wire_frac ers_thru_frac io_frac ers_top_io ers_top_tap
-  global ers_thru_in ers_to_thru ers_rst_ports ers_rst_frac core_period
-  set io [ers_in_table $ers_top_io $unit $pin]
+# The delays of a port: the maximum delay max (ps) and the minimum delays above, on clock clk.
+proc ers_delay { port max clk dir } {
+  global ers_launch_min ers_clock_unc
   if { $dir eq "in" } {
-    if { [ers_match $pin $ers_rst_ports] } {
-      return [expr {$ers_rst_frac * $core_period / [ers_pin_period $pin]}]
-    } elseif { [ers_in_table $ers_top_tap $unit $pin] } {
-      return [expr {1.0 - $io_frac}]
-    } elseif { $io } {
-      return [expr {$io_frac + $ers_wire_frac}]
-    } elseif { [ers_in_table $ers_thru_in $unit $pin] } {
-      return [expr {$ers_launch_frac + $ers_wire_frac}]
-    }
-    return [expr {$ers_launch_frac + $ers_thru_frac + 2 * $ers_wire_frac}]
-  }
-  if { $io } {
-    return [expr {$io_frac + $ers_wire_frac}]
-  } elseif { [ers_in_table $ers_to_thru $unit $pin] } {
-    return [expr {1.0 - $ers_launch_frac}]
-  }
-  return [expr {1.0 - $ers_launch_frac - $ers_thru_frac - $ers_wire_frac}]
-}
-# The register block's AXI4-Lite, interrupt and register-reset pins are on reg_clk; every other
-# pin but the clocks is on core_clk.
-proc ers_pin_clock { pin } {
-  if { [ers_match $pin {s_axil_* irq_* reg_rst}] } {
-    return reg_clk
-  }
-  return core_clk
-}
-proc ers_pin_period { pin } {
-  global core_period reg_period
-  return [expr {[ers_pin_clock $pin] eq "reg_clk" ? $reg_period : $core_period}]
-}
-proc ers_delay { port frac clk dir } {
-  global core_period reg_period ers_launch_min ers_clock_unc
-  set period [expr {$clk eq "reg_clk" ? $reg_period : $core_period}]
-  if { $dir eq "in" } {
-    set_input_delay -max [expr {$frac * $period}] -clock $clk $port
+    set_input_delay -max $max -clock $clk $port
     set_input_delay -min $ers_launch_min -clock $clk $port
   } else {
-    set_output_delay -max [expr {$frac * $period}] -clock $clk $port
+    set_output_delay -max $max -clock $clk $port
     set_output_delay -min [expr {$ers_clock_unc - $ers_launch_min}] -clock $clk $port
+  }
+}
+proc ers_period { clk } {
+  global core_period reg_period
+  return [expr {$clk eq "reg_clk" ? $reg_period : $core_period}]
+}
+# The budget file: a line "unit pin direction clock t" for each unit pin (direction in or out,
+# as the unit sees it), comment lines starting with "#".
+proc ers_read_budget { file } {
+  set budget [dict create]
+  set fd [open $file r]
+  while { [gets $fd line] >= 0 } {
+    if { [string match "#*" $line] || [string trim $line] eq "" } {
+      continue
+    }
+    lassign [split $line " "] unit pin dir clk t
+    dict set budget "$unit $pin" [list $dir $clk $t]
+  }
+  close $fd
+  return $budget
+}
+# The delays of a piece's port from the budget of the unit pin unit/pin; dir is the port's
+# direction in the piece, udir the pin's direction in the unit.
+proc ers_budget_delay { budget port unit pin dir udir } {
+  global ers_clock_unc
+  if { ![dict exists $budget "$unit $pin"] } {
+    error "syn/ers.sdc: no budget for $unit $pin"
+  }
+  lassign [dict get $budget "$unit $pin"] bdir clk t
+  if { $bdir ne $udir } {
+    error "syn/ers.sdc: $unit $pin is an $udir pin, its budget is for an $bdir pin"
+  }
+  if { $dir eq "in" } {
+    ers_delay $port $t $clk in
+  } else {
+    ers_delay $port [expr {[ers_period $clk] - $ers_clock_unc - $t}] $clk out
   }
 }
 
 set ers_design [current_design]
+set ers_piece [expr {!$ers_top || [llength [get_ports -quiet u_*]] > 0}]
+if { $ers_piece } {
+  if { ![info exists ::env(ERS_BUDGET)] || $::env(ERS_BUDGET) eq "" } {
+    error "syn/ers.sdc: $ers_design is a piece of the layout; its port delays need the budget\
+ file (ERS_BUDGET)"
+  }
+  set ers_budget [ers_read_budget $::env(ERS_BUDGET)]
+}
 if { $ers_top } {
   # ers_top, or the top's own logic laid out alone: the ports of ers_top.
   foreach {clk dir names} {
@@ -207,22 +165,22 @@ if { $ers_top } {
       s_axil_rdata s_axil_rresp s_axil_rvalid irq_cq irq_error irq_halt}
   } {
     set ports [get_ports $names]
-    ers_delay $ports $io_frac $clk $dir
+    ers_delay $ports [expr {$io_frac * [ers_period $clk]}] $clk $dir
   }
   # Reset inputs: asserted asynchronously, released through the reset synchronizers of their
   # clocks, which they reach through no other logic; they are timed as inputs of those clocks
   # with no exception, so that each synchronizer stays next to its port.
-  ers_delay [get_ports core_rst_n] $io_frac core_clk in
-  ers_delay [get_ports reg_rst_n] $io_frac reg_clk in
-  # The top's own logic alone: each unit pin has the period less the unit's delay there (an
-  # output of the unit is an input here).
-  foreach {dir ports} [list in [all_inputs -no_clocks] out [all_outputs]] {
-    foreach port $ports {
-      set name [get_name $port]
-      if { [regexp {^u_([a-z_0-9]+)\.(.*)$} $name -> inst pin] } {
-        set udir [expr {$dir eq "in" ? "out" : "in"}]
-        set frac [expr {1.0 - [ers_unit_frac ers_$inst $pin $udir]}]
-        ers_delay $port $frac [ers_pin_clock $pin] $dir
+  ers_delay [get_ports core_rst_n] [expr {$io_frac * $core_period}] core_clk in
+  ers_delay [get_ports reg_rst_n] [expr {$io_frac * $reg_period}] reg_clk in
+  # The top's own logic alone: the unit pins (an output of a unit is an input here).
+  if { $ers_piece } {
+    foreach {dir ports} [list in [all_inputs -no_clocks] out [all_outputs]] {
+      foreach port $ports {
+        set name [get_name $port]
+        if { [regexp {^u_([a-z_0-9]+)\.(.*)$} $name -> inst pin] } {
+          set udir [expr {$dir eq "in" ? "out" : "in"}]
+          ers_budget_delay $ers_budget $port ers_$inst $pin $dir $udir
+        }
       }
     }
   }
@@ -231,7 +189,7 @@ if { $ers_top } {
   foreach {dir ports} [list in [all_inputs -no_clocks] out [all_outputs]] {
     foreach port $ports {
       set pin [get_name $port]
-      ers_delay $port [ers_unit_frac $ers_design $pin $dir] [ers_pin_clock $pin] $dir
+      ers_budget_delay $ers_budget $port $ers_design $pin $dir $dir
     }
   }
 }
