@@ -119,7 +119,7 @@ of 30 % of their clock's period outside.
 The unit pins have budgets taken from the timing of the whole top. After the synthesis,
 ``syn/pnr/budget.tcl`` times the whole top's netlist with ``syn/ers.sdc`` (ideal clocks, the slow
 corner) and gives every pin p of every unit, but its clock pins, a due time t(p) after the
-ideal edge of the pin's clock: t(p) = rho * a(p) + W * c(p). a(p) is the latest arrival (the
+ideal edge of the pin's clock: t(p) = rho * a(p) + W * c(p) + F * f(p). a(p) is the latest arrival (the
 worse of rise and fall) at the cell pin that drives p's net in the whole top. rho = 1.2 lets
 the logic of every piece grow by a fifth in its layout (placement, wire, buffers), so that each
 piece gets a share of a path in proportion to its logic. c(p) is the number of times the paths
@@ -127,8 +127,12 @@ to p cross the top's piece: 0 at an output that the unit's flops launch, at an i
 largest c of the unit outputs that reach it through the top's own logic, at an output that
 inputs of its unit reach through the unit's logic (a feedthrough) the largest c of those
 inputs; it is counted on the netlist's timing graph. W = 100 ps is the top's allowance at each
-crossing for its wire and buffers, which the whole top before layout does not have. A pin that
-only a constant reaches counts as valid at the edge (a = 0). The budget file (``budget.txt`` in
+crossing for its wire and buffers, which the whole top before layout does not have. f(p) is the
+number of units that the paths to p pass through from an input to an output (c - 1 at an input,
+c at an output), and F = 50 ps each one's allowance for its own boundary: a piece sees a BUFx2
+driving its inputs and 2 fF on its outputs, which lengthen a feedthrough's short path (the
+monitor's lane and context fields) past any share of the whole top's delay. A pin that only a
+constant reaches counts as valid at the edge (a = 0). The budget file (``budget.txt`` in
 the pnr folder) holds a line per pin; the piece that drives the pin has the output delay
 period - 50 ps - t(p) there, the piece that receives it the input delay t(p), and the top's
 piece has the same t at its port ``u_<unit>.<pin>``, so that the two sides of every boundary add

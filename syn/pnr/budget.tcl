@@ -3,7 +3,7 @@
 # and syn/ers.sdc (the whole top, ideal clocks), and gives each pin p of every unit instance laid
 # out on its own (u_<unit>, except the clock pins) a due time t(p), in ps after the ideal edge of
 # the pin's clock:
-#   t(p) = rho * a(p) + W * c(p)
+#   t(p) = rho * a(p) + W * c(p) + F * (c(p) - 1 at an input, c(p) at an output)
 # a(p) is the slow corner's latest arrival (worse of rise and fall) at the leaf pin that drives
 # the net of p in the whole top; rho lets each piece's logic grow by that factor in its layout
 # (placement, wire, buffers); c(p) is the number of times the paths that reach p cross the top's
@@ -12,11 +12,16 @@
 # logic (1 where only the top's flops or ports reach it), and at an output that inputs of its
 # unit reach through the unit's logic (a feedthrough) the largest c of those inputs; W is the
 # top's allowance for its wire and buffers at each crossing. c is counted on the netlist's
-# timing graph, from each pin back to the flops and ports of the whole top.
+# timing graph, from each pin back to the flops and ports of the whole top. The last term gives
+# F to each unit that the paths to p pass through from an input to an output (every crossing
+# but the last into the unit of p): a piece sees a BUFx2 driving its inputs and 2 fF on its
+# outputs, which add to a feedthrough's short path what no share of the whole top's delay
+# covers (the monitor's lane and context fields, 33 ps and more of the piece's 48 ps before
+# layout, with 39 ps of rho * a).
 # The capture margin of p is r(p) - t(p), r(p) = a(p) + slack(p) at the driving leaf pin (the
 # whole top's required time there, with the clock uncertainty of the capturing flop): every path
 # from p meets its capture while each piece meets its share of it. A pin that only a constant
-# reaches has a = 0 (below); a pin whose driver reaches no timed endpoint has no margin.
+# reaches has its own rule (below); a pin whose driver reaches no timed endpoint has no margin.
 # Environment: ERS_ROOT, ERS_NETLIST (the whole top's netlist), ERS_UNITS (the pieces of make
 # pnr; ers_top, the top's piece, has no pins of its own), ERS_LIBS and ERS_BC_LIBS (the flow's
 # libraries of the two corners), ERS_BUDGET (the budget file written), ERS_BUDGET_RPT (a report
@@ -24,9 +29,11 @@
 # The budget file: one line per pin "unit pin direction clock t", then comment lines ("#") with
 # the summary. Exits 1 if a pin has no budget or a capture margin below zero.
 
-# The growth of each piece's logic in its layout, and the top's wire at each crossing (ps).
+# The growth of each piece's logic in its layout, the top's wire at each crossing and a
+# feedthrough's own boundary (ps).
 set ers_rho 1.2
 set ers_wire 100.0
+set ers_thru 50.0
 
 define_corners WC BC
 foreach lib $::env(ERS_LIBS) {
@@ -243,10 +250,8 @@ foreach fig $ers_fig {
   lassign $fig unit name udir clk arr req c const dname
   if { $arr eq "" } {
     # A pin that no timed path reaches: a constant (a tie cell, or logic that OpenSTA finds
-    # constant from one), valid from the clock edge: a = 0, its budget W * c, which the top's
-    # piece needs where the constant passes through it from one unit to another. Its clock is
-    # that of its bus, else of its interface, else of its unit's other pins. Any other untimed
-    # pin fails.
+    # constant from one), valid from the clock edge (a = 0). Its clock is that of its bus, else
+    # of its interface, else of its unit's other pins. Any other untimed pin fails.
     if { !$const } {
       ers_error "$unit $name: no timed arrival at $dname, not a constant"
       continue
@@ -267,7 +272,7 @@ foreach fig $ers_fig {
     }
     set arr 0.0
   }
-  set t [expr {$ers_rho * $arr + $ers_wire * $c}]
+  set t [expr {$ers_rho * $arr + $ers_wire * $c + $ers_thru * ($c - ($udir eq "in"))}]
   set margin [expr {$req eq "" ? "" : $req - $t}]
   if { $t > $period($clk) - $ers_clock_unc } {
     ers_error "$unit $name: due time [format %.1f $t] past its clock's period"
@@ -299,7 +304,7 @@ set fp [open $::env(ERS_BUDGET) w]
 puts $fp [join $lines "\n"]
 set summary [list \
   "pins $n_pins (constants $n_const, outputs reached from the unit's inputs $n_thru)" \
-  "rho $ers_rho W $ers_wire" \
+  "rho $ers_rho W $ers_wire F $ers_thru" \
   "smallest capture margin [expr {$worst_margin eq "" ? "-" : [format %.1f $worst_margin]}]\
  ps at $worst_where"]
 foreach line $summary {
