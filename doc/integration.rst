@@ -119,8 +119,9 @@ of 30 % of their clock's period outside.
 The unit pins have budgets taken from the timing of the whole top. After the synthesis,
 ``syn/pnr/budget.tcl`` times the whole top's netlist with ``syn/ers.sdc`` (ideal clocks, the slow
 corner) and gives every pin p of every unit, but its clock pins, a due time t(p) after the
-ideal edge of the pin's clock: t(p) = rho * a(p) + W * c(p) + F * f(p). a(p) is the latest arrival (the
-worse of rise and fall) at the cell pin that drives p's net in the whole top. rho = 1.2 lets
+ideal edge of the pin's clock: t(p) = rho * a(p) + W * c(p) + F * f(p). a(p) is the latest
+arrival (the worse of rise and fall) at the cell pin that drives p's net in the whole top.
+rho = 1.2 lets
 the logic of every piece grow by a fifth in its layout (placement, wire, buffers), so that each
 piece gets a share of a path in proportion to its logic. c(p) is the number of times the paths
 to p cross the top's piece: 0 at an output that the unit's flops launch, at an input 1 plus the
@@ -163,8 +164,12 @@ target in the background.
 
 What has been run with these constraints: the budget step on the boot netlist of the whole
 top's synthesis, and each of the fifteen pieces cut from it by ``syn/pnr/unit.tcl`` and timed
-by OpenSTA with its budgets before layout (ideal clocks, no wire); the figures are below. No
-piece has been laid out with them; the layouts of the README were made with earlier budgets
+by OpenSTA with its budgets before layout (ideal clocks, no wire): the smallest capture margin
+is 49.9 ps (the data mover's dec_in.valid, through the monitor's release gate); every piece's
+worst setup slack at the slow corner is positive, from 11.0 ps (the register block) to 18.0 ps
+(the syndrome computer), the constraint check of every piece is clean, and the worst hold slack
+at the fast corner is negative in every piece (-3.0 to -42.5 ps, before the layout's hold
+repair). No piece has been laid out with them; the layouts of the README were made with earlier budgets
 and count for no piece of the present flow.
 
 Gate-level tests (make gate)
