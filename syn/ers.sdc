@@ -93,16 +93,36 @@ set io_frac 0.3
 # driven by a flop, or by an input through logic, meets it without delay cells.
 set ers_launch_min 32
 
-# The delays of a port: the maximum delay max (ps) and the minimum delays above, on clock clk.
-proc ers_delay { port max clk dir } {
+# The delays of a port: the maximum delay max (ps) and the minimum delays above, on clock clk,
+# from the clock's edge at its port, or at the reference pin ref where one is given.
+proc ers_delay { port max clk dir {ref ""} } {
   global ers_launch_min ers_clock_unc
+  set at [expr {$ref eq "" ? {} : [list -reference_pin $ref]}]
   if { $dir eq "in" } {
-    set_input_delay -max $max -clock $clk $port
-    set_input_delay -min $ers_launch_min -clock $clk $port
+    set_input_delay -max $max -clock $clk {*}$at $port
+    set_input_delay -min $ers_launch_min -clock $clk {*}$at $port
   } else {
-    set_output_delay -max $max -clock $clk $port
-    set_output_delay -min [expr {$ers_clock_unc - $ers_launch_min}] -clock $clk $port
+    set_output_delay -max $max -clock $clk {*}$at $port
+    set_output_delay -min [expr {$ers_clock_unc - $ers_launch_min}] -clock $clk {*}$at $port
   }
+}
+# The reference flop of a piece for each clock: a piece's unit pins take their clock's edge at
+# the clock pin of one of its flops (the first by name), so that after the piece's own clock
+# tree is built the pins follow its insertion delay. The budgets assume that the top's clock
+# tree reaches the reference flops of all pieces at one time, as a clock tree of the assembled
+# design that balances each piece's insertion delay would; the skew of a piece's other flops
+# against its reference flop is timed in the piece. Before the clock tree (ideal clocks) the
+# edge at the reference pin is the edge at the port.
+proc ers_ref_pin { clk } {
+  set pins [all_registers -edge_triggered -clock_pins -clock [get_clocks $clk]]
+  if { [llength $pins] == 0 } {
+    return ""
+  }
+  set names {}
+  foreach pin $pins {
+    lappend names [get_full_name $pin]
+  }
+  return [get_pins [lindex [lsort $names] 0]]
 }
 proc ers_period { clk } {
   global core_period reg_period
@@ -126,7 +146,7 @@ proc ers_read_budget { file } {
 # The delays of a piece's port from the budget of the unit pin unit/pin; dir is the port's
 # direction in the piece, udir the pin's direction in the unit.
 proc ers_budget_delay { budget port unit pin dir udir } {
-  global ers_clock_unc
+  global ers_clock_unc ers_ref
   if { ![dict exists $budget "$unit $pin"] } {
     error "syn/ers.sdc: no budget for $unit $pin"
   }
@@ -135,20 +155,22 @@ proc ers_budget_delay { budget port unit pin dir udir } {
     error "syn/ers.sdc: $unit $pin is an $udir pin, its budget is for an $bdir pin"
   }
   if { $dir eq "in" } {
-    ers_delay $port $t $clk in
+    ers_delay $port $t $clk in $ers_ref($clk)
   } else {
-    ers_delay $port [expr {[ers_period $clk] - $ers_clock_unc - $t}] $clk out
+    ers_delay $port [expr {[ers_period $clk] - $ers_clock_unc - $t}] $clk out $ers_ref($clk)
   }
 }
 
 set ers_design [current_design]
 set ers_piece [expr {!$ers_top || [llength [get_ports -quiet u_*]] > 0}]
-if { $ers_piece } {
-  if { ![info exists ::env(ERS_BUDGET)] || $::env(ERS_BUDGET) eq "" } {
-    error "syn/ers.sdc: $ers_design is a piece of the layout; its port delays need the budget\
- file (ERS_BUDGET)"
-  }
+# make pnr gives each piece the budget file; a unit synthesized on its own (make synth UNIT=...)
+# has none and takes io_frac of the period outside every port instead.
+set ers_budgeted [expr {$ers_piece && [info exists ::env(ERS_BUDGET)] && $::env(ERS_BUDGET) ne ""}]
+if { $ers_budgeted } {
   set ers_budget [ers_read_budget $::env(ERS_BUDGET)]
+  foreach clk [all_clocks] {
+    set ers_ref([get_name $clk]) [ers_ref_pin [get_name $clk]]
+  }
 }
 if { $ers_top } {
   # ers_top, or the top's own logic laid out alone: the ports of ers_top.
@@ -174,6 +196,9 @@ if { $ers_top } {
   ers_delay [get_ports reg_rst_n] [expr {$io_frac * $reg_period}] reg_clk in
   # The top's own logic alone: the unit pins (an output of a unit is an input here).
   if { $ers_piece } {
+    if { !$ers_budgeted } {
+      error "syn/ers.sdc: the top's piece needs the budget file (ERS_BUDGET)"
+    }
     foreach {dir ports} [list in [all_inputs -no_clocks] out [all_outputs]] {
       foreach port $ports {
         set name [get_name $port]
@@ -184,12 +209,27 @@ if { $ers_top } {
       }
     }
   }
-} else {
-  # A unit on its own.
+} elseif { $ers_budgeted } {
+  # A unit laid out on its own.
   foreach {dir ports} [list in [all_inputs -no_clocks] out [all_outputs]] {
     foreach port $ports {
       set pin [get_name $port]
       ers_budget_delay $ers_budget $port $ers_design $pin $dir $dir
+    }
+  }
+} else {
+  # A unit synthesized on its own: io_frac outside every port, on its clock (the register
+  # block's AXI4-Lite, interrupt and register-reset pins are on reg_clk).
+  foreach {dir ports} [list in [all_inputs -no_clocks] out [all_outputs]] {
+    foreach port $ports {
+      set pin [get_name $port]
+      set clk core_clk
+      foreach pattern {s_axil_* irq_* reg_rst} {
+        if { $ers_has_reg_clk && [string match $pattern $pin] } {
+          set clk reg_clk
+        }
+      }
+      ers_delay $port [expr {$io_frac * [ers_period $clk]}] $clk $dir
     }
   }
 }

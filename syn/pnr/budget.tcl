@@ -3,10 +3,12 @@
 # and syn/ers.sdc (the whole top, ideal clocks), and gives each pin p of every unit instance laid
 # out on its own (u_<unit>, except the clock pins) a due time t(p), in ps after the ideal edge of
 # the pin's clock:
-#   t(p) = rho * a(p) + W * c(p) + F * (c(p) - 1 at an input, c(p) at an output)
+#   t(p) = G + rho * a(p) + W * c(p) + F * (c(p) - 1 at an input, c(p) at an output)
 # a(p) is the slow corner's latest arrival (worse of rise and fall) at the leaf pin that drives
-# the net of p in the whole top; rho lets each piece's logic grow by that factor in its layout
-# (placement, wire, buffers); c(p) is the number of times the paths that reach p cross the top's
+# the net of p in the whole top; G is the launching piece's allowance for what its layout adds
+# to every launch (the launching flop's clock arrival against the piece's reference flop, its
+# clock-to-Q under the real load, its wire to the pin); rho lets each piece's logic grow by that
+# factor in its layout (placement, wire, buffers); c(p) is the number of times the paths that reach p cross the top's
 # piece (the top's own logic, laid out with the units cut out): 0 at an output that the unit's
 # flops launch, 1 + the largest c of the unit outputs that reach an input through the top's own
 # logic (1 where only the top's flops or ports reach it), and at an output that inputs of its
@@ -29,9 +31,12 @@
 # The budget file: one line per pin "unit pin direction clock t", then comment lines ("#") with
 # the summary. Exits 1 if a pin has no budget or a capture margin below zero.
 
-# The growth of each piece's logic in its layout, the top's wire at each crossing and a
-# feedthrough's own boundary (ps).
-set ers_rho 1.2
+# The launch allowance, the growth of each piece's logic in its layout, the top's wire at each
+# crossing and a feedthrough's own boundary (ps). The smallest capture margin (the summary)
+# bounds their sum along the tightest path. G, not rho, covers a launch: a share of the whole
+# top's clock-to-Q (about 80 ps) is a few picoseconds.
+set ers_launch 60.0
+set ers_rho 1.1
 set ers_wire 100.0
 set ers_thru 50.0
 
@@ -272,7 +277,8 @@ foreach fig $ers_fig {
     }
     set arr 0.0
   }
-  set t [expr {$ers_rho * $arr + $ers_wire * $c + $ers_thru * ($c - ($udir eq "in"))}]
+  set t [expr {$ers_launch + $ers_rho * $arr + $ers_wire * $c + \
+    $ers_thru * ($c - ($udir eq "in"))}]
   set margin [expr {$req eq "" ? "" : $req - $t}]
   if { $t > $period($clk) - $ers_clock_unc } {
     ers_error "$unit $name: due time [format %.1f $t] past its clock's period"
@@ -304,7 +310,7 @@ set fp [open $::env(ERS_BUDGET) w]
 puts $fp [join $lines "\n"]
 set summary [list \
   "pins $n_pins (constants $n_const, outputs reached from the unit's inputs $n_thru)" \
-  "rho $ers_rho W $ers_wire F $ers_thru" \
+  "G $ers_launch rho $ers_rho W $ers_wire F $ers_thru" \
   "smallest capture margin [expr {$worst_margin eq "" ? "-" : [format %.1f $worst_margin]}]\
  ps at $worst_where"]
 foreach line $summary {
