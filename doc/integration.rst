@@ -119,58 +119,66 @@ of 30 % of their clock's period outside.
 The unit pins have budgets taken from the timing of the whole top. After the synthesis,
 ``syn/pnr/budget.tcl`` times the whole top's netlist with ``syn/ers.sdc`` (ideal clocks, the slow
 corner) and gives every pin p of every unit, but its clock pins, a due time t(p) after the
-ideal edge of the pin's clock: t(p) = rho * a(p) + W * c(p) + F * f(p). a(p) is the latest
+edge of the pin's clock: t(p) = G + rho * a(p) + W * c(p) + F * f(p). a(p) is the latest
 arrival (the worse of rise and fall) at the cell pin that drives p's net in the whole top.
-rho = 1.2 lets
-the logic of every piece grow by a fifth in its layout (placement, wire, buffers), so that each
-piece gets a share of a path in proportion to its logic. c(p) is the number of times the paths
-to p cross the top's piece: 0 at an output that the unit's flops launch, at an input 1 plus the
-largest c of the unit outputs that reach it through the top's own logic, at an output that
-inputs of its unit reach through the unit's logic (a feedthrough) the largest c of those
-inputs; it is counted on the netlist's timing graph. W = 100 ps is the top's allowance at each
-crossing for its wire and buffers, which the whole top before layout does not have. f(p) is the
-number of units that the paths to p pass through from an input to an output (c - 1 at an input,
-c at an output), and F = 50 ps each one's allowance for its own boundary: a piece sees a BUFx2
-driving its inputs and 2 fF on its outputs, which lengthen a feedthrough's short path (the
-monitor's lane and context fields) past any share of the whole top's delay. A pin that only a
-constant reaches counts as valid at the edge (a = 0). The budget file (``budget.txt`` in
-the pnr folder) holds a line per pin; the piece that drives the pin has the output delay
-period - 50 ps - t(p) there, the piece that receives it the input delay t(p), and the top's
-piece has the same t at its port ``u_<unit>.<pin>``, so that the two sides of every boundary add
-up to the period and the clock uncertainty (50 ps) is counted once along a path, at the flop
-that captures the data. Each pin's capture margin is r(p) - t(p), r(p) the whole top's required
-time at the driving pin: every path from p meets its capture when every piece meets its
-budgets. The step fails if a pin has no budget or a margin below zero, and the target stops;
-its report (``budget.rpt``) lists each pin's a, c, r and margin. The reset pins are pins of
-their clock as any other (the register block's reg_rst on reg_clk, the others on core_clk):
-the reset is timed as every other path (the reset inputs of ``ers_top`` too: they reach their
-synchronizers through no other logic), and the only exceptions are the limits on the crossings
-between the clocks. The minimum delays are those of the fastest launch, a flop's clock-to-Q at
-the fast corner (32 ps): every input's data changes no earlier than that, and every output's
-hold check demands that launch and no more (its minimum output delay is the clock uncertainty
-less the launch), so that hold is checked across every boundary once, at the flop that
-captures the data, with the uncertainty.
+G = 60 ps is the launching piece's allowance for what its layout adds to every launch (its
+flop's clock against the piece's reference flop, below, its clock-to-Q under the real load,
+its wire to the pin). rho = 1.1 lets the logic of every piece grow by a tenth in its layout
+(placement, wire, buffers), so that each piece gets a share of a path in proportion to its
+logic. c(p) is the number of times the paths to p cross the top's piece: 0 at an output that
+the unit's flops launch, at an input 1 plus the largest c of the unit outputs that reach it
+through the top's own logic, at an output that inputs of its unit reach through the unit's
+logic (a feedthrough) the largest c of those inputs; it is counted on the netlist's timing
+graph. W = 100 ps is the top's allowance at each crossing for its wire and buffers, which the
+whole top before layout does not have. f(p) is the number of units that the paths to p pass
+through from an input to an output (c - 1 at an input, c at an output), and F = 50 ps each
+one's allowance for its own boundary: a piece sees a BUFx2 driving its inputs and 2 fF on its
+outputs, which lengthen a feedthrough's short path (the monitor's lane and context fields) past
+any share of the whole top's delay. A pin that only a constant reaches counts as valid at the
+edge (a = 0). The budget file (``budget.txt`` in the pnr folder) holds a line per pin; the
+piece that drives the pin has the output delay period - 50 ps - t(p) there, the piece that
+receives it the input delay t(p), and the top's piece has the same t at its port
+``u_<unit>.<pin>``, so that the two sides of every boundary add up to the period and the clock
+uncertainty (50 ps) is counted once along a path, at the flop that captures the data. Each
+pin's capture margin is r(p) - t(p), r(p) the whole top's required time at the driving pin:
+every path from p meets its capture when every piece meets its budgets. The step fails if a
+pin has no budget or a margin below zero, and the target stops; its report (``budget.rpt``)
+lists each pin's a, c, r and margin. The reset pins are pins of their clock as any other (the
+register block's reg_rst on reg_clk, the others on core_clk): the reset is timed as every
+other path (the reset inputs of ``ers_top`` too: they reach their synchronizers through no
+other logic), and the only exceptions are the limits on the crossings between the clocks. The
+minimum delays are those of the fastest launch, a flop's clock-to-Q at the fast corner (32 ps):
+every input's data changes no earlier than that, and every output's hold check demands that
+launch and no more (its minimum output delay is the clock uncertainty less the launch), so
+that hold is checked across every boundary once, at the flop that captures the data, with the
+uncertainty.
 
-What the budgets assume: that the top's clock tree reaches the flops of every unit and of the
-top's piece at one time, each piece's own tree from its clock port included. No piece builds
-that tree (the top's piece leaves the units' clock pins out, and each piece takes its clock port
-as the edge); the one clock uncertainty at each capture is all the room for its skew and the
-clock's jitter. The wire between the top's piece and the units is in no piece but W: the top's
-piece is laid out as a die of its own with its pins at its edge, and every piece sees a BUFx2
-driving its inputs and 2 fF on its outputs. The AXI4-Lite, interrupt and register-reset pins
-of the register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every
-piece and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the
-target in the background.
+A piece's unit pins take their clock's edge at the clock pin of one of its own flops, its
+reference flop (the first register by name, ``-reference_pin``): before the clock tree the
+edge there is the port's edge; once the piece's own tree is built the pins follow its
+insertion delay, and the skew of its other flops against the reference flop is timed in the
+piece. What the budgets assume: that the clock tree of the assembled design reaches the
+reference flops of all pieces at one time, as a tree that balances each piece's insertion
+delay would. No piece builds that tree (the top's piece leaves the units' clock pins out); the
+one clock uncertainty at each capture is all the room for its error and the clock's jitter.
+The ports of ``ers_top`` keep the edge at the clock port. The wire between the top's piece and
+the units is in no piece but W: the top's piece is laid out as a die of its own with its pins
+at its edge, and every piece sees a BUFx2 driving its inputs and 2 fF on its outputs. The
+AXI4-Lite, interrupt and register-reset pins of the register block are on reg_clk, all others
+on core_clk. ``make pnr`` fails unless every piece and the gate-level tests pass. A piece
+takes about an hour per 30,000 cells; run the target in the background. ``make synth
+UNIT=<module>`` (a unit synthesized on its own, no budget file) gives every port of the unit
+30 % of its clock's period outside instead.
 
 What has been run with these constraints: the budget step on the boot netlist of the whole
 top's synthesis, and each of the fifteen pieces cut from it by ``syn/pnr/unit.tcl`` and timed
 by OpenSTA with its budgets before layout (ideal clocks, no wire): the smallest capture margin
-is 49.9 ps (the data mover's dec_in.valid, through the monitor's release gate); every piece's
-worst setup slack at the slow corner is positive, from 11.0 ps (the register block) to 18.0 ps
-(the syndrome computer), the constraint check of every piece is clean, and the worst hold slack
-at the fast corner is negative in every piece (-3.0 to -42.5 ps, before the layout's hold
-repair). No piece has been laid out with them; the layouts of the README were made with earlier budgets
-and count for no piece of the present flow.
+is 48.6 ps (the data mover's dec_in.valid, through the monitor's release gate); every piece's
+worst setup slack at the slow corner is positive, from 14.5 ps (the monitor, a feedthrough of
+its injection stage) and 14.7 ps (the top's piece, the profile table's broadcast) to 67.8 ps
+(the syndrome computer), the constraint check of every piece is clean, and the worst hold
+slack at the fast corner is negative in every piece (-3.0 to -42.5 ps, before the layout's
+hold repair). The layouts of the present netlist are in the README.
 
 Gate-level tests (make gate)
 ----------------------------
