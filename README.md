@@ -143,13 +143,13 @@ and completion checked (5,615 core cycles).
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
 same properties hold in Verilator. Measured by `make
-coverage` after `make test` (432 test cases, the wide benches included: 430 passed, two known
-failures, listed in the known-issues list): RTL lines 99.1% (4,972 of 5,018), branches 99.0%
-(41,774 of 42,187; limit 90%), 92 cover points of the test plan, two of them short of a case
+coverage` after `make test` (439 test cases, the wide benches included: 436 passed, three known
+failures, listed in the known-issues list): RTL lines 99.1% (4,976 of 5,022), branches 99.0%
+(41,797 of 42,199; limit 90%), 92 cover points of the test plan, two of them short of a case
 through the known failing tests. Measured by `make
 mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
-reason. `.ci/run` on a clean clone with an empty HOME passed in 43 minutes 54 s on an
-eight-core machine (the present suite of 432 cases). Pinned to two cores it passed in 85
+reason. `.ci/run` on a clean clone with an empty HOME passed in 32 minutes 55 s on an
+eight-core machine (the present suite of 439 cases). Pinned to two cores it passed in 85
 minutes 42 s on the earlier suite of 420 cases with the run-time cuts of the integration guide
 ("Continuous integration"); the present suite has not been timed on two cores.
 
