@@ -121,11 +121,12 @@ The unit pins have budgets taken from the timing of the whole top. After the syn
 corner) and gives every pin p of every unit, but its clock pins, a due time t(p) after the
 edge of the pin's clock: t(p) = G + rho * a(p) + W * c(p) + F * f(p). a(p) is the latest
 arrival (the worse of rise and fall) at the cell pin that drives p's net in the whole top.
-G = 60 ps is the launching piece's allowance for what its layout adds to every launch (its
+G = 120 ps is the launching piece's allowance for what its layout adds to every launch (its
 flop's clock against the piece's reference flop, below, its clock-to-Q under the real load,
-its wire to the pin). rho = 1.1 lets the logic of every piece grow by a tenth in its layout
-(placement, wire, buffers), so that each piece gets a share of a path in proportion to its
-logic. c(p) is the number of times the paths to p cross the top's piece: 0 at an output that
+its wire and buffers to the pin; a flop's output in the laid-out data mover took about 200 ps
+from its clock pin, against about 100 ps in the whole top before layout). rho would let the
+logic of every piece grow in proportion; it is 1, so the allowances are all additive and a
+piece's logic grows in its layout within the slack its paths have beyond them. c(p) is the number of times the paths to p cross the top's piece: 0 at an output that
 the unit's flops launch, at an input 1 plus the largest c of the unit outputs that reach it
 through the top's own logic, at an output that inputs of its unit reach through the unit's
 logic (a feedthrough) the largest c of those inputs; it is counted on the netlist's timing
@@ -173,10 +174,10 @@ UNIT=<module>`` (a unit synthesized on its own, no budget file) gives every port
 What has been run with these constraints: the budget step on the boot netlist of the whole
 top's synthesis, and each of the fifteen pieces cut from it by ``syn/pnr/unit.tcl`` and timed
 by OpenSTA with its budgets before layout (ideal clocks, no wire): the smallest capture margin
-is 48.6 ps (the data mover's dec_in.valid, through the monitor's release gate); every piece's
+is 47.3 ps (the data mover's dec_in.valid, through the monitor's release gate); every piece's
 worst setup slack at the slow corner is positive, from 14.5 ps (the monitor, a feedthrough of
-its injection stage) and 14.7 ps (the top's piece, the profile table's broadcast) to 67.8 ps
-(the syndrome computer), the constraint check of every piece is clean, and the worst hold
+its injection stage), 14.7 ps (the top's piece, the profile table's broadcast) and 24.2 ps (the
+encoder's input ready) to 117.6 ps (the syndrome computer), the constraint check of every piece is clean, and the worst hold
 slack at the fast corner is negative in every piece (-3.0 to -42.5 ps, before the layout's
 hold repair). The layouts of the present netlist are in the README.
 

@@ -34,9 +34,12 @@
 # The launch allowance, the growth of each piece's logic in its layout, the top's wire at each
 # crossing and a feedthrough's own boundary (ps). The smallest capture margin (the summary)
 # bounds their sum along the tightest path. G, not rho, covers a launch: a share of the whole
-# top's clock-to-Q (about 80 ps) is a few picoseconds.
-set ers_launch 60.0
-set ers_rho 1.1
+# top's clock-to-Q (about 100 ps) is a few picoseconds, and a flop's output in a laid-out unit
+# took about 200 ps from its clock pin (a clock-to-Q of 127 ps under its load and a buffer).
+# With rho = 1 the allowances are all additive; a piece's logic grows in its layout within the
+# slack its paths have beyond them.
+set ers_launch 120.0
+set ers_rho 1.0
 set ers_wire 100.0
 set ers_thru 50.0
 
