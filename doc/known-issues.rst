@@ -79,22 +79,24 @@ Unbuilt features and checks
   the data mover's through its plain-port form ``ers_dm_flat`` are figures of the wide units;
   the packer and the profile unit refuse such a run at elaboration. The wide configuration is
   not laid out.
-* Release sign-off is not complete. ``make pnr`` (boot, in fifteen pieces: the thirteen units,
-  the errata merge and the top's own logic; integration guide, "Layout") has not been run with
-  the present constraints (``syn/ers.sdc``: boundary budgets that add up to the period, a flop's
-  launch as the minimum delays, the reset distribution timed). Its netlist, the whole-top boot
-  synthesis of the present design, is measured (README); no piece is laid out from it. The
-  five units past 40,000 cells in it (data mover 61,529, Chien search 51,565, monitor 45,915,
-  rebuild unit 43,657, queue manager 42,488) each need 12 to 15 GB in detailed routing and the
-  machine to themselves beside at most one small unit. The earlier layouts (the syndrome
-  computer, the register block and the packer and combiner from the netlist of commit b5776b9,
-  with the earlier budgets of 30 % of the period outside every unit port; nine units of three
-  earlier designs before them) count for no piece. The constraints' table of unit feedthroughs
-  comes from a cone check of the boot RTL, not of a netlist, and the top's own piece (about
-  20,000 unit pins at 5 % utilization) has never been placed. ``make synth CONFIG=enterprise``
-  of b5776b9 was stopped after 2 hours 36 minutes, in ABC's mapping of the monitor, so that a
-  CI run had the machine; the README's enterprise synthesis figures are of the release 1.0
-  design.
+* Release sign-off is not complete. ``make pnr`` (boot, fifteen pieces; integration guide,
+  "Layout") of the present netlist has laid out only some pieces with the present constraints
+  (README, the layout table); a piece of the table that is not a pass is not signed off. The
+  top's own logic (``ers_top`` with the units cut out, 19,642 unit pins as ports) fails: laid out
+  as a die of its own (about 171 um a side at 5 % utilization) with its pins at the die's edge,
+  its wires between unit pins, above all the profile table's broadcast to every unit, take far
+  more than the budget's 100 ps a crossing (setup -215.5 ps at 9,594 endpoints after the clock
+  tree step, where the run was stopped); a die of its own with the pins in no floorplan order
+  shows nothing of the assembled wiring. What is left: the top's logic placed and routed among
+  the laid-out units (the flow's hierarchical macro abstracts and one clock tree), which would
+  also replace the budgets' assumption that the assembled design's clock tree reaches the
+  pieces' reference flops at one time (no piece builds it). The five units past 40,000 cells
+  (data mover 61,725 cells, Chien search 51,565, monitor 46,067, rebuild unit 43,657, queue
+  manager 42,488) need the machine beside at most one small unit (the data mover's detailed
+  route took 19 to 20 GB). The budgets' constants (G = 120, rho = 1, W = 100, F = 50 ps) are the
+  second setting: with G = 60 and rho = 1.1 the data mover's flop-driven outputs failed by
+  19.5 ps after its clock tree. ``make synth CONFIG=enterprise`` of the present design has not
+  been run; the README's enterprise synthesis figures are of the release 1.0 design.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).

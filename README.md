@@ -126,14 +126,32 @@ buffer) from the release 1.0 design's 255,391 cells and 37,043 um2.
 
 `make pnr` lays out the boot configuration in fifteen pieces from one whole-top synthesis: the
 thirteen units, the errata merge (`ers_cbuf_arb`) and the top's own logic (`ers_top` with the
-units cut out), each from `syn/config.mk` and `syn/ers.sdc`, whose boundary budgets add up to
-the period along every path between units and whose minimum delays are a flop's launch
-(integration guide, "Layout"). No piece has been laid out with these constraints, so no layout
-figure stands for the present design (known-issues list). With the earlier constraints (30 % of
-the period outside every port of a unit, one value for minimum and maximum), from the boot
-netlist of commit b5776b9, the syndrome computer, the register block and the packer and
-combiner were laid out and met their clocks at both corners; those runs do not count for the
-release.
+units cut out), each from `syn/config.mk` and `syn/ers.sdc`, with per-pin budgets taken from the
+whole top's timing (`syn/pnr/budget.tcl`) that add up to the period along every path between
+units, a flop's launch as the minimum delays, and each piece's unit pins timed from one of its
+own flops (integration guide, "Layout"). Release sign-off is not complete: of the fifteen
+pieces of the present netlist, the table gives what the present constraints gave (`make pnr`'s
+steps, run piece by piece in two lanes, read by `syn/pnr/summary.py`; slack in ps; a pass has
+every net routed, no detailed-router DRC violation, no negative slack and a clean constraint
+check):
+
+| piece | nets routed | WC setup / hold | BC setup / hold | result |
+|---|---|---|---|---|
+| ers_cbuf_arb | 2,630 | 73.6 / 26.9 | 150.7 / 2.8 | pass (DRC 0, unrouted 0) |
+| ers_regs | 3,709 | 68.3 / 38.3 | 151.8 / 3.6 | pass (DRC 0, unrouted 0) |
+| ers_top | | | | fail: stopped by hand after the clock tree step, which left setup at -215.5 ps (9,594 endpoints failing; its pins at the edges of a die of its own) |
+| ers_syn | | | | not laid out in this run |
+| ers_prof | | | | not laid out in this run |
+| ers_kes_bank | | | | not laid out in this run |
+| ers_cbuf | | | | not laid out in this run |
+| ers_rc | | | | not laid out in this run |
+| ers_enc | | | | not laid out in this run |
+| ers_era | | | | not laid out in this run |
+| ers_rbd | | | | not laid out in this run |
+| ers_qm | | | | not laid out in this run |
+| ers_dbg | | | | not laid out in this run |
+| ers_csee | | | | not laid out in this run |
+| ers_dm | | | | not laid out in this run |
 
 `make gate` on the boot netlist of the present design passes (846 s): the reset test (from X
 in Icarus the netlist leaves reset with every control output known, 14 outputs, 400 cycles)
