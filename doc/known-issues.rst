@@ -97,6 +97,12 @@ Unbuilt features and checks
   second setting: with G = 60 and rho = 1.1 the data mover's flop-driven outputs failed by
   19.5 ps after its clock tree. ``make synth CONFIG=enterprise`` of the present design has not
   been run; the README's enterprise synthesis figures are of the release 1.0 design.
+* Layout: the whole-top synthesis does not give the same netlist of a unit whose RTL did not
+  change when another unit's did (between three runs of the boot synthesis whose RTL differed
+  only in the write engine and then in the top's fork, the queue manager, the monitor, the
+  codeword buffer and the packer and combiner changed, the other units did not), so a piece's
+  layout holds only for the netlist it was cut from, and any RTL change calls for every piece
+  to be laid out again from one new synthesis.
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).
