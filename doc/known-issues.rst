@@ -87,7 +87,10 @@ Unbuilt features and checks
   its wires between unit pins, above all the profile table's broadcast to every unit, take far
   more than the budget's 100 ps a crossing (setup -215.5 ps at 9,594 endpoints after the clock
   tree step, where the run was stopped); a die of its own with the pins in no floorplan order
-  shows nothing of the assembled wiring. What is left: the top's logic placed and routed among
+  shows nothing of the assembled wiring. The codeword buffer fails in its clock tree step: its
+  hold repair, which ``syn/config.mk`` aims 20 ps above zero for this piece alone (set for
+  its flop-to-macro paths with earlier budgets), reached the flow's limit of hold buffers
+  (2,613 inserted); not run again with another margin. What is left: the top's logic placed and routed among
   the laid-out units (the flow's hierarchical macro abstracts and one clock tree), which would
   also replace the budgets' assumption that the assembled design's clock tree reaches the
   pieces' reference flops at one time (no piece builds it). The five units past 40,000 cells

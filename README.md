@@ -140,18 +140,23 @@ check):
 | ers_cbuf_arb | 2,630 | 73.6 / 26.9 | 150.7 / 2.8 | pass (DRC 0, unrouted 0) |
 | ers_regs | 3,709 | 68.3 / 38.3 | 151.8 / 3.6 | pass (DRC 0, unrouted 0) |
 | ers_top | | | | fail: stopped by hand after the clock tree step, which left setup at -215.5 ps (9,594 endpoints failing; its pins at the edges of a die of its own) |
-| ers_syn | | | | not laid out in this run |
-| ers_prof | | | | not laid out in this run |
-| ers_kes_bank | | | | not laid out in this run |
-| ers_cbuf | | | | not laid out in this run |
+| ers_syn | 5,016 | 75.7 / 36.0 | 154.6 / 4.0 | pass (DRC 0, unrouted 0) |
+| ers_prof | 8,355 | 66.1 / 47.1 | 149.4 / 4.2 | pass (DRC 0, unrouted 0) |
+| ers_kes_bank | | | | in detailed routing at the stop |
+| ers_cbuf | | | | fail: the clock tree step stopped at the hold-buffer limit (2,613 hold buffers; the piece's hold repair aims 20 ps above zero) |
 | ers_rc | | | | not laid out in this run |
 | ers_enc | | | | not laid out in this run |
-| ers_era | | | | not laid out in this run |
+| ers_era | | | | in detailed routing at the stop |
 | ers_rbd | | | | not laid out in this run |
 | ers_qm | | | | not laid out in this run |
 | ers_dbg | | | | not laid out in this run |
 | ers_csee | | | | not laid out in this run |
-| ers_dm | | | | not laid out in this run |
+| ers_dm | 67,724 | 25.6 / 33.2 | 134.8 / 2.1 | pass (DRC 0, unrouted 0) |
+
+Six pieces pass, the data mover among them (61,725 cells, 2 h 57 min, 20.1 GB at its peak);
+the top's piece and the codeword buffer fail, and seven were not laid out or not finished in
+this run (known-issues list). Before layout every piece met its budgets (integration guide,
+"Layout").
 
 `make gate` on the boot netlist of the present design passes (846 s): the reset test (from X
 in Icarus the netlist leaves reset with every control output known, 14 outputs, 400 cycles)
