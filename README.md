@@ -142,21 +142,21 @@ check):
 | ers_top | | | | fail: stopped by hand after the clock tree step, which left setup at -215.5 ps (9,594 endpoints failing; its pins at the edges of a die of its own) |
 | ers_syn | 5,016 | 75.7 / 36.0 | 154.6 / 4.0 | pass (DRC 0, unrouted 0) |
 | ers_prof | 8,355 | 66.1 / 47.1 | 149.4 / 4.2 | pass (DRC 0, unrouted 0) |
-| ers_kes_bank | | | | in detailed routing at the stop |
+| ers_kes_bank | 11,226 | 65.8 / 26.5 | 149.0 / 2.6 | pass (DRC 0, unrouted 0) |
 | ers_cbuf | | | | fail: the clock tree step stopped at the hold-buffer limit (2,613 hold buffers; the piece's hold repair aims 20 ps above zero) |
-| ers_rc | | | | not laid out in this run |
-| ers_enc | | | | not laid out in this run |
-| ers_era | | | | in detailed routing at the stop |
+| ers_rc | | | | started, not finished in this run |
+| ers_enc | | | | started, not finished in this run |
+| ers_era | 16,855 | 49.8 / 31.6 | 139.8 / 1.6 | pass (DRC 0, unrouted 0) |
 | ers_rbd | | | | not laid out in this run |
 | ers_qm | | | | not laid out in this run |
 | ers_dbg | | | | not laid out in this run |
 | ers_csee | | | | not laid out in this run |
 | ers_dm | 67,724 | 25.6 / 33.2 | 134.8 / 2.1 | pass (DRC 0, unrouted 0) |
 
-Six pieces pass, the data mover among them (61,725 cells, 2 h 57 min, 20.1 GB at its peak);
-the top's piece and the codeword buffer fail, and seven were not laid out or not finished in
-this run (known-issues list). Before layout every piece met its budgets (integration guide,
-"Layout").
+Seven pieces pass (`syn/pnr/summary.py`: 7 of 15), the data mover among them (61,725 cells,
+2 h 57 min, 20.1 GB at its peak); the top's piece and the codeword buffer fail, and six were
+not laid out or not finished in this run (known-issues list). Before layout every piece met its
+budgets (integration guide, "Layout").
 
 `make gate` on the boot netlist of the present design passes (846 s): the reset test (from X
 in Icarus the netlist leaves reset with every control output known, 14 outputs, 400 cycles)
@@ -179,9 +179,8 @@ minutes 42 s on the earlier suite of 420 cases with the run-time cuts of the int
 ## Next-release features landed
 
 These come after the release 1.0 scope above. The enterprise synthesis figures above are of the
-design before them (the release 1.0 RTL); the boot synthesis figures are of the present design,
-the earlier layouts and the gate-level figures of commit b5776b9 (RAM parity and the rebuild
-path, with the rebuild unit on the erasure unit's errata syndromes); the per-unit figures below
+design before them (the release 1.0 RTL); the boot synthesis, layout and gate-level figures
+are of the present design; the per-unit figures below
 say their design.
 
 **Parity on every internal RAM** (specification, "RAM parity"). Every `ers_ram_1r1w` and
