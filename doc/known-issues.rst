@@ -81,7 +81,9 @@ Unbuilt features and checks
   not laid out.
 * Release sign-off is not complete. ``make pnr`` (boot, fifteen pieces; integration guide,
   "Layout") of the present netlist has laid out only some pieces with the present constraints
-  (README, the layout table); a piece of the table that is not a pass is not signed off. The
+  (README, the layout table: seven of fifteen pass; the rebuild unit, the queue manager, the
+  monitor and the Chien search were not started, the packer and combiner and the encoder not
+  finished, for want of machine time); a piece that is not a pass is not signed off. The
   top's own logic (``ers_top`` with the units cut out, 19,642 unit pins as ports) fails: laid out
   as a die of its own (about 171 um a side at 5 % utilization) with its pins at the die's edge,
   its wires between unit pins, above all the profile table's broadcast to every unit, take far
