@@ -1,7 +1,9 @@
 # Hook of the flow's final report (POST_FINAL_REPORT_TCL) for make pnr. Runs in OpenROAD on
 # the routed and filled design with its parasitics, and writes 6_ers_pnr.rpt next to the flow's
 # reports: the routed and unrouted signal nets, the worst setup and hold slack at each corner
-# (scene) of CORNERS, and OpenSTA's check of unclocked registers, ports without a delay,
+# (scene) of CORNERS, the violations of the library's slew, capacitance and fanout limits, the
+# clock tree's latency (OpenSTA's report_clock_latency: the insertion delay from the clock port
+# to the piece's flops), and OpenSTA's check of unclocked registers, ports without a delay,
 # unconstrained endpoints, loops and clocks. syn/pnr/summary.py reads it with the router's DRC
 # report.
 set ers_rpt [file join $::env(REPORTS_DIR) 6_ers_pnr.rpt]
@@ -42,7 +44,25 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# The cells' delays hold within the ranges of their tables: a net past a pin's maximum slew or
+# capacitance (or a fanout limit, where the library sets one) is a violation at any corner.
+puts $ers_out [format "limits slew %d capacitance %d fanout %d" \
+  [sta::max_slew_violation_count] [sta::max_capacitance_violation_count] \
+  [sta::max_fanout_violation_count]]
 close $ers_out
+
+# The clock tree's insertion delay per clock (latest and earliest arrival at the piece's flops),
+# which the assembled design's clock tree must be able to match at every piece.
+set ers_lat [open $ers_rpt a]
+puts $ers_lat "clock_latency begin"
+close $ers_lat
+sta::redirect_file_append_begin $ers_rpt
+report_clock_latency -digits 1
+sta::redirect_file_end
+set ers_lat [open $ers_rpt a]
+puts $ers_lat "clock_latency end"
+close $ers_lat
 
 # Constraint check (its warnings name what is missing); an empty section passes.
 set ers_chk [open $ers_rpt a]
