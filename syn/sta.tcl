@@ -1,8 +1,8 @@
 # Static timing and area of the synthesized netlist (OpenSTA): setup and hold at the slow
-# corner, hold also at the fast corner when its libraries are given.
+# corner, hold also at the fast corner.
 # Environment: ERS_WORK (the configuration's flow folder), ERS_ROOT, CONFIG, ERS_UNIT (a unit
 # synthesized on its own, optional), ERS_LIBS (the flow's LIB_FILES of the slow corner),
-# ERS_BC_LIBS (those of the fast corner, optional).
+# ERS_BC_LIBS (those of the fast corner). Stops when a library list is empty.
 # Writes timing.rpt, paths.json and area.rpt in the current folder; syn/summary.py reads them.
 set work $::env(ERS_WORK)
 set top ers_top
@@ -11,23 +11,20 @@ if { [info exists ::env(ERS_UNIT)] && $::env(ERS_UNIT) ne "" } {
   set top $::env(ERS_UNIT)
   set nick ${top}_$::env(CONFIG)
 }
-set netlist $work/results/asap7/$nick/base/1_synth.v
-if { ![file exists $netlist] } {
-  set netlist $work/results/asap7/$nick/base/1_2_yosys.v
+# The flow's synthesis result (the netlist that make pnr and make gate read too).
+set netlist $work/results/asap7/$nick/base/1_2_yosys.v
+foreach var {ERS_LIBS ERS_BC_LIBS} {
+  if { ![info exists ::env($var)] || [string trim $::env($var)] eq "" } {
+    puts "sta.tcl: $var is empty (the libraries of a corner are missing)"
+    exit 1
+  }
 }
-set fast [expr { [info exists ::env(ERS_BC_LIBS)] && [string trim $::env(ERS_BC_LIBS)] ne "" }]
-if { $fast } {
-  define_corners WC BC
-} else {
-  define_corners WC
-}
+define_corners WC BC
 foreach lib $::env(ERS_LIBS) {
   read_liberty -corner WC $lib
 }
-if { $fast } {
-  foreach lib $::env(ERS_BC_LIBS) {
-    read_liberty -corner BC $lib
-  }
+foreach lib $::env(ERS_BC_LIBS) {
+  read_liberty -corner BC $lib
 }
 file delete -force timing.rpt paths.json area.rpt
 read_verilog $netlist
@@ -64,8 +61,12 @@ if { [llength $rst_cells] > 0 } {
   close $fp
 }
 mark timing.rpt worst_slack_per_group
+# The clocks of the design (a unit on its own has the core clock only, the register block both):
+# syn/summary.py requires the three groups of each.
+set fp [open timing.rpt a]
+puts $fp "clocks [lsort [lmap c [get_clocks *] {get_name $c}]]"
+close $fp
 foreach g {core_clk reg_clk} {
-  # A unit on its own has the core clock only.
   if { [llength [get_clocks -quiet $g]] == 0 } {
     continue
   }
@@ -79,19 +80,17 @@ foreach g {core_clk reg_clk} {
   close $fp
   report_checks -corner WC -path_group $g -path_delay min -format end -group_path_count 1 \
     -digits 1 >> timing.rpt
-  if { $fast } {
-    set fp [open timing.rpt a]
-    puts $fp "group $g hold_fast"
-    close $fp
-    report_checks -corner BC -path_group $g -path_delay min -format end -group_path_count 1 \
-      -digits 1 >> timing.rpt
-  }
+  set fp [open timing.rpt a]
+  puts $fp "group $g hold_fast"
+  close $fp
+  report_checks -corner BC -path_group $g -path_delay min -format end -group_path_count 1 \
+    -digits 1 >> timing.rpt
 }
 mark timing.rpt worst_paths_full
 report_checks -corner WC -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout capacitance slew} -digits 1 >> timing.rpt
 # Constraint check: unclocked registers, ports without a delay, unconstrained endpoints, loops;
-# syn/summary.py fails on any warning in this section.
+# syn/summary.py fails on any line in this section (an empty check passes).
 mark timing.rpt check_setup
 sta::redirect_file_append_begin timing.rpt
 check_setup -verbose -no_clock -no_input_delay -no_output_delay -unconstrained_endpoints \

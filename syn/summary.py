@@ -4,8 +4,10 @@ Reads timing.rpt, paths.json and area.rpt written by syn/sta.tcl in the folder g
 argument; prints the worst slack per path group, the 20 worst paths grouped by unit (start and
 end points, slack in ps), OpenSTA's constraint check, and the cell count and area per unit with
 the RAM macros used. Writes the same text to summary.txt there. Fails when a report or a section
-of one is missing, and on any warning of the constraint check (unclocked register or latch
-pins, ports without a delay, unconstrained endpoints, loops).
+of one is missing, when a clock of the design lacks its setup, hold or fast-corner hold group or
+a setup group has no path or a negative slack, and on any line of the constraint check
+(unclocked register or latch pins, ports without a delay, unconstrained endpoints, loops). Hold
+before placement is reported, not checked: the layout's hold repair fixes it.
 """
 
 import json
@@ -58,8 +60,12 @@ def main():
         sys.exit("summary: paths.json holds no path")
     lines = ["worst slack per path group (ps): setup and hold at the slow corner,"
              " hold_fast at the fast corner"]
-    worst_by_group, cur = {}, None
+    worst_by_group, slack_by_group, cur, clocks = {}, {}, None, None
     for ln in timing["worst_slack_per_group"]:
+        m = re.match(r"clocks (.+)$", ln)
+        if m:
+            clocks = m.group(1).split()
+            continue
         m = re.match(r"group (\w+) (setup|hold_fast|hold)$", ln)
         if m:
             cur = f"{m.group(1)} {m.group(2)}"
@@ -68,15 +74,21 @@ def main():
         m = re.match(r"(\S+) .* (-?\d+(?:\.\d+)?) \((MET|VIOLATED)\)\s*$", ln)
         if cur and m and worst_by_group[cur] == "no path":
             worst_by_group[cur] = f"{m.group(2)} at {m.group(1)}"
-    if not {"core_clk setup", "core_clk hold"} <= set(worst_by_group):
-        sys.exit("summary: a path group is missing in timing.rpt")
+            slack_by_group[cur] = float(m.group(2))
+    if not clocks:
+        sys.exit("summary: timing.rpt names no clock")
+    wanted = {f"{c} {k}" for c in clocks for k in ("setup", "hold", "hold_fast")}
+    if not wanted <= set(worst_by_group):
+        sys.exit("summary: path group(s) missing in timing.rpt: "
+                 + ", ".join(sorted(wanted - set(worst_by_group))))
+    setup_fail = [f"{c} setup: " + worst_by_group[f"{c} setup"] for c in clocks
+                  if slack_by_group.get(f"{c} setup", -1.0) < 0]
     for g, v in worst_by_group.items():
         lines.append(f"  {g:16} {v}")
     # OpenSTA words its findings "Warning: There is 1 unclocked register/latch pin.", "Warning:
-    # There are 3 unconstrained endpoints." and so on; each fails the run.
-    warnings = [
-        ln.strip() for ln in timing["check_setup"] if ln.strip().startswith(("Warning", "Error"))
-    ]
+    # There are 3 unconstrained endpoints." and so on, each followed by the names (-verbose);
+    # every line of the section fails the run.
+    warnings = [ln.strip() for ln in timing["check_setup"] if ln.strip()]
     lines.append("constraint check: " + ("; ".join(warnings) if warnings else "no warning"))
     lines.append("paths from the reset synchronizers (unbuffered before placement), worst:")
     lines += [
@@ -115,10 +127,14 @@ def main():
     text = "\n".join(lines) + "\n"
     (folder / "summary.txt").write_text(text)
     print(text, end="")
+    status = 0
     if warnings:
         print("summary: FAIL, the constraint check warns")
-        return 1
-    return 0
+        status = 1
+    if setup_fail:
+        print("summary: FAIL, " + "; ".join(setup_fail) + " (no path or negative setup slack)")
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
