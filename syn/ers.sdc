@@ -173,7 +173,21 @@ if { $ers_budgeted } {
   }
 }
 if { $ers_top } {
-  # ers_top, or the top's own logic laid out alone: the ports of ers_top.
+  # ers_top, or the top's own logic laid out alone: the ports of ers_top. In the top's piece they
+  # take their clock's edge at the piece's reference flop, as its unit pins do: the logic outside
+  # the engine is clocked by the assembled design's tree at the time that tree reaches the
+  # pieces' reference flops (integration guide, "Layout"), so that the engine's ports and its
+  # unit pins are timed on one clock edge. The whole top (ideal clocks) takes the port's edge.
+  proc ers_top_ref { clk } {
+    global ers_piece ers_ref
+    if { !$ers_piece } {
+      return ""
+    }
+    if { ![info exists ers_ref($clk)] } {
+      error "syn/ers.sdc: the top's piece needs the budget file (ERS_BUDGET)"
+    }
+    return $ers_ref($clk)
+  }
   foreach {clk dir names} {
     core_clk in {m_axi_awready m_axi_wready m_axi_bid m_axi_bresp m_axi_bvalid m_axi_arready
       m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast m_axi_rvalid}
@@ -187,13 +201,14 @@ if { $ers_top } {
       s_axil_rdata s_axil_rresp s_axil_rvalid irq_cq irq_error irq_halt}
   } {
     set ports [get_ports $names]
-    ers_delay $ports [expr {$io_frac * [ers_period $clk]}] $clk $dir
+    ers_delay $ports [expr {$io_frac * [ers_period $clk]}] $clk $dir [ers_top_ref $clk]
   }
   # Reset inputs: asserted asynchronously, released through the reset synchronizers of their
   # clocks, which they reach through no other logic; they are timed as inputs of those clocks
   # with no exception, so that each synchronizer stays next to its port.
-  ers_delay [get_ports core_rst_n] [expr {$io_frac * $core_period}] core_clk in
-  ers_delay [get_ports reg_rst_n] [expr {$io_frac * $reg_period}] reg_clk in
+  ers_delay [get_ports core_rst_n] [expr {$io_frac * $core_period}] core_clk in \
+    [ers_top_ref core_clk]
+  ers_delay [get_ports reg_rst_n] [expr {$io_frac * $reg_period}] reg_clk in [ers_top_ref reg_clk]
   # The top's own logic alone: the unit pins (an output of a unit is an input here).
   if { $ers_piece } {
     if { !$ers_budgeted } {
