@@ -129,7 +129,9 @@ sta:
 # then the summary of every unit's final
 # reports (syn/pnr/summary.py: all nets routed, no DRC violation, no negative setup or hold
 # slack at WC and BC, no warning of the constraint check; a unit that did not finish in this
-# run fails), and the gate-level tests of the netlist (make gate).
+# run fails), and the gate-level tests of the netlist (make gate). The sha256 of the whole top's
+# netlist goes into the budget file's comment lines and into each piece's folder
+# (netlist.sha256) when the piece is cut; the summary fails pieces of different netlists.
 PNR_CONFIG := boot
 PNR_UNITS ?= ers_cbuf_arb ers_regs ers_top ers_syn ers_prof ers_kes_bank ers_cbuf ers_rc ers_enc \
   ers_era ers_rbd ers_qm ers_dbg ers_csee ers_dm
@@ -154,9 +156,11 @@ pnr:
 	  || { grep '^budget:' budget.log | tail -20; echo "pnr: the budget failed (see budget.log)"; \
 	  exit 1; }
 	@grep '^budget:' $(PNR_WORK)/budget.log | tail -4
+	@h=$$(sha256sum $(PNR_NETLIST)) && echo "# netlist sha256 $$h" >> $(PNR_BUDGET)
 	@for u in $(PNR_UNITS); do \
 	  echo "pnr: $$u"; rm -rf $(PNR_WORK)/$$u; mkdir -p $(PNR_WORK)/$$u; \
 	  touch $(PNR_WORK)/$$u/run.stamp; \
+	  sha256sum $(PNR_NETLIST) > $(PNR_WORK)/$$u/netlist.sha256 && \
 	  ERS_NETLIST=$(PNR_NETLIST) ERS_UNIT=$$u ERS_UNIT_NETLIST=$(PNR_WORK)/$$u/$$u.v \
 	    yosys -q -l $(PNR_WORK)/$$u/unit.log -c syn/pnr/unit.tcl \
 	  && ERS_BUDGET=$(PNR_BUDGET) $(PNR_FLOW) WORK_HOME=$(PNR_WORK)/$$u UNIT=$$u \

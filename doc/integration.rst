@@ -90,11 +90,10 @@ lays it out in pieces, each unit and the top's own logic alone:
    ``ers_top``, ``ers_syn``, ``ers_prof``, ``ers_kes_bank``, ``ers_cbuf``, ``ers_rc``,
    ``ers_enc``, ``ers_era``, ``ers_rbd``, ``ers_qm``, ``ers_dbg``, ``ers_csee``, ``ers_dm``; the
    boot configuration has one solver, so the solver bank is laid out once): the target empties
-   the piece's folder and writes the stamp ``run.stamp`` there; ``syn/pnr/unit.tcl`` takes the
-   unit's module, with the configuration's parameters, out of that netlist, or for
-   ``ers_top`` the top's own logic (the decode and syndrome forks, the reset synchronizers,
-   the error-cause gates and the wiring between the units) with every unit cut out, each unit
-   pin becoming a port ``u_<unit>.<pin>``; the stock flow lays the piece out from the one
+   the piece's folder and writes the stamp ``run.stamp`` and the sha256 of the whole top's
+   netlist (``netlist.sha256``) there; ``syn/pnr/unit.tcl`` takes the unit's module, with the
+   configuration's parameters, out of that netlist, or for ``ers_top`` the top's own logic
+   with every unit cut out (the top's piece, below); the stock flow lays the piece out from the one
    ``syn/config.mk`` (``UNIT`` selects the design) and the one ``syn/ers.sdc``, through
    floorplan, placement, clock tree, global and detailed routing and the final report. The
    flow runs one piece at a time on ``PNR_JOBS`` cores (default 2); a piece whose layout does
@@ -106,9 +105,13 @@ lays it out in pieces, each unit and the top's own logic alone:
    OpenSTA's constraint check (unclocked register or latch pins, ports without an input or
    output delay, unconstrained endpoints, combinational loops). A piece without the stamp, or
    with a report missing, older than the stamp or short of a section, fails; so does the
-   run when its pieces leave out ``ers_top`` or a unit cut out of it (a ``PNR_UNITS`` given
-   on the command line that lacks a piece). The slacks are written unrounded, so that a
-   slack just below zero fails.
+   run when its pieces leave out ``ers_top`` or a unit cut out of it (``units.txt`` in the
+   top's piece folder, written by ``syn/pnr/unit.tcl``, lists them; a ``PNR_UNITS`` given on
+   the command line that lacks a piece). The slacks are written unrounded, so that a slack
+   just below zero fails. The summary prints the netlist's sha256 and fails a piece without
+   its ``netlist.sha256``, and the run when the pieces' hashes and the budget file's
+   (``# netlist sha256`` line) differ: a sign-off that spans several runs of the target, a
+   few pieces each, holds only for pieces of one netlist.
 4. ``make gate``: the gate-level tests of the boot netlist (below).
 
 The clocks are those of the top: core_clk at 500 MHz, reg_clk at 100 MHz. A unit has its core
@@ -126,12 +129,14 @@ flop's clock against the piece's reference flop, below, its clock-to-Q under the
 its wire and buffers to the pin; a flop's output in the laid-out data mover took about 200 ps
 from its clock pin, against about 100 ps in the whole top before layout). rho would let the
 logic of every piece grow in proportion; it is 1, so the allowances are all additive and a
-piece's logic grows in its layout within the slack its paths have beyond them. c(p) is the number of times the paths to p cross the top's piece: 0 at an output that
-the unit's flops launch, at an input 1 plus the largest c of the unit outputs that reach it
-through the top's own logic, at an output that inputs of its unit reach through the unit's
-logic (a feedthrough) the largest c of those inputs; it is counted on the netlist's timing
-graph. W = 100 ps is the top's allowance at each crossing for its wire and buffers, which the
-whole top before layout does not have. f(p) is the number of units that the paths to p pass
+piece's logic grows in its layout within the slack its paths have beyond them. c(p) is the
+number of times the paths to p cross ``ers_top`` from unit to unit: 0 at an output that the
+unit's flops launch, at an input 1 plus the largest c of the unit outputs that reach it
+through ``ers_top`` (a wire, or the top's own logic), at an output that inputs of its unit
+reach through the unit's logic (a feedthrough) the largest c of those inputs; it is counted
+on the netlist's timing graph. W = 100 ps is the allowance at each crossing for the wire
+between the units and the buffers and the top's own logic on it, which the whole top before
+layout does not have. f(p) is the number of units that the paths to p pass
 through from an input to an output (c - 1 at an input, c at an output), and F = 50 ps each
 one's allowance for its own boundary: a piece sees a BUFx2 driving its inputs and 2 fF on its
 outputs, which lengthen a feedthrough's short path (the monitor's lane and context fields) past
@@ -162,24 +167,51 @@ piece. What the budgets assume: that the clock tree of the assembled design reac
 reference flops of all pieces at one time, as a tree that balances each piece's insertion
 delay would. No piece builds that tree (the top's piece leaves the units' clock pins out); the
 one clock uncertainty at each capture is all the room for its error and the clock's jitter.
-The ports of ``ers_top`` keep the edge at the clock port. The wire between the top's piece and
-the units is in no piece but W: the top's piece is laid out as a die of its own with its pins
-at its edge, and every piece sees a BUFx2 driving its inputs and 2 fF on its outputs. The
-AXI4-Lite, interrupt and register-reset pins of the register block are on reg_clk, all others
-on core_clk. ``make pnr`` fails unless every piece and the gate-level tests pass. A piece
-takes about an hour per 30,000 cells; run the target in the background. ``make synth
-UNIT=<module>`` (a unit synthesized on its own, no budget file) gives every port of the unit
-30 % of its clock's period outside instead.
+The ports of ``ers_top`` keep the edge at the clock port. Every piece sees a BUFx2 driving its
+inputs and 2 fF on its outputs. The AXI4-Lite, interrupt and register-reset pins of the
+register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every piece
+and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the target in
+the background. ``make synth UNIT=<module>`` (a unit synthesized on its own, no budget file)
+gives every port of the unit 30 % of its clock's period outside instead.
+
+The top's piece (``ERS_UNIT=ers_top``) holds the top's own cells and the nets that reach them:
+the two reset synchronizers and their outputs to every unit's reset pin, the decode and
+syndrome forks (the valid and ready of each branch), and the OR of the RAM parity reports
+into the error events. A net of ``ers_top`` with no cell of the top on it (a wire from one
+unit to others, such as the profile table's broadcast, the forked streams' payload or the
+concatenation of the parity reports, or a wire between a port of ``ers_top`` and a unit) is
+a wire of the assembly: no piece lays it out, and it is timed by the budgets alone. The
+budget of the unit input that it reaches allots it W (an input fed by a port of ``ers_top``
+has t = G + the port's 30 % + W); a unit output that drives a port of ``ers_top`` has no W
+(c = 0): its capture margin against the port's 30 % covers the wire (937.3 ps at the least
+on the present boot netlist, the data mover's ``m_axi_wdata``), and the unit's piece times the
+path from its flops to the pin. The top's piece keeps, of the ports of ``ers_top``, those on the
+nets of its cells (the clocks and the resets); the SDC gives them the 30 % as in the whole
+top. Each unit pin on a net of the top's cells is a port ``u_<unit>.<pin>``, a bus whole: the
+bits of such a bus that are wires stay in the piece with every port on their nets, a buffer
+between two ports (the error events' other bits, and each unit's copy of the parity reports,
+whose nets the OR reads). A constant on a unit pin would get a tie cell and stay in the piece
+(the tie cell is a cell of the top, which the assembly needs placed); the present netlist has
+none. The units' clock pins are left out. On the present boot netlist the piece has 82 port
+bits and 92 cells (46 of the top's own and 46 buffers between ports, 10.4 um2);
+``syn/config.mk`` gives it a core of 25 % utilization, about 6.5 um a side, so that its pins
+lie within the die's width (about 8.5 um) of every cell. Its pins still say nothing of where
+the units are: the budgets' W, not this layout, stands for the wires of the assembly.
 
 What has been run with these constraints: the budget step on the boot netlist of the whole
 top's synthesis, and each of the fifteen pieces cut from it by ``syn/pnr/unit.tcl`` and timed
 by OpenSTA with its budgets before layout (ideal clocks, no wire): the smallest capture margin
 is 47.3 ps (the data mover's dec_in.valid, through the monitor's release gate); every piece's
 worst setup slack at the slow corner is positive, from 14.5 ps (the monitor, a feedthrough of
-its injection stage), 14.7 ps (the top's piece, the profile table's broadcast) and 24.2 ps (the
-encoder's input ready) to 117.6 ps (the syndrome computer), the constraint check of every piece is clean, and the worst hold
-slack at the fast corner is negative in every piece (-3.0 to -42.5 ps, before the layout's
-hold repair). The layouts of the present netlist are in the README.
+its injection stage) and 24.2 ps (the encoder's input ready) to 117.6 ps (the syndrome
+computer), the constraint check of every piece is clean, and the worst hold slack at the fast
+corner is negative in every piece (-3.0 to -42.5 ps, before the layout's hold repair). The
+top's piece as cut now (82 port bits, 92 cells), read as the flow reads it (the slow corner's
+libraries, ``syn/ers.sdc`` with the budget file), has a worst setup slack of 51.5 ps (the
+syndrome computer's output valid to the monitor's input, a buffer between two ports), a worst
+hold slack of -21.1 ps at the slow corner and -18.7 ps at the fast corner (each reset input
+into its synchronizer) and a clean constraint check. The layouts in the README are of an
+earlier top's piece, with every unit pin as a port; the present one has not been laid out.
 
 Gate-level tests (make gate)
 ----------------------------

@@ -71,13 +71,11 @@ export DESIGN_NICKNAME = $(UNIT)_$(CONFIG)
 export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 export POST_FINAL_REPORT_TCL = $(ERS_ROOT)/syn/pnr/final_report.tcl
 endif
-# The top's own logic has about 4,000 cells but a port for each unit pin, about 20,000 in the
-# boot configuration (and a buffer for most of them, syn/pnr/unit.tcl): its pins go on two
-# layers in each direction, one track (48 nm) apart, which takes a die of at least 120 um a
-# side, and its core is sized by a low utilization.
+# The top's piece holds the top's own cells and the nets that reach them (syn/pnr/unit.tcl; in
+# the boot configuration 46 cells and a buffer on each net between two of its ports, 92 cells
+# of 10.4 um2, and 82 port bits): at 25 % utilization its core is about 6.5 um a side, wider
+# than the power grid's 5.4 um strap pitch, and its pins, on the stock layers, are within the
+# die's width (about 8.5 um) of every cell.
 ifeq ($(UNIT),ers_top)
-export IO_PLACER_H = M4 M6
-export IO_PLACER_V = M5 M7
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-export CORE_UTILIZATION = 5
+export CORE_UTILIZATION = 25
 endif

@@ -71,18 +71,22 @@ foreach {from to} [expr {$ers_has_reg_clk ? {core_clk reg_clk reg_clk core_clk} 
 # The ports of ers_top: the outside logic takes io_frac of the period before an input and after
 # an output. Its minimum is a launch by a flop of the library (ers_launch_min below).
 set io_frac 0.3
-# make pnr lays the design out in pieces: each unit alone, and the top's own logic (the forks,
-# the reset synchronizers, the wiring between the units) alone, with the units cut out and their
-# pins as its ports ("u_<unit>.<pin>"). Each unit pin has a due time t in the budget file that
-# make pnr writes from the whole top's timing (syn/pnr/budget.tcl, which says how t is found),
-# named by the environment variable ERS_BUDGET: the time after its clock's ideal edge by which
-# the pin's data is valid. The piece that drives the pin has it as its output's budget, the
-# piece that receives it starts there: a piece's input has the input delay t, its output the
-# output delay period - ers_clock_unc - t, so that along a path through several pieces the clock
-# uncertainty is counted once, at the flop that captures the data. A unit's output is an input
-# of the top's piece and a unit's input an output of it, so both pieces of a boundary see the
-# same t. The reset pins are pins of their clock as any other. The budgets hold when the top's
-# clock tree reaches every unit's flops at one time.
+# make pnr lays the design out in pieces: each unit alone, and the top's own logic (the reset
+# synchronizers, the forks and the gates of the error events) alone, with the units cut out:
+# its ports are the unit pins ("u_<unit>.<pin>") and the ports of ers_top on the nets of its
+# cells. Each unit pin has a due time t in the budget file that make pnr writes from the whole
+# top's timing (syn/pnr/budget.tcl, which says how t is found), named by the environment
+# variable ERS_BUDGET: the time after its clock's ideal edge by which the pin's data is valid.
+# The piece that drives the pin has it as its output's budget, the piece that receives it
+# starts there: a piece's input has the input delay t, its output the output delay
+# period - ers_clock_unc - t, so that along a path through several pieces the clock uncertainty
+# is counted once, at the flop that captures the data. A unit pin on a net of the top's piece
+# is a port of that piece too, of the other direction, so both pieces of the boundary see the
+# same t. A wire between units, or between a port of ers_top and a unit, is in no piece: the
+# budget of the unit input that it reaches allots it W (syn/pnr/budget.tcl), and a unit output
+# that drives a port of ers_top has its capture margin for it. The reset pins are pins of their
+# clock as any other. The budgets hold when the top's clock tree reaches every unit's flops at
+# one time.
 # Minimum delays: the fastest launch, clock-to-Q of DFFHQNx1_ASAP7_75t_R at the fast corner
 # (asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib, CLK to QN falling, 32.2 ps at the smallest slew and
 # load of its table). Every input has it as its minimum input delay: its data changes no
@@ -186,8 +190,12 @@ if { $ers_top } {
     reg_clk out {s_axil_awready s_axil_wready s_axil_bresp s_axil_bvalid s_axil_arready
       s_axil_rdata s_axil_rresp s_axil_rvalid irq_cq irq_error irq_halt}
   } {
-    set ports [get_ports $names]
-    ers_delay $ports [expr {$io_frac * [ers_period $clk]}] $clk $dir
+    # The top's piece has only the ports of ers_top that reach its own cells: the others are
+    # wires to a unit, timed in the unit's piece at the unit pin's budget.
+    set ports [get_ports {*}[expr {$ers_piece ? "-quiet" : ""}] $names]
+    if { [llength $ports] > 0 } {
+      ers_delay $ports [expr {$io_frac * [ers_period $clk]}] $clk $dir
+    }
   }
   # Reset inputs: asserted asynchronously, released through the reset synchronizers of their
   # clocks, which they reach through no other logic; they are timed as inputs of those clocks

@@ -8,12 +8,13 @@
 # the net of p in the whole top; G is the launching piece's allowance for what its layout adds
 # to every launch (the launching flop's clock arrival against the piece's reference flop, its
 # clock-to-Q under the real load, its wire to the pin); rho lets each piece's logic grow by that
-# factor in its layout (placement, wire, buffers); c(p) is the number of times the paths that reach p cross the top's
-# piece (the top's own logic, laid out with the units cut out): 0 at an output that the unit's
-# flops launch, 1 + the largest c of the unit outputs that reach an input through the top's own
-# logic (1 where only the top's flops or ports reach it), and at an output that inputs of its
+# factor in its layout (placement, wire, buffers); c(p) is the number of times the paths that
+# reach p cross ers_top from unit to unit (a wire, or the top's own logic): 0 at an output that
+# the unit's flops launch, 1 + the largest c of the unit outputs that reach an input through
+# ers_top (1 where only the top's flops or ports reach it), and at an output that inputs of its
 # unit reach through the unit's logic (a feedthrough) the largest c of those inputs; W is the
-# top's allowance for its wire and buffers at each crossing. c is counted on the netlist's
+# allowance at each crossing for the wire between the units and the top's cells on it (the
+# wires are in no piece: syn/pnr/unit.tcl). c is counted on the netlist's
 # timing graph, from each pin back to the flops and ports of the whole top. The last term gives
 # F to each unit that the paths to p pass through from an input to an output (every crossing
 # but the last into the unit of p): a piece sees a BUFx2 driving its inputs and 2 fF on its

@@ -12,9 +12,12 @@ negative slack at WC or BC and no warning of the constraint check (unclocked reg
 pins, ports without a delay, unconstrained endpoints, loops). A unit without the stamp was not
 run, and one whose reports or sections are missing, or older than its stamp, did not finish
 its layout in that run: both fail. The pieces must cover the design: the top's own logic
-(ers_top) and every unit cut out of it (each unit with a port u_<unit>.<pin> in the top's piece
-netlist WORK/ers_top/ers_top.v) must be among the units given, else the run fails. Exit status
-1 unless all pass.
+(ers_top) and every unit cut out of it (listed by syn/pnr/unit.tcl in WORK/ers_top/units.txt)
+must be among the units given, else the run fails. The pieces must come from one netlist: each
+piece's WORK/UNIT/netlist.sha256 (the whole top's netlist when the piece was cut) and the
+budget file's "# netlist sha256" line (WORK/budget.txt) must name one hash; a piece without its
+hash file fails, and so does the run when the hashes differ or the budget's line is missing.
+Exit status 1 unless all pass.
 """
 
 import re
@@ -24,6 +27,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 STAMP = "run.stamp"
+HASH = "netlist.sha256"
 TOP = "ers_top"
 
 
@@ -68,15 +72,38 @@ def missing_pieces(work, units):
     """What the pieces given leave out of the design, as a list of messages."""
     if TOP not in units:
         return [f"{TOP} (the top's own logic) is not among the pieces"]
-    netlist = work / TOP / f"{TOP}.v"
-    if not netlist.is_file():
-        return [f"no netlist {netlist} of the top's piece: the units cut out are unknown"]
-    cut = set(re.findall(r"^\s*(?:input|output)\s+(?:\[[^\]]*\]\s*)?\\u_([a-z_0-9]+)\.",
-                         netlist.read_text(), re.M))
+    record = work / TOP / "units.txt"
+    if not record.is_file():
+        return [f"no list {record} of the units cut out of the top"]
+    cut = record.read_text().split()
     if not cut:
-        return [f"no unit pin (u_<unit>.<pin>) in {netlist}"]
-    return [f"ers_{u} (cut out of the top) is not among the pieces"
-            for u in sorted(cut) if f"ers_{u}" not in units]
+        return [f"no unit in {record}"]
+    return [f"{u} (cut out of the top) is not among the pieces"
+            for u in sorted(cut) if u not in units]
+
+
+def read_hash(path, prefix):
+    """The sha256 of the line of path that starts with prefix (sha256sum's form), or None."""
+    if not path.is_file():
+        return None
+    m = re.search(rf"^{re.escape(prefix)}([0-9a-f]{{64}})(?=\s|$)", path.read_text(), re.M)
+    return m.group(1) if m else None
+
+
+def netlist_hashes(work, hashes):
+    """Messages of failure unless every piece and the budget name one netlist hash."""
+    budget = work / "budget.txt"
+    digest = read_hash(budget, "# netlist sha256 ")
+    if not digest:
+        return [f"no '# netlist sha256' line in {budget}"]
+    pieces = {}
+    for unit, h in list(hashes.items()) + [(budget.name, digest)]:
+        pieces.setdefault(h, []).append(unit)
+    if len(pieces) == 1:
+        print(f"pnr: netlist sha256 {digest} ({budget.name} and {len(hashes)} pieces)")
+        return []
+    return ["the pieces come from different netlists: "
+            + "; ".join(f"sha256 {d}: {' '.join(u)}" for d, u in pieces.items())]
 
 
 def failures(figs):
@@ -102,12 +129,18 @@ def main():
     header = "unit            nets routed  unrouted  DRC  WC setup  WC hold  BC setup  BC hold"
     print(header)
     passed = 0
+    hashes = {}
     for unit in units:
         base = work / unit / "reports" / "asap7" / f"{unit}_{config}" / "base"
         stamp = work / unit / STAMP
         if not stamp.is_file():
             print(f"{unit:<16}FAIL: not run (no {STAMP})")
             continue
+        digest = read_hash(work / unit / HASH, "")
+        if not digest:
+            print(f"{unit:<16}FAIL: no netlist hash (no {HASH} or no hash in it)")
+            continue
+        hashes[unit] = digest
         figs = read_unit(base, stamp)
         if "error" in figs:
             print(f"{unit:<16}FAIL: {figs['error']}")
@@ -119,7 +152,7 @@ def main():
         bad = failures(figs)
         print(row + ("  FAIL: " + "; ".join(bad) if bad else "  pass"))
         passed += not bad
-    missing = missing_pieces(work, units)
+    missing = missing_pieces(work, units) + netlist_hashes(work, hashes)
     for msg in missing:
         print(f"pnr: FAIL: {msg}")
     print(f"pnr: {passed} of {len(units)} units pass (slack in ps)")
