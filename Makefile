@@ -131,7 +131,8 @@ sta:
 # slack at WC and BC, no warning of the constraint check; a unit that did not finish in this
 # run fails), and the gate-level tests of the netlist (make gate). The sha256 of the whole top's
 # netlist goes into the budget file's comment lines and into each piece's folder
-# (netlist.sha256) when the piece is cut; the summary fails pieces of different netlists.
+# (netlist.sha256) when the piece is cut, and the exit status of its cut and flow into flow.rc;
+# the summary fails pieces of different netlists and a piece whose status is not 0.
 PNR_CONFIG := boot
 PNR_UNITS ?= ers_cbuf_arb ers_regs ers_top ers_syn ers_prof ers_kes_bank ers_cbuf ers_rc ers_enc \
   ers_era ers_rbd ers_qm ers_dbg ers_csee ers_dm
@@ -165,7 +166,9 @@ pnr:
 	    yosys -q -l $(PNR_WORK)/$$u/unit.log -c syn/pnr/unit.tcl \
 	  && ERS_BUDGET=$(PNR_BUDGET) $(PNR_FLOW) WORK_HOME=$(PNR_WORK)/$$u UNIT=$$u \
 	    UNIT_NETLIST=$(PNR_WORK)/$$u/$$u.v \
-	    > $(PNR_WORK)/$$u/flow.log 2>&1 \
+	    > $(PNR_WORK)/$$u/flow.log 2>&1; \
+	  echo $$? > $(PNR_WORK)/$$u/flow.rc; \
+	  [ "$$(cat $(PNR_WORK)/$$u/flow.rc)" = 0 ] \
 	  || echo "pnr: $$u: not laid out (see unit.log and flow.log in $(PNR_WORK)/$$u)"; \
 	done
 	@status=0; $(PYTHON_SYS) syn/pnr/summary.py $(PNR_WORK) $(PNR_CONFIG) $(PNR_UNITS) \
