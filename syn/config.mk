@@ -42,9 +42,9 @@ export ADDER_MAP_FILE :=
 # Layout settings (make pnr): a loose core so that the macros place.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
-# Hold repair aims 5 ps above zero at every corner: with a zero margin the routed units were
-# left a fraction of a picosecond short at the fast corner (20 ps needed more hold buffers than
-# the repair allows in the register block).
+# Hold repair aims 5 ps above zero at every corner, for the fraction of a picosecond of hold
+# slack that the routed units lose at the fast corner after the repair; a 20 ps target needs
+# more hold buffers in the register block than the repair allows.
 export HOLD_SLACK_MARGIN = 5
 # The codeword buffer's flop-to-macro paths (RAM address and data inputs) lost about 11 ps of
 # hold slack between the repair after global routing and the detailed route, so that a 5 ps
