@@ -94,9 +94,11 @@ formal:
 # Synthesis of one configuration (CONFIG=enterprise or boot) by the stock OpenROAD flow, then
 # static timing and area (setup at the slow corner, hold at both); results under
 # $(BUILD)/syn/<config>. UNIT=<module> (ers_enc, ers_dm, ...) synthesizes and times one unit on
-# its own from the same configuration and SDC, under $(BUILD)/syn/<config>/<module>, with the
-# pin budgets of the file that the environment variable ERS_BUDGET names (make pnr writes one
-# for the boot configuration; the SDC stops without it).
+# its own from the same configuration and SDC, under $(BUILD)/syn/<config>/<module>: the SDC
+# gives every port of the unit 30 % of its clock's period outside, or the pin budgets of the
+# file that the environment variable ERS_BUDGET names (make pnr writes one for the boot
+# configuration). Only the top's piece of make pnr (ers_top with the units cut out) stops
+# without that file.
 CONFIG ?= enterprise
 SYN_JOBS ?= 2
 SYN_WORK = $(abspath $(BUILD))/syn/$(CONFIG)$(if $(UNIT),/$(UNIT))
@@ -122,7 +124,7 @@ sta:
 # Layout of the smallest configuration (boot) by the stock OpenROAD flow, unit by unit (the
 # design is past 40,000 cells): the flow's synthesis of the whole top (as make synth), the
 # budget of every unit pin from the whole top's timing (syn/pnr/budget.tcl, PNR_BUDGET; the
-# target stops if it fails), then each unit of PNR_UNITS, smallest first, taken from that
+# target stops if it fails), then each unit of PNR_UNITS, in the order listed, taken from that
 # hierarchical netlist (syn/pnr/unit.tcl; ers_top stands for the top's own logic, with the units
 # cut out) and laid out from syn/config.mk (UNIT) and syn/ers.sdc with those budgets, one at a
 # time on PNR_JOBS cores, each in a folder emptied before its run and stamped with run.stamp;
