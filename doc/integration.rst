@@ -32,13 +32,17 @@ m_axi_*             core_clk   AXI4 manager: ``AXI_DW`` data, 64-bit address, 4-
                                LOCK 0
 ==================  =========  =================================================================
 
-The two clocks are asynchronous to each other, at any ratio of their frequencies (timing is
-closed at 500 and 100 MHz); every crossing is inside ``ers_regs`` through the common
-synchronizer cells (``ers_sync2``, ``ers_cdc_handshake``, ``ers_rst_sync``). Each reset input is
-synchronized in its own domain; assert both resets together, for at least three cycles of the
-slower clock. Either reset may also be asserted alone, for at least three cycles of the slower
-clock, with the outcome that the register block's chapter gives. After ``reg_rst_n`` rises,
-raise no AXI4-Lite VALID before the second rising ``reg_clk`` edge with ``reg_rst_n`` high.
+The two clocks are asynchronous to each other, at any ratio of their frequencies; every crossing
+is inside ``ers_regs`` through the common synchronizer cells (``ers_sync2``,
+``ers_cdc_handshake``, ``ers_rst_sync``). At 500 and 100 MHz, the synthesis before placement of
+boot (the present design) and of enterprise (the release 1.0 design) has positive setup slack at
+both clocks (``make synth``; hold is left to the layout's repair); the layout, and with it
+release sign-off, is not complete (README, "What works now (release 1.0 scope)", layout table).
+Each reset input is synchronized in its own domain; assert both resets together, for at least
+three cycles of the slower clock. Either reset may also be asserted alone, for at least three
+cycles of the slower clock, with the outcome that the register block's chapter gives. After
+``reg_rst_n`` rises, raise no AXI4-Lite VALID before the second rising ``reg_clk`` edge with
+``reg_rst_n`` high.
 
 Wide configuration
 ------------------
@@ -59,15 +63,15 @@ codeword buffer and the errata store, ``fakeregfile_32x46`` for the data write b
 the descriptor prefetch, and the single-port ``fakeram7_256x32`` for the trace buffer, as in the
 enterprise configuration; ``syn/config.mk`` lists the macros' LEF and Liberty files for every
 configuration. The unit synthesis of each unit at these parameters (``make synth CONFIG=wide
-UNIT=<module>``) and its figures are in the README; the whole top has not been synthesized in
-this configuration (known-issues list).
+UNIT=<module>``) and its figures are in the README ("Next-release features landed"); the whole
+top has not been synthesized in this configuration (known-issues list).
 
 Bring-up
 --------
 
 1. Release both resets; after ``reg_rst_n`` rises, raise no AXI4-Lite VALID before the second
-   rising ``reg_clk`` edge with ``reg_rst_n`` high. The shipped profiles are computed after reset: wait until their
-   ``PROF_STATE`` reads valid.
+   rising ``reg_clk`` edge with ``reg_rst_n`` high. The shipped profiles are computed after
+   reset: wait until their ``PROF_STATE`` reads valid.
 2. Program further profiles (``FIELD``, ``N``, ``K``, ``FCR``, ``PUNCT``, then ``COMMIT``) and
    wait for valid.
 3. Per queue: SQ and CQ base and size, ``ADDR_EXT``, ``WEIGHT``, ``COAL``, then ``Q_CTRL.ENABLE``.
@@ -86,7 +90,7 @@ lays it out in pieces, each unit and the top's own logic alone:
 
 1. The flow's synthesis of the whole top (the same run as ``make synth CONFIG=boot``), which
    keeps each unit a module of its own.
-2. For each piece of ``PNR_UNITS``, smallest first (``ers_cbuf_arb``, ``ers_regs``,
+2. For each piece of ``PNR_UNITS``, in the order listed there (``ers_cbuf_arb``, ``ers_regs``,
    ``ers_top``, ``ers_syn``, ``ers_prof``, ``ers_kes_bank``, ``ers_cbuf``, ``ers_rc``,
    ``ers_enc``, ``ers_era``, ``ers_rbd``, ``ers_qm``, ``ers_dbg``, ``ers_csee``, ``ers_dm``; the
    boot configuration has one solver, so the solver bank is laid out once): the target empties
@@ -210,8 +214,9 @@ top's piece as cut now (82 port bits, 92 cells), read as the flow reads it (the 
 libraries, ``syn/ers.sdc`` with the budget file), has a worst setup slack of 51.5 ps (the
 syndrome computer's output valid to the monitor's input, a buffer between two ports), a worst
 hold slack of -21.1 ps at the slow corner and -18.7 ps at the fast corner (each reset input
-into its synchronizer) and a clean constraint check. The layouts in the README are of an
-earlier top's piece, with every unit pin as a port; the present one has not been laid out.
+into its synchronizer) and a clean constraint check. The top's piece in the README's layout
+table ("What works now (release 1.0 scope)") is one cut with every unit pin as a port; the
+piece as cut now has not been laid out.
 
 Gate-level tests (make gate)
 ----------------------------
@@ -256,34 +261,26 @@ cell models run with zero delay, their specify blocks ignored; timing is the lay
 timing analysis); the RAM macros are simulated by behavioural views, not by models from the
 platform; the test runs in the core and register clocks' nominal ratio only.
 
-What has been run, on the boot netlist of the present design (the whole-top boot synthesis of
-``make pnr``'s first step) on a shared machine: ``make gate`` (from X) passed in 1,083 s of wall
-time: the reset test and both top-level tests from X (5,615 core cycles). On the netlist before
-the profile engine's reset, ``make gate GATE_START=random`` passed in 763 s and the same tests
-from X stopped at the first read of a profile's STATE, whose RDATA carried X. Earlier, on the boot netlist of an earlier design (248,504
-cells): ``make gate`` passed in 548 s of wall time (9 min 8 s; one core): the reset test (14 control outputs known for 400 core cycles after reset), then
-both top-level tests from a random start, 5,615 core cycles simulated in 470 s
-(``DecSingleTest`` 2,950 cycles, 13 jobs and 13 codewords checked; ``EncSingleTest`` 2,665
-cycles, 12 jobs and 12 codewords checked). Icarus runs this netlist at about 12 core cycles a
-second; compiling it takes about 25 s, loading it about 20 s, the random start 15 s. From X
-(``run_gate.py --start x``) ``DecSingleTest`` fails after 1,420 core cycles and
-``EncSingleTest`` after 1,315, for the reasons above. Verilator was tried as the simulator of
-the top-level tests: it had not finished reading this netlist after 30 minutes, and is not
-used.
+What has been run on the present boot netlist (the whole-top boot synthesis of ``make
+pnr``'s first step): ``make gate`` (from X) passed in 846 s of wall time: the reset test (14
+control outputs known for 400 core cycles after reset) and both top-level tests from X (5,615
+core cycles). ``make gate GATE_START=random`` has not been run on this netlist. Verilator is
+not used for the top-level tests: it had not finished reading a boot netlist of 248,504 cells
+after 30 minutes.
 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what the checks use and runs the README's test command, ``make lint elab
-formal test coverage mutants``, whose targets run one after another. CI's limit is 120 minutes,
-and a CI machine may have two cores; the aim is at most 90 minutes there.
+``.ci/run`` installs what the checks use and runs the test command of the README ("Build and
+test"), ``make lint elab formal test coverage mutants``, whose targets run one after another.
+CI's limit is 120 minutes, and a CI machine may have two cores; the aim is at most 90 minutes
+there.
 
-Two-core figure of the present suite (404 test cases, the wide configuration included), with
-the code before the changes below (lint, elab and formal before the test run): a clean clone
-with an empty HOME, the whole run pinned to two cores (``taskset -c 6,7``) while other work
-kept the machine's other cores busy, took 90 minutes 43 s of wall time (5,443 s; 9,427 s of
-user and 710 s of system CPU time, 186 % of one core). In order, from the times of its log and
-build files:
+Two-core figure of a suite of 404 test cases (the wide configuration included), without the
+run-time cuts below (lint, elab and formal before the test run): a clean clone with an empty
+HOME, the whole run pinned to two cores (``taskset -c 6,7``), took 90 minutes 43 s of wall time
+(5,443 s; 9,427 s of user and 710 s of system CPU time, 186 % of one core). In order, from the
+times of its log and build files:
 
 ============================== ======== ====================================================
 Step                           Wall     What ran
@@ -305,16 +302,13 @@ before the summary. These figures are ``dv/run.py``'s ``EXPECTED_S``. Inside
 ``make mutants``: the eqy proof 222 s, the enterprise mutant 244 s, a boot top-level mutant 46
 to 270 s, a unit one 9 to 48 s.
 
-Earlier figures: the suite before the wide configuration (333 test cases) took 80 minutes
-pinned to two cores (lint 81 s, elab 106 s, formal 46 s, ``make test`` 2,698 s, ``make
-mutants`` 1,841 s); the present suite took 36 minutes on eight cores, not pinned.
+A suite of 333 test cases, without the wide configuration, took 80 minutes pinned to two
+cores (lint 81 s, elab 106 s, formal 46 s, ``make test`` 2,698 s, ``make mutants`` 1,841 s);
+the 404-case suite took 36 minutes on eight cores, not pinned.
 
 What shortens the two-core run, every test case, check, bench and mutant unchanged (same RTL,
 Verilator options, assertions, seeds, wall-clock limits, and line coverage on every bench that
-had it). The figures of this list were measured on the shared machine: whatever ``taskset``
-they were started with, these runs were kept on four of its cores at low priority beside other
-work (load average 20 to 25), so their wall times say little and CPU time (user and system) is
-given.
+had it). The figures of this list are CPU time (user and system), not wall time.
 
 * galois' numba code at LLVM ``-O0`` (``NUMBA_OPT=0`` in each simulator process,
   ``dv/run.py``): galois compiles its field arithmetic and Reed-Solomon functions for each field
@@ -368,13 +362,12 @@ the boot top level; ``DecJobsTest`` simulated in 82 s instead of 51 s), the ente
 and the eqy proof first.
 
 Measured with these changes: ``.ci/run`` on a clean clone with an empty HOME, pinned to two
-cores (``taskset -c 6,7``) while other work kept the other cores busy, on the suite with the
-wide benches' added cases (420 test cases: 414 passed, 6 known failures of that design), took
-85 minutes 42 s of wall time (8,988 s of user and 696 s of system CPU time, 188 % of one core;
-``make mutants`` 1,461 s), against 90 minutes 43 s before. The estimate made before that run,
-from the figures above: of the 10,137 s of CPU time, about 740 s less for galois, 140 s for the short
-builds and 150 s for the mutants' shared objects, 1,030 s in all. The test run and the mutants
-kept both cores busy, so about half of that, 515 s, comes off the wall time: about 82 minutes,
-against 90 minutes 43 s before. Running lint, elab and formal beside the first builds would
-save about 280 s more (one core waited for them for 557 s); it is not done, since the targets
-of the README's test command run in the order written.
+cores (``taskset -c 6,7``), on the suite with the wide benches' added cases (420 test cases: 414
+passed, 6 known failures of that design), took 85 minutes 42 s of wall time (8,988 s of user and
+696 s of system CPU time, 188 % of one core; ``make mutants`` 1,461 s), against 90 minutes 43 s
+without them. The estimate from the figures above: of the 10,137 s of CPU time, about 740 s less
+for galois, 140 s for the short builds and 150 s for the mutants' shared objects, 1,030 s in
+all. The test run and the mutants kept both cores busy, so about half of that, 515 s, comes off
+the wall time: about 82 minutes, against 90 minutes 43 s without them. Running lint, elab and
+formal beside the first builds would save about 280 s more (one core waited for them for 557 s);
+it is not done, since the targets of the README's test command run in the order written.
