@@ -26,14 +26,14 @@ Failing tests
   B/cycle). Enterprise is not affected (B = 16 = ceil(32/2)). What is left: a rebuilt codeword
   that bypasses the erasure unit's engine.
 
-* ``top_enterprise_perf.DecPerfLat192Test``: RS(255,239) decode of 64 codewords at a memory
-  read latency of 192 cycles, which ``AXI_MAX_RD`` (16) bursts of 16 beats cover, runs at 13.71
-  input B/cycle (read busy 85.7%) against 14: copy 0 may hold at most 11 of the 16 read
-  slots (the reorder buffer's list cap, which keeps slots for the other streams), so above
-  about 176 cycles the reads outstanding, not the read-ahead allowance, set the rate (measured
-  in a review run: 15.57 at 160 cycles, 13.27 at 200, 11.41 at 240). The specification's
-  decode figures hold at any latency that ``AXI_MAX_RD`` bursts can cover. What is left: a
-  copy-0 cap that follows the streams a job reads.
+* ``top_enterprise_perf.DecPerfLat192Test``: RS(255,239) decode of 64 codewords at a memory read
+  latency of 192 cycles, which ``AXI_MAX_RD`` (16) bursts of 16 beats cover, runs at 13.71 input
+  B/cycle (read busy 85.7%) against 14: copy 0 may hold at most 11 of the 16 read slots (the
+  reorder buffer's list cap, which keeps slots for the other streams), so above about 176 cycles
+  the reads outstanding, not the read-ahead allowance, set the rate (measured outside the suite:
+  15.57 at 160 cycles, 13.27 at 200, 11.41 at 240). The specification's decode figures hold at
+  any latency that ``AXI_MAX_RD`` bursts can cover. What is left: a copy-0 cap that follows the
+  streams a job reads.
 
 Missed targets
 --------------
@@ -52,9 +52,9 @@ Missed targets
 * RS(255,239) decode at memory read latencies above about 176 cycles, which ``AXI_MAX_RD``
   bursts cover (the failing ``DecPerfLat192Test`` above).
 
-Besides these, every target of the performance benches is met and every
-performance test fails on a miss (``make test``, benches ``top_enterprise_perf`` and
-``top_wide_perf``; the wide figures are in the README): RS(255,239) decode at memory read
+Besides these, every target of the performance benches is met and every performance test fails
+on a miss (``make test``, benches ``top_enterprise_perf`` and ``top_wide_perf``; the wide
+figures are in the README, "Next-release features landed"): RS(255,239) decode at memory read
 latencies of 2, 64 and 128 cycles (15.06, 15.48 and 15.56 input B/cycle, read busy 94.1, 96.8
 and 97.2%, worst latency of 64 codewords 41, 42 and 44 cycles, isolated 40, 41 and 41) and after
 a rise from 2 to 128 between two jobs, encode and RS(528,514) decode at 2 and 128 cycles, the
@@ -66,19 +66,17 @@ Unbuilt features and checks
 * Next-release features not built yet: GMD soft-decision trials and cross-die product-code
   decoding (the architecture's next-release section). RAM parity, the erasure-only rebuild
   path and the 32-symbol-per-cycle configuration (wide) are built.
-* Wide configuration: ``make synth CONFIG=wide`` of the whole top has not finished (a design
-  of about twice the enterprise cells; the enterprise run took 108 minutes on a quieter
-  machine): started once on a machine shared with layouts and two CI runs, it was stopped after
-  2 hours 36 minutes, still in Yosys' optimisation before technology mapping, so that the
-  landing's CI run had the machine. Its 500 MHz figure before placement and its cells and area
-  by unit are not measured. ``make synth
-  CONFIG=wide UNIT=<module>`` elaborates a unit's interface ports at the interfaces' default
-  parameters (16 lanes, 128-bit data): for every unit whose interfaces carry lanes or bus data
-  the run removes what reaches only the lanes past those widths (the Chien search's run lost
-  its value-scan lanes 17 to 31), so only the solver bank's run (interfaces sized by T_MAX) and
-  the data mover's through its plain-port form ``ers_dm_flat`` are figures of the wide units;
-  the packer and the profile unit refuse such a run at elaboration. The wide configuration is
-  not laid out.
+* Wide configuration: ``make synth CONFIG=wide`` of the whole top has not finished (a design of
+  about twice the enterprise cells; the enterprise synthesis of the release 1.0 design took 108
+  minutes): its one run was in Yosys' optimisation before technology mapping after 2 hours 36
+  minutes and did not finish. Its 500 MHz figure before placement and its cells and area by unit
+  are not measured. ``make synth CONFIG=wide UNIT=<module>`` elaborates a unit's interface ports
+  at the interfaces' default parameters (16 lanes, 128-bit data): for every unit whose
+  interfaces carry lanes or bus data the run removes what reaches only the lanes past those
+  widths (the Chien search's run lost its value-scan lanes 17 to 31), so only the solver bank's
+  run (interfaces sized by T_MAX) and the data mover's through its plain-port form
+  ``ers_dm_flat`` are figures of the wide units; the packer and the profile unit refuse such a
+  run at elaboration. The wide configuration is not laid out.
 * Release sign-off is not complete. ``make pnr`` (boot, fifteen pieces; integration guide,
   "Layout") of the present netlist has laid out only some pieces with the present constraints
   (README, the layout table: seven of fifteen pass; the rebuild unit, the queue manager, the
@@ -123,20 +121,20 @@ Known weaknesses
   errata store, erasure flags, prefetch). The other rebuild, parity (``ParWbufCplTest``,
   ``ParTraceTest``), monitor and register cases run in enterprise and boot only. Decode
   codewords with more than 16 erasures run below the full rate at P = 32 (the erasure unit's
-  interval, ``ceil(e/2)`` cycles against 8 beats); no target covers them. The decode write port carries a codeword's data and record in 8.22 beats
-  against 7.97 R beats, so the latency of a long job's later codewords grows until the read
-  pacing's limit holds them (worst 48 cycles at a memory read latency of 128, the target's
-  bound). The read-ahead allowance is 0 after reset until the first copy-0 latency sample, so R
-  idles about 70 cycles at a job's start at a 128-cycle memory. The encoder's ``in.ready`` at
-  P >= 2*T_MAX depends on the input beat's ``sof`` and ``eof`` as well as registers. The
-  erasure unit's input releases its queue entries a cycle late (deeper queues at P = 32 cover
-  it for the tested codes; single-beat codes are not measured at full rate), and an e = 0
-  codeword can wait up to 5 cycles behind an e > 0 one. The monitor's capture rings are
-  flip-flop arrays outside the RAM wrappers (each at most 3,300 bits). Eight buffer slots are
-  the most that the 3-bit buffer slot field of the codeword context holds. Unit synthesis
-  before placement leaves negative fast-corner hold at flip-flop-to-macro inputs (codeword
-  buffer -48.1 ps, Chien search -48.4, queue manager -38.1, data mover -30.7) to the layout's
-  hold repair.
+  interval, ``ceil(e/2)`` cycles against 8 beats); no target covers them. The decode write port
+  carries a codeword's data and record in 8.22 beats against 7.97 R beats, so the latency of a
+  long job's later codewords grows until the read pacing's limit holds them (worst 48 cycles at
+  a memory read latency of 128, the target's bound). The read-ahead allowance is 0 after reset
+  until the first copy-0 latency sample, so R idles about 70 cycles at a job's start at a
+  128-cycle memory. The encoder's ``in.ready`` at P >= 2*T_MAX depends on the input beat's
+  ``sof`` and ``eof`` as well as registers. The erasure unit's input releases its queue entries
+  a cycle late (deeper queues at P = 32 cover it for the tested codes; single-beat codes are not
+  measured at full rate), and an e = 0 codeword can wait up to 5 cycles behind an e > 0 one. The
+  monitor's capture rings are flip-flop arrays outside the RAM wrappers (each at most 3,300
+  bits). Eight buffer slots are the most that the 3-bit buffer slot field of the codeword
+  context holds. Unit synthesis before placement leaves negative fast-corner hold at
+  flip-flop-to-macro inputs (codeword buffer -48.1 ps, Chien search -48.4, queue manager -38.1,
+  data mover -30.7) to the layout's hold repair.
 * Test runner: the benches of one build run side by side once it is built; the model's
   per-cycle code is compiled at -O1 and the mutants' quick builds at -O0 (Verilator's default
   is -Os): a compiler fault at one level would not be seen at another. In one integration run
@@ -144,29 +142,29 @@ Known weaknesses
   header lacked) and the next build of the same folder passed; the cause was not found.
 
 * Rebuild path (next release): one set of reconstruction constants, so a rebuild job's first
-  codeword waits for its constants (``ceil(e/2)+9+max(m, ceil(e/2))`` cycles after its list:
-  25 for e = 16, 41 for e = 32, and only once the previous rebuild job's last codeword has left
-  the value array); back-to-back rebuild jobs pay that at each job start. The coefficient
-  matrix is ``(2*T_MAX)^2`` symbols of flip-flops (10,240 bits in enterprise and wide; about
-  21,000 bits for the unit, counted from the RTL, not synthesized). A rebuild codeword whose
-  erasure count differs from its job's (possible only after a failed list read, or with
-  injected erasure flags) is passed to the solver bank unchanged; the count is the syndrome
-  computer's, which counts the lanes the erasure unit counts (not asserted across the two
-  units). A list read that fails part-way hands the rebuild unit the entries of its good beats,
-  so the unit may also find the list bad; the job's first error (the read error) names it. The
-  codeword buffer waits for every row of each codeword from the source that decides it
-  (asserted); the solver bank takes a skip token per rebuilt codeword, two cycles of a solver's
-  turn each. The rebuild unit adds a register stage (and the errata merge another) to every
-  decode codeword's latency (README, performance table), and while it spaces rebuild codewords
-  (``max(R, rows)`` cycles) it holds the syndromes of the next codeword, a decode codeword's
-  included, in the syndrome computer's result register. Its verdict queue (8 entries) is sized
-  by an argument (the erasure unit's depth between its syndrome input and its output), not a
-  proof. Two combinational paths end in the rebuild unit's kes register: the spare check (an
-  OR over the check lanes) through the verdict into it, and, for a job without spare check,
+  codeword waits for its constants (``ceil(e/2)+9+max(m, ceil(e/2))`` cycles after its list: 25
+  for e = 16, 41 for e = 32, and only once the previous rebuild job's last codeword has left the
+  value array); back-to-back rebuild jobs pay that at each job start. The coefficient matrix is
+  ``(2*T_MAX)^2`` symbols of flip-flops (10,240 bits in enterprise and wide; about 21,000 bits
+  for the unit, counted from the RTL, not synthesized). A rebuild codeword whose erasure count
+  differs from its job's (possible only after a failed list read, or with injected erasure
+  flags) is passed to the solver bank unchanged; the count is the syndrome computer's, which
+  counts the lanes the erasure unit counts (not asserted across the two units). A list read that
+  fails part-way hands the rebuild unit the entries of its good beats, so the unit may also find
+  the list bad; the job's first error (the read error) names it. The codeword buffer waits for
+  every row of each codeword from the source that decides it (asserted); the solver bank takes a
+  skip token per rebuilt codeword, two cycles of a solver's turn each. The rebuild unit adds a
+  register stage (and the errata merge another) to every decode codeword's latency (README,
+  "What works now (release 1.0 scope)", performance table), and while it spaces rebuild
+  codewords (``max(R, rows)`` cycles) it holds the syndromes of the next codeword, a decode
+  codeword's included, in the syndrome computer's result register. Its verdict queue (8 entries)
+  is sized by an argument (the erasure unit's depth between its syndrome input and its output),
+  not a proof. Two combinational paths end in the rebuild unit's kes register: the spare check
+  (an OR over the check lanes) through the verdict into it, and, for a job without spare check,
   the syndrome input's load decision; neither has been timed. ``make synth CONFIG=enterprise
-  UNIT=ers_rbd`` was run with an earlier value array only; the present unit was not
-  synthesized. The rebuild job's pacing limit (three codewords at up to 128 bits, 5.75 at 256
-  bits) was measured in enterprise only.
+  UNIT=ers_rbd`` was run with an earlier value array only; the present unit was not synthesized.
+  The rebuild job's pacing limit (three codewords at up to 128 bits, 5.75 at 256 bits) was
+  measured in enterprise only.
 
 * RAM parity (next release): the status record of a codeword enters the record path when its
   release starts, so when a later row (row b > 0) of that codeword fails its check the record
@@ -215,22 +213,22 @@ Known weaknesses
 * A core-domain reset shorter than three reg_clk cycles may be missed by the register block's
   crossing (the access is then answered as without a reset).
 * Coding standard, control state without a reset: a review of every register without a
-  synchronous reset in ``rtl/`` (reading each block; no tool) found 112 that hold control
-  state by a strict reading (counts of beats, codewords, rows or steps left, pointers, selects
-  and job constants held across a job), mostly loaded before use under a reset valid, busy flag
-  or state: 54 in the packer and combiner's control (``ers_rc_ctrl``: beats left in the
-  codeword, codewords left in the job, the next beats' lane counts), 16 in the data mover (the
-  read command's beats left and address, ``ers_dm_rd_gen``; the write channel's burst
-  address), 13 in the queue manager, 10 in the rebuild unit (the step and row counters of
-  ``ers_rbd_mac`` and ``ers_rbd_const``), 5 in the codeword buffer, 4 each in the erasure unit
-  (``room_q`` and the group count ``mod_cnt``, which its chapter lists as datapath) and the
-  Chien search, 2 each in the monitor, the register block and the RAM wrappers (their read
-  valid). In each case a reset would change no behaviour after reset; where the next value
-  depends on the register itself (the form of the write engine's beat count, which did keep an
-  X in the gate-level netlist and has a reset now), the netlist can keep an X after the first
-  load in a four-state simulation from X. The gate-level tests from X pass on the present
-  netlist (README), so none of the others shows it there; they are not reset, and several unit
-  chapters list such registers as datapath "written before read".
+  synchronous reset in ``rtl/`` (reading each block; no tool) found 112 that hold control state
+  by a strict reading (counts of beats, codewords, rows or steps left, pointers, selects and job
+  constants held across a job), mostly loaded before use under a reset valid, busy flag or
+  state: 54 in the packer and combiner's control (``ers_rc_ctrl``: beats left in the codeword,
+  codewords left in the job, the next beats' lane counts), 16 in the data mover (the read
+  command's beats left and address, ``ers_dm_rd_gen``; the write channel's burst address), 13 in
+  the queue manager, 10 in the rebuild unit (the step and row counters of ``ers_rbd_mac`` and
+  ``ers_rbd_const``), 5 in the codeword buffer, 4 each in the erasure unit (``room_q`` and the
+  group count ``mod_cnt``, which its chapter lists as datapath) and the Chien search, 2 each in
+  the monitor, the register block and the RAM wrappers (their read valid). In each case a reset
+  would change no behaviour after reset; where the next value depends on the register itself
+  (the form of the write engine's beat count, which did keep an X in the gate-level netlist and
+  has a reset now), the netlist can keep an X after the first load in a four-state simulation
+  from X. The gate-level tests from X pass on the present netlist (README, "What works now
+  (release 1.0 scope)"), so none of the others shows it there; they are not reset, and several
+  unit chapters list such registers as datapath "written before read".
 * Reset synchronizer (``ers_rst_sync``): its output flop takes the raw reset input as well as
   the synchronized one (``rst_out <= meta || rst_in``, assertion in one edge), so at the edge
   where the reset input rises while ``meta`` is 0 the output flop samples an asynchronous input
@@ -329,17 +327,16 @@ Known weaknesses
   in the debug window are undefined while the profile is not VALID (the specification says so).
 * Synthesis timing figures are from the unplaced, unbuffered netlist with ideal clocks (``make
   synth``); paths from the reset synchronizers are reported apart. Hold at the fast corner is
-  negative there: -51.9 ps at the queue manager's prefetch macro data input (enterprise, present
-  design), -42.5 ps at the codeword buffer's macro address input (boot, present design), -1.1
-  ps at the interrupt synchronizer; -2.1 ps at the slow corner (enterprise, prefetch macro);
-  -45 ps at the codeword buffer's errata RAM write address, -51.7 ps at the Chien search's flag
-  FIFO read address and -17.9 ps at the monitor's trace RAM data input (enterprise, each unit
-  synthesized alone, ``make synth UNIT=...``): direct flop-to-macro paths left to the layout's
-  hold repair (run on the boot units that were laid out, above).
-* Enterprise synthesis takes 67 to 108 minutes of wall time (the present design: 108 minutes of
-  synthesis and timing on a shared machine; single-threaded, mostly ABC): the
-  encoder's 16 x 32 matrix of variable multipliers is one module of about 175,000 cells that no
-  hierarchy setting splits.
+  negative there: -51.9 ps at the queue manager's prefetch macro data input (enterprise, release
+  1.0 design), -42.5 ps at the codeword buffer's macro address input (boot, present design),
+  -1.1 ps at the interrupt synchronizer; -2.1 ps at the slow corner (enterprise, release 1.0
+  design, prefetch macro); -45 ps at the codeword buffer's errata RAM write address, -51.7 ps at
+  the Chien search's flag FIFO read address and -17.9 ps at the monitor's trace RAM data input
+  (enterprise, each unit synthesized alone, ``make synth UNIT=...``): direct flop-to-macro paths
+  left to the layout's hold repair (run on the boot units that were laid out, above).
+* Enterprise synthesis takes 67 to 108 minutes of wall time (the release 1.0 design: 108 minutes
+  of synthesis and timing; single-threaded, mostly ABC): the encoder's 16 x 32 matrix of
+  variable multipliers is one module of about 175,000 cells that no hierarchy setting splits.
 * Gate level: the gate-level tests have no bound checkers and run with zero-delay cell models.
   They start from X since the profile constant engine's step counters were given a reset (its
   load of the series index's bit 0 gave the same value for either value of the register but X
