@@ -40,17 +40,18 @@ release, listed apart below under "Next-release features landed").
 
 Every unit, the debug and performance monitor included, is built and wired into `ers_top`. At
 the top level, in both configurations, the tests run encode, decode and combine-and-decode jobs
-over several queues with random and fixed memory latency (up to 320 cycles) and backpressure, unaligned addresses and 4 KB
-boundaries: errors and erasure bitmaps up to and past n-k, punctured, shortened and first-root
-profiles written through the registers in both fields, two- and three-copy combining with read
-bursts returned out of order under the majority and the strict vote (descriptor flag), back-to-back t = 16 codewords on the paired solvers, AXI SLVERR
-and DECERR on every stream, queue aborts (a failed job's codewords discarded from their
-decision on, counted and traced as discarded), profile rewrites in flight, CQ credit, ring wrap,
+over several queues with random and fixed memory latency (up to 320 cycles) and backpressure,
+unaligned addresses and 4 KB boundaries: errors and erasure bitmaps up to and past n-k,
+punctured, shortened and first-root profiles written through the registers in both fields, two-
+and three-copy combining with read bursts returned out of order under the majority and the
+strict vote (descriptor flag), back-to-back t = 16 codewords on the paired solvers, AXI SLVERR
+and DECERR on every stream, queue aborts (a failed job's codewords discarded from their decision
+on, counted and traced as discarded), profile rewrites in flight, CQ credit, ring wrap,
 interrupt coalescing, the monitor's counters, trace, injection and halt. Every destination byte,
 status record and completion entry is checked against the reference model (itself checked
 against reedsolo and galois); AXI4, AXI4-Lite and valid/ready checkers are bound into every
-interface. `doc/known-issues.rst` lists every failing test, missed target, unbuilt feature and
-known weakness; the test plan (`doc/testplan.rst`) lists every test and cover point.
+interface. The known-issues list gives every failing test, missed target, unbuilt feature and
+known weakness; the test plan lists every test and cover point.
 
 Measured by `make test` (bench `top_enterprise_perf`), enterprise, with the test memory
 answering every read burst a fixed number of cycles after its AR (the read latency column):
@@ -88,9 +89,9 @@ job slots (queue manager chapter).
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
 corner for setup, both corners for hold, before placement). Enterprise: the release 1.0 design
 before RAM parity and the rebuild path (`make synth CONFIG=enterprise`, 108 minutes of synthesis
-and timing on a shared machine). Boot: the present design (`make synth CONFIG=boot`, 27 minutes
-of synthesis and timing beside a layout, the flow's synthesis step of `make pnr`; the
-constraints of `syn/ers.sdc` with a flop's launch as every port's minimum delay):
+and timing). Boot: the present design (`make synth CONFIG=boot`, 27 minutes of synthesis and
+timing, the flow's synthesis step of `make pnr`; the constraints of `syn/ers.sdc` with a flop's
+launch as every port's minimum delay):
 
 | | enterprise | boot |
 |---|---|---|
@@ -131,7 +132,7 @@ whole top's timing (`syn/pnr/budget.tcl`) that add up to the period along every 
 units, a flop's launch as the minimum delays, and each piece's unit pins timed from one of its
 own flops (integration guide, "Layout"). Release sign-off is not complete: of the fifteen
 pieces of the present netlist, the table gives what the present constraints gave (`make pnr`'s
-steps, run piece by piece in two lanes, read by `syn/pnr/summary.py`; slack in ps; a pass has
+steps, run piece by piece, read by `syn/pnr/summary.py`; slack in ps; a pass has
 every net routed, no detailed-router DRC violation, no negative slack and a clean constraint
 check):
 
@@ -165,16 +166,15 @@ and completion checked (5,615 core cycles).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
-same properties hold in Verilator. Measured by `make
-coverage` after `make test` (439 test cases, the wide benches included: 436 passed, three known
-failures, listed in the known-issues list): RTL lines 99.1% (4,976 of 5,022), branches 99.0%
-(41,797 of 42,199; limit 90%), 92 cover points of the test plan, two of them short of a case
-through the known failing tests. Measured by `make
-mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived with a
-reason. `.ci/run` on a clean clone with an empty HOME passed in 32 minutes 55 s on an
-eight-core machine (the present suite of 439 cases). Pinned to two cores it passed in 85
-minutes 42 s on the earlier suite of 420 cases with the run-time cuts of the integration guide
-("Continuous integration"); the present suite has not been timed on two cores.
+same properties hold in Verilator. Measured by `make coverage` after `make test` (439 test
+cases, the wide benches included: 436 passed, three known failures, listed in the known-issues
+list): RTL lines 99.1% (4,976 of 5,022), branches 99.0% (41,797 of 42,199; limit 90%), 92 cover
+points of the test plan, two of them short of a case through the known failing tests. Measured
+by `make mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived
+with a reason. `.ci/run` on a clean clone with an empty HOME passed in 32 minutes 55 s on an
+eight-core machine (the present suite of 439 cases). Pinned to two cores, a suite of 420 cases
+passed in 85 minutes 42 s with the run-time cuts of the integration guide ("Continuous
+integration"); the present suite has not been timed on two cores.
 
 ## Next-release features landed
 
@@ -215,36 +215,37 @@ and with parity):
 
 The worst paths are those of the design without parity (the monitor's: its injection stage's
 output to the decode fork, 56 ps less slack in this run with no parity logic on it); no parity
-path is among the 20 worst of any of these units. RAM macros with parity (enterprise): the descriptor prefetch takes seven register-file
-macros instead of six and the trace twenty single-port macros instead of sixteen; the others
-keep their count.
+path is among the 20 worst of any of these units. RAM macros with parity (enterprise): the
+descriptor prefetch takes seven register-file macros instead of six and the trace twenty
+single-port macros instead of sixteen; the others keep their count.
 
-**Erasure-only rebuild path** (specification, "Rebuild path"). Opcode 4 (rebuild) rebuilds up
-to n-k symbols lost at the same positions of every codeword of a job: a list of 16-bit
-positions at the bitmap address, its length in descriptor bits 53:48, the punctured positions
-added by the engine. The rebuild unit (`rtl/rbd`), beside the erasure unit in front of the solver
-bank, computes the job's reconstruction constants once (per position X^-1, the coefficients of
+**Erasure-only rebuild path** (specification, "Rebuild path"). Opcode 4 (rebuild) rebuilds up to
+n-k symbols lost at the same positions of every codeword of a job: a list of 16-bit positions at
+the bitmap address, its length in descriptor bits 53:48, the punctured positions added by the
+engine. The rebuild unit (`rtl/rbd`), beside the erasure unit in front of the solver bank,
+computes the job's reconstruction constants once (per position X^-1, the coefficients of
 Gamma(x)/(1+X x) and X^-(fcr+e-1) / D, D being the product that is zero exactly for a repeated
-position) and, per codeword, the erased values and the spare errata syndromes from the
-syndrome computer's plain syndromes, as dot products in 2*T_MAX lanes (four terms a step, five
-variable multipliers a lane), so no erasure-unit pass lies on the rebuilt path; the codeword
-still passes the erasure unit, whose output carries it to the solver bank in order (as a skip
-token when rebuilt). A codeword whose spare errata syndromes are not zero falls back to the solver bank and the Chien search with the
-same erasures. The status record says which path decided (flags rebuilt, fallback, and
-unchecked for e = n-k); the counters `CW_REBUILT`, `CW_FALLBACK`, `CW_UNCHECKED` and the
-`CW_DECISION` trace event carry the same. A bad list ends its job with status `BAD_LIST` (9):
-at dispatch for too many entries or an odd address, after the list read (like an AXI error, in
-order, nothing written) for an entry out of range or a repeated position. The codeword buffer
-takes errata rows and decisions from both sources by buffer slot (`ers_cbuf_arb` merges them;
-a row not sent reads as zero), with one errata area per slot: the enterprise errata store
-doubles to 256 x 160 (six register-file macros instead of three). Measured by `make test`: the
-nine rebuild tests (`dv/tests/test_rbd_*.py`: every e from 1 to n-k in message, parity and
-punctured positions, fallback with one and several errors, e = n-k, e = 0, each kind of bad
-list, rebuild jobs mixed with decode, encode and combine jobs on other queues, abort, SLVERR and
-DECERR on the list and on the codewords, counters and trace) pass in both configurations
-against the model (reedsolo and galois), as do the descriptor-check test, the 11 tests of the unit
-bench `unit_rbd_boot` / `unit_rbd_enterprise` / `unit_rbd_wide` and the skip-token tests of the solver
-bank and the Chien search. Targets (`top_enterprise_perf`, read latency 2):
+position) and, per codeword, the erased values and the spare errata syndromes from the syndrome
+computer's plain syndromes, as dot products in 2*T_MAX lanes (four terms a step, five variable
+multipliers a lane), so no erasure-unit pass lies on the rebuilt path; the codeword still passes
+the erasure unit, whose output carries it to the solver bank in order (as a skip token when
+rebuilt). A codeword whose spare errata syndromes are not zero falls back to the solver bank and
+the Chien search with the same erasures. The status record says which path decided (flags
+rebuilt, fallback, and unchecked for e = n-k); the counters `CW_REBUILT`, `CW_FALLBACK`,
+`CW_UNCHECKED` and the `CW_DECISION` trace event carry the same. A bad list ends its job with
+status `BAD_LIST` (9): at dispatch for too many entries or an odd address, after the list read
+(like an AXI error, in order, nothing written) for an entry out of range or a repeated position.
+The codeword buffer takes errata rows and decisions from both sources by buffer slot
+(`ers_cbuf_arb` merges them; a row not sent reads as zero), with one errata area per slot: the
+enterprise errata store doubles to 256 x 160 (six register-file macros instead of three).
+Measured by `make test`: the nine rebuild tests (`dv/tests/test_rbd_*.py`: every e from 1 to n-k
+in message, parity and punctured positions, fallback with one and several errors, e = n-k,
+e = 0, each kind of bad list, rebuild jobs mixed with decode, encode and combine jobs on other
+queues, abort, SLVERR and DECERR on the list and on the codewords, counters and trace) pass in
+both configurations against the model (reedsolo and galois), as do the descriptor-check test,
+the 11 tests of the unit bench `unit_rbd_boot` / `unit_rbd_enterprise` / `unit_rbd_wide` and the
+skip-token tests of the solver bank and the Chien search. Targets (`top_enterprise_perf`, read
+latency 2):
 
 | figure | measured | requirement |
 |---|---|---|
@@ -300,9 +301,11 @@ chapters) lose the lanes past 16 that reach only such ports and are not wide fig
 
 ## Build and test
 
-Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys, Verible, lcov, Python 3.11 (the
-test target creates a virtual environment under `build/` with cocotb, pyuvm, cocotbext-axi,
-reedsolo and galois); OpenROAD-flow-scripts in `$FLOW_HOME` for synthesis.
+Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, lcov, Python 3.11
+(the test target creates a virtual environment under `build/` with cocotb, pyuvm, cocotbext-axi,
+reedsolo and galois); OpenROAD-flow-scripts in `$FLOW_HOME` for synthesis and layout, with
+KLayout for the flow's GDS merge; OpenSTA (`sta`) for `make sta` (run by `make synth`) and the
+pin budgets of `make pnr`; Icarus Verilog (`iverilog`, `vvp`) for `make gate`.
 
 Test command (what CI runs):
 
