@@ -24,8 +24,12 @@ set ers_clock_unc 50
 set_clock_uncertainty $ers_clock_unc [all_clocks]
 
 # The clocks are asynchronous, but their crossing paths stay timed (-allow_paths) so that the
-# max-delay limits below apply to them; a crossing outside the common cells would show as a
-# failing path at the clocks' closest edges.
+# max-delay limits below apply to them. A crossing path that ends at no synchronizer's first flop
+# is timed as a path of the capturing clock at the clocks' closest edges (2 ns apart: the reg_clk
+# period is a multiple of the core_clk period), with a hold check, not flagged: the register
+# block's reset synchronizers that take the other domain's reset are such paths (the output flop
+# of ers_rst_sync samples its reset input so that the reset asserts at once), timed so, which is
+# no looser than the crossing limit.
 if { $ers_has_reg_clk } {
   set_clock_groups -asynchronous -allow_paths -name core_reg \
     -group [get_clocks core_clk] -group [get_clocks reg_clk]
