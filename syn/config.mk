@@ -46,13 +46,30 @@ export PLACE_DENSITY = 0.60
 # left a fraction of a picosecond short at the fast corner (20 ps needed more hold buffers than
 # the repair allows in the register block).
 export HOLD_SLACK_MARGIN = 5
-# The codeword buffer's flop-to-macro paths (RAM address and data inputs) lost about 11 ps of
-# hold slack between the repair after global routing and the detailed route, so that a 5 ps
-# target ended at -6.1 ps at the fast corner; its repair aims 20 ps above zero (with 20 ps it
-# routed with +11.3 ps). The register block cannot take 20 ps (more hold buffers than the repair
-# allows), so the larger target is this unit's alone.
+# The codeword buffer's flop-to-macro paths (RAM address and data inputs) lost 9 to 11 ps of
+# hold slack between the repair after global routing and the detailed route (a 5 ps target
+# ended at -6.1 ps at the fast corner, a 20 ps target at +11.3 ps, with earlier port
+# constraints), so its repair aims 15 ps above zero; the register block cannot take such a
+# target (more hold buffers than the repair allows), so it is this unit's alone.
+# With the platform's cells the repair's hold buffer is BUFx2, about 12 ps at the fast corner.
+# About 1,500 of this unit's flops have 0 to 2 ps of hold slack on their own enable path (Q
+# through the hold multiplexer to D): one BUFx2 each up to an 11 ps target, two above it.
+# The repair's limit is 20 % of the instances, 2,613 hold buffers in this piece's clock-tree
+# step; counted by the repair on the piece unplaced (ideal clocks, no wire, the placement
+# step's buffer removal and port buffers applied), it needs 1,960 BUFx2 for 11 ps, 2,763 for
+# 12 ps and 3,644 for 15 ps, and 2,033 cells for 15 ps when HB4xp67 (about 40 ps at the fast
+# corner) may be used, which it then takes.
+# So this piece may use HB4xp67, the platform's largest hold buffer, which the platform's list
+# of cells not to use (assigned after this file, hence override) excludes with every other
+# reduced-drive (xp) cell; the others stay excluded.
+# Its ports keep the BUFx2 of the other pieces (buffer_ports would take HB4xp67 for them).
+# This piece has not been laid out with these settings.
 ifeq ($(UNIT),ers_cbuf)
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 15
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* HB1xp*_ASAP7* \
+  HB2xp*_ASAP7* HB3xp*_ASAP7* INV*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* \
+  X*xp*_ASAP7* SDF* ICG*
+export BUFFER_PORTS_ARGS = -buffer_cell BUFx2_ASAP7_75t_R
 endif
 # The RAM macros have abstract views only: their cells stay empty in the merged GDS (the
 # platform allows this for fakeram alone; the codeword buffer's register-file macros need it).
