@@ -46,24 +46,16 @@ export PLACE_DENSITY = 0.60
 # slack that the routed units lose at the fast corner after the repair; a 20 ps target needs
 # more hold buffers in the register block than the repair allows.
 export HOLD_SLACK_MARGIN = 5
-# The codeword buffer's flop-to-macro paths (RAM address and data inputs) lost 9 to 11 ps of
-# hold slack between the repair after global routing and the detailed route (a 5 ps target
-# ended at -6.1 ps at the fast corner, a 20 ps target at +11.3 ps, with earlier port
-# constraints), so its repair aims 15 ps above zero; the register block cannot take such a
-# target (more hold buffers than the repair allows), so it is this unit's alone.
-# With the platform's cells the repair's hold buffer is BUFx2, about 12 ps at the fast corner.
-# About 1,500 of this unit's flops have 0 to 2 ps of hold slack on their own enable path (Q
-# through the hold multiplexer to D): one BUFx2 each up to an 11 ps target, two above it.
-# The repair's limit is 20 % of the instances, 2,613 hold buffers in this piece's clock-tree
-# step; counted by the repair on the piece unplaced (ideal clocks, no wire, the placement
-# step's buffer removal and port buffers applied), it needs 1,960 BUFx2 for 11 ps, 2,763 for
-# 12 ps and 3,644 for 15 ps, and 2,033 cells for 15 ps when HB4xp67 (about 40 ps at the fast
-# corner) may be used, which it then takes.
-# So this piece may use HB4xp67, the platform's largest hold buffer, which the platform's list
-# of cells not to use (assigned after this file, hence override) excludes with every other
-# reduced-drive (xp) cell; the others stay excluded.
-# Its ports keep the BUFx2 of the other pieces (buffer_ports would take HB4xp67 for them).
-# This piece has not been laid out with these settings.
+# The codeword buffer's flop-to-macro paths (RAM address and data inputs) lose 9 to 11 ps of
+# hold slack between the repair after global routing and the detailed route, so its repair aims
+# 15 ps above zero. With BUFx2, the repair's hold buffer among the platform's usable cells
+# (about 12 ps at the fast corner), that target needs more buffers than the repair allows (20 %
+# of the instances): about 1,500 of its flops have 0 to 2 ps of hold slack on their own enable
+# path (Q through the hold multiplexer to D) and take two BUFx2 each above an 11 ps target
+# (3,644 buffers for 15 ps, 2,033 with HB4xp67, counted by the repair on the unplaced piece).
+# So this piece alone may use HB4xp67 (about 40 ps), the platform's largest hold buffer, which
+# the platform's list of cells not to use excludes with every reduced-drive (xp) cell (that
+# list is assigned after this file, hence override); its ports keep the BUFx2 of the others.
 ifeq ($(UNIT),ers_cbuf)
 export HOLD_SLACK_MARGIN = 15
 override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* HB1xp*_ASAP7* \
