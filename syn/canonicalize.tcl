@@ -11,7 +11,9 @@ foreach pass {proc_clean proc_rmdead proc_init proc_arst proc_mux proc_dlatch pr
 
 # Every unit of ers_top stays a module of its own (the flow keeps only modules past
 # SYNTH_MINIMUM_KEEP_SIZE otherwise, and a unit that is mostly macros or submodules falls
-# below it), so that make pnr can take each unit out of the netlist and lay it out.
+# below it), so that make pnr can take each unit out of the netlist and lay it out. A unit that
+# the configuration does not have (the rebuild unit and the errata merge in enterprise) is
+# passed over; make pnr's cut (syn/pnr/unit.tcl) stops on a unit that is not a module.
 foreach unit {ers_regs ers_qm ers_prof ers_dm ers_rc ers_enc ers_syn ers_era ers_rbd
   ers_kes_bank ers_csee ers_cbuf_arb ers_cbuf ers_dbg} {
   set unit_module "${unit}\$ers_top.u_[string range $unit 4 end]"
