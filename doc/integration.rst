@@ -103,11 +103,16 @@ lays it out in pieces, each unit and the top's own logic alone:
    flow runs one piece at a time on ``PNR_JOBS`` cores (default 2); a piece whose layout does
    not finish is reported and the next one starts.
 3. ``syn/pnr/summary.py`` reads each piece's final reports (``6_ers_pnr.rpt``, written by the
-   final-report hook ``syn/pnr/final_report.tcl``, and the router's ``5_route_drc.rpt``) and
-   passes a piece only with every signal net routed, no detailed-router DRC violation, no
-   negative setup or hold slack at the slow (WC) or the fast (BC) corner, and no warning of
-   OpenSTA's constraint check (unclocked register or latch pins, ports without an input or
-   output delay, unconstrained endpoints, combinational loops). A piece without the stamp, or
+   final-report hook ``syn/pnr/final_report.tcl``, the router's ``5_route_drc.rpt`` and its
+   own count of violations in the flow's metrics) and the flow's exit status (``flow.rc``,
+   which the target writes), and passes a piece only when its cut and its flow ended with
+   status 0, with every signal net routed, no detailed-router DRC violation by either count,
+   no negative setup or hold slack at the slow (WC) or the fast (BC) corner, no violation of
+   the library's slew, capacitance or fanout limits, and an empty constraint check of OpenSTA
+   (no unclocked register or latch pin, port without an input or output delay, unconstrained
+   endpoint or combinational loop); it prints each piece's clock latency (OpenSTA's
+   ``report_clock_latency``: the latest arrival of each clock at the piece's flops, the
+   insertion delay that the assembled tree must match). A piece without the stamp, or
    with a report missing, older than the stamp or short of a section, fails; so does the
    run when its pieces leave out ``ers_top`` or a unit cut out of it (``units.txt`` in the
    top's piece folder, written by ``syn/pnr/unit.tcl``, lists them; a ``PNR_UNITS`` given on
@@ -171,8 +176,12 @@ piece. What the budgets assume: that the clock tree of the assembled design reac
 reference flops of all pieces at one time, as a tree that balances each piece's insertion
 delay would. No piece builds that tree (the top's piece leaves the units' clock pins out); the
 one clock uncertainty at each capture is all the room for its error and the clock's jitter.
-The ports of ``ers_top`` keep the edge at the clock port. Every piece sees a BUFx2 driving its
-inputs and 2 fF on its outputs. The AXI4-Lite, interrupt and register-reset pins of the
+In the top's piece the ports of ``ers_top`` take the edge at its reference flop too: the
+budgets assume that the logic outside the engine is clocked by the assembled tree at that same
+time, so that its ports and its unit pins are timed on one edge (the whole top before layout,
+with ideal clocks, times them from the clock port). Every piece sees a BUFx2 driving its
+inputs and 2 fF on its outputs. Parasitics come from the platform's one set of layer RC values
+(the same at both corners), and the RAM macros have one Liberty view, read at both corners. The AXI4-Lite, interrupt and register-reset pins of the
 register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every piece
 and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the target in
 the background. ``make synth UNIT=<module>`` (a unit synthesized on its own, no budget file)
