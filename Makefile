@@ -104,9 +104,19 @@ SYN_JOBS ?= 2
 SYN_WORK = $(abspath $(BUILD))/syn/$(CONFIG)$(if $(UNIT),/$(UNIT))
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   CONFIG=$(CONFIG) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_JOBS)
+# The flow's synthesis runs again when a source or library changes, but not when the parameter
+# set, the source list, the flow settings or the canonicalize hook do: the sha256 of those and
+# of the sources is kept beside the results (inputs.sha256), and when it differs the flow's
+# synthesis results are cleared (clean_synth) before the run. $(call syn_fresh,flow,config,dir)
+syn_inputs = rtl/ers.f rtl/cfg/$(1).f syn/config.mk syn/canonicalize.tcl \
+  $(addprefix rtl/,$(shell grep -v '^\s*//' rtl/ers.f | grep '\.sv'))
+syn_fresh = h=$$(cat $(call syn_inputs,$(2)) | sha256sum | cut -d' ' -f1) && \
+  if [ "$$(cat $(3)/inputs.sha256 2>/dev/null)" != "$$h" ]; then $(1) clean_synth; fi && \
+  mkdir -p $(3) && echo $$h > $(3)/inputs.sha256
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
+	@$(call syn_fresh,$(SYN_FLOW),$(CONFIG),$(SYN_WORK))
 	$(SYN_FLOW) synth
 	$(MAKE) sta CONFIG=$(CONFIG)
 
@@ -148,6 +158,7 @@ PNR_BUDGET = $(PNR_WORK)/budget.txt
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
+	@$(call syn_fresh,$(PNR_FLOW) WORK_HOME=$(PNR_SYN),$(PNR_CONFIG),$(PNR_SYN))
 	$(PNR_FLOW) WORK_HOME=$(PNR_SYN) synth
 	@rm -f $(PNR_BUDGET) $(PNR_WORK)/budget.rpt
 	@echo "pnr: budget"

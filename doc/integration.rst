@@ -89,7 +89,12 @@ takes the smallest shipped configuration (boot), which synthesizes to about 330,
 lays it out in pieces, each unit and the top's own logic alone:
 
 1. The flow's synthesis of the whole top (the same run as ``make synth CONFIG=boot``), which
-   keeps each unit a module of its own.
+   keeps each unit a module of its own. The flow reruns its synthesis when a source or a
+   library changes; the target also clears the synthesis results first when the parameter set,
+   the source list, ``syn/config.mk`` or the synthesis hook changed (their sha256 and the
+   sources', kept beside the results as ``inputs.sha256``, differs), so that no stale netlist
+   is laid out. Two runs of the boot synthesis of one design give the same netlist, byte for
+   byte (its sha256 below).
 2. For each piece of ``PNR_UNITS``, in the order listed there (``ers_cbuf_arb``, ``ers_regs``,
    ``ers_top``, ``ers_syn``, ``ers_prof``, ``ers_kes_bank``, ``ers_cbuf``, ``ers_rc``,
    ``ers_enc``, ``ers_era``, ``ers_rbd``, ``ers_qm``, ``ers_dbg``, ``ers_csee``, ``ers_dm``; the
