@@ -227,6 +227,31 @@ into its synchronizer) and a clean constraint check. The top's piece in the READ
 table ("What works now (release 1.0 scope)") is one cut with every unit pin as a port; the
 piece as cut now has not been laid out.
 
+The assembly check, ``syn/pnr/assembly.tcl`` (OpenSTA, ``sta -no_init -exit``; ``make pnr`` does
+not run it), times the assembled boot design at both corners with the whole top's
+``syn/ers.sdc`` and propagated clocks: each piece whose ``flow.rc`` holds 0 enters with its routed
+netlist and parasitics (``6_final.v``, ``6_final.spef`` at its instance; the top's piece replaces
+the whole top's own cells), the others as synthesized (no parasitics, no clock tree). What it
+does not model: the wires between pieces have no parasitics (a star of zero resistors, or of
+``ERS_WIRE_R`` ohm and ``ERS_WIRE_C`` fF, joins each net's parts in the pieces and its other
+pins into one network; where the pieces lie is not known), coupling capacitances are grounded,
+and the assembled clock tree is a model: at each corner each clock port's wire to a laid-out
+piece gets minus the piece's insertion delay at its reference flop, so that all reference flops
+take the late clock edge at one time, as the budgets assume, the time from which
+``syn/ers.sdc`` times the ports of ``ers_top``. It reports the worst setup and hold slack per
+corner, the worst path into each laid-out piece, the worst paths between pieces, and for the
+worst setup paths each unit pin crossed against its budget; its last line is ``PASS`` only with
+every piece laid out and no negative slack, and ``ERROR`` where a net's parasitics miss a load.
+Run with six pieces laid out (``ers_cbuf_arb``, ``ers_regs``, ``ers_top``, ``ers_syn``,
+``ers_rc``, ``ers_csee``, about a fifth of the cells; about 3 minutes, 2.2 GB): insertion delays
+52.6 to 212.4 ps at the slow corner, 25.7 to 123.6 ps at the fast; into the laid-out pieces a
+worst setup slack of 275.5 ps and a worst hold slack of 1.8 ps (in ``ers_csee`` at the fast
+corner, as in its own report); between pieces with an end laid out a worst setup slack of
+555.9 ps (every unit pin crossed 81.6 ps or more inside its budget) and a worst hold slack of
+-2.3 ps (``ers_rc`` into the RAM macros of ``ers_cbuf``, a piece not laid out); the run's other
+negative slacks (-8.1 ps hold at the slow corner, -42.5 ps at the fast) are inside or into units
+as synthesized. The whole assembly has not been run.
+
 Gate-level tests (make gate)
 ----------------------------
 
