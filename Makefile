@@ -141,7 +141,9 @@ sta:
 # then the summary of every unit's final
 # reports (syn/pnr/summary.py: all nets routed, no DRC violation, no negative setup or hold
 # slack at WC and BC, no warning of the constraint check; a unit that did not finish in this
-# run fails), and the gate-level tests of the netlist (make gate). The sha256 of the whole top's
+# run fails), the assembled design's timing from the laid-out pieces (syn/pnr/assembly.tcl:
+# routed netlists and parasitics, the pieces' clock trees balanced at their reference flops) and
+# the gate-level tests of the netlist (make gate). The sha256 of the whole top's
 # netlist goes into the budget file's comment lines and into each piece's folder
 # (netlist.sha256) when the piece is cut, and the exit status of its cut and flow into flow.rc;
 # the summary fails pieces of different netlists and a piece whose status is not 0.
@@ -185,7 +187,15 @@ pnr:
 	  || echo "pnr: $$u: not laid out (see unit.log and flow.log in $(PNR_WORK)/$$u)"; \
 	done
 	@status=0; $(PYTHON_SYS) syn/pnr/summary.py $(PNR_WORK) $(PNR_CONFIG) $(PNR_UNITS) \
-	  || status=1; $(MAKE) --no-print-directory gate || status=1; exit $$status
+	  || status=1; \
+	echo "pnr: assembly"; rm -rf $(PNR_WORK)/assembly; mkdir -p $(PNR_WORK)/assembly; \
+	ERS_ROOT=$(CURDIR) ERS_NETLIST=$(PNR_NETLIST) ERS_UNITS="$(PNR_UNITS)" ERS_PNR=$(PNR_WORK) \
+	  ERS_CONFIG=$(PNR_CONFIG) ERS_OUT=$(PNR_WORK)/assembly ERS_BUDGET=$(PNR_BUDGET) \
+	  ERS_LIBS="$$($(PNR_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  ERS_BC_LIBS="$$($(PNR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	  sta -no_init -exit syn/pnr/assembly.tcl > $(PNR_WORK)/assembly/assembly.log 2>&1 \
+	  || status=1; tail -1 $(PNR_WORK)/assembly/assembly.log; \
+	$(MAKE) --no-print-directory gate || status=1; exit $$status
 
 # Gate-level tests of the boot netlist of the flow's synthesis in Icarus, with the platform's
 # cell models where they lie and the RAM macros' views on the behavioural models of rtl/common:

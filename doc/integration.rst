@@ -126,7 +126,8 @@ lays it out in pieces, each unit and the top's own logic alone:
    its ``netlist.sha256``, and the run when the pieces' hashes and the budget file's
    (``# netlist sha256`` line) differ: a sign-off that spans several runs of the target, a
    few pieces each, holds only for pieces of one netlist.
-4. ``make gate``: the gate-level tests of the boot netlist (below).
+4. The assembly check (below): the assembled design timed from the laid-out pieces.
+5. ``make gate``: the gate-level tests of the boot netlist (below).
 
 The clocks are those of the top: core_clk at 500 MHz, reg_clk at 100 MHz. A unit has its core
 clock on port ``clk``; only the register block has both clocks, so the other units skip the
@@ -232,8 +233,9 @@ into its synchronizer) and a clean constraint check. The top's piece in the READ
 table ("What works now (release 1.0 scope)") is one cut with every unit pin as a port; the
 piece as cut now has not been laid out.
 
-The assembly check, ``syn/pnr/assembly.tcl`` (OpenSTA, ``sta -no_init -exit``; ``make pnr`` does
-not run it), times the assembled boot design at both corners with the whole top's
+The assembly check, ``syn/pnr/assembly.tcl`` (OpenSTA, ``sta -no_init -exit``; ``make pnr`` runs
+it after the summary, its log in ``assembly/`` of the pnr folder, and fails unless it passes),
+times the assembled boot design at both corners with the whole top's
 ``syn/ers.sdc`` and propagated clocks: each piece whose ``flow.rc`` holds 0 enters with its routed
 netlist and parasitics (``6_final.v``, ``6_final.spef`` at its instance; the top's piece replaces
 the whole top's own cells), the others as synthesized (no parasitics, no clock tree). What it
