@@ -105,7 +105,19 @@ Unbuilt features and checks
   only in the write engine and then in the top's fork, the queue manager, the monitor, the
   codeword buffer and the packer and combiner changed, the other units did not), so a piece's
   layout holds only for the netlist it was cut from, and any RTL change calls for every piece
-  to be laid out again from one new synthesis.
+  to be laid out again from one new synthesis. The same design gives the same netlist: two
+  runs of the boot synthesis from two clones in two folders, on 8 and 4 cores, wrote the same
+  file byte for byte (sha256 b92d570c...f8c3), so pieces laid out in several runs of the
+  target's steps from that netlist belong to one design (the summary checks each piece's
+  netlist hash).
+* Layout: the wires of the assembly are laid out by no piece. A wire between units is timed by
+  the budgets' allowance W = 100 ps at each crossing; a wire from a unit to a port of
+  ``ers_top`` by the capture margin against the port's 30 % (937.3 ps at the least). The
+  assembly check (integration guide, "Layout") joins the pieces' parasitics but gives those
+  wires none, and models the assembled clock tree as one that brings every piece's reference
+  flop, and the logic outside the engine, the clock edge at one time; no such tree is built
+  (the pieces' insertion delays at their reference flops differ by up to about 160 ps at the
+  slow corner).
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's
   notes give the arguments).
