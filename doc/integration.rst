@@ -187,9 +187,10 @@ budgets assume that the logic outside the engine is clocked by the assembled tre
 time, so that its ports and its unit pins are timed on one edge (the whole top before layout,
 with ideal clocks, times them from the clock port). Every piece sees a BUFx2 driving its
 inputs and 2 fF on its outputs. Parasitics come from the platform's one set of layer RC values
-(the same at both corners), and the RAM macros have one Liberty view, read at both corners. The AXI4-Lite, interrupt and register-reset pins of the
-register block are on reg_clk, all others on core_clk. ``make pnr`` fails unless every piece
-and the gate-level tests pass. A piece takes about an hour per 30,000 cells; run the target in
+(the same at both corners), and the RAM macros have one Liberty view, read at both corners.
+The AXI4-Lite, interrupt and register-reset pins of the register block are on reg_clk, all
+others on core_clk. ``make pnr`` fails unless every piece, the assembly check and the
+gate-level tests pass. A piece takes about an hour per 30,000 cells; run the target in
 the background. ``make synth UNIT=<module>`` (a unit synthesized on its own, no budget file)
 gives every port of the unit 30 % of its clock's period outside instead.
 
@@ -218,20 +219,17 @@ lie within the die's width (about 8.5 um) of every cell. Its pins still say noth
 the units are: the budgets' W, not this layout, stands for the wires of the assembly.
 
 What has been run with these constraints: the budget step on the boot netlist of the whole
-top's synthesis, and each of the fifteen pieces cut from it by ``syn/pnr/unit.tcl`` and timed
-by OpenSTA with its budgets before layout (ideal clocks, no wire): the smallest capture margin
-is 47.3 ps (the data mover's dec_in.valid, through the monitor's release gate); every piece's
-worst setup slack at the slow corner is positive, from 14.5 ps (the monitor, a feedthrough of
-its injection stage) and 24.2 ps (the encoder's input ready) to 117.6 ps (the syndrome
-computer), the constraint check of every piece is clean, and the worst hold slack at the fast
-corner is negative in every piece (-3.0 to -42.5 ps, before the layout's hold repair). The
-top's piece as cut now (82 port bits, 92 cells), read as the flow reads it (the slow corner's
-libraries, ``syn/ers.sdc`` with the budget file), has a worst setup slack of 51.5 ps (the
-syndrome computer's output valid to the monitor's input, a buffer between two ports), a worst
-hold slack of -21.1 ps at the slow corner and -18.7 ps at the fast corner (each reset input
-into its synchronizer) and a clean constraint check. The top's piece in the README's layout
-table ("What works now (release 1.0 scope)") is one cut with every unit pin as a port; the
-piece as cut now has not been laid out.
+top's synthesis (sha256 b92d570c...f8c3), and each of the fifteen pieces cut from it by
+``syn/pnr/unit.tcl`` and timed by OpenSTA with its budgets before layout (ideal clocks, no
+wire): the smallest capture margin is 47.3 ps (the data mover's dec_in.valid, through the
+monitor's release gate); every piece's worst setup slack at the slow corner is positive, from
+14.5 ps (the monitor, a feedthrough of its injection stage) and 24.2 ps (the encoder's input
+ready) to 117.6 ps (the syndrome computer), the constraint check of every piece is clean, and
+the worst hold slack at the fast corner is negative in every piece (-3.0 to -42.5 ps, before
+the layout's hold repair). The top's piece (82 port bits, 92 cells) had a worst setup slack of
+51.5 ps before layout. The pieces laid out from that netlist are in the README's layout table
+("What works now (release 1.0 scope)"); the monitor's feedthrough of its injection stage, 14.5
+ps before layout, fails after it.
 
 The assembly check, ``syn/pnr/assembly.tcl`` (OpenSTA, ``sta -no_init -exit``; ``make pnr`` runs
 it after the summary, its log in ``assembly/`` of the pnr folder, and fails unless it passes),
