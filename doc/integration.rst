@@ -247,15 +247,16 @@ take the late clock edge at one time, as the budgets assume, the time from which
 corner, the worst path into each laid-out piece, the worst paths between pieces, and for the
 worst setup paths each unit pin crossed against its budget; its last line is ``PASS`` only with
 every piece laid out and no negative slack, and ``ERROR`` where a net's parasitics miss a load.
-Run with six pieces laid out (``ers_cbuf_arb``, ``ers_regs``, ``ers_top``, ``ers_syn``,
-``ers_rc``, ``ers_csee``, about a fifth of the cells; about 3 minutes, 2.2 GB): insertion delays
-52.6 to 212.4 ps at the slow corner, 25.7 to 123.6 ps at the fast; into the laid-out pieces a
-worst setup slack of 275.5 ps and a worst hold slack of 1.8 ps (in ``ers_csee`` at the fast
-corner, as in its own report); between pieces with an end laid out a worst setup slack of
-555.9 ps (every unit pin crossed 81.6 ps or more inside its budget) and a worst hold slack of
--2.3 ps (``ers_rc`` into the RAM macros of ``ers_cbuf``, a piece not laid out); the run's other
-negative slacks (-8.1 ps hold at the slow corner, -42.5 ps at the fast) are inside or into units
-as synthesized. The whole assembly has not been run.
+Run on the present boot netlist with ten pieces laid out (``ers_cbuf_arb``, ``ers_regs``,
+``ers_top``, ``ers_syn``, ``ers_kes_bank``, ``ers_cbuf``, ``ers_rc``, ``ers_enc``, ``ers_dbg``,
+``ers_csee``) and the rest as synthesized (about 5 minutes), it ends in ``ERROR``: the net of
+the packer's output ``dec_out.ctx[1]`` has parasitics that miss a load (known-issues list). Its
+figures: insertion delays at the reference flops 52.6 (``ers_top``) to 221.2 ps (``ers_dbg``)
+at the slow corner, 25.7 to 127.1 ps at the fast; worst setup slack 181.5 ps at the slow
+corner (inside ``ers_cbuf``) and 976.1 ps at the fast; worst hold slack 10.9 ps at the slow
+corner and -3.2 ps at the fast, both in units as synthesized (no hold repair); on paths with a
+laid-out end the worst hold slack is 13.0 ps (a reset input into its synchronizer). The
+monitor's decode-stream paths, which fail its piece's budgets, meet setup in the assembly.
 
 Gate-level tests (make gate)
 ----------------------------

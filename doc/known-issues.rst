@@ -78,28 +78,35 @@ Unbuilt features and checks
   ``ers_dm_flat`` are figures of the wide units; the packer and the profile unit refuse such a
   run at elaboration. The wide configuration is not laid out.
 * Release sign-off is not complete. ``make pnr`` (boot, fifteen pieces; integration guide,
-  "Layout") of the present netlist has laid out only some pieces with the present constraints
-  (README, the layout table: seven of fifteen pass; the rebuild unit, the queue manager, the
-  monitor and the Chien search were not started, the packer and combiner and the encoder not
-  finished, for want of machine time); a piece that is not a pass is not signed off. The
-  top's own logic (``ers_top`` with the units cut out, 19,642 unit pins as ports) fails: laid out
-  as a die of its own (about 171 um a side at 5 % utilization) with its pins at the die's edge,
-  its wires between unit pins, above all the profile table's broadcast to every unit, take far
-  more than the budget's 100 ps a crossing (setup -215.5 ps at 9,594 endpoints after the clock
-  tree step, where the run was stopped); a die of its own with the pins in no floorplan order
-  shows nothing of the assembled wiring. The codeword buffer fails in its clock tree step: its
-  hold repair, which ``syn/config.mk`` aims 20 ps above zero for this piece alone (set for
-  its flop-to-macro paths with earlier budgets), reached the flow's limit of hold buffers
-  (2,613 inserted); not run again with another margin. What is left: the top's logic placed and routed among
-  the laid-out units (the flow's hierarchical macro abstracts and one clock tree), which would
-  also replace the budgets' assumption that the assembled design's clock tree reaches the
-  pieces' reference flops at one time (no piece builds it). The five units past 40,000 cells
-  (data mover 61,725 cells, Chien search 51,565, monitor 46,067, rebuild unit 43,657, queue
-  manager 42,488) need the machine beside at most one small unit (the data mover's detailed
-  route took 19 to 20 GB). The budgets' constants (G = 120, rho = 1, W = 100, F = 50 ps) are the
-  second setting: with G = 60 and rho = 1.1 the data mover's flop-driven outputs failed by
-  19.5 ps after its clock tree. ``make synth CONFIG=enterprise`` of the present design has not
-  been run; the README's enterprise synthesis figures are of the release 1.0 design.
+  "Layout") has laid out eleven of the fifteen pieces from the present boot netlist (sha256
+  b92d570c...f8c3): ten pass and the monitor fails (below; README, "What works now (release 1.0
+  scope)", layout table); the erasure unit, the rebuild unit, the queue manager and the data
+  mover have not been laid out from it, so the target's summary and its assembly check have not
+  passed. A piece past 40,000 cells takes about three hours on eight cores and may run beside
+  one small piece only (its detailed route holds 15 to 20 GB): the three such pieces left take
+  about nine hours. ``make synth CONFIG=enterprise`` of the present design has not been run;
+  the README's enterprise synthesis figures are of the release 1.0 design.
+* Layout: the monitor's piece (``ers_dbg``) fails setup at the slow corner by 35.5 ps (20
+  endpoints, total -243 ps; no DRC violation, hold met): every failing endpoint is an output of
+  the decode stream through its error-injection stage, which is combinational between the
+  packer's output register and the decode fork's units (no latency of its own); the path from
+  the beat's context field through the codeword-selection compare and the lane select to
+  ``dec_out.era`` takes 607 ps in the layout against the 572 ps that its budget gives it (the
+  whole top's delay of the path plus the feedthrough allowance F = 50 ps; 14.5 ps of slack before
+  layout). In the assembly check every path through the stage meets setup (the assembly's worst
+  setup slack is 181.5 ps) and the worst of them have 150 ps or more of margin at their pins (the
+  packer launches the stream 182 ps before its budget), so the budget's split, not the assembled
+  path, fails. What is left: the selection taken out of the beat's path (decided from the packer's
+  state a cycle ahead, or a register stage) or a feedthrough allowance that grows with the
+  logic; either changes the netlist or the budgets, and every piece is then laid out again.
+* Layout: the assembly check stops with an error of its own on the present pieces: the net of
+  the packer's output ``dec_out.ctx[1]`` (u_rc/output670) has parasitics that miss a load (a
+  piece's port that its routed netlist leaves without a load is the likely cause; not
+  analysed), so its figures (integration guide, "Layout") are partial.
+* Layout: the codeword buffer's piece may use the platform's HB4xp67 hold buffer, which the
+  platform's list of cells not to use excludes with every reduced-drive cell (``syn/config.mk``
+  gives the reason: with BUFx2 alone its hold repair needs more buffers than the repair
+  allows); its layout has no DRC violation.
 * Layout: the whole-top synthesis does not give the same netlist of a unit whose RTL did not
   change when another unit's did (between three runs of the boot synthesis whose RTL differed
   only in the write engine and then in the top's fork, the queue manager, the monitor, the

@@ -126,43 +126,54 @@ the rebuild path (the rebuild unit, the errata merge, slot-addressed errata in t
 buffer) from the release 1.0 design's 255,391 cells and 37,043 um2.
 
 `make pnr` lays out the boot configuration in fifteen pieces from one whole-top synthesis: the
-thirteen units, the errata merge (`ers_cbuf_arb`) and the top's own logic (`ers_top` with the
-units cut out), each from `syn/config.mk` and `syn/ers.sdc`, with per-pin budgets taken from the
-whole top's timing (`syn/pnr/budget.tcl`) that add up to the period along every path between
-units, a flop's launch as the minimum delays, and each piece's unit pins timed from one of its
-own flops (integration guide, "Layout"). Release sign-off is not complete: of the fifteen
-pieces of the present netlist, the table gives what the present constraints gave (`make pnr`'s
-steps, run piece by piece, read by `syn/pnr/summary.py`; slack in ps; a pass has
-every net routed, no detailed-router DRC violation, no negative slack and a clean constraint
-check):
+thirteen units, the errata merge (`ers_cbuf_arb`) and the top's own logic (`ers_top`: the reset
+synchronizers, the forks and the parity gates, with every unit cut out and the wires between
+units left to the assembly), each from `syn/config.mk` and `syn/ers.sdc`, with per-pin budgets
+taken from the whole top's timing (`syn/pnr/budget.tcl`) that add up to the period along every
+path between units, a flop's launch as the minimum delays, and each piece's unit pins timed
+from one of its own flops (integration guide, "Layout"). Release sign-off is not complete. The
+boot netlist of the present design (sha256 b92d570c...f8c3; two runs of the synthesis gave it
+byte for byte) passes the budget step (smallest capture margin 47.3 ps), and the table gives
+each piece laid out from it with the present constraints (`make pnr`'s steps, piece by piece,
+read by `syn/pnr/summary.py`; slack in ps; a pass has its flow ended with status 0, every net
+routed, no detailed-router DRC violation, no negative slack, no slew, capacitance or fanout
+violation and an empty constraint check; the clock latency is the latest arrival at the
+piece's flops):
 
-| piece | nets routed | WC setup / hold | BC setup / hold | result |
-|---|---|---|---|---|
-| ers_cbuf_arb | 2,630 | 73.6 / 26.9 | 150.7 / 2.8 | pass (DRC 0, unrouted 0) |
-| ers_regs | 3,709 | 68.3 / 38.3 | 151.8 / 3.6 | pass (DRC 0, unrouted 0) |
-| ers_top | | | | fail: stopped by hand after the clock tree step, which left setup at -215.5 ps (9,594 endpoints failing; its pins at the edges of a die of its own) |
-| ers_syn | 5,016 | 75.7 / 36.0 | 154.6 / 4.0 | pass (DRC 0, unrouted 0) |
-| ers_prof | 8,355 | 66.1 / 47.1 | 149.4 / 4.2 | pass (DRC 0, unrouted 0) |
-| ers_kes_bank | 11,226 | 65.8 / 26.5 | 149.0 / 2.6 | pass (DRC 0, unrouted 0) |
-| ers_cbuf | | | | fail: the clock tree step stopped at the hold-buffer limit (2,613 hold buffers; the piece's hold repair aims 20 ps above zero) |
-| ers_rc | | | | started, not finished in this run |
-| ers_enc | | | | started, not finished in this run |
-| ers_era | 16,855 | 49.8 / 31.6 | 139.8 / 1.6 | pass (DRC 0, unrouted 0) |
-| ers_rbd | | | | not laid out in this run |
-| ers_qm | | | | not laid out in this run |
-| ers_dbg | | | | not laid out in this run |
-| ers_csee | | | | not laid out in this run |
-| ers_dm | 67,724 | 25.6 / 33.2 | 134.8 / 2.1 | pass (DRC 0, unrouted 0) |
+| piece | cells (synthesis) | nets routed | WC setup / hold | BC setup / hold | clock latency, ps | result |
+|---|---|---|---|---|---|---|
+| ers_cbuf_arb | 1,689 | 2,630 | 73.6 / 26.9 | 150.7 / 2.8 | core 145.6 | pass (DRC 0, unrouted 0) |
+| ers_regs | 2,656 | 3,709 | 68.3 / 38.3 | 151.8 / 3.6 | core 137.5 reg 147.2 | pass (DRC 0, unrouted 0) |
+| ers_top | 46 | 159 | 21.3 / 30.6 | 64.0 / 9.1 | core 58.7 reg 54.6 | pass (DRC 0, unrouted 0) |
+| ers_syn | 4,574 | 5,016 | 75.7 / 36.0 | 154.6 / 4.0 | core 150.9 | pass (DRC 0, unrouted 0) |
+| ers_prof | 7,437 | 8,355 | 66.1 / 47.1 | 149.4 / 4.2 | core 151.9 | pass (DRC 0, unrouted 0) |
+| ers_kes_bank | 10,941 | 11,226 | 65.8 / 26.5 | 149.0 / 2.6 | core 143.2 | pass (DRC 0, unrouted 0) |
+| ers_cbuf | 12,596 | 14,576 | 15.3 / 51.4 | 143.1 / 12.8 | core 248.4 | pass (DRC 0, unrouted 0) |
+| ers_rc | 13,506 | 15,966 | 50.5 / 30.6 | 143.6 / 2.4 | core 200.8 | pass (DRC 0, unrouted 0) |
+| ers_enc | 14,760 | 14,712 | 7.3 / 31.6 | 108.5 / 2.8 | core 164.8 | pass (DRC 0, unrouted 0) |
+| ers_era | 16,856 | | | | | not laid out from this netlist |
+| ers_rbd | 43,657 | | | | | not laid out from this netlist |
+| ers_qm | 42,488 | | | | | not laid out from this netlist |
+| ers_dbg | 46,067 | 51,540 | -35.5 / 11.3 | 24.7 / 0.4 | core 298.0 | fail: WC setup -35.5 ps at 20 outputs of its decode stream (total -243 ps); DRC 0, unrouted 0 |
+| ers_csee | 51,565 | 51,651 | 38.1 / 43.0 | 160.0 / 1.8 | core 268.6 | pass (DRC 0, unrouted 0) |
+| ers_dm | 61,725 | | | | | not laid out from this netlist |
 
-Seven pieces pass (`syn/pnr/summary.py`: 7 of 15), the data mover among them (61,725 cells,
-2 h 57 min, 20.1 GB at its peak); the top's piece and the codeword buffer fail, and six were
-not laid out or not finished in this run (known-issues list). Before layout every piece met its
-budgets (integration guide, "Layout").
+Ten pieces pass (`syn/pnr/summary.py`), the Chien search among them (2 h 54 min); the monitor
+fails at the slow corner by 35.5 ps (its injection stage's feedthrough, known-issues list), and
+four pieces have not been laid out from this netlist. The five pieces laid out in this table and
+also from an earlier synthesis of the same design (errata merge, register block, syndrome
+computer, profile unit, solver bank) gave the same figures in both; the data mover and the erasure
+unit passed from that earlier netlist, whose hash was not recorded, and are not counted here.
+`make pnr`'s assembly check (`syn/pnr/assembly.tcl`), run on ten of the pieces laid out (all but
+the profile unit) and the rest as synthesized, stops with an error of its own (one net of the
+packer whose parasitics miss a load); its figures are in the integration guide ("Layout"). The
+pieces past 40,000 cells take about three hours each on eight cores, with at most one small piece
+beside them (their detailed route holds 15 to 20 GB).
 
-`make gate` on the boot netlist of the present design passes (846 s): the reset test (from X
-in Icarus the netlist leaves reset with every control output known, 14 outputs, 400 cycles)
-and the top-level tests `DecSingleTest` and `EncSingleTest` started from X, every byte, record
-and completion checked (5,615 core cycles).
+`make gate` on this netlist passes (1,044 s): the reset test (from X in Icarus the netlist
+leaves reset with every control output known, 14 outputs, 400 cycles) and the top-level tests
+`DecSingleTest` and `EncSingleTest` started from X, every byte, record and completion checked
+(5,615 core cycles).
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
