@@ -340,7 +340,7 @@ make lint elab formal test coverage mutants
   installed); equivalence proofs with eqy; ends with its own summary line.
 * `make synth CONFIG=enterprise|boot`: stock-flow synthesis and timing on ASAP7 (not in CI).
 * `make pnr`: layout of the boot configuration in pieces by the stock flow, their summary, the
-  assembly check, then `make gate` (not in CI; about 20 hours on eight cores).
+  assembly check, then `make gate` (not in CI; a piece took 6 minutes to 3 hours on eight cores).
 * `make gate`: the boot netlist's reset test from X and the top-level tests `GATE_TESTS` on it
   in Icarus, from X (`GATE_START=random` starts them from a random power-up state instead; not
   in CI; about 10 to 20 minutes).
