@@ -182,7 +182,7 @@ cases, the wide benches included: 436 passed, three known failures, listed in th
 list): RTL lines 99.1% (4,976 of 5,022), branches 99.0% (41,797 of 42,199; limit 90%), 92 cover
 points of the test plan, two of them short of a case through the known failing tests. Measured
 by `make mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived
-with a reason. `.ci/run` on a clean clone with an empty HOME passed in 32 minutes 55 s on an
+with a reason. `.ci/run` on a clean clone with an empty HOME passed in 25 minutes 46 s on an
 eight-core machine (the present suite of 439 cases). Pinned to two cores, a suite of 420 cases
 passed in 85 minutes 42 s with the run-time cuts of the integration guide ("Continuous
 integration"); the present suite has not been timed on two cores.
