@@ -100,9 +100,11 @@ Unbuilt features and checks
   state a cycle ahead, or a register stage) or a feedthrough allowance that grows with the
   logic; either changes the netlist or the budgets, and every piece is then laid out again.
 * Layout: the assembly check stops with an error of its own on the present pieces: the net of
-  the packer's output ``dec_out.ctx[1]`` (u_rc/output670) has parasitics that miss a load (a
-  piece's port that its routed netlist leaves without a load is the likely cause; not
-  analysed), so its figures (integration guide, "Layout") are partial.
+  the packer's output ``dec_out.ctx[1]`` (u_rc/output670) has parasitics that miss a load. The
+  monitor's routed netlist joins that bit of its input ``pk_dec.ctx`` to its output
+  ``dec_out.ctx`` by a plain assignment, a wire with no cell (the one such assignment in the
+  pieces laid out), so two nets of the top are one, which the check's joining of each net's
+  parasitics does not handle; its figures (integration guide, "Layout") are partial.
 * Layout: the codeword buffer's piece may use the platform's HB4xp67 hold buffer, which the
   platform's list of cells not to use excludes with every reduced-drive cell (``syn/config.mk``
   gives the reason: with BUFx2 alone its hold repair needs more buffers than the repair
