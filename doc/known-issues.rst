@@ -78,10 +78,10 @@ Unbuilt features and checks
   ``ers_dm_flat`` are figures of the wide units; the packer and the profile unit refuse such a
   run at elaboration. The wide configuration is not laid out.
 * Release sign-off is not complete. ``make pnr`` (boot, fifteen pieces; integration guide,
-  "Layout") has laid out eleven of the fifteen pieces from the present boot netlist (sha256
-  b92d570c...f8c3): ten pass and the monitor fails (below; README, "What works now (release 1.0
-  scope)", layout table); the erasure unit, the rebuild unit, the queue manager and the data
-  mover have not been laid out from it, so the target's summary and its assembly check have not
+  "Layout") has laid out twelve of the fifteen pieces from the present boot netlist (sha256
+  b92d570c...f8c3): eleven pass and the monitor fails (below; README, "What works now (release
+  1.0 scope)", layout table); the rebuild unit, the queue manager and the data mover have not
+  been laid out from it, so the target's summary and its assembly check have not
   passed. A piece past 40,000 cells takes about three hours on eight cores and may run beside
   one small piece only (its detailed route holds 15 to 20 GB): the three such pieces left take
   about nine hours. ``make synth CONFIG=enterprise`` of the present design has not been run;

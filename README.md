@@ -151,24 +151,24 @@ piece's flops):
 | ers_cbuf | 12,596 | 14,576 | 15.3 / 51.4 | 143.1 / 12.8 | core 248.4 | pass (DRC 0, unrouted 0) |
 | ers_rc | 13,506 | 15,966 | 50.5 / 30.6 | 143.6 / 2.4 | core 200.8 | pass (DRC 0, unrouted 0) |
 | ers_enc | 14,760 | 14,712 | 7.3 / 31.6 | 108.5 / 2.8 | core 164.8 | pass (DRC 0, unrouted 0) |
-| ers_era | 16,856 | | | | | not laid out from this netlist |
+| ers_era | 16,856 | 16,855 | 49.8 / 31.6 | 139.8 / 1.6 | core 191.3 | pass (DRC 0, unrouted 0) |
 | ers_rbd | 43,657 | | | | | not laid out from this netlist |
 | ers_qm | 42,488 | | | | | not laid out from this netlist |
 | ers_dbg | 46,067 | 51,540 | -35.5 / 11.3 | 24.7 / 0.4 | core 298.0 | fail: WC setup -35.5 ps at 20 outputs of its decode stream (total -243 ps); DRC 0, unrouted 0 |
 | ers_csee | 51,565 | 51,651 | 38.1 / 43.0 | 160.0 / 1.8 | core 268.6 | pass (DRC 0, unrouted 0) |
 | ers_dm | 61,725 | | | | | not laid out from this netlist |
 
-Ten pieces pass (`syn/pnr/summary.py`), the Chien search among them (2 h 54 min); the monitor
+Eleven pieces pass (`syn/pnr/summary.py`), the Chien search among them (2 h 54 min); the monitor
 fails at the slow corner by 35.5 ps (its injection stage's feedthrough, known-issues list), and
-four pieces have not been laid out from this netlist. The five pieces laid out in this table and
+three pieces have not been laid out from this netlist. The six pieces laid out in this table and
 also from an earlier synthesis of the same design (errata merge, register block, syndrome
-computer, profile unit, solver bank) gave the same figures in both; the data mover and the erasure
-unit passed from that earlier netlist, whose hash was not recorded, and are not counted here.
-`make pnr`'s assembly check (`syn/pnr/assembly.tcl`), run on ten of the pieces laid out (all but
-the profile unit) and the rest as synthesized, stops with an error of its own (one net of the
-packer whose parasitics miss a load); its figures are in the integration guide ("Layout"). The
-pieces past 40,000 cells take about three hours each on eight cores, with at most one small piece
-beside them (their detailed route holds 15 to 20 GB).
+computer, profile unit, solver bank, erasure unit) gave the same figures in both; the data mover
+passed from that earlier netlist, whose hash was not recorded, and is not counted here. The
+assembly check of `make pnr` (`syn/pnr/assembly.tcl`), run on ten of the pieces laid out (all but
+the profile unit and the erasure unit) and the rest as synthesized, stops with an error of its own
+(one net of the packer whose parasitics miss a load); its figures are in the integration guide
+("Layout"). The pieces past 40,000 cells take about three hours each on eight cores, with at most
+one small piece beside them (their detailed route holds 15 to 20 GB).
 
 `make gate` on this netlist passes (1,044 s): the reset test (from X in Icarus the netlist
 leaves reset with every control output known, 14 outputs, 400 cycles) and the top-level tests
