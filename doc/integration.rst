@@ -35,7 +35,7 @@ m_axi_*             core_clk   AXI4 manager: ``AXI_DW`` data, 64-bit address, 4-
 The two clocks are asynchronous to each other, at any ratio of their frequencies; every crossing
 is inside ``ers_regs`` through the common synchronizer cells (``ers_sync2``,
 ``ers_cdc_handshake``, ``ers_rst_sync``). At 500 and 100 MHz, the synthesis before placement of
-boot (the present design) and of enterprise (the release 1.0 design) has positive setup slack at
+boot and of enterprise (the present design) has positive setup slack at
 both clocks (``make synth``; hold is left to the layout's repair); the layout, and with it
 release sign-off, is not complete (README, "What works now (release 1.0 scope)", layout table).
 Each reset input is synchronized in its own domain; assert both resets together, for at least

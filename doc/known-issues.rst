@@ -84,8 +84,8 @@ Unbuilt features and checks
   been laid out from it, so the target's summary and its assembly check have not
   passed. A piece past 40,000 cells takes about three hours on eight cores and may run beside
   one small piece only (its detailed route holds 15 to 20 GB): the three such pieces left take
-  about nine hours. ``make synth CONFIG=enterprise`` of the present design has not been run;
-  the README's enterprise synthesis figures are of the release 1.0 design.
+  about nine hours. ``make synth CONFIG=enterprise`` of the present design meets both clocks
+  before placement (README).
 * Layout: the monitor's piece (``ers_dbg``) fails setup at the slow corner by 35.5 ps (20
   endpoints, total -243 ps; no DRC violation, hold met): every failing endpoint is an output of
   the decode stream through its error-injection stage, which is combinational between the
@@ -355,8 +355,8 @@ Known weaknesses
   the Chien search's flag FIFO read address and -17.9 ps at the monitor's trace RAM data input
   (enterprise, each unit synthesized alone, ``make synth UNIT=...``): direct flop-to-macro paths
   left to the layout's hold repair (run on the boot units that were laid out, above).
-* Enterprise synthesis takes 67 to 108 minutes of wall time (the release 1.0 design: 108 minutes
-  of synthesis and timing; single-threaded, mostly ABC): the encoder's 16 x 32 matrix of
+* Enterprise synthesis takes about 90 minutes of wall time (the present design: 91 minutes of
+  synthesis and timing; mostly single-threaded): the encoder's 16 x 32 matrix of
   variable multipliers is one module of about 175,000 cells that no hierarchy setting splits.
 * Gate level: the gate-level tests have no bound checkers and run with zero-delay cell models.
   They start from X since the profile constant engine's step counters were given a reset (its

@@ -87,43 +87,43 @@ shows it), or fixed by register (`PACE_CTRL`,
 job slots (queue manager chapter).
 
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
-corner for setup, both corners for hold, before placement). Enterprise: the release 1.0 design
-before RAM parity and the rebuild path (`make synth CONFIG=enterprise`, 108 minutes of synthesis
-and timing). Boot: the present design (`make synth CONFIG=boot`, 27 minutes of synthesis and
+corner for setup, both corners for hold, before placement). Enterprise: the present design
+(`make synth CONFIG=enterprise`, 91 minutes of synthesis and timing). Boot: the present design (`make synth CONFIG=boot`, 27 minutes of synthesis and
 timing, the flow's synthesis step of `make pnr`; the constraints of `syn/ers.sdc` with a flop's
 launch as every port's minimum delay):
 
 | | enterprise | boot |
 |---|---|---|
-| core_clk 2.0 ns, worst setup slack | +502.3 ps (erasure unit's capture input ready) | +453.3 ps (codeword buffer's output to the write engine's data burst queue) |
-| reg_clk 10 ns, worst setup slack | +6628.9 ps | +6610.2 ps |
-| hold, slow / fast corner | -2.1 / -51.9 ps (queue manager's prefetch macro data input, before hold repair) | -21.1 ps (the core reset synchronizer's first flop from its port) / -42.5 ps (codeword buffer macro address input), before hold repair |
-| cells, area | 854,023, 122,587 um2 | 330,563, 47,109 um2 |
-| RAM macros | fakeregfile_128x64 x16, fakeregfile_32x46 x10, fakeram7_256x32 x16 | fakeregfile_128x64 x8 |
+| core_clk 2.0 ns, worst setup slack | +382.1 ps (into the write engine's data burst queue) | +453.3 ps (codeword buffer's output to the write engine's data burst queue) |
+| reg_clk 10 ns, worst setup slack | +6620.3 ps | +6610.2 ps |
+| hold, slow / fast corner | -38.6 / -53.7 ps (data mover's reorder buffer macro data input, before hold repair) | -21.1 ps (the core reset synchronizer's first flop from its port) / -42.5 ps (codeword buffer macro address input), before hold repair |
+| cells, area | 1,075,092, 154,062 um2 | 330,563, 47,109 um2 |
+| RAM macros | fakeregfile_128x64 x19, fakeregfile_32x46 x11, fakeram7_256x32 x20 | fakeregfile_128x64 x8 |
 
 Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
 
 | unit | enterprise cells, um2 | boot cells, um2 |
 |---|---|---|
-| encoder (ers_enc) | 175,611, 22,122 | 14,760, 1,885 |
-| Chien search (ers_csee) | 188,579, 23,693 | 51,565, 6,439 |
-| monitor (ers_dbg) | 104,531, 20,265 | 46,067, 6,962 |
-| data mover (ers_dm) | 78,907, 12,627 | 61,725, 8,543 |
-| solver bank (ers_kes_bank) | 77,222, 9,616 | 10,941, 1,396 |
-| erasure unit (ers_era) | 66,523, 8,229 | 16,856, 2,169 |
-| queue manager (ers_qm) | 48,077, 7,010 | 42,488, 5,972 |
-| rebuild unit (ers_rbd) | not in that design | 43,657, 5,637 |
-| profile unit (ers_prof) | 37,824, 6,101 | 7,437, 1,080 |
-| syndrome (ers_syn) | 31,322, 4,387 | 4,574, 625 |
-| packer and combiner (ers_rc) | 33,032, 4,415 | 13,506, 1,867 |
-| codeword buffer (ers_cbuf) | 9,909, 3,746 | 12,596, 3,879 |
-| errata merge (ers_cbuf_arb) | not in that design | 1,689, 261 |
-| register block (ers_regs) | 2,451, 370 | 2,656, 388 |
-| top-level glue | 35, 5 | 46, 7 (forks and reset synchronizers) |
+| encoder (ers_enc) | 174,626, 22,012 | 14,760, 1,885 |
+| Chien search (ers_csee) | 188,275, 23,596 | 51,565, 6,439 |
+| monitor (ers_dbg) | 106,567, 22,213 | 46,067, 6,962 |
+| data mover (ers_dm) | 84,037, 13,309 | 61,725, 8,543 |
+| solver bank (ers_kes_bank) | 77,428, 9,657 | 10,941, 1,396 |
+| erasure unit (ers_era) | 66,209, 8,259 | 16,856, 2,169 |
+| queue manager (ers_qm) | 51,364, 7,457 | 42,488, 5,972 |
+| rebuild unit (ers_rbd) | 193,865, 25,372 | 43,657, 5,637 |
+| profile unit (ers_prof) | 37,859, 6,024 | 7,437, 1,080 |
+| syndrome (ers_syn) | 31,047, 4,363 | 4,574, 625 |
+| packer and combiner (ers_rc) | 40,888, 5,373 | 13,506, 1,867 |
+| codeword buffer (ers_cbuf) | 16,802, 5,501 | 12,596, 3,879 |
+| errata merge (ers_cbuf_arb) | 3,303, 513 | 1,689, 261 |
+| register block (ers_regs) | 2,776, 407 | 2,656, 388 |
+| top-level glue | 46, 7 | 46, 7 (forks and reset synchronizers) |
 
-The boot figures grew with RAM parity (parity bits in every RAM word, checks and reports) and
-the rebuild path (the rebuild unit, the errata merge, slot-addressed errata in the codeword
-buffer) from the release 1.0 design's 255,391 cells and 37,043 um2.
+Both grew with RAM parity (parity bits in every RAM word, checks and reports) and the rebuild
+path (the rebuild unit, the errata merge, slot-addressed errata in the codeword buffer) from the
+release 1.0 design's 854,023 cells and 122,587 um2 (enterprise) and 255,391 cells and 37,043 um2
+(boot).
 
 `make pnr` lays out the boot configuration in fifteen pieces from one whole-top synthesis: the
 thirteen units, the errata merge (`ers_cbuf_arb`) and the top's own logic (`ers_top`: the reset
@@ -189,10 +189,8 @@ integration"); the present suite has not been timed on two cores.
 
 ## Next-release features landed
 
-These come after the release 1.0 scope above. The enterprise synthesis figures above are of the
-design before them (the release 1.0 RTL); the boot synthesis, layout and gate-level figures
-are of the present design; the per-unit figures below
-say their design.
+These come after the release 1.0 scope above. The synthesis, layout and gate-level figures
+above are of the present design, with them; the per-unit figures below say their design.
 
 **Parity on every internal RAM** (specification, "RAM parity"). Every `ers_ram_1r1w` and
 `ers_ram_1p` stores one even-parity bit per byte beside its word and checks it on read
