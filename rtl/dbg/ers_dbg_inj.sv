@@ -5,17 +5,15 @@
 // with erase, its erasure flag set. One-shot mode: fired pulses at the selected codeword's first
 // beat and the monitor clears the arm bit. injected pulses (registered) for a codeword that got
 // at least one symbol changed.
-// The controls are sampled into shadow registers in every cycle that holds no stalled beat, so
-// a beat offered and not yet taken keeps its payload whatever software writes (the decode fork
-// releases its branches one by one: every branch must see the same beat). A register write
-// reaches the stage one cycle after it lands.
-// Latency: none. The stage has no register of its own: the XOR and the erasure flags are
-// applied between the packer's output register and the input registers of the decode fork's
-// units, and valid and ready pass through unchanged. Timing: the symbol path gains one XOR
-// level; the lane select is computed from registers only (packer output, selection state,
-// injection control) in parallel with the syndrome computer's profile lookup, so no stage gains
-// a multiplier and the erasure unit's flag prefix gains a select and an OR.
-// Handshake: valid/ready on both sides, passed through.
+// The controls are sampled into shadow registers in every cycle that holds no beat waiting at
+// the input, so a beat offered and not yet taken is changed by the controls of the cycle it was
+// offered in. A register write reaches the stage one cycle after it lands.
+// Latency: one cycle. The selected beat is changed on its way into a two-entry skid buffer
+// (ers_skid), whose output register drives the decode fork: the selection compare, the lane
+// select and the XOR lie between the packer's output register and this stage's registers, and
+// the fork's units see a registered stream, as every unit boundary of the decode stream does.
+// Handshake: valid/ready on both sides; in.ready is a register (the skid entry is free), so
+// the packer never sees the fork's ready combinationally.
 module ers_dbg_inj
   import ers_pkg::*;
 #(
@@ -46,30 +44,44 @@ module ers_dbg_inj
 );
   localparam int PI_W = (N_PROFILES > 1) ? $clog2(N_PROFILES) : 1;
 
-  logic                           in_fire;
-  logic                           sel_first;  // this first beat selects its codeword
-  logic                           sel_q;  // the codeword in progress is selected
-  logic                           sel_now;
-  logic [  BEAT_W-1:0]            beat_q;
-  logic [  BEAT_W-1:0]            beat_now;
-  logic                           hit;  // this beat is the injected one
-  logic [       P-1:0]            lane_hit;
-  logic [   SYM_W-1:0]            sym_mask;
-  logic [       P-1:0][SYM_W-1:0] sym_d;
-  logic [       P-1:0]            era_d;
-  logic                           ctl_upd;  // no beat is held: the shadows may take new values
-  logic                           arm_s;
-  logic                           by_tag_s;
-  logic                           by_index_s;
-  logic                           erase_s;
-  logic [  N_JOBS-1:0]            tag_match_s;
-  logic [CW_IDX_W-1:0]            index_s;
-  logic [  BEAT_W-1:0]            beat_s;
-  logic [       P-1:0]            lanes_s;
-  logic [   SYM_W-1:0]            sym_s;
+  // One beat of the stream, as the skid buffer holds it.
+  typedef struct packed {
+    logic [P-1:0][SYM_W-1:0] sym;
+    logic [P-1:0]            era;
+    logic [P-1:0]            lane_vld;
+    logic                    sof;
+    logic                    eof;
+    cw_ctx_t                 ctx;
+  } beat_t;
+  localparam int BEAT_BITS = $bits(beat_t);
 
-  assign in_fire = in.valid && out.ready;
-  assign ctl_upd = !in.valid || out.ready;
+  logic                            in_fire;
+  logic                            sel_first;  // this first beat selects its codeword
+  logic                            sel_q;  // the codeword in progress is selected
+  logic                            sel_now;
+  logic  [  BEAT_W-1:0]            beat_q;
+  logic  [  BEAT_W-1:0]            beat_now;
+  logic                            hit;  // this beat is the injected one
+  logic  [       P-1:0]            lane_hit;
+  logic  [   SYM_W-1:0]            sym_mask;
+  logic  [       P-1:0][SYM_W-1:0] sym_d;
+  logic  [       P-1:0]            era_d;
+  logic                            ctl_upd;  // no beat waits: the shadows may take new values
+  logic                            in_ready;  // the skid buffer's entry is free
+  beat_t                           beat_in;  // the input beat, changed where injected
+  beat_t                           beat_out;
+  logic                            arm_s;
+  logic                            by_tag_s;
+  logic                            by_index_s;
+  logic                            erase_s;
+  logic  [  N_JOBS-1:0]            tag_match_s;
+  logic  [CW_IDX_W-1:0]            index_s;
+  logic  [  BEAT_W-1:0]            beat_s;
+  logic  [       P-1:0]            lanes_s;
+  logic  [   SYM_W-1:0]            sym_s;
+
+  assign in_fire = in.valid && in_ready;
+  assign ctl_upd = !in.valid || in_ready;
 
   // Shadow controls. A one-shot selection clears the armed shadow at once, as the monitor
   // register clears in the same edge.
@@ -137,13 +149,32 @@ module ers_dbg_inj
     end
   end
 
-  // Pass-through stage: payload changed in the selected lanes only.
-  assign out.valid = in.valid;
-  assign in.ready = out.ready;
-  assign out.sym = sym_d;
-  assign out.era = era_d;
-  assign out.lane_vld = in.lane_vld;
-  assign out.sof = in.sof;
-  assign out.eof = in.eof;
-  assign out.ctx = in.ctx;
+  // Register stage: the changed beat enters the skid buffer, whose registers drive the fork.
+  assign beat_in.sym = sym_d;
+  assign beat_in.era = era_d;
+  assign beat_in.lane_vld = in.lane_vld;
+  assign beat_in.sof = in.sof;
+  assign beat_in.eof = in.eof;
+  assign beat_in.ctx = in.ctx;
+
+  ers_skid #(
+      .W(BEAT_BITS)
+  ) u_stage (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (in.valid),
+      .in_ready (in_ready),
+      .in_data  (beat_in),
+      .out_valid(out.valid),
+      .out_ready(out.ready),
+      .out_data (beat_out)
+  );
+
+  assign in.ready = in_ready;
+  assign out.sym = beat_out.sym;
+  assign out.era = beat_out.era;
+  assign out.lane_vld = beat_out.lane_vld;
+  assign out.sof = beat_out.sof;
+  assign out.eof = beat_out.eof;
+  assign out.ctx = beat_out.ctx;
 endmodule
