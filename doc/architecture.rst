@@ -159,19 +159,19 @@ handshake; the requirement is at most 48 cycles to the W handshake carrying its 
 isolated codeword and for the worst codeword of a 64-codeword job. The design budgets 44 cycles
 or fewer for the isolated codeword, so that the write port's arbitration has margin.
 
-=====================================================================  ============
-stage                                                                  done by cycle
-=====================================================================  ============
-read buffer, realign, pack; last beat at the syndrome input             3
-syndromes final (products and partial sums, then sum and accumulate)   5
-erasure unit pass-through (e = 0); solver loaded                       6
-n-k = 16 solver iterations, one per cycle                              22
-Chien start values (start offset applied)                              23
-decision scan: ``sigma`` at 2P positions per cycle, 8 pair rows        31
-root count compared with the degree: decision offered                  33
-first corrected row out of the corrector                               36
-output packing and write engine: first W handshake                     40
-=====================================================================  ============
+============================================================================  =============
+stage                                                                         done by cycle
+============================================================================  =============
+read buffer, realign, pack, injection stage; last beat at the syndrome input  4
+syndromes final (products and partial sums, then sum and accumulate)          6
+erasure unit pass-through (e = 0); solver loaded                              7
+n-k = 16 solver iterations, one per cycle                                     23
+Chien start values (start offset applied)                                     24
+decision scan: ``sigma`` at 2P positions per cycle, 8 pair rows               32
+root count compared with the degree: decision offered                         34
+first corrected row out of the corrector                                      37
+output packing and write engine: first W handshake                            41
+============================================================================  =============
 
 Decision scan. The decision needs only the root count of the error locator ``sigma``, not the
 errata values. Beside the value scan (``sigma``, ``Gamma`` and ``omega`` at ``P`` positions per
@@ -295,8 +295,8 @@ errata locator (up to ``2t+1`` coefficients) and the errata evaluator (up to ``2
 Success is reported only when there is no erasure overflow, no solver degree failure, and the
 roots of ``sigma`` found in valid positions that are not erasures (positions ``< n``;
 punctured positions count, pad positions do not) equal the degree of ``sigma``: the errata
-locator ``psi`` then has ``deg psi`` distinct roots inside the shortened length. Otherwise the codeword is uncorrectable and written back
-unmodified.
+locator ``psi`` then has ``deg psi`` distinct roots inside the shortened length. Otherwise the
+codeword is uncorrectable and written back unmodified.
 
 RAMs and macros
 ---------------
@@ -638,5 +638,7 @@ Debug and performance monitor
 Counters (codewords by opcode, corrected-symbol histogram, erasures, uncorrectables, stall
 cycles per unit boundary, queue occupancy) with atomic snapshot-and-clear; a trace RAM of
 per-job events with timestamps and a stop-on-uncorrectable trigger; error injection by register
-mask at the decoder input; halt-on-failure with readout of syndromes, locator and evaluator.
+mask at the decoder input, in a register stage of its own between the packer and the decode
+fork (one cycle, in the first row of the table of section "Decode pipeline and latency
+budget"); halt-on-failure with readout of syndromes, locator and evaluator.
 None of this back-pressures the datapath unless a halt is armed.

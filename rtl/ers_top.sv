@@ -675,7 +675,7 @@ module ers_top #(
   // The decode stream feeds the syndrome computer, the erasure unit, the codeword buffer and the
   // Chien search's erasure-flag FIFO. Each branch is released by its own handshake, so one unit
   // may run a beat ahead of another; their readies are registers, so the fork adds one AND gate
-  // to the packer's ready.
+  // to dec_in.ready, which ends at the injection stage's skid buffer (its output side).
   localparam int N_DEC_BRANCHES = 4;
   localparam int BR_SYN = 0;
   localparam int BR_ERA = 1;
@@ -884,8 +884,8 @@ module ers_top #(
 
   // ---------------------------------------------------------------- monitor
   // Observes the unit boundaries through registered taps; owns the injection stage between the
-  // packer and the decode fork and the release gate between the codeword buffer and the output
-  // merge (which holds only while a halt is armed or in effect).
+  // packer and the decode fork (one register stage) and the release gate between the codeword
+  // buffer and the output merge (which holds only while a halt is armed or in effect).
   logic dbg_trace_drop;
 
   ers_dbg #(

@@ -21,9 +21,9 @@ window (``0x8000-0xFFFF``) of the register map. It holds:
 
 Nothing in the monitor back-pressures the datapath unless a halt is armed: the counters and the
 trace observe handshakes and never drive a ready, trace events that cannot be written are dropped
-and counted, and the injection stage passes valid and ready through at full rate. The register layout is
-in the "Register map" chapter (section "Monitor range and debug window"); this chapter gives the
-behaviour.
+and counted, and the injection stage, a register stage, takes one beat per cycle and holds the
+packer only behind the decode fork's back-pressure. The register layout is in the "Register
+map" chapter (section "Monitor range and debug window"); this chapter gives the behaviour.
 
 Structure
 ---------
@@ -35,7 +35,7 @@ ers_dbg          register answer of both ranges, read multiplexers, sub-block wi
 ers_dbg_tap      event taps: every observed handshake registered into one-cycle pulses
 ers_dbg_cnt      counter bank: live counters, snapshot registers, saturation
 ers_dbg_trace    trace event sources, arbitration, timestamp, trace RAM and its control
-ers_dbg_inj      error-injection stage on the decode stream (no register stage, full rate)
+ers_dbg_inj      error-injection stage on the decode stream (one register stage, full rate)
 ers_dbg_halt     capture rings, halt snapshot, halt state and the release gate
 ers_dbg_pconst   window read of the profile constants (two register stages)
 ===============  ============================================================================
@@ -70,8 +70,9 @@ counted and traced as such. Likewise an encoder codeword is discarded when its c
 ``discard`` or its slot has failed in the cycle of its last beat. A discarded decision counts
 in ``CW_DISCARDED`` only, is traced as a ``CW_DECISION`` event with reason ``DISCARDED``, never
 halts, never sets the trace trigger and never enters the halt snapshot; it still pops the capture
-rings (a Chien search decision) and counts at the release gate, since its codeword passes every stage and leaves the
-codeword buffer as one beat. The datapath of a failed job is not held for any of this.
+rings (a Chien search decision) and counts at the release gate, since its codeword passes every
+stage and leaves the codeword buffer as one beat. The datapath of a failed job is not held for
+any of this.
 
 Counters
 --------
@@ -243,11 +244,12 @@ then the one at the pointer). ``STOP_FULL`` = 1 stops when the last entry (``TRA
 been written: the pointer wraps to 0, ``WRAPPED`` and ``STOPPED`` are set. Trigger: with
 ``TRIG_UNC`` set, the first ``CW_DECISION`` entry of an uncorrectable codeword written to the RAM
 sets ``TRIGGERED`` (an entry with reason ``DISCARDED`` never does; a rebuilt decision is
-correctable and never does, an uncorrectable fallback decision does like any other); after it exactly ``TRC_POST``
-more entries are written, then ``STOPPED`` is set. Stopped, the trace records nothing until
-``TRC_CLEAR``, which sets the pointer to 0, clears ``WRAPPED``, ``STOPPED``, ``TRIGGERED``,
-``TRC_DROPS`` and the holding registers (the RAM keeps its contents). ``TIMESTAMP`` reads the
-counter; it is 32 bits, counts every core cycle from reset and wraps.
+correctable and never does, an uncorrectable fallback decision does like any other); after it
+exactly ``TRC_POST`` more entries are written, then ``STOPPED`` is set. Stopped, the trace
+records nothing until ``TRC_CLEAR``, which sets the pointer to 0, clears ``WRAPPED``,
+``STOPPED``, ``TRIGGERED``, ``TRC_DROPS`` and the holding registers (the RAM keeps its
+contents). ``TIMESTAMP`` reads the counter; it is 32 bits, counts every core cycle from reset
+and wraps.
 
 Readout. A window read of a trace entry uses the RAM port in a cycle with no trace write;
 since writes are at most one per event, a read waits a few cycles at most. Reading while
@@ -259,18 +261,33 @@ Error injection
 ---------------
 
 ``ers_dbg_inj`` sits between the packer's decode output and the decode fork (syndrome computer,
-erasure unit, codeword buffer), so the injected symbols are stored, corrected and counted like
-any other error. It has no register stage of its own and adds no cycle: valid and ready pass
-through, and the XOR and the erasure flags are applied between the packer's output register and
-the input registers of the three units (the syndrome computer's input-scaling stage, the erasure
-unit's capture, the codeword buffer's fill). The lane select is computed from registers only
+erasure unit, codeword buffer and the Chien search's erasure-flag FIFO), so the injected symbols
+are stored, corrected and counted like any other error.
+
+Register stage. The stage is one register stage, a two-entry skid buffer (``ers_skid``) whose
+output register drives the decode fork: one cycle of decode latency (a beat taken from the
+packer is offered to the fork in the next cycle), one beat per cycle. The codeword-selection
+compare, the lane select, the XOR and the erasure flags' AND and OR lie between the packer's
+output register and the skid buffer's registers; the lane select is computed from registers only
 (the packer's output beat, the stage's own selection state and beat count, and shadow copies of
-the injection registers), so the symbol path gains one XOR level and the erasure flags an AND
-and an OR in front of those registers; no stage gains a multiplier (the syndrome computer's
-first stage keeps one variable multiply). The shadow copies take the register values in every
-cycle in which no beat is held (offered and not taken), so a held beat keeps its payload
-whatever software writes: the decode fork releases its three branches one by one, and all three
-must see the same beat.
+the injection registers). So the stage's logic has a cycle of its own, and the fork's units (the
+syndrome computer's input-scaling stage, the erasure unit's capture, the codeword buffer's fill,
+the flag FIFO) start from registers, as at every unit boundary of the decode stream
+(architecture chapter, "Interfaces"; the symbol interface's source drives from registers). The
+stage's ready to the packer (``pk_dec.ready``) is a register, high while the skid entry is free,
+so the packer never sees the fork's ready combinationally, and the fork's branches, released one
+by one, all take the same beat from the stage's held output register. Cost: the two entries
+(output register and skid entry), each ``P`` lanes of a 10-bit symbol, an erasure flag and a
+lane-valid flag, with the first and last flags and the codeword context.
+
+Shadow controls. The stage works from shadow copies of the injection registers, which take the
+register values at the end of every cycle in which no beat waits at the stage's input (offered
+and not taken: ``pk_dec.valid`` high, ``pk_dec.ready`` low). A beat is changed by the shadow
+values of the cycle in which it is first offered, that is by the register values of the cycle
+before it, and keeps them while it waits, whatever software writes meanwhile: a beat's injection
+does not depend on how long the fork holds it back. The shadows take new values again at the end
+of the cycle in which the waiting beat is taken. A one-shot selection clears the armed shadow at
+once, in the edge in which ``INJ_CTRL.ARM`` clears.
 
 A codeword is selected at its first beat when ``INJ_CTRL.ARM`` is set, the codeword is not
 discarded, and, if ``BY_TAG``, its job's tag equals ``INJ_TAG``, and, if ``BY_INDEX``, its
@@ -280,9 +297,11 @@ set and holding a codeword position (lane valid) gets its symbol XORed with ``IN
 (bits 9:8 ignored for GF(2^8) profiles) and, if ``INJ_CTRL.ERASE``, its erasure flag set. A
 codeword into which at least one lane was injected counts in ``CW_INJECTED``. With
 ``INJ_CTRL.EVERY`` = 0 (one-shot) ``ARM`` clears at the first selected codeword's first beat;
-with ``EVERY`` = 1 every selected codeword is injected until software clears ``ARM``. Register
-writes take effect for codewords whose first beat passes two cycles or more after the write (the
-cycle into the shadow copies).
+with ``EVERY`` = 1 every selected codeword is injected until software clears ``ARM``. A
+register write that lands at the end of cycle ``w`` reaches the shadow copies at the end of
+cycle ``w+1`` (later, at the end of the cycle in which a beat waiting then is taken), so it
+applies to the beats first offered in cycle ``w+2`` or later: the selection at a codeword's
+first beat, the beat number, lanes, mask and erase flag at each beat.
 
 Lane ``l`` of beat ``b`` holds codeword position ``n+z-1-b*P-l`` (``z = (-n) mod P`` front-pad
 lanes), as in the symbol stream of the architecture chapter; position ``n-1`` is the first
@@ -424,20 +443,18 @@ read word, in the cycle after the read, so the read answer's path is no longer t
 now starts at the RAM's held word), at one more cycle of trace read latency. Flip-flops added:
 ``PAR_INJ`` 13 and the load bit, the nine counters with their snapshots (9 x 66: 32 live bits,
 carry, saturation, 32 snapshot bits), the nine report registers, the written-entry count (11
-bits in enterprise, 5 in boot), the read's check stage and the flag (2). Boot synthesis of the unit with parity (``make synth CONFIG=boot UNIT=ers_dbg``,
-the synthesis summary): 42,515 cells, 6,449 um^2, against 40,580 cells and 6,156 um^2 in
-section "Area" before parity; the difference includes the trace RAM's own parity bits and
-checks (16 x 16 bits in boot, the wrapper's), which are not the monitor's logic. Static timing
-of the same run (slow corner, 2.0 ns, unplaced, ideal clock): worst setup slack +314.4 ps, on
-the port-to-port path through the injection stage (``pk_dec`` context in, ``dec_out`` symbol
-out), as before parity; hold +46.4 ps at the slow corner and -3.8 ps at the fast corner (a trace
-holding-register flag, unbuffered netlist). Enterprise, ``make synth CONFIG=enterprise
-UNIT=ers_dbg SYN_JOBS=1`` before and with parity: 100,073 to 101,675 cells, 20,067 to 21,623
-um^2 (+7.8%), most of it the trace RAM's twenty single-port macros instead of sixteen (trace
-block 5,751 to 7,140 um^2); the counters ``cnt_par`` 66 cells; worst setup slack +185.1 to
-+129.2 ps, both on the injection stage's output to the decode fork (``dec_out`` symbol), which
-parity does not touch; hold at the fast corner -17.9 to -13.9 ps at the trace macros' data
-inputs, left to the layout's hold repair.
+bits in enterprise, 5 in boot), the read's check stage and the flag (2). The synthesis figures
+below were measured on the monitor before the injection stage had its register stage. Boot
+synthesis of the unit with parity (``make synth CONFIG=boot UNIT=ers_dbg``, the synthesis
+summary): 42,515 cells, 6,449 um^2, against 40,580 cells and 6,156 um^2 in section "Area"
+before parity; the difference includes the trace RAM's own parity bits and checks (16 x 16 bits
+in boot, the wrapper's), which are not the monitor's logic. Static timing of the same run (slow
+corner, 2.0 ns, unplaced, ideal clock): hold +46.4 ps at the slow corner and -3.8 ps at the
+fast corner (a trace holding-register flag, unbuffered netlist). Enterprise, ``make synth
+CONFIG=enterprise UNIT=ers_dbg SYN_JOBS=1`` before and with parity: 100,073 to 101,675 cells,
+20,067 to 21,623 um^2 (+7.8%), most of it the trace RAM's twenty single-port macros instead of
+sixteen (trace block 5,751 to 7,140 um^2); the counters ``cnt_par`` 66 cells; hold at the fast
+corner -17.9 to -13.9 ps at the trace macros' data inputs, left to the layout's hold repair.
 
 Run with the parity pieces: the boot and enterprise monitor benches (``top_boot_dbg``,
 ``top_enterprise_dbg``, every test passing, ``DbgRegsTest`` reading the 112 counter slots) and
@@ -449,7 +466,7 @@ of these runs.
 Latency and throughput
 ----------------------
 
-* Injection stage: no cycle on the decode path, one beat per cycle.
+* Injection stage: one cycle on the decode path (one register stage), one beat per cycle.
 * Counters and trace: an event is counted one cycle after its handshake (tap register); a trace
   entry is written two to eight cycles after its event.
 * Release gate, armed: a codeword's first beat waits until two cycles after its decision.
@@ -499,6 +516,10 @@ index is in address bits 11:3 (``0x80 + i``), over the counters that exist, so t
 without a counter and the upper words of the 32-bit counters drop out; the register answer
 registers the selected word in the request's first cycle, as before.
 
+The synthesis figures of this section were measured on the monitor before the injection stage
+had its register stage: the injection rows (``u_inj``, ``ers_dbg_inj``) are of the stage
+without its skid buffer.
+
 Boot configuration, ``make synth CONFIG=boot UNIT=ers_dbg`` (stock OpenROAD flow, ASAP7, the
 target's summary of cells and area by instance, area in um^2 in brackets, before placement).
 The flow keeps the modules past 5,000 cells; a smaller module is flattened, and then only its
@@ -547,21 +568,17 @@ total                          37,716      28,317
 =============================  ==========  ==========
 
 Timing of the same runs (static timing of ``make synth``, slow corner, 2.0 ns, unplaced, ideal
-clock, the unit's ports with their external delays): worst setup slack +282.3 ps before and
-+236.5 ps after, both on the port-to-port path through the injection stage (``pk_dec`` context
-in, ``dec_out`` symbol out, 600 ps of external delay on either side), which the cut does not
-touch; after the cut the 40 worst endpoints are all on it (up to +238.3 ps), none on the
-counter read. Hold at the fast corner -2.2 ps before and -2.4 ps after on a counter carry flop
-(unbuffered netlist; the layout repairs hold).
+clock, the unit's ports with their external delays): after the cut none of the 40 worst setup
+endpoints is on the counter read. Hold at the fast corner -2.2 ps before and -2.4 ps after on a
+counter carry flop (unbuffered netlist; the layout repairs hold).
 
 Enterprise configuration after the cut, ``make synth CONFIG=enterprise UNIT=ers_dbg`` (same
 flow): 100,073 cells, 18,094 flip-flops and the 16 single-port macros of the trace RAM;
 ``ers_dbg`` with its flattened modules 15,808, one-event bank 9,577, ``ers_dbg_halt`` 49,066
 (10,726 flip-flops: six positions of the three rings, 1,529 bits each, and the 1,512-bit
-snapshot), ``ers_dbg_occ`` 7,576 and its sum bank 7,384, ``ers_dbg_pconst`` 10,646; worst
-setup slack +185.1 ps at the slow corner, on the same port-to-port path through the injection
-stage; hold +46.4 ps at the slow corner and -17.9 ps at the fast corner, on a data input of a
-trace RAM macro (unbuffered netlist). Area 20,067 um^2 with the macros. The enterprise
+snapshot), ``ers_dbg_occ`` 7,576 and its sum bank 7,384, ``ers_dbg_pconst`` 10,646; hold
++46.4 ps at the slow corner and -17.9 ps at the fast corner, on a data input of a trace RAM
+macro (unbuffered netlist). Area 20,067 um^2 with the macros. The enterprise
 configuration was not synthesized before the cut. The capture rings are the largest block of
 the enterprise monitor; each ring stays below the wrappers' macro limit, so they remain
 flip-flops.
@@ -594,7 +611,7 @@ no logic of the monitor; every block scales through its parameters:
 
 * injection: ``INJ_LANES`` is ``P`` bits, the whole 32-bit register at ``P = 32``; the lane
   select, the XOR and the erasure flags are per lane, so the stage keeps one XOR level on the
-  symbol path;
+  symbol path in front of its skid buffer, whose two entries are ``P`` lanes wide;
 * capture rings: ``N_SLOTS + 2`` = 10 entries (6 in enterprise), the halt snapshot unchanged
   (``T_MAX`` = 16). The bound of the section "Hazards" rests on the buffer slots, whatever the
   number of solvers: the four solvers and the Chien search hold codewords that hold slots. A
@@ -610,16 +627,14 @@ no logic of the monitor; every block scales through its parameters:
   ``P = 32``);
 * counters, histogram (``T_MAX + 2`` bins) and trace (1024 entries) as in enterprise.
 
-``make synth CONFIG=wide UNIT=ers_dbg SYN_JOBS=1`` (before placement, the synthesis summary):
-140,485 cells, 26,660 um^2 with the trace RAM's twenty single-port macros; ``ers_dbg_halt``
-87,327 cells (12,257 um^2: ten positions of the three rings), ``ers_dbg_occ`` 14,646, the
-one-event bank 10,512, ``ers_dbg_pconst`` 10,686, the trace block 738 cells and its macros
-(7,141 um^2). Worst setup slack +147.3 ps at the slow corner, on the port-to-port path through
-the injection stage (``pk_dec`` context in, ``dec_out`` symbol out, with the SDC's external
-delays), as in enterprise (+129.2 ps there); the 20 worst endpoints are all on it. Hold +46.4
-ps at the slow corner and -14.2 ps at the fast corner at a data input of a trace RAM macro
-(unbuffered netlist, left to the layout's hold repair). No path failed, so the monitor's RTL is
-unchanged for the wide configuration.
+``make synth CONFIG=wide UNIT=ers_dbg SYN_JOBS=1`` (before placement, the synthesis summary;
+measured on the monitor before the injection stage had its register stage): 140,485 cells,
+26,660 um^2 with the trace RAM's twenty single-port macros; ``ers_dbg_halt`` 87,327 cells
+(12,257 um^2: ten positions of the three rings), ``ers_dbg_occ`` 14,646, the one-event bank
+10,512, ``ers_dbg_pconst`` 10,686, the trace block 738 cells and its macros (7,141 um^2). No
+path failed setup at the slow corner. Hold +46.4 ps at the slow corner and -14.2 ps at the fast
+corner at a data input of a trace RAM macro (unbuffered netlist, left to the layout's hold
+repair).
 
 Built and not built
 -------------------
@@ -627,7 +642,8 @@ Built and not built
 Built as described: every counter of the table, the trace with its seven event types, the
 injection stage, the halt gate and snapshot, the profile constants in the window, both register
 ranges; for RAM parity, ``PAR_INJ`` and its broadcast, the ``PAR_ERR`` counters and the trace
-RAM's check (section "RAM parity"). ``EVENT_MASK`` bit 16 (type 0, no event) is writable and has no effect.
+RAM's check (section "RAM parity"). ``EVENT_MASK`` bit 16 (type 0, no event) is writable and
+has no effect.
 
 Rebuild path (a next-release feature, architecture chapter, "Rebuild path"): built are the
 counters ``CW_REBUILT``, ``CW_FALLBACK`` and ``CW_UNCHECKED``, the three flags of the
@@ -644,18 +660,14 @@ the halting slot and a rebuilt decision that does not halt were checked on the h
 alone by a check that is not part of the test suite. Not run: a rebuild job through the
 monitor.
 
-Measured with ``top_enterprise_perf`` (``DecPerfTest``, ``DbgPerfTest``): RS(255,239) decode of
-64 codewords at 16.0 input bytes per cycle with AXI read busy 100%, the same with every counter,
-the trace and eight snapshots running (1020 cycles either way); decode latency 48 cycles for an
-isolated codeword (the target of 48 is met) and 81 for the worst of the 64 (missed: the latency
-grows by about one cycle every two codewords of the job). Run: the boot and enterprise
-configurations' monitor and decode benches and the enterprise performance bench. Timing of the
-injection path, boot configuration only (``make synth CONFIG=boot``, unplaced netlist, slow
-corner, 2.0 ns): the worst path through the stage runs from the packer's context register
-through the codeword-index compare, the lane select and the XOR into the syndrome computer's
-first-stage multiplier, 1188 ps, slack +743 ps (the design's worst setup slack is +338 ps, in
-the data mover); into the erasure unit's capture +823 ps. Enterprise synthesis of the
-monitor: section "Area". Not run: an enterprise layout of the monitor; its capture rings
+Measured with ``top_enterprise_perf`` (``DecPerfTest``, ``DbgPerfTest``) on the monitor before
+the injection stage had its register stage: RS(255,239) decode of 64 codewords at 16.0 input
+bytes per cycle with AXI read busy 100%, the same with every counter, the trace and eight
+snapshots running (1020 cycles either way); decode latency 48 cycles for an isolated codeword
+and 81 for the worst of the 64 (target 48). The engine's present figures are in the README
+("What works now (release 1.0 scope)"). Run: the boot and enterprise configurations' monitor
+and decode benches and the enterprise performance bench. Enterprise synthesis of the monitor:
+section "Area". Not run: an enterprise layout of the monitor; its capture rings
 (``N_SLOTS + 2`` positions of 1,529 bits) and its trace RAM (1024 x 128, 16 single-port
 macros) have not been through placement and routing.
 

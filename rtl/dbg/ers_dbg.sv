@@ -9,9 +9,10 @@
 // UNC_DISCARDED, and never halts or triggers the trace; an encoder codeword likewise at its
 // last beat (CW_ENCODED or CW_DISCARDED). Decisions and errata rows are those into the codeword
 // buffer, the Chien search's and the rebuild unit's merged (dec.rbd marks the latter).
-// Nothing here drives a ready of the datapath except the release gate, which holds only while
-// a halt is armed or in effect; the injection stage passes valid and ready through.
-// Latency: injection stage and release gate none; events counted one cycle after the
+// No back-pressure starts here except at the release gate, which holds only while a halt is
+// armed or in effect; the injection stage is a register stage (skid buffer) whose pk_dec.ready
+// is a register, low only while its skid entry holds a beat that dec_out's back-pressure left.
+// Latency: injection stage one cycle, release gate none; events counted one cycle after the
 // handshake. Handshakes: valid/ready on pk_dec/dec_out and rel_in/rel_out; the rest observed.
 module ers_dbg
   import ers_pkg::*;
