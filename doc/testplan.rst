@@ -807,7 +807,7 @@ test_csee_reset            reset with codewords in the scan, results waiting, fl
 The decision latency is the bench's reading of the architecture's budget table: start values
 one cycle after the solver result, ``ceil(B/2)`` pair rows, the decision offered two cycles
 after the last pair row, so ``ceil(B/2)+3`` cycles from the ``in`` handshake for an idle unit
-(RS(255,239), ``B = 16``: result at 22, decision by 33, 11 cycles). The same form is applied to
+(RS(255,239), ``B = 16``: result at 23, decision by 34, 11 cycles). The same form is applied to
 every profile and to the boot configuration.
 
 Solver bank (``dv/unit/kes``): the result against an independent textbook Berlekamp-Massey

@@ -192,11 +192,11 @@ release rate                                           one row a cycle while the
                                                        are in; the next codeword's first row is
                                                        issued in the cycle after the previous
                                                        one's last row
-RS(255,239), Chien search with the decision scan       decision 33, first corrected row on
-(specification budget; unit-level measurement with     ``out`` 34 (budget 36)
+RS(255,239), Chien search with the decision scan       decision 34, first corrected row on
+(specification budget; unit-level measurement with     ``out`` 35 (budget 37)
 errata row 0 before the decision)
-RS(255,239), Chien search with the decision after      last errata row 41, decision 42, first
-the last row                                           corrected row on ``out`` 43
+RS(255,239), Chien search with the decision after      last errata row 42, decision 43, first
+the last row                                           corrected row on ``out`` 44
 first corrected row on ``out`` to the W handshake      4 cycles (the data mover's merge, packer
 of the codeword's first byte                           and write channel, RS(255,239) at
                                                        ``P = 16``, aligned destination)
@@ -235,13 +235,13 @@ cycles after its input handshake, the decision ``ceil(B/2)+2``; Chien search cha
 =========================================================  ========
 event                                                      cycle
 =========================================================  ========
-first fill beat (the last beat reaches the fill in 3, the  -4
+first fill beat (the last beat reaches the fill in 4, the  -3
 seven before it one a cycle)
-solver loaded (6, and the rebuild unit's register stage)   7
-solver result                                              39 (40)
-errata row 0 and decision at the buffer (the merge's       44, 46
+solver loaded (7, and the rebuild unit's register stage)   8
+solver result                                              40 (41)
+errata row 0 and decision at the buffer (the merge's       45, 47
 register stage included)
-release start: errata row 0 readable (the errata write     46
+release start: errata row 0 readable (the errata write     47
 stage below), the decision taken in the start cycle
 =========================================================  ========
 

@@ -106,7 +106,7 @@ Counted from the cycle of the last beat's input handshake (cycle c):
 
 * ``out.valid`` rises in cycle c+2 (stage 1 in c, stage 2 and the result register load at
   the end of c+1). This meets the architecture's budget (last beat at the syndrome input by
-  cycle 3, syndromes final by cycle 5).
+  cycle 4, syndromes final by cycle 6).
 * One beat per cycle, with no bubble between codewords, as long as the result register is read
   within ``B-1`` cycles of ``out.valid`` (``B`` beats per codeword: 16 for RS(255,239) and 33
   for RS(528,514) at P = 16; 8 and 17 at P = 32). If it is not, the next codeword's last beat
