@@ -18,6 +18,9 @@ export SDC_FILE = $(ERS_ROOT)/syn/ers.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# No source positions in the netlist: a change of comments or line positions in the RTL leaves
+# the synthesized netlist, and so its sha256 that ties make pnr's pieces together, unchanged.
+export SYNTH_REPEATABLE_BUILD = 1
 # The GF multiplier loops unroll past slang's default limit; the processes are converted by
 # syn/canonicalize.tcl without proc_prune (as in make elab). A unit synthesized on its own (make
 # synth UNIT=...) has its interface ports as top-level ports; the configuration's parameters
