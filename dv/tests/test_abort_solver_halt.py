@@ -29,8 +29,8 @@ nothing ahead (free solver, output register, scan set, errata store, release and
     L+1..L+N-1 (N = n-k), output register valid from L+N (solver chapter, e = 0, no tie);
   * Chien search: takes it in L+N (scan set free), its decision scan runs ceil(B/2) pair
     rows, B the codeword's beats, and the decision is valid C = ceil(B/2)+2 cycles after the
-    handshake (the decision scan of the specification's latency budget: solver result in 22,
-    pair rows 23..30, decision by 32 for B = 16; Chien search chapter);
+    handshake (the decision scan of the specification's latency budget: solver result in 23,
+    pair rows 24..31, decision by 33 for B = 16; Chien search chapter);
   * codeword buffer: it takes a decision in the cycle it is valid, whatever its errata rows
     (codeword buffer chapter);
   * the trace timestamp is the cycle after the handshake (monitor chapter).

@@ -60,7 +60,7 @@ def dec_budget(beats):
     """The bench's reading of the architecture's latency budget for the decision of an idle
     unit, from the in handshake to the decision offered: start values one cycle after the
     solver result, ceil(B/2) pair rows, the decision two cycles after the last pair row, so
-    ceil(B/2)+3 cycles (RS(255,239) at P = 16, B = 16: result at 22, decision by 33, 11
+    ceil(B/2)+3 cycles (RS(255,239) at P = 16, B = 16: result at 23, decision by 34, 11
     cycles). The same form is used for every profile and for the boot configuration."""
     return -(-beats // 2) + 3
 

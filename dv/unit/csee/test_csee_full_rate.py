@@ -3,7 +3,7 @@ without gaps. First isolated codewords of every profile of every table (the unit
 each, the codeword's flags taken before its result): errata row b valid b+4 cycles after the
 in handshake, one row a cycle (the unit chapter), and the decision offered at most
 ceil(B/2)+3 cycles after the in handshake (the bench's reading of the architecture's latency
-budget: RS(255,239) at P = 16, B = 16, a solver result at 22, the decision by 33: 11 cycles);
+budget: RS(255,239) at P = 16, B = 16, a solver result at 23, the decision by 34: 11 cycles);
 a difference fails, and the decision latency of the configuration's RS(255,239)-sized
 codeword (B = 16 at P = 16, 8 at P = 32; boot: RS(255,247), B = 64) is printed. Then
 back-to-back results of mixed profiles, the decode stream's flags N_SLOTS codewords ahead of
