@@ -17,9 +17,9 @@ Failing tests
   engine, where the specification's latencies place the codeword in its solver exactly.
 
 * ``top_wide_perf.RbdPerf223Test`` (rebuild path, wide configuration): RS(255,223) with 32
-  erased positions is rebuilt at 17.49 input B/cycle against the wide target of 28 (measured
-  with the rebuild unit that took the erasure unit's errata syndromes). The rebuild unit now
-  computes its values and check from the plain syndromes, but every codeword still passes the
+  erased positions is rebuilt at 18.05 input B/cycle against the wide target of 28 (a read
+  window of 904 cycles for 64 codewords). The rebuild unit computes its values and check from
+  the plain syndromes, but every codeword still passes the
   erasure unit (its output carries the codeword, as a skip token when rebuilt, to the solver
   bank in order), whose initiation interval is ``max(B, ceil(e/2))`` cycles: 16 cycles a
   codeword for e = 32 against 8 beats at P = 32 (with e = 8 and 16 the same job runs at 32.0
@@ -55,8 +55,8 @@ Missed targets
 Besides these, every target of the performance benches is met and every performance test fails
 on a miss (``make test``, benches ``top_enterprise_perf`` and ``top_wide_perf``; the wide
 figures are in the README, "Next-release features landed"): RS(255,239) decode at memory read
-latencies of 2, 64 and 128 cycles (15.06, 15.48 and 15.56 input B/cycle, read busy 94.1, 96.8
-and 97.2%, worst latency of 64 codewords 41, 42 and 44 cycles, isolated 40, 41 and 41) and after
+latencies of 2, 64 and 128 cycles (14.85, 15.38 and 15.54 input B/cycle, read busy 92.8, 96.1
+and 97.1%, worst latency of 64 codewords 42, 43 and 45 cycles, isolated 41, 42 and 42) and after
 a rise from 2 to 128 between two jobs, encode and RS(528,514) decode at 2 and 128 cycles, the
 three-read combine, and the decode rate with the monitor running.
 
@@ -334,7 +334,7 @@ Known weaknesses
   at memory latencies beyond what 11 bursts cover the reads outstanding set the rate; only read
   latencies of 2, 64 and 128 cycles are measured (``DecPerfTest``, ``DecPerfLat64Test``,
   ``DecPerfLat128Test``), and a rise from 2 to 128 between two jobs (``DecPerfLatRiseTest``,
-  ``EncPerfLatRiseTest``); the smallest margin is RS(255,239) at 2 cycles, 15.06 B/cycle against
+  ``EncPerfLatRiseTest``); the smallest margin is RS(255,239) at 2 cycles, 14.85 B/cycle against
   14. A fixed allowance (``PACE_CTRL.FIXED``) larger than
   needed lets data queue inside the engine: at 128 cycles with the cap, the worst latency of a
   64-codeword job was 69 cycles (measured once with a local test, not in the suite).

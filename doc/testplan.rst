@@ -655,8 +655,8 @@ RS(528,514) 32.0 at 2 and 128; three-read combine 10.14 output B/cycle.
 Run of the four wide benches with the register, monitor, rebuild and RAM parity cases above
 (``make test`` in ``.ci/run`` on a clean clone, eight cores): top_wide_main 16 of 16,
 top_wide_errors 13 of 13, top_wide_dbg 6 of 6 and top_wide_perf 10 of 11 passed. The failing
-case, ``top_wide_perf.RbdPerf223Test`` (known failures), measured 17.49 input B/cycle for the
-rebuild of RS(255,223) with 32 erased positions against 28 (a read window of 933 cycles for 64
+case, ``top_wide_perf.RbdPerf223Test`` (known failures), measured 18.05 input B/cycle for the
+rebuild of RS(255,223) with 32 erased positions against 28 (a read window of 904 cycles for 64
 codewords of 8 beats). The erasure unit takes a codeword in ``max(B, ceil(e/2))`` cycles
 (erasure unit chapter, "Initiation interval"), 16 for e = 32 against B = 8, and the rebuild path
 takes the erasure unit's output.

@@ -471,9 +471,9 @@ to the W handshake of its first byte; ``PACE_STATUS`` read after the job:
 memory   input B/cycle  read busy  latency (64)  latency (64)  isolated    PACE_STATUS
 latency  (>= 14)        (>= 85%)   worst, cyc    median, cyc   codeword    LAT, ALLOW
 =======  =============  =========  ============  ============  ==========  =================
-2        15.06          94.1%      41            39            40          2, 32
-64       15.48          96.8%      42            40            41          64, 1024
-128      15.56          97.2%      44            41            41          128, 2048
+2        14.85          92.8%      42            40            41          2, 32
+64       15.38          96.1%      43            40            42          64, 1024
+128      15.54          97.1%      45            41            42          128, 2048
 =======  =============  =========  ============  ============  ==========  =================
 
 Each test starts from reset, so the job's first bursts are granted under the limit of ``K``
@@ -486,13 +486,13 @@ least the latency set, and longer for bursts that waited behind earlier ones on 
 never low. With the limit of ``K`` codewords alone the rate would fall to about
 ``892 / (38 + L)`` bytes per cycle, 8.7 at ``L`` = 64 (an estimate; not measured with this
 memory). The same with no reset between two jobs, the memory's latency raised from 2 to 128
-cycles after the first (``DecPerfLatRiseTest``): the second job 15.54 input bytes per cycle,
-read busy 97.1%, worst latency 45 cycles; ``EncPerfLatRiseTest`` (two encode jobs, the same
+cycles after the first (``DecPerfLatRiseTest``): the second job 15.53 input bytes per cycle,
+read busy 97.1%, worst latency 46 cycles; ``EncPerfLatRiseTest`` (two encode jobs, the same
 latencies): the second job 15.95 bytes per cycle. And the other way (a local test, not in the
 suite): a job at 128 cycles, then two at 2: the second and third 15.03 and 15.00 input bytes
 per cycle, worst latency 41 each, ``LAT`` 2 after each (the first burst of the second job is a
 direct sample).
-In the same run of the bench (a quick build; all 17 of its tests pass): ``EncPerfTest`` 15.95 and
+In the same run of the bench: ``EncPerfTest`` 15.95 and
 ``EncPerfLat128Test`` 15.95 bytes per cycle, ``DecPerfGf10Test`` and ``DecPerfGf10Lat128Test``
 (RS(528,514)) 16.0 input bytes per cycle, ``CombinePerfTest`` 5.18 output bytes per cycle.
 

@@ -58,24 +58,24 @@ answering every read burst a fixed number of cycles after its AR (the read laten
 
 | figure | read latency | measured | requirement |
 |---|---|---|---|
-| RS(255,239) decode input, 64 codewords, at most 8 errors each | 2 | 15.06 B/cycle, AXI read busy 94.1% | at least 14 B/cycle, 85% |
-| | 64 | 15.48 B/cycle, 96.8% | |
-| | 128 | 15.56 B/cycle, 97.2% | |
-| | 2, then 128 (second job, no reset) | 15.54 B/cycle, 97.1% | |
-| RS(255,239) last R to first W of a codeword, isolated / worst of 64 (median) | 2 | 40 / 41 cycles (39) | at most 48 |
-| | 64 | 41 / 42 cycles (40) | |
-| | 128 | 41 / 44 cycles (41) | |
-| | 2, then 128 (second job, worst of 64) | 45 cycles | |
+| RS(255,239) decode input, 64 codewords, at most 8 errors each | 2 | 14.85 B/cycle, AXI read busy 92.8% | at least 14 B/cycle, 85% |
+| | 64 | 15.38 B/cycle, 96.1% | |
+| | 128 | 15.54 B/cycle, 97.1% | |
+| | 2, then 128 (second job, no reset) | 15.53 B/cycle, 97.1% | |
+| RS(255,239) last R to first W of a codeword, isolated / worst of 64 (median) | 2 | 41 / 42 cycles (40) | at most 48 |
+| | 64 | 42 / 43 cycles (40) | |
+| | 128 | 42 / 45 cycles (41) | |
+| | 2, then 128 (second job, worst of 64) | 46 cycles | |
 | RS(255,239) encode, 64 codewords | 2 / 128 | 15.95 / 15.95 B/cycle | at least 15 B/cycle |
 | | 2, then 128 (second job, no reset) | 15.95 B/cycle | |
 | RS(528,514) decode input, 64 codewords, at most 7 errors each | 2 / 128 | 16.0 / 16.0 B/cycle, AXI read busy 100% | at least 12 B/cycle |
 | three-read combine-and-decode of RS(255,239), output | AxiRam's own | 5.18 B/cycle | at least 4.5 B/cycle |
-| RS(255,239) decode with every trace event and counter snapshots running | AxiRam's own | 15.07 B/cycle either way | unchanged |
-| 256 one-codeword RS(255,239) decode jobs on eight queues (first data R to last completion entry) | 2 | 10.46 input B/cycle, 41.0 completions per 1,000 cycles | none (measured) |
+| RS(255,239) decode with every trace event and counter snapshots running | AxiRam's own | 14.86 B/cycle either way | unchanged |
+| 256 one-codeword RS(255,239) decode jobs on eight queues (first data R to last completion entry) | 2 | 10.35 input B/cycle, 40.6 completions per 1,000 cycles | none (measured) |
 
-These figures are of the present design, whose decode path holds the rebuild unit and the
-errata merge of the next release (a register stage each; before them the decode latency was
-38 / 39 cycles at read latency 2 and the rate 15.44 B/cycle). Every performance test fails on
+These figures are of the present design, whose decode path holds the monitor's error-injection
+stage as a register stage of its own and the rebuild unit and the errata merge of the next
+release (a register stage each). Every performance test fails on
 a missed target. The Chien search decides a codeword from a
 scan of the error locator alone at 2P positions a cycle (8 pair rows for RS(255,239)), apart
 from the value scan that fills the errata store. The read pacing counts the bytes between the
@@ -267,7 +267,7 @@ The latency (36 / 38 cycles when the values came from the erasure unit's errata 
 met with the values from the plain syndromes and a rebuild job's read pacing limit of three
 codewords (specification, "Read pacing"); the RS(255,223) rate (13.78 B/cycle once) since the
 limit grows with a decode job's solver iterations past n-k = 16. In the wide configuration
-RS(255,223) with 32 erased positions is rebuilt at 17.49 B/cycle against 28, set by the
+RS(255,223) with 32 erased positions is rebuilt at 18.05 B/cycle against 28, set by the
 erasure unit's interval (`top_wide_perf`, a known failure). The rebuild unit on plain
 syndromes has not been synthesized alone; its cells in the whole-top boot synthesis of the
 present design are 43,657 (table above).
@@ -290,14 +290,14 @@ SLVERR, DECERR, an abort) pass against the model, as do the unit benches `unit_s
 
 | figure | read latency | measured | requirement |
 |---|---|---|---|
-| RS(255,239) decode input, 64 codewords, at most 8 errors each | 2 | 31.45 B/cycle, AXI read busy 98.3% | at least 28 B/cycle, 85% |
-| | 64 | 31.32 B/cycle, 97.9% | |
-| | 128 | 28.04 B/cycle, 87.6% | |
-| RS(255,239) last R to first W, isolated / worst of 64 | 2 / 64 / 128 | 37 / 44, 37 / 46, 37 / 48 cycles | at most 48 |
-| RS(255,223) decode input, 64 codewords, 16 errors each | 2 | 31.45 B/cycle | at least 28 B/cycle |
-| RS(255,239) encode | 2 / 128 | 31.94 / 31.03 B/cycle | at least 30 B/cycle |
+| RS(255,239) decode input, 64 codewords, at most 8 errors each | 2 | 31.39 B/cycle, AXI read busy 98.1% | at least 28 B/cycle, 85% |
+| | 64 | 31.57 B/cycle, 98.7% | |
+| | 128 | 31.69 B/cycle, 99.0% | |
+| RS(255,239) last R to first W, isolated / worst of 64 | 2 / 64 / 128 | 38 / 44, 38 / 46, 38 / 48 cycles | at most 48 |
+| RS(255,223) decode input, 64 codewords, 16 errors each | 2 | 31.39 B/cycle | at least 28 B/cycle |
+| RS(255,239) encode | 2 / 128 | 31.94 / 31.94 B/cycle | at least 30 B/cycle |
 | RS(528,514) decode input | 2 / 128 | 32.0 / 32.0 B/cycle | at least 24 B/cycle |
-| three-read combine-and-decode of RS(255,239), output | AxiRam's own | 10.14 B/cycle | at least 9 B/cycle |
+| three-read combine-and-decode of RS(255,239), output | AxiRam's own | 10.13 B/cycle | at least 9 B/cycle |
 
 Synthesis: the whole top has not been synthesized in the wide configuration (known-issues
 list). Unit synthesis at the wide parameters (`make synth CONFIG=wide UNIT=<module>`, before
