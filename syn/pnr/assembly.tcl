@@ -7,13 +7,21 @@
 # replaces. The top's piece (ers_top: the top's own cells, with the unit pins on their nets as
 # ports "u_<unit>.<pin>") becomes the instance u_top of a copy of the whole top's module, without
 # its own cells, whose unit pins that are ports of that piece are wired to it. A piece not laid
-# out stays as synthesized: no parasitics, no clock tree.
+# out stays as synthesized: no parasitics, no clock tree. A piece, laid out or not, may join
+# ports by a plain assignment, with no cell (an output driven straight by an input, by another
+# output, or several outputs by one input): the nets of the top on those ports are made one net
+# of ers_top before anything is timed. A net that such an assignment ties to a constant (an
+# output "assign x = 1'b0;") has no driver and is not timed.
 # What it does not model:
 # - The wires between pieces (the top's nets) have no parasitics: each is a star of resistors of
 #   ERS_WIRE_R ohm from one node of ERS_WIRE_C fF (default 0 and 0) to its pins (a laid-out
 #   piece's pin, ports, cells of pieces as synthesized), written to ERS_OUT/top_wires.spef and read
 #   before the pieces' parasitics, so that the driving piece's network and the receiving pieces'
-#   are one, and reaches every load. No placement of the pieces is known.
+#   are one, and reaches every load. Nets that an assignment in a piece joins are one net with
+#   one star to all their pins, the piece's pins at both ends of the assignment among them: the
+#   wire through the piece adds the parasitics of the piece's SPEF where it has that net (beside
+#   the star, which bypasses its resistance), none where it has not. No placement of the pieces
+#   is known.
 # - The clock tree of the assembly: the wires from each clock port to the pieces get delays (at
 #   each corner on its own) that put the late clock arrival at the reference flop of every
 #   laid-out piece (the -reference_pin of its 6_final.sdc, where its unit pins take the clock's
@@ -31,7 +39,8 @@
 # check, default 5), ERS_WIRE_R, ERS_WIRE_C.
 # The last line is "assembly: PASS" (every piece laid out, no negative slack: exit 0), or FAIL
 # (a negative slack), INCOMPLETE (pieces not laid out) or ERROR (a file, message or check that
-# fails, a net whose parasitics miss a load); any but PASS exits 1.
+# fails, a net between pieces with several drivers or with none that is not a constant, a net
+# whose parasitics miss a load); any but PASS exits 1.
 
 proc ers_env { name {default ""} } {
   return [expr {[info exists ::env($name)] && $::env($name) ne "" ? $::env($name) : $default}]
@@ -201,6 +210,55 @@ foreach cell [get_cells *] {
     ers_error "[get_name $cell]: an instance of no piece of ERS_UNITS"
   }
 }
+
+# ---------------------------------------------------------------- nets joined in pieces
+# OpenSTA keeps the top's nets on ports that a piece joins by an assignment as nets of their own,
+# connected through the piece's net. A driver takes the parasitic network of the least-named of
+# them (OpenSTA's highest connected net), while each piece's SPEF net and each star below join
+# the network of the top net at their own port: the parts on the other nets would be left out of
+# the driver's network. So each such set is made one net of ers_top, its highest connected net,
+# by moving the pins and ports of the others to it, before the SDC is read and the timing graph
+# is built. The piece keeps its assignment: its net, and its SPEF's net through the piece where
+# it has one, then lie on that one net, as the star does.
+set n_joined 0
+set ers_joined {}
+foreach net [get_nets *] {
+  set name [get_full_name $net]
+  set into [$net highest_connected_net]
+  set high [get_full_name $into]
+  if { $high eq $name } {
+    continue
+  }
+  set pins {}
+  set it [$net pin_iterator]
+  while { [$it has_next] } {
+    lappend pins [$it next]
+  }
+  $it finish
+  # A port of ers_top is on its net through its terminal.
+  set it [$net term_iterator]
+  while { [$it has_next] } {
+    lappend pins [[$it next] pin]
+  }
+  $it finish
+  ers_quiet {^$} {
+    foreach pin $pins {
+      if { ![disconnect_pin $net $pin] || ![connect_pin $into $pin] } {
+        ers_error "[get_full_name $pin]: not moved from net $name to $high"
+      }
+    }
+  }
+  dict lappend ers_joined $high $name
+  incr n_joined
+}
+set i 0
+dict for {high names} $ers_joined {
+  if { [incr i] <= 20 } {
+    puts "assembly: net $high takes in [join $names {, }] (joined in a piece)"
+  }
+}
+puts "assembly: assignments in pieces join $n_joined nets of ers_top to\
+  [dict size $ers_joined] others"
 read_sdc $::env(ERS_ROOT)/syn/ers.sdc
 
 # ---------------------------------------------------------------- parasitics
@@ -244,10 +302,30 @@ set fd [open $ers_out/top_wires.spef w]
 puts $fd "*SPEF \"ieee 1481-1999\"\n*DESIGN \"ers_top\"\n*DATE \"\"\n*VENDOR \"\"\n*PROGRAM \"\""
 puts $fd "*VERSION \"\"\n*DESIGN_FLOW \"PIN_CAP NONE\"\n*DIVIDER /\n*DELIMITER :"
 puts $fd "*BUS_DELIMITER \[\]\n*T_UNIT 1 PS\n*C_UNIT 1 FF\n*R_UNIT 1 OHM\n*L_UNIT 1 HENRY\n"
+# A net that an assignment in a piece ties to a constant (no tie cell) has no driver, and every
+# pin on it, in every piece, has the constant's value; an undriven net has not.
+proc ers_constant { net } {
+  set const 1
+  set it [$net connected_pin_iterator]
+  while { [$it has_next] } {
+    if { [sta::pin_sim_logic_value [$it next]] ni {0 1} } {
+      set const 0
+    }
+  }
+  $it finish
+  return $const
+}
 set n_wires 0
+set n_const 0
 foreach name [lsort -unique $ers_nets] {
   set net [get_nets $name]
   set drvrs [sta::net_driver_pins $net]
+  if { [llength $drvrs] == 0 && [ers_constant $net] } {
+    # Nothing is timed on it: no star. A receiving piece's SPEF net on it makes a network
+    # that no driver takes.
+    incr n_const
+    continue
+  }
   if { [llength $drvrs] != 1 } {
     ers_error "net $name: [llength $drvrs] drivers"
     continue
@@ -278,7 +356,8 @@ foreach name [lsort -unique $ers_nets] {
   incr n_wires
 }
 close $fd
-puts "assembly: $n_wires nets between pieces, wire R $ers_wire_r ohm, C $ers_wire_c fF"
+puts "assembly: $n_wires nets between pieces, wire R $ers_wire_r ohm, C $ers_wire_c fF\
+  ($n_const more tied to a constant, no wire)"
 ers_quiet {^$} {
   read_spef $ers_out/top_wires.spef
 }
