@@ -134,6 +134,24 @@ Unbuilt features and checks
 Known weaknesses
 ----------------
 
+* Unit boundaries (architecture chapter, "Interfaces": registered outputs, and a ready used
+  combinationally by another unit only through a skid buffer), found by a review of every
+  stream boundary's port-to-port paths (Yosys on the enterprise parameters, generic gates, no
+  timing): the encoder's ``in.ready`` is logic of its input beat's profile field (the loaded
+  matrix's profile compared with ``in.ctx.prof``; in the wide form also ``sof`` and ``eof``),
+  and the packer takes it into its output control, so a path runs from the packer's output
+  register through the encoder and back into the packer in one cycle; the monitor's release
+  gate (``ers_dbg_halt``) drives ``rel_out.valid`` from ``rel_in.valid``, ``sof`` and the buffer
+  slot's decode and passes the payload as wires and ``rel_in.ready`` as an AND of the data
+  mover's ready, so the codeword buffer's output reaches the data mover's merge, byte packer and
+  write engine through it (the budgets' smallest capture margin is on that crossing); the
+  syndrome computer's ``out.ready`` is an AND of the erasure unit's and the rebuild unit's
+  readies (both registers or one gate from one) in the top's syndrome fork. Each is timed by
+  the budgets like any crossing (the boot layout of the encoder and the packer passed on them),
+  none has been changed: a skid at the encoder's input costs a cycle of encode latency (no
+  target); a skid at the release gate costs a cycle of decode latency, and the wide
+  configuration's worst latency at 128 cycles of read latency is at its limit of 48; a release
+  enable registered per buffer slot would not.
 * Wide configuration: the top-level benches run the cases listed in the test plan ("Wide
   configuration"): of the monitor, the rebuild path, RAM parity and the registers these are
   error injection over 32 lanes, halt readout, the trace trigger, the profile constants in the

@@ -39,7 +39,7 @@ bind ers_dbg ers_dbg_chk #(
     .rel_seq        (u_halt.rel_seq),
     .halt_seq       (u_halt.halt_seq),
     .halt_buf       (u_halt.halt_buf),
-    .inj_arm        (u_inj.arm),
+    .inj_arm        (u_inj.arm_s),
     .inj_sel        (u_inj.sel_now),
     .inj_fired      (u_inj.fired),
     .inj_changed    (u_inj.lane_hit != '0),

@@ -63,7 +63,7 @@ module ers_dbg_chk
     input logic [DBG_SEQ_W-1:0] halt_seq,
     input logic [BUF_SLOT_W-1:0] halt_buf,
     // injection stage
-    input logic inj_arm,
+    input logic inj_arm,  // the stage's armed shadow, which its selection uses
     input logic inj_sel,
     input logic inj_fired,
     input logic inj_changed,

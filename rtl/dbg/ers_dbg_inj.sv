@@ -5,9 +5,10 @@
 // with erase, its erasure flag set. One-shot mode: fired pulses at the selected codeword's first
 // beat and the monitor clears the arm bit. injected pulses (registered) for a codeword that got
 // at least one symbol changed.
-// The controls are sampled into shadow registers in every cycle that holds no beat waiting at
-// the input, so a beat offered and not yet taken is changed by the controls of the cycle it was
-// offered in. A register write reaches the stage one cycle after it lands.
+// The controls are sampled into shadow registers at the end of every cycle that holds no beat
+// waiting at the input (offered and not taken), so a beat is changed by the values the shadows
+// took before it was first offered, however long it waits. A register write reaches the
+// shadows one cycle after it lands.
 // Latency: one cycle. The selected beat is changed on its way into a two-entry skid buffer
 // (ers_skid), whose output register drives the decode fork: the selection compare, the lane
 // select and the XOR lie between the packer's output register and this stage's registers, and
