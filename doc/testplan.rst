@@ -467,6 +467,15 @@ test_dbg_trace_trigger       both   stop-on-uncorrectable trigger with TRC_POST 
 test_dbg_trace_drops         both   drop counting under a burst of trace events
 test_dbg_inject              both   error injection at the first and last lanes and beats, by tag
                                     and index, one-shot and every codeword: corrected and counted
+test_dbg_inject_stalls       both   error injection with the decode stream back-pressured to the
+                                    packer (W stalled in long and short stretches, B in long
+                                    ones, R gaps, a fixed read-ahead allowance; STALL_PACK shows
+                                    it): every codeword by tag at a middle beat, four rounds of
+                                    both fields, each followed by a job of another tag; by index
+                                    with ERASE at the last beat of GF(2^10); one-shot by index at
+                                    the first beat; codewords whose outcome changes if the
+                                    injection is lost, doubled, or on another beat, lane or
+                                    codeword; data, records, CW_INJECTED and ARM from the model
 test_dbg_halt                both   halt on failure: snapshot of syndromes, modified syndromes,
                                     locators and evaluator against galois; resume with nothing
                                     lost, duplicated or reordered
@@ -1154,7 +1163,7 @@ Monitor
 * counter snapshot racing increments (corner case): test_dbg_snapshot
 * trace wrap, stop-when-full, trigger, drops: test_dbg_trace_modes, test_dbg_trace_trigger,
   test_dbg_trace_drops
-* error injection: test_dbg_inject
+* error injection: test_dbg_inject; under back-pressure to the packer: test_dbg_inject_stalls
 * halt, readout, resume: test_dbg_halt
 * monitor registers and window: test_dbg_regs
 * profile constants through the window: test_dbg_prof_const

@@ -194,6 +194,10 @@ DBG_TESTS += [
     "tests.test_dbg_prof_const",
     "tests.test_dbg_stalls",
 ]
+# Error injection with the decode stream back-pressured to the packer (W and B stalled).
+DBG_TESTS += [
+    "tests.test_dbg_inject_stalls",
+]
 DBG_PERF_TESTS = [
     "tests.test_dbg_perf",
 ]
