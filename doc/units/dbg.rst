@@ -114,7 +114,8 @@ index      name                width  counts (one per event unless said otherwis
                                       overflow
 7          UNC_DEGREE_FAIL     32     the same, reason degree failure
 8          UNC_ROOT_COUNT      32     the same, reason root count
-9          CW_INJECTED         32     codewords into which the injection stage XORed a mask
+9          CW_INJECTED         32     codewords the injection stage changed (a lane's
+                                      symbol or erasure flag)
 10         RD_BEATS            32     AXI R handshakes (every stream, descriptors included)
 11         WR_BEATS            32     AXI W handshakes
 12         RD_ERR              32     R handshakes with RRESP SLVERR or DECERR
@@ -295,7 +296,9 @@ codeword index equals ``INJ_INDEX``. In the beat number ``INJ_BEAT`` of a select
 (beat 0 is the first, including the front-pad lanes), every lane ``l`` with ``INJ_LANES[l]``
 set and holding a codeword position (lane valid) gets its symbol XORed with ``INJ_SYM``
 (bits 9:8 ignored for GF(2^8) profiles) and, if ``INJ_CTRL.ERASE``, its erasure flag set. A
-codeword into which at least one lane was injected counts in ``CW_INJECTED``. With
+codeword in which the stage changed at least one lane counts in ``CW_INJECTED``: a lane of the
+beat was selected and the mask has a bit in the profile's field, or ``ERASE`` is set (a mask of
+zero, or of bits 9:8 only in GF(2^8), without ``ERASE`` changes nothing and is not counted). With
 ``INJ_CTRL.EVERY`` = 0 (one-shot) ``ARM`` clears at the first selected codeword's first beat;
 with ``EVERY`` = 1 every selected codeword is injected until software clears ``ARM``. A
 register write that lands at the end of cycle ``w`` reaches the shadow copies at the end of

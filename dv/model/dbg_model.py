@@ -805,14 +805,16 @@ def inject_codeword(prof, p_lanes, received, flags, lanes, beat, sym, erase):
     """The injection stage's effect on one selected codeword (transmission order): lane l of
     beat b holds position n+z-1-b*P-l, i.e. transmission index b*P+l-z, z = (-n) mod P; pad
     lanes (index < 0), punctured positions (index >= n-p) and beats past the codeword inject
-    nothing. Returns (received, flags, indices injected)."""
+    nothing; a mask with no bit in the profile's field and no erase changes nothing, so no
+    index is injected and the codeword does not count in CW_INJECTED. Returns (received,
+    flags, indices injected)."""
     z = (-prof.n) % p_lanes
     rx = list(received)
     fl = list(flags)
     hit = []
-    if beat >= (prof.n + z) // p_lanes:
-        return rx, fl, hit
     mask = sym & ((1 << prof.m) - 1)
+    if beat >= (prof.n + z) // p_lanes or (mask == 0 and not erase):
+        return rx, fl, hit
     for lane in range(p_lanes):
         if not lanes >> lane & 1:
             continue

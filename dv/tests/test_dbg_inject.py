@@ -8,6 +8,7 @@ least one injected lane:
     symbol; the first beat's last lane;
   * the last beat: its last lane (the last parity symbol) and its first lane;
   * a beat past the codeword's last (nothing injected, not counted);
+  * a GF(2^8) mask of bits 9:8 only (no lane changed, not counted);
   * ERASE: the injected lanes flagged as erasures (n_erasures counts them);
   * selection by tag with EVERY (every codeword of that job, none of another job), by codeword
     index, and one-shot (ARM clears after the first selected codeword, INJ_CTRL reads it);
@@ -101,6 +102,8 @@ class DbgInjectTest(ErsBaseTest):
         await run_case("beat past the codeword", 0, one, {"lanes": (1 << P) - 1,
                                                           "beat": lb + 1, "sym": 0x5A},
                        count_expected=0)
+        await run_case("a mask of bits 9:8 only in GF(2^8): nothing changed, not counted", 0,
+                       one, {"lanes": 0b11, "beat": 1, "sym": 0x300}, count_expected=0)
         await run_case("erase", 0, [codeword_plan(rng, p0, 1, 2)],
                        {"lanes": 0b1100, "beat": 5, "sym": 0x33, "erase": True})
         three = [codeword_plan(rng, p0, rng.randint(0, t - 1), 0) for _ in range(3)]
