@@ -373,7 +373,7 @@ Known weaknesses
   the Chien search's flag FIFO read address and -17.9 ps at the monitor's trace RAM data input
   (enterprise, each unit synthesized alone, ``make synth UNIT=...``): direct flop-to-macro paths
   left to the layout's hold repair (run on the boot units that were laid out, above).
-* Enterprise synthesis takes about 90 minutes of wall time (the present design: 91 minutes of
+* Enterprise synthesis takes about 90 minutes of wall time (the present design: 81 minutes of
   synthesis and timing; mostly single-threaded): the encoder's 16 x 32 matrix of
   variable multipliers is one module of about 175,000 cells that no hierarchy setting splits.
 * Gate level: the gate-level tests have no bound checkers and run with zero-delay cell models.
