@@ -3,11 +3,14 @@
 // then passes valid and ready unchanged. While halted, the halted codeword's first beat does not
 // leave. The release gate keeps the decision and release counts within the codewords that the
 // codeword buffer can hold. The injection stage changes nothing while injection is not armed
-// and no codeword is selected. The trace writes one holding register per cycle (one-hot) and
-// never while stopped or disabled; its window read never collides with a write. Discarded
-// codewords (context discard, or job slot failed in the decision handshake cycle or at the
-// encoder's last beat): such a decision counts in CW_DISCARDED and in no other decision
-// counter, never halts, and is traced as uncorrectable with reason UNC_DISCARDED and no counts;
+// and no codeword is selected; at its ports, every beat it takes leaves once, in order, after
+// one cycle or more, with at most two inside, and unchanged except in the lanes, by the mask and
+// with the erasure flags that its injection controls allow for that beat. The trace writes one
+// holding register per cycle (one-hot) and never while stopped or disabled; its window read
+// never collides with a write. Discarded codewords (context discard, or job slot failed in the
+// decision handshake cycle or at the encoder's last beat): such a decision counts in
+// CW_DISCARDED and in no other decision counter, never halts, and is traced as uncorrectable
+// with reason UNC_DISCARDED and no counts;
 // an encoder codeword counts in exactly one of CW_ENCODED and CW_DISCARDED. A rebuilt decision
 // never halts and counts in CW_REBUILT. Parity: the
 // injection broadcast loads exactly in the cycle after a PAR_INJ write with ARM, with the fields
@@ -20,6 +23,8 @@ module ers_dbg_chk
     parameter int N_SLOTS = 4,
     parameter int T_MAX = 16,
     parameter int N_INC = 49,  // increments of the 32-bit counter bank
+    parameter int P = 16,
+    parameter int N_PROFILES = 8,
     localparam int EV_W = 96,  // words 1..3 of a trace entry
     localparam int DEC_UNC_BIT = 64,  // decision entry: word 3 bit 0 uncorrectable
     localparam int DEC_NERR_LSB = 48  // word 2 bits 23:16 n_err, 31:24 n_era
@@ -67,6 +72,29 @@ module ers_dbg_chk
     input logic inj_sel,
     input logic inj_fired,
     input logic inj_changed,
+    // injection stage ports: decode stream in (packer) and out (fork), profile table
+    input logic inj_in_valid,
+    input logic inj_in_ready,
+    input logic [P-1:0][SYM_W-1:0] inj_in_sym,
+    input logic [P-1:0] inj_in_era,
+    input logic [P-1:0] inj_in_lvld,
+    input logic inj_in_sof,
+    input logic inj_in_eof,
+    input cw_ctx_t inj_in_ctx,
+    input logic inj_out_valid,
+    input logic inj_out_ready,
+    input logic [P-1:0][SYM_W-1:0] inj_out_sym,
+    input logic [P-1:0] inj_out_era,
+    input logic [P-1:0] inj_out_lvld,
+    input logic inj_out_sof,
+    input logic inj_out_eof,
+    input cw_ctx_t inj_out_ctx,
+    input prof_cfg_t [N_PROFILES-1:0] prof_cfg,
+    // the stage's shadows of INJ_BEAT, INJ_LANES, INJ_SYM and INJ_CTRL.ERASE (software state)
+    input logic [BEAT_W-1:0] inj_beat_s,
+    input logic [P-1:0] inj_lanes_s,
+    input logic [SYM_W-1:0] inj_sym_s,
+    input logic inj_erase_s,
     // trace
     input logic [7:0] trc_wr_sel,
     input logic trc_enable,
@@ -241,6 +269,189 @@ module ers_dbg_chk
   a_inj_fire_armed :
   assert property (@(posedge clk) disable iff (chk_off) inj_fired |-> inj_arm)
   else $error("ers_dbg: injection fired while not armed");
+
+  // ---------------------------------------------------------------- injection stage beats
+  // Checked from the stage's ports alone. The checker records every beat taken at the input
+  // (in.valid && in.ready) in a FIFO and pops it when a beat leaves at the output (out.valid &&
+  // out.ready); a beat taken in a cycle leaves in a later one, so a pop in the cycle of a push
+  // takes an older beat. With each beat the record keeps what its injection may do, from the
+  // controls in its handshake cycle (the shadows keep the values of the cycle in which it was
+  // first offered): the lanes INJ_LANES & lane_vld if its codeword was armed at its first beat
+  // (armed shadow set, not discarded) and the beat is number INJ_BEAT of the codeword (counted
+  // here from sof), else none; INJ_SYM in the profile's field (bits 9:8 cleared for GF(2^8));
+  // ERASE. The stage's selection by tag and index is not modelled: a codeword armed but not
+  // selected may leave unchanged, so an injection lost is the tests' to find.
+  localparam int INJ_DEPTH = 3;  // one over the stage's two entries: a third beat is seen
+  localparam int INJ_CNT_W = 2;
+
+  typedef struct packed {
+    logic [P-1:0][SYM_W-1:0] sym;
+    logic [P-1:0] era;
+    logic [P-1:0] lane_vld;
+    logic sof;
+    logic eof;
+    cw_ctx_t ctx;
+    logic [P-1:0] may;  // lanes the injection may change
+    logic [SYM_W-1:0] mask;  // INJ_SYM in the profile's field
+    logic erase;  // the injection may set erasure flags
+  } inj_rec_t;
+
+  inj_rec_t inj_rec[INJ_DEPTH];
+  inj_rec_t inj_new;
+  inj_rec_t inj_head;
+  logic [INJ_CNT_W-1:0] inj_wp;
+  logic [INJ_CNT_W-1:0] inj_rp;
+  logic [INJ_CNT_W-1:0] inj_cnt;  // beats inside the stage
+  logic inj_push;
+  logic inj_pop;
+  logic inj_in_fire;
+  logic inj_out_fire;
+  logic inj_armed_q;  // the codeword in progress at the input was armed at its first beat
+  logic inj_armed_now;
+  logic [BEAT_W-1:0] inj_bnum_q;  // beat number of the next input beat within its codeword
+  logic [BEAT_W-1:0] inj_bnum_now;
+  logic inj_gf10;
+  logic [P-1:0] inj_sym_chg;  // lanes whose symbol left changed
+  logic [P-1:0] inj_era_chg;  // lanes whose erasure flag left changed
+  logic [P-1:0] inj_sym_bad;  // changed by other than the mask
+  logic [P-1:0] inj_era_bad;  // flag cleared, or set without ERASE
+  logic inj_frame_eq;  // lane_vld, sof, eof and ctx left as they entered
+
+  assign inj_in_fire = inj_in_valid && inj_in_ready;
+  assign inj_out_fire = inj_out_valid && inj_out_ready;
+  assign inj_pop = inj_out_fire && (inj_cnt != '0);
+  assign inj_push = inj_in_fire && ((inj_cnt != INJ_CNT_W'(INJ_DEPTH)) || inj_pop);
+
+  assign inj_armed_now = inj_in_sof ? (inj_arm && !inj_in_ctx.discard) : inj_armed_q;
+  assign inj_bnum_now = inj_in_sof ? '0 : inj_bnum_q;
+
+  always_comb begin
+    inj_gf10 = 1'b0;
+    for (int p = 0; p < N_PROFILES; p++) begin
+      if (inj_in_ctx.prof == PROF_W'(p)) inj_gf10 = prof_cfg[p].field == FIELD_GF10;
+    end
+  end
+
+  always_comb begin
+    inj_new.sym = inj_in_sym;
+    inj_new.era = inj_in_era;
+    inj_new.lane_vld = inj_in_lvld;
+    inj_new.sof = inj_in_sof;
+    inj_new.eof = inj_in_eof;
+    inj_new.ctx = inj_in_ctx;
+    inj_new.may = (inj_armed_now && (inj_bnum_now == inj_beat_s)) ?
+        (inj_lanes_s & inj_in_lvld) : '0;
+    inj_new.mask = inj_gf10 ? inj_sym_s : {2'b00, inj_sym_s[GF8_M-1:0]};
+    inj_new.erase = inj_erase_s;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      inj_wp <= '0;
+      inj_rp <= '0;
+      inj_cnt <= '0;
+      inj_armed_q <= 1'b0;
+      inj_bnum_q <= '0;
+    end else begin
+      if (inj_push) begin
+        inj_wp <= (inj_wp == INJ_CNT_W'(INJ_DEPTH - 1)) ? '0 : inj_wp + INJ_CNT_W'(1);
+      end
+      if (inj_pop) begin
+        inj_rp <= (inj_rp == INJ_CNT_W'(INJ_DEPTH - 1)) ? '0 : inj_rp + INJ_CNT_W'(1);
+      end
+      inj_cnt <= inj_cnt + INJ_CNT_W'(inj_push) - INJ_CNT_W'(inj_pop);
+      if (inj_in_fire) begin
+        inj_armed_q <= inj_armed_now;
+        inj_bnum_q  <= inj_bnum_now + BEAT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inj_push) inj_rec[inj_wp] <= inj_new;
+  end
+
+  assign inj_head = inj_rec[inj_rp];
+
+  always_comb begin
+    for (int l = 0; l < P; l++) begin
+      inj_sym_chg[l] = inj_out_sym[l] != inj_head.sym[l];
+      inj_era_chg[l] = inj_out_era[l] != inj_head.era[l];
+      inj_sym_bad[l] = inj_sym_chg[l] && (inj_out_sym[l] != (inj_head.sym[l] ^ inj_head.mask));
+      inj_era_bad[l] = inj_era_chg[l] && (inj_head.era[l] || !inj_head.erase);
+    end
+  end
+
+  assign inj_frame_eq = (inj_out_lvld == inj_head.lane_vld) &&
+      (inj_out_sof == inj_head.sof) && (inj_out_eof == inj_head.eof) &&
+      (inj_out_ctx == inj_head.ctx);
+
+  // No beat leaves that was not taken: no duplicate, none made up.
+  a_inj_beat_taken :
+  assert property (@(posedge clk) disable iff (chk_off) inj_out_fire |-> (inj_cnt != '0))
+  else $error("ers_dbg: injection stage output beat that its input never took (duplicate)");
+
+  // At most two beats inside the stage (its output register and skid entry).
+  a_inj_occupancy :
+  assert property (@(posedge clk) disable iff (chk_off) inj_cnt <= INJ_CNT_W'(2))
+  else $error("ers_dbg: injection stage holds %0d beats", inj_cnt);
+
+  // One register stage: a beat inside is offered at the output (a beat lost leaves one inside
+  // with the output idle), and none is offered while the stage is empty.
+  a_inj_out_valid :
+  assert property (@(posedge clk) disable iff (chk_off) inj_out_valid == (inj_cnt != '0))
+  else $error("ers_dbg: injection stage out.valid %0b, %0d inside", inj_out_valid, inj_cnt);
+
+  // Full rate: the input takes a beat whenever fewer than two are inside.
+  a_inj_in_ready :
+  assert property (@(posedge clk) disable iff (chk_off) inj_in_ready == (inj_cnt < INJ_CNT_W'(2)))
+  else $error("ers_dbg: injection stage in.ready %0b, %0d inside", inj_in_ready, inj_cnt);
+
+  // In order, framing and context untouched: the beat leaving is the oldest taken.
+  a_inj_frame :
+  assert property (@(posedge clk) disable iff (chk_off) inj_pop |-> inj_frame_eq)
+  else $error("ers_dbg: injection stage beat out of order or lane_vld, sof, eof, ctx changed");
+
+  // Only the lanes the injection may change for this beat differ, symbol or erasure flag.
+  a_inj_lanes :
+  assert property (@(posedge clk) disable iff (chk_off) inj_pop |->
+      (((inj_sym_chg | inj_era_chg) & ~inj_head.may) == '0))
+  else
+    $error(
+        "ers_dbg: injection stage changed lanes %h, allowed %h",
+        inj_sym_chg | inj_era_chg,
+        inj_head.may
+    );
+
+  // A changed symbol differs by exactly the mask in the profile's field.
+  a_inj_sym :
+  assert property (@(posedge clk) disable iff (chk_off) inj_pop |-> (inj_sym_bad == '0))
+  else
+    $error(
+        "ers_dbg: injection stage lanes %h changed by other than %h", inj_sym_bad, inj_head.mask
+    );
+
+  // An erasure flag changes only from 0 to 1, and only with ERASE.
+  a_inj_era :
+  assert property (@(posedge clk) disable iff (chk_off) inj_pop |-> (inj_era_bad == '0))
+  else
+    $error(
+        "ers_dbg: injection stage erasure flags of lanes %h changed (erase %0b)",
+        inj_era_bad,
+        inj_head.erase
+    );
+
+  // A beat injected is injected in every lane it may change: each symbol XORed (when the mask
+  // has a bit in the field) and each erasure flag set (with ERASE); none is half done.
+  a_inj_whole :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (inj_pop && ((inj_sym_chg | inj_era_chg) != '0)) |->
+      ((inj_head.mask == '0) || (inj_sym_chg == inj_head.may)) &&
+      (!inj_head.erase || ((inj_out_era & inj_head.may) == inj_head.may)))
+  else
+    $error(
+        "ers_dbg: injection stage injected lanes %h of %h", inj_sym_chg | inj_era_chg, inj_head.may
+    );
 
   a_trc_onehot :
   assert property (@(posedge clk) disable iff (chk_off) $onehot0(trc_wr_sel))
