@@ -134,6 +134,12 @@ Unbuilt features and checks
 Known weaknesses
 ----------------
 
+* Lint: ``make lint`` reads the RTL of each configuration; the bound checkers (``dv/sva``) are
+  compiled by Verilator in the benches only. slang, run on them by hand, reports identifiers of
+  the register package used in ``ers_dbg_bind.sv`` as undeclared (``TEV_CW_DECISION``,
+  ``PINJ_ARM_BIT``, ``TRC_PERR_BIT``) and refuses ``$bits`` of hierarchical references in
+  ``ers_enc_bind.sv``, which Verilator accepts; Verilator -Wall warns on two width extensions
+  and an unused signal in ``ers_dbg_chk.sv``.
 * Unit boundaries (architecture chapter, "Interfaces": registered outputs, and a ready used
   combinationally by another unit only through a skid buffer), found by a review of every
   stream boundary's port-to-port paths (Yosys on the enterprise parameters, generic gates, no
