@@ -88,16 +88,16 @@ job slots (queue manager chapter).
 
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
 corner for setup, both corners for hold, before placement). Enterprise: the present design
-(`make synth CONFIG=enterprise`, 81 minutes of synthesis and timing). Boot: the present design (`make synth CONFIG=boot`, 27 minutes of synthesis and
+(`make synth CONFIG=enterprise`, 81 minutes of synthesis and timing). Boot: the present design (`make synth CONFIG=boot`, 13 minutes of synthesis and
 timing, the flow's synthesis step of `make pnr`; the constraints of `syn/ers.sdc` with a flop's
 launch as every port's minimum delay):
 
 | | enterprise | boot |
 |---|---|---|
-| core_clk 2.0 ns, worst setup slack | +271.4 ps (codeword buffer's output through the monitor's release gate into the write engine's data burst queue) | +453.3 ps (codeword buffer's output to the write engine's data burst queue) |
+| core_clk 2.0 ns, worst setup slack | +271.4 ps (codeword buffer's output through the monitor's release gate into the write engine's data burst queue) | +446.0 ps (the monitor's release gate to the write engine's data burst queue) |
 | reg_clk 10 ns, worst setup slack | +6620.3 ps | +6610.2 ps |
 | hold, slow / fast corner | -38.6 / -53.7 ps (data mover's reorder buffer macro data input, before hold repair) | -21.1 ps (the core reset synchronizer's first flop from its port) / -42.5 ps (codeword buffer macro address input), before hold repair |
-| cells, area | 1,079,171, 154,405 um2 | 330,563, 47,109 um2 |
+| cells, area | 1,079,171, 154,405 um2 | 330,704, 47,164 um2 |
 | RAM macros | fakeregfile_128x64 x19, fakeregfile_32x46 x11, fakeram7_256x32 x20 | fakeregfile_128x64 x8 |
 
 Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
@@ -106,16 +106,16 @@ Cells and area by unit (the codeword buffer's area is mostly its RAM macros):
 |---|---|---|
 | encoder (ers_enc) | 174,626, 22,012 | 14,760, 1,885 |
 | Chien search (ers_csee) | 188,275, 23,596 | 51,565, 6,439 |
-| monitor (ers_dbg) | 111,019, 22,656 | 46,067, 6,962 |
+| monitor (ers_dbg) | 111,019, 22,656 | 46,548, 7,052 |
 | data mover (ers_dm) | 84,171, 13,298 | 61,725, 8,543 |
 | solver bank (ers_kes_bank) | 77,428, 9,657 | 10,941, 1,396 |
-| erasure unit (ers_era) | 66,741, 8,275 | 16,856, 2,169 |
-| queue manager (ers_qm) | 50,193, 7,341 | 42,488, 5,972 |
+| erasure unit (ers_era) | 66,741, 8,275 | 16,918, 2,166 |
+| queue manager (ers_qm) | 50,193, 7,341 | 42,360, 5,964 |
 | rebuild unit (ers_rbd) | 193,865, 25,372 | 43,657, 5,637 |
 | profile unit (ers_prof) | 37,859, 6,024 | 7,437, 1,080 |
 | syndrome (ers_syn) | 31,047, 4,363 | 4,574, 625 |
-| packer and combiner (ers_rc) | 40,888, 5,373 | 13,506, 1,867 |
-| codeword buffer (ers_cbuf) | 16,934, 5,513 | 12,596, 3,879 |
+| packer and combiner (ers_rc) | 40,888, 5,373 | 13,277, 1,849 |
+| codeword buffer (ers_cbuf) | 16,934, 5,513 | 12,551, 3,873 |
 | errata merge (ers_cbuf_arb) | 3,303, 513 | 1,689, 261 |
 | register block (ers_regs) | 2,776, 407 | 2,656, 388 |
 | top-level glue | 46, 7 | 46, 7 (forks and reset synchronizers) |
