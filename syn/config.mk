@@ -66,6 +66,17 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* HB1xp*_
   X*xp*_ASAP7* SDF* ICG*
 export BUFFER_PORTS_ARGS = -buffer_cell BUFx2_ASAP7_75t_R
 endif
+# The errata merge's holding registers lose about 6 ps of hold slack at the fast corner between
+# the repair after global routing and the detailed route (5.1 ps after the repair, -0.9 ps
+# routed), so a second hold repair after the clock tree (syn/pnr/cts_hold.tcl) aims 12 ps above
+# zero; the flow's own repair to 12 ps stopped at its buffer limit (444 buffers, 2.8 ps, with
+# BUFx2 and with HB4xp67 alike), so the second repair may add buffers up to 40 % of the
+# instances.
+ifeq ($(UNIT),ers_cbuf_arb)
+export POST_CTS_TCL = $(ERS_ROOT)/syn/pnr/cts_hold.tcl
+export ERS_CTS_HOLD_MARGIN = 12
+export ERS_CTS_HOLD_BUFFERS = 40
+endif
 # The RAM macros have abstract views only: their cells stay empty in the merged GDS (the
 # platform allows this for fakeram alone; the codeword buffer's register-file macros need it).
 export GDS_ALLOW_EMPTY = fake.*
