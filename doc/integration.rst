@@ -93,8 +93,9 @@ lays it out in pieces, each unit and the top's own logic alone:
    library changes; the target also clears the synthesis results first when the parameter set,
    the source list, ``syn/config.mk`` or the synthesis hook changed (their sha256 and the
    sources', kept beside the results as ``inputs.sha256``, differs), so that no stale netlist
-   is laid out. Two runs of the boot synthesis of one design give the same netlist, byte for
-   byte (its sha256 below).
+   is laid out. The synthesis keeps no source positions (``SYNTH_REPEATABLE_BUILD``): two runs
+   of the boot synthesis of one design give the same netlist, byte for byte (its sha256 below),
+   also when its RTL differs in comments and line positions only.
 2. For each piece of ``PNR_UNITS``, in the order listed there (``ers_cbuf_arb``, ``ers_regs``,
    ``ers_top``, ``ers_syn``, ``ers_prof``, ``ers_kes_bank``, ``ers_cbuf``, ``ers_rc``,
    ``ers_enc``, ``ers_era``, ``ers_rbd``, ``ers_qm``, ``ers_dbg``, ``ers_csee``, ``ers_dm``; the
@@ -218,18 +219,19 @@ bits and 92 cells (46 of the top's own and 46 buffers between ports, 10.4 um2);
 lie within the die's width (about 8.5 um) of every cell. Its pins still say nothing of where
 the units are: the budgets' W, not this layout, stands for the wires of the assembly.
 
+Settings of ``syn/config.mk`` that hold for one piece only: the top's piece has a core of 25 %
+utilization (above); the codeword buffer's hold repair aims 15 ps above zero and may use the
+platform's HB4xp67 hold buffer; the errata merge's piece takes a second hold repair after the
+clock tree step (``syn/pnr/cts_hold.tcl``, the flow's hook ``POST_CTS_TCL``: 12 ps above zero,
+buffers up to 40 % of its instances), because its holding registers lose about 6 ps of hold
+slack at the fast corner in the detailed route and the flow's own repair to 12 ps stops at its
+buffer limit; ``syn/config.mk`` gives the figures of each.
+
 What has been run with these constraints: the budget step on the boot netlist of the whole
-top's synthesis (sha256 b92d570c...f8c3), and each of the fifteen pieces cut from it by
-``syn/pnr/unit.tcl`` and timed by OpenSTA with its budgets before layout (ideal clocks, no
-wire): the smallest capture margin is 47.3 ps (the data mover's dec_in.valid, through the
-monitor's release gate); every piece's worst setup slack at the slow corner is positive, from
-14.5 ps (the monitor, a feedthrough of its injection stage) and 24.2 ps (the encoder's input
-ready) to 117.6 ps (the syndrome computer), the constraint check of every piece is clean, and
-the worst hold slack at the fast corner is negative in every piece (-3.0 to -42.5 ps, before
-the layout's hold repair). The top's piece (82 port bits, 92 cells) had a worst setup slack of
-51.5 ps before layout. The pieces laid out from that netlist are in the README's layout table
-("What works now (release 1.0 scope)"); the monitor's feedthrough of its injection stage, 14.5
-ps before layout, fails after it.
+top's synthesis (sha256 de0245b6...03f5): every pin has a budget and the smallest capture
+margin is 63.2 ps (the data mover's ``dec_in.valid``, through the monitor's release gate); the
+pieces laid out from that netlist are in the README's layout table ("What works now (release
+1.0 scope)").
 
 The assembly check, ``syn/pnr/assembly.tcl`` (OpenSTA, ``sta -no_init -exit``; ``make pnr`` runs
 it after the summary, its log in ``assembly/`` of the pnr folder, and fails unless it passes),

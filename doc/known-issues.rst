@@ -113,12 +113,13 @@ Unbuilt features and checks
   change when another unit's did (between three runs of the boot synthesis whose RTL differed
   only in the write engine and then in the top's fork, the queue manager, the monitor, the
   codeword buffer and the packer and combiner changed, the other units did not), so a piece's
-  layout holds only for the netlist it was cut from, and any RTL change calls for every piece
-  to be laid out again from one new synthesis. The same design gives the same netlist: two
-  runs of the boot synthesis from two clones in two folders, on 8 and 4 cores, wrote the same
-  file byte for byte (sha256 b92d570c...f8c3), so pieces laid out in several runs of the
-  target's steps from that netlist belong to one design (the summary checks each piece's
-  netlist hash).
+  layout holds only for the netlist it was cut from, and any change of the RTL's logic calls
+  for every piece to be laid out again from one new synthesis. The same design gives the same
+  netlist: the synthesis keeps no source positions (``SYNTH_REPEATABLE_BUILD``), and two runs
+  of the boot synthesis from two clones whose RTL differed in comments and line positions only
+  wrote the same file byte for byte (sha256 de0245b6...03f5), so pieces laid out in several
+  runs of the target's steps from that netlist belong to one design (the summary checks each
+  piece's netlist hash).
 * Layout: the wires of the assembly are laid out by no piece. A wire between units is timed by
   the budgets' allowance W = 100 ps at each crossing; a wire from a unit to a port of
   ``ers_top`` by the capture margin against the port's 30 % (937.3 ps at the least). The
