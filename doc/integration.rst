@@ -155,13 +155,13 @@ between the units and the buffers and the top's own logic on it, which the whole
 layout does not have. f(p) is the number of units that the paths to p pass
 through from an input to an output (c - 1 at an input, c at an output), and F = 50 ps each
 one's allowance for its own boundary: a piece sees a BUFx2 driving its inputs and 2 fF on its
-outputs, which lengthen a feedthrough's short path (the monitor's lane and context fields) past
-any share of the whole top's delay. A pin that only a constant reaches counts as valid at the
-edge (a = 0). The budget file (``budget.txt`` in the pnr folder) holds a line per pin; the
-piece that drives the pin has the output delay period - 50 ps - t(p) there, the piece that
-receives it the input delay t(p), and the top's piece has the same t at its port
-``u_<unit>.<pin>``, so that the two sides of every boundary add up to the period and the clock
-uncertainty (50 ps) is counted once along a path, at the flop that captures the data. Each
+outputs, which lengthen a feedthrough's short path (the monitor's release gate: its lane and
+context fields) past any share of the whole top's delay. A pin that only a constant reaches
+counts as valid at the edge (a = 0). The budget file (``budget.txt`` in the pnr folder) holds
+a line per pin; the piece that drives the pin has the output delay period - 50 ps - t(p) there,
+the piece that receives it the input delay t(p), and the top's piece has the same t at its
+port ``u_<unit>.<pin>``, so that the two sides of every boundary add up to the period and the
+clock uncertainty (50 ps) is counted once along a path, at the flop that captures the data. Each
 pin's capture margin is r(p) - t(p), r(p) the whole top's required time at the driving pin:
 every path from p meets its capture when every piece meets its budgets. The step fails if a
 pin has no budget or a margin below zero, and the target stops; its report (``budget.rpt``)

@@ -86,29 +86,15 @@ Unbuilt features and checks
   one small piece only (its detailed route holds 15 to 20 GB): the three such pieces left take
   about nine hours. ``make synth CONFIG=enterprise`` of the present design meets both clocks
   before placement (README).
-* Layout: the monitor's piece (``ers_dbg``) fails setup at the slow corner by 35.5 ps (20
-  endpoints, total -243 ps; no DRC violation, hold met): every failing endpoint is an output of
-  the decode stream through its error-injection stage, which is combinational between the
-  packer's output register and the decode fork's units (no latency of its own); the path from
-  the beat's context field through the codeword-selection compare and the lane select to
-  ``dec_out.era`` takes 607 ps in the layout against the 572 ps that its budget gives it (the
-  whole top's delay of the path plus the feedthrough allowance F = 50 ps; 14.5 ps of slack before
-  layout). In the assembly check every path through the stage meets setup (the assembly's worst
-  setup slack is 181.5 ps) and the worst of them have 150 ps or more of margin at their pins (the
-  packer launches the stream 182 ps before its budget), so the budget's split, not the assembled
-  path, fails. What is left: the selection taken out of the beat's path (decided from the packer's
-  state a cycle ahead, or a register stage) or a feedthrough allowance that grows with the
-  logic; either changes the netlist or the budgets, and every piece is then laid out again.
-* Layout: the assembly check stops with an error of its own on the present pieces: the net of
-  the packer's output ``dec_out.ctx[1]`` (u_rc/output670) has parasitics that miss a load. The
-  monitor's routed netlist joins that bit of its input ``pk_dec.ctx`` to its output
-  ``dec_out.ctx`` by a plain assignment, a wire with no cell (the one such assignment in the
-  pieces laid out), so two nets of the top are one, which the check's joining of each net's
-  parasitics does not handle; its figures (integration guide, "Layout") are partial.
 * Layout: the codeword buffer's piece may use the platform's HB4xp67 hold buffer, which the
   platform's list of cells not to use excludes with every reduced-drive cell (``syn/config.mk``
   gives the reason: with BUFx2 alone its hold repair needs more buffers than the repair
   allows); its layout has no DRC violation.
+* Layout: the errata merge's piece takes a second hold repair after the clock tree step, to
+  12 ps above zero with buffers up to 40 % of its instances (``syn/pnr/cts_hold.tcl``;
+  ``syn/config.mk`` gives the reason: with the flow's one repair to 5 ps its routed hold slack
+  at the fast corner was -0.9 ps, and the flow's repair to 12 ps stops at its limit of 20 %);
+  the second repair added 245 hold buffers to the first one's 380 in a piece of 1,689 cells.
 * Layout: the whole-top synthesis does not give the same netlist of a unit whose RTL did not
   change when another unit's did (between three runs of the boot synthesis whose RTL differed
   only in the write engine and then in the top's fork, the queue manager, the monitor, the
@@ -154,7 +140,9 @@ Known weaknesses
   write engine through it (the budgets' smallest capture margin is on that crossing); the
   syndrome computer's ``out.ready`` is an AND of the erasure unit's and the rebuild unit's
   readies (both registers or one gate from one) in the top's syndrome fork. Each is timed by
-  the budgets like any crossing (the boot layout of the encoder and the packer passed on them),
+  the budgets like any crossing (the boot layouts of the encoder, the packer and the monitor
+  pass on them, with the encoder's and the monitor's smallest setup slacks at the slow corner,
+  6.5 ps and 4.6 ps, on the encoder's ready and the release gate's outputs),
   none has been changed: a skid at the encoder's input costs a cycle of encode latency (no
   target); a skid at the release gate costs a cycle of decode latency, and the wide
   configuration's worst latency at 128 cycles of read latency is at its limit of 48; a release
@@ -325,8 +313,8 @@ Known weaknesses
   macros (no user does this).
 * Queue manager: dispatch runs at most once every three cycles. The rate of one-codeword jobs
   is bounded by the four job slots over a slot's life of about 95 cycles from grant to take
-  (read, decode pipeline, write and B responses, which the retire rule makes inherent): 41.8
-  completions per 1,000 cycles and 10.67 input bytes per cycle over 256 RS(255,239) jobs on
+  (read, decode pipeline, write and B responses, which the retire rule makes inherent): 40.6
+  completions per 1,000 cycles and 10.35 input bytes per cycle over 256 RS(255,239) jobs on
   eight queues (``make test``, ``top_enterprise_perf``, ``DecJobRateTest``; a measurement, the
   specification sets no target).
 * Boot area of the control units: after their cuts the data mover, the monitor and the queue

@@ -654,12 +654,12 @@ the same way, RS(255,223) with 16 errors in each of 64 codewords at 28 input byt
 more, and the rebuild of RS(255,223) with 32 erased positions at twice its enterprise target
 (14), 28 input bytes per cycle or more.
 
-Last wide run (``make test`` in ``.ci/run`` on a clean clone, eight cores): top_wide_main 14
-of 14, top_wide_errors 3 of 3 and top_wide_perf 10 of 10 passed. RS(255,239) decode 31.45,
-31.32 and 28.04 input B/cycle at memory read latencies 2, 64 and 128, read busy 98.3, 97.9 and
-87.6 %, latency worst of 64 44, 46 and 48 cycles (isolated 37 at each). RS(255,223) with 16
-errors a codeword 31.45 input B/cycle. Encode 31.94 and 31.03 B/cycle at latencies 2 and 128.
-RS(528,514) 32.0 at 2 and 128; three-read combine 10.14 output B/cycle.
+Last wide run of the performance bench (``make test``, eight cores, the present design with
+the injection stage's register stage): RS(255,239) decode 31.39, 31.57 and 31.69 input B/cycle
+at memory read latencies 2, 64 and 128, read busy 98.1, 98.7 and 99.0 %, latency worst of 64
+44, 46 and 48 cycles (isolated 38 at each). RS(255,223) with 16 errors a codeword 31.39 input
+B/cycle. Encode 31.94 B/cycle at latencies 2 and 128. RS(528,514) 32.0 at 2 and 128;
+three-read combine 10.13 output B/cycle.
 
 Run of the four wide benches with the register, monitor, rebuild and RAM parity cases above
 (``make test`` in ``.ci/run`` on a clean clone, eight cores): top_wide_main 16 of 16,
