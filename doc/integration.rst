@@ -241,24 +241,26 @@ netlist and parasitics (``6_final.v``, ``6_final.spef`` at its instance; the top
 the whole top's own cells), the others as synthesized (no parasitics, no clock tree). What it
 does not model: the wires between pieces have no parasitics (a star of zero resistors, or of
 ``ERS_WIRE_R`` ohm and ``ERS_WIRE_C`` fF, joins each net's parts in the pieces and its other
-pins into one network; where the pieces lie is not known), coupling capacitances are grounded,
+pins into one network; where the pieces lie is not known; a net that an assignment inside a
+piece joins to another, a port driven straight by a port, is one net with one star, so the
+wire through the piece counts only as far as the piece's parasitics have it, and a net that a
+piece ties to a constant has no wire), coupling capacitances are grounded,
 and the assembled clock tree is a model: at each corner each clock port's wire to a laid-out
 piece gets minus the piece's insertion delay at its reference flop, so that all reference flops
 take the late clock edge at one time, as the budgets assume, the time from which
 ``syn/ers.sdc`` times the ports of ``ers_top``. It reports the worst setup and hold slack per
 corner, the worst path into each laid-out piece, the worst paths between pieces, and for the
 worst setup paths each unit pin crossed against its budget; its last line is ``PASS`` only with
-every piece laid out and no negative slack, and ``ERROR`` where a net's parasitics miss a load.
-Run on the present boot netlist with ten pieces laid out (``ers_cbuf_arb``, ``ers_regs``,
-``ers_top``, ``ers_syn``, ``ers_kes_bank``, ``ers_cbuf``, ``ers_rc``, ``ers_enc``, ``ers_dbg``,
-``ers_csee``) and the rest as synthesized (about 5 minutes), it ends in ``ERROR``: the net of
-the packer's output ``dec_out.ctx[1]`` has parasitics that miss a load (known-issues list). Its
-figures: insertion delays at the reference flops 52.6 (``ers_top``) to 221.2 ps (``ers_dbg``)
-at the slow corner, 25.7 to 127.1 ps at the fast; worst setup slack 181.5 ps at the slow
-corner (inside ``ers_cbuf``) and 976.1 ps at the fast; worst hold slack 10.9 ps at the slow
-corner and -3.2 ps at the fast, both in units as synthesized (no hold repair); on paths with a
-laid-out end the worst hold slack is 13.0 ps (a reset input into its synchronizer). The
-monitor's decode-stream paths, which fail its piece's budgets, meet setup in the assembly.
+every piece laid out and no negative slack, ``FAIL`` with a negative slack, ``INCOMPLETE`` with
+a piece not laid out, and ``ERROR`` where a file or check fails or a net's parasitics miss a
+load. Run on the present boot netlist with all fifteen pieces laid out (above; about 5
+minutes), it passes: insertion delays at the reference flops 53.1 (``ers_top``) to 248.0 ps
+(``ers_dm``) at the slow corner, 25.9 to 140.9 ps at the fast; worst setup slack 72.5 ps at the
+slow corner (inside ``ers_cbuf``, a RAM macro's data input) and 896.6 ps at the fast (a port of
+``ers_top`` into ``ers_dm``); worst hold slack 41.1 ps at the slow corner (the reset input into
+its synchronizer) and 0.6 ps at the fast (inside ``ers_dbg``); between pieces the worst setup
+slack is 307.6 ps (``ers_prof`` to ``ers_qm``) and the worst hold slack 13.1 ps at the fast
+corner (the same reset input).
 
 Gate-level tests (make gate)
 ----------------------------

@@ -77,15 +77,12 @@ Unbuilt features and checks
   run (interfaces sized by T_MAX) and the data mover's through its plain-port form
   ``ers_dm_flat`` are figures of the wide units; the packer and the profile unit refuse such a
   run at elaboration. The wide configuration is not laid out.
-* Release sign-off is not complete. ``make pnr`` (boot, fifteen pieces; integration guide,
-  "Layout") has laid out twelve of the fifteen pieces from the present boot netlist (sha256
-  b92d570c...f8c3): eleven pass and the monitor fails (below; README, "What works now (release
-  1.0 scope)", layout table); the rebuild unit, the queue manager and the data mover have not
-  been laid out from it, so the target's summary and its assembly check have not
-  passed. A piece past 40,000 cells takes about three hours on eight cores and may run beside
-  one small piece only (its detailed route holds 15 to 20 GB): the three such pieces left take
-  about nine hours. ``make synth CONFIG=enterprise`` of the present design meets both clocks
-  before placement (README).
+* Layout: the release sign-off ran ``make pnr``'s steps with the target's own commands (its
+  synthesis, the budget step, each piece's cut and flow, the summary, the assembly check) in two
+  lanes, one piece past 40,000 cells at a time beside one small piece, not as one run of the
+  target, whose loop lays the pieces out one after another (about 8 hours on eight cores); the
+  summary and the assembly check read the pieces of those runs, all cut from one netlist (its
+  hash checked in every piece).
 * Layout: the codeword buffer's piece may use the platform's HB4xp67 hold buffer, which the
   platform's list of cells not to use excludes with every reduced-drive cell (``syn/config.mk``
   gives the reason: with BUFx2 alone its hold repair needs more buffers than the repair
@@ -112,7 +109,7 @@ Unbuilt features and checks
   assembly check (integration guide, "Layout") joins the pieces' parasitics but gives those
   wires none, and models the assembled clock tree as one that brings every piece's reference
   flop, and the logic outside the engine, the clock edge at one time; no such tree is built
-  (the pieces' insertion delays at their reference flops differ by up to about 160 ps at the
+  (the pieces' insertion delays at their reference flops differ by up to about 195 ps at the
   slow corner).
 * Two of the thirty mutants (c04, c05) are waived with an argument, not proved: each depends on
   other units' behaviour, which an equivalence check of the one module cannot see (the table's

@@ -88,9 +88,10 @@ job slots (queue manager chapter).
 
 Measured by `make synth CONFIG=<name>` (stock-flow synthesis on ASAP7, OpenSTA at the slow
 corner for setup, both corners for hold, before placement). Enterprise: the present design
-(`make synth CONFIG=enterprise`, 81 minutes of synthesis and timing). Boot: the present design (`make synth CONFIG=boot`, 13 minutes of synthesis and
-timing, the flow's synthesis step of `make pnr`; the constraints of `syn/ers.sdc` with a flop's
-launch as every port's minimum delay):
+(`make synth CONFIG=enterprise`, 81 minutes of synthesis and timing). Boot: the present design
+(`make synth CONFIG=boot`, 13 minutes of synthesis and timing, the flow's synthesis step of
+`make pnr`; the constraints of `syn/ers.sdc` with a flop's launch as every port's minimum
+delay):
 
 | | enterprise | boot |
 |---|---|---|
@@ -131,46 +132,49 @@ synchronizers, the forks and the parity gates, with every unit cut out and the w
 units left to the assembly), each from `syn/config.mk` and `syn/ers.sdc`, with per-pin budgets
 taken from the whole top's timing (`syn/pnr/budget.tcl`) that add up to the period along every
 path between units, a flop's launch as the minimum delays, and each piece's unit pins timed
-from one of its own flops (integration guide, "Layout"). Release sign-off is not complete. The
-boot netlist of the present design (sha256 b92d570c...f8c3; two runs of the synthesis gave it
-byte for byte) passes the budget step (smallest capture margin 47.3 ps), and the table gives
-each piece laid out from it with the present constraints (`make pnr`'s steps, piece by piece,
-read by `syn/pnr/summary.py`; slack in ps; a pass has its flow ended with status 0, every net
-routed, no detailed-router DRC violation, no negative slack, no slew, capacitance or fanout
-violation and an empty constraint check; the clock latency is the latest arrival at the
-piece's flops):
+from one of its own flops (integration guide, "Layout"). The boot netlist of the present design
+(sha256 de0245b6...03f5; two runs of the synthesis, from RTL that differed in comments only,
+gave it byte for byte) passes the budget step (smallest capture margin 63.2 ps), and the table
+gives each piece laid out from it (`make pnr`'s steps, piece by piece, read by
+`syn/pnr/summary.py`; slack in ps; a pass has its flow ended with status 0, every net routed,
+no detailed-router DRC violation, no negative slack, no slew, capacitance or fanout violation
+and an empty constraint check; the clock latency is the latest arrival at the piece's flops):
 
 | piece | cells (synthesis) | nets routed | WC setup / hold | BC setup / hold | clock latency, ps | result |
 |---|---|---|---|---|---|---|
-| ers_cbuf_arb | 1,689 | 2,630 | 73.6 / 26.9 | 150.7 / 2.8 | core 145.6 | pass (DRC 0, unrouted 0) |
-| ers_regs | 2,656 | 3,709 | 68.3 / 38.3 | 151.8 / 3.6 | core 137.5 reg 147.2 | pass (DRC 0, unrouted 0) |
-| ers_top | 46 | 159 | 21.3 / 30.6 | 64.0 / 9.1 | core 58.7 reg 54.6 | pass (DRC 0, unrouted 0) |
+| ers_cbuf_arb | 1,689 | 2,834 | 73.3 / 38.1 | 149.8 / 8.9 | core 150.1 | pass (DRC 0, unrouted 0) |
+| ers_regs | 2,656 | 3,703 | 66.7 / 37.3 | 149.4 / 3.7 | core 136.6 reg 144.6 | pass (DRC 0, unrouted 0) |
+| ers_top | 46 | 159 | 21.9 / 30.6 | 64.2 / 9.3 | core 59.0 reg 53.3 | pass (DRC 0, unrouted 0) |
 | ers_syn | 4,574 | 5,016 | 75.7 / 36.0 | 154.6 / 4.0 | core 150.9 | pass (DRC 0, unrouted 0) |
-| ers_prof | 7,437 | 8,355 | 66.1 / 47.1 | 149.4 / 4.2 | core 151.9 | pass (DRC 0, unrouted 0) |
-| ers_kes_bank | 10,941 | 11,226 | 65.8 / 26.5 | 149.0 / 2.6 | core 143.2 | pass (DRC 0, unrouted 0) |
-| ers_cbuf | 12,596 | 14,576 | 15.3 / 51.4 | 143.1 / 12.8 | core 248.4 | pass (DRC 0, unrouted 0) |
-| ers_rc | 13,506 | 15,966 | 50.5 / 30.6 | 143.6 / 2.4 | core 200.8 | pass (DRC 0, unrouted 0) |
-| ers_enc | 14,760 | 14,712 | 7.3 / 31.6 | 108.5 / 2.8 | core 164.8 | pass (DRC 0, unrouted 0) |
-| ers_era | 16,856 | 16,855 | 49.8 / 31.6 | 139.8 / 1.6 | core 191.3 | pass (DRC 0, unrouted 0) |
-| ers_rbd | 43,657 | | | | | not laid out from this netlist |
-| ers_qm | 42,488 | | | | | not laid out from this netlist |
-| ers_dbg | 46,067 | 51,540 | -35.5 / 11.3 | 24.7 / 0.4 | core 298.0 | fail: WC setup -35.5 ps at 20 outputs of its decode stream (total -243 ps); DRC 0, unrouted 0 |
-| ers_csee | 51,565 | 51,651 | 38.1 / 43.0 | 160.0 / 1.8 | core 268.6 | pass (DRC 0, unrouted 0) |
-| ers_dm | 61,725 | | | | | not laid out from this netlist |
+| ers_prof | 7,437 | 8,358 | 64.7 / 46.9 | 151.1 / 4.3 | core 148.7 | pass (DRC 0, unrouted 0) |
+| ers_kes_bank | 10,941 | 11,301 | 63.2 / 56.4 | 148.0 / 4.6 | core 142.8 | pass (DRC 0, unrouted 0) |
+| ers_cbuf | 12,551 | 14,624 | 19.3 / 58.7 | 132.4 / 11.3 | core 258.8 | pass (DRC 0, unrouted 0) |
+| ers_rc | 13,277 | 15,979 | 46.0 / 34.3 | 126.4 / 1.9 | core 220.0 | pass (DRC 0, unrouted 0) |
+| ers_enc | 14,760 | 14,692 | 6.5 / 33.1 | 108.1 / 4.1 | core 166.7 | pass (DRC 0, unrouted 0) |
+| ers_era | 16,918 | 16,864 | 51.3 / 28.5 | 145.0 / 2.8 | core 190.6 | pass (DRC 0, unrouted 0) |
+| ers_rbd | 43,657 | 43,866 | 49.3 / 27.2 | 147.1 / 1.5 | core 273.1 | pass (DRC 0, unrouted 0) |
+| ers_qm | 42,360 | 46,834 | 10.4 / 45.7 | 139.4 / 1.7 | core 287.5 | pass (DRC 0, unrouted 0) |
+| ers_dbg | 46,548 | 52,837 | 4.6 / 23.3 | 34.4 / 0.4 | core 301.6 | pass (DRC 0, unrouted 0) |
+| ers_csee | 51,565 | 51,712 | 19.2 / 39.7 | 148.1 / 0.8 | core 266.6 | pass (DRC 0, unrouted 0) |
+| ers_dm | 61,725 | 67,734 | 21.4 / 33.1 | 124.8 / 3.0 | core 343.4 | pass (DRC 0, unrouted 0) |
 
-Eleven pieces pass (`syn/pnr/summary.py`), the Chien search among them (2 h 54 min); the monitor
-fails at the slow corner by 35.5 ps (its injection stage's feedthrough, known-issues list), and
-three pieces have not been laid out from this netlist. The six pieces laid out in this table and
-also from an earlier synthesis of the same design (errata merge, register block, syndrome
-computer, profile unit, solver bank, erasure unit) gave the same figures in both; the data mover
-passed from that earlier netlist, whose hash was not recorded, and is not counted here. The
-assembly check of `make pnr` (`syn/pnr/assembly.tcl`), run on ten of the pieces laid out (all but
-the profile unit and the erasure unit) and the rest as synthesized, stops with an error of its own
-(one net of the packer whose parasitics miss a load); its figures are in the integration guide
-("Layout"). The pieces past 40,000 cells take about three hours each on eight cores, with at most
-one small piece beside them (their detailed route holds 15 to 20 GB).
+All fifteen pieces pass (`syn/pnr/summary.py` over the fifteen: every piece of one netlist); the
+monitor's smallest setup slack (4.6 ps at the slow corner) and the encoder's (6.5 ps) are on the
+release gate's outputs and the encoder's input ready (known-issues list, unit boundaries). The
+pieces past 40,000 cells took 44 minutes (the rebuild unit) to 77 minutes (the monitor) each on
+eight cores, one at a time with at most one small piece beside them (their detailed route holds 15
+to 20 GB); the fifteen took 5 hours of wall time in those two lanes. The errata merge's piece
+passes with a second hold repair after its clock tree (integration guide, "Layout"). The assembly
+check of `make pnr` (`syn/pnr/assembly.tcl`: the whole top with every piece's routed netlist and
+parasitics, both corners) passes: worst slack 72.5 ps setup at the slow corner, 0.6 ps hold at the
+fast, 307.6 ps setup and 13.1 ps hold between pieces (integration guide, "Layout"). With `make
+gate` below and `make synth CONFIG=enterprise` above, the release sign-off of the requirements has
+passed on this netlist. `make pnr`'s steps were run with the target's own commands (its synthesis,
+the budget step, each piece's cut and flow, the summary over the fifteen, the assembly check), the
+pieces in the two lanes above instead of one after another as a single run of the target lays them
+out.
 
-`make gate` on this netlist passes (1,044 s): the reset test (from X in Icarus the netlist
+`make gate` on this netlist passes (633 s): the reset test (from X in Icarus the netlist
 leaves reset with every control output known, 14 outputs, 400 cycles) and the top-level tests
 `DecSingleTest` and `EncSingleTest` started from X, every byte, record and completion checked
 (5,615 core cycles).
@@ -212,7 +216,7 @@ figure of the performance table was unchanged with parity in (bench `top_enterpr
 before the rebuild path: decode 15.44 / 15.50 / 14.64 B/cycle at read latency 2 / 64 / 128,
 worst latency 39 / 40 / 43 cycles, encode 15.95 / 15.48, RS(528,514) 16.0, combine 5.18, job
 rate 10.67 B/cycle). Cost by `make synth CONFIG=<name> UNIT=<unit>` (before placement, without
-and with parity):
+and with parity; measured on the monitor before its injection stage had its register stage):
 
 | unit | configuration | cells | area, um2 | worst setup slack, ps |
 |---|---|---|---|---|
