@@ -36,8 +36,9 @@ The two clocks are asynchronous to each other, at any ratio of their frequencies
 is inside ``ers_regs`` through the common synchronizer cells (``ers_sync2``,
 ``ers_cdc_handshake``, ``ers_rst_sync``). At 500 and 100 MHz, the synthesis before placement of
 boot and of enterprise (the present design) has positive setup slack at
-both clocks (``make synth``; hold is left to the layout's repair); the layout, and with it
-release sign-off, is not complete (README, "What works now (release 1.0 scope)", layout table).
+both clocks (``make synth``; hold is left to the layout's repair), and the boot layout's fifteen
+pieces and their assembly meet both clocks at both corners (README, "What works now (release
+1.0 scope)", layout table).
 Each reset input is synchronized in its own domain; assert both resets together, for at least
 three cycles of the slower clock. Either reset may also be asserted alone, for at least three
 cycles of the slower clock, with the outcome that the register block's chapter gives. After
