@@ -181,13 +181,13 @@ leaves reset with every control output known, 14 outputs, 400 cycles) and the to
 
 Measured by `make formal`: SymbiYosys proves the FIFO, skid buffer, both arbiters, the credit
 counter (the write engine's outstanding writes) and the monitor's saturating counter bank; the
-same properties hold in Verilator. Measured by `make coverage` after `make test` (439 test
-cases, the wide benches included: 436 passed, three known failures, listed in the known-issues
-list): RTL lines 99.1% (4,976 of 5,022), branches 99.0% (41,797 of 42,199; limit 90%), 92 cover
+same properties hold in Verilator. Measured by `make coverage` after `make test` (441 test
+cases, the wide benches included: 438 passed, three known failures, listed in the known-issues
+list): RTL lines 99.1% (4,976 of 5,022), branches 99.1% (41,800 of 42,199; limit 90%), 92 cover
 points of the test plan, two of them short of a case through the known failing tests. Measured
 by `make mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived
-with a reason. `.ci/run` on a clean clone with an empty HOME passed in 25 minutes 46 s on an
-eight-core machine (the present suite of 439 cases). Pinned to two cores, a suite of 420 cases
+with a reason. `.ci/run` on a clean clone with an empty HOME passed in 18 minutes 10 s on an
+eight-core machine (the present suite of 441 cases). Pinned to two cores, a suite of 420 cases
 passed in 85 minutes 42 s with the run-time cuts of the integration guide ("Continuous
 integration"); the present suite has not been timed on two cores.
 
