@@ -321,6 +321,11 @@ test"), ``make lint elab formal test coverage mutants``, whose targets run one a
 CI's limit is 120 minutes, and a CI machine may have two cores; the aim is at most 90 minutes
 there.
 
+Two-core figure of the present suite of 441 test cases: a clean clone with an empty HOME, the
+whole run pinned to two cores of an otherwise idle eight-core machine (``taskset -c 0,1``),
+passed in 39 minutes 4 s of wall time (2,344 s; ``make mutants`` 660 s of it), with the run-time
+cuts below. Earlier figures, of smaller suites on a busier machine:
+
 Two-core figure of a suite of 404 test cases (the wide configuration included), without the
 run-time cuts below (lint, elab and formal before the test run): a clean clone with an empty
 HOME, the whole run pinned to two cores (``taskset -c 6,7``), took 90 minutes 43 s of wall time

@@ -187,9 +187,9 @@ list): RTL lines 99.1% (4,976 of 5,022), branches 99.1% (41,800 of 42,199; limit
 points of the test plan, two of them short of a case through the known failing tests. Measured
 by `make mutants`: of the 30 planted bugs, 27 killed, one proved equivalent with eqy, two waived
 with a reason. `.ci/run` on a clean clone with an empty HOME passed in 18 minutes 10 s on an
-eight-core machine (the present suite of 441 cases). Pinned to two cores, a suite of 420 cases
-passed in 85 minutes 42 s with the run-time cuts of the integration guide ("Continuous
-integration"); the present suite has not been timed on two cores.
+eight-core machine (the present suite of 441 cases), and in 39 minutes 4 s pinned to two of
+its cores (`taskset -c 0,1`, the machine otherwise idle; integration guide, "Continuous
+integration").
 
 ## Next-release features landed
 
