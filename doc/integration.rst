@@ -324,7 +324,7 @@ there.
 Two-core figure of the present suite of 441 test cases: a clean clone with an empty HOME, the
 whole run pinned to two cores of an otherwise idle eight-core machine (``taskset -c 0,1``),
 passed in 39 minutes 4 s of wall time (2,344 s; ``make mutants`` 660 s of it), with the run-time
-cuts below. Earlier figures, of smaller suites on a busier machine:
+cuts below. Earlier figures, of smaller suites:
 
 Two-core figure of a suite of 404 test cases (the wide configuration included), without the
 run-time cuts below (lint, elab and formal before the test run): a clean clone with an empty
